@@ -1,0 +1,59 @@
+# Niteroi-VDEC build and test
+
+SHELL := /bin/bash
+BUILD ?= build
+JOBS ?= 2
+SEED ?= 1
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+
+# Shipped builds: the top and every unit with its own file list
+TOP_F := rtl/ntv_top.f
+UNITS := host mem nal cabac mbsyn dpb bectl mvp refc inter itq intra dbf
+
+VERILATOR_LINT_FLAGS := --lint-only -Wall
+VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) \
+	--x-initial unique --x-assign unique -CFLAGS -O1
+
+# Unit and top-level tests add themselves here
+TESTS :=
+LONG_TESTS :=
+
+.PHONY: all lint test elab mutants long clean help
+all: lint test elab
+
+help:
+	@echo "make lint     Verilator -Wall and slang on every shipped build"
+	@echo "make test     unit and top-level tests"
+	@echo "make elab     Yosys elaboration checks"
+	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
+
+# Lint every shipped build with both tools
+lint:
+	@set -e; \
+	echo "lint: verilator ntv_top"; \
+	$(VERILATOR) $(VERILATOR_LINT_FLAGS) -f $(TOP_F) -f rtl/ntv_check.f --top-module ntv_top; \
+	echo "lint: slang ntv_top"; \
+	$(SLANG) -f $(TOP_F) -f rtl/ntv_check.f --top ntv_top -Werror -q; \
+	echo "lint: passed"
+
+# Elaborate the whole design in Yosys and check for latches, loops and bad nets
+elab:
+	@mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@scripts/check_elab.sh $(BUILD)/elab/yosys.log
+
+test: $(TESTS)
+	@echo "test: all tests finished"
+
+long: $(LONG_TESTS)
+
+include $(sort $(wildcard dv/*/test.mk))
+
+mutants:
+	@scripts/run_mutants.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,51 @@
+// Reference windows from ntv_refc to ntv_inter, in window order
+interface ntv_refwin_if;
+  import ntv_pkg::*;
+
+  localparam int unsigned WIN_ROWS = 8;
+  localparam int unsigned WIN_COLS = 24;
+
+  // Eight rows of one window per beat; chroma rows hold interleaved CbCr pairs
+  logic valid;
+  logic ready;
+  logic chroma;
+  logic list;
+  logic [3:0] block;  // luma4x4BlkIdx of the partition's first 4x4 block
+  logic [1:0] width4;  // partition width in 4-sample units, minus 1
+  logic [1:0] height4;
+  mv_t mv;
+  logic [4:0] row;  // first window row of the beat
+  logic last;  // last beat of the window
+  logic last_of_mb;
+  logic [WIN_ROWS-1:0][WIN_COLS-1:0][7:0] samples;
+
+  modport source(
+      output valid,
+      output chroma,
+      output list,
+      output block,
+      output width4,
+      output height4,
+      output mv,
+      output row,
+      output last,
+      output last_of_mb,
+      output samples,
+      input ready
+  );
+
+  modport sink(
+      input valid,
+      input chroma,
+      input list,
+      input block,
+      input width4,
+      input height4,
+      input mv,
+      input row,
+      input last,
+      input last_of_mb,
+      input samples,
+      output ready
+  );
+endinterface

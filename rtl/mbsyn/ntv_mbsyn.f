@@ -1,0 +1,1 @@
+rtl/mbsyn/ntv_mbsyn.sv

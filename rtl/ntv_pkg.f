@@ -1,0 +1,1 @@
+rtl/pkg/ntv_pkg.sv

@@ -1,0 +1,1 @@
+rtl/refc/ntv_refc.sv
