@@ -57,3 +57,11 @@ mutants:
 
 clean:
 	rm -rf $(BUILD)
+
+# The README's test command: everything CI runs on each landing
+.PHONY: ci
+ci:
+	$(MAKE) lint
+	$(MAKE) test
+	$(MAKE) elab
+	$(MAKE) mutants

@@ -1,0 +1,111 @@
+Design
+======
+
+The decoder has two halves joined by a syntax ring in memory. The front end parses the byte stream and writes one self-contained record per macroblock into the ring of the stream's context. The back end reads the records and runs them through a synchronized macroblock pipeline that writes deblocked, tiled pictures into DPB slots. The front end runs at most one picture ahead of the back end. Every unit connects to its neighbors through a SystemVerilog interface declared in ``rtl/if`` with the shared types of ``ntv_pkg``. The software-visible behaviour is specified in ``interface.rst``.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Job
+   * - ``ntv_host``
+     - Registers, command fetch, context table, dispatch, in-order retire, completion writer, stream DMA, interrupt
+   * - ``ntv_mem``
+     - The AXI4 master: arbitration of 6 read and 6 write clients, outstanding tracking, error attribution, write guard
+   * - ``ntv_nal``
+     - Start codes, emulation prevention, parameter sets, slice headers
+   * - ``ntv_dpb``
+     - POC, reference marking, lists, slot allocation, bumping, concealment decisions, PIC entries
+   * - ``ntv_mbsyn``
+     - Macroblock syntax (CAVLC, and CABAC through ``ntv_cabac``), neighbor line buffers, ring writer
+   * - ``ntv_cabac``
+     - Context store and the two-bin speculative arithmetic decoder
+   * - ``ntv_bectl``
+     - Ring reader, record broadcast, pipeline sync, picture barriers, watchdog
+   * - ``ntv_mvp``
+     - Motion vector prediction, direct modes, motion store
+   * - ``ntv_refc``
+     - Reference address mapping, bank-interleaved block cache, request buffer
+   * - ``ntv_inter``
+     - Luma and chroma interpolation, weighted prediction
+   * - ``ntv_itq``
+     - Dequantization and inverse transforms
+   * - ``ntv_intra``
+     - Intra prediction, I_PCM, reconstruction
+   * - ``ntv_dbf``
+     - Deblocking, tiled write-back, error map
+
+Front end flow
+--------------
+
+``ntv_host`` hands each dispatched command to ``ntv_nal`` as a job beat on ``ntv_stream_if``, followed for a DECODE by its bytes, 32 per beat. ``ntv_nal`` sends ``ntv_dpb`` one event per job start, slice header and job end on ``ntv_fe_evt_if``, and the slice data RBSP to ``ntv_mbsyn`` on ``ntv_bits_if`` with the stop bit removed. ``ntv_dpb`` completes each slice record with the reference lists and hands whole records to ``ntv_mbsyn`` on ``ntv_recw_if``. ``ntv_mbsyn`` is the only writer of the ring. It appends every record it is given and, after each slice record, decodes that slice's macroblocks. A macroblock record is committed only when the macroblock decoded without error. When a picture record is written, its ring position goes to ``ntv_bectl`` through the two-entry picture queue (``ntv_picq_if``).
+
+Ring records
+------------
+
+The ring is a byte FIFO of 32-byte words. Byte 0 of every record is its kind and byte 1 its length in words. The layouts are the packed structs of ``ntv_pkg``, whose first field is the most significant, so a word's byte 0 holds bits 7 to 0 of the struct.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Words
+     - Contents
+   * - Picture (``pic_rec_t``)
+     - 1
+     - Context, job, slot, size in macroblocks, structure, POCs, serial number
+   * - Slice (``slice_rec_t``)
+     - 56
+     - Word 0 slice and parameter-set fields, words 1 to 7 resolved scaling lists, words 8 to 23 list 0, words 24 to 39 list 1 (``ref_entry_t``, two per word), words 40 to 55 explicit weights (``weight_entry_t``, four per word)
+   * - Macroblock (``mb_rec_t``)
+     - 1 to 57
+     - Word 0 header, then four MVD words for ``MB_INTER``, then ``coef_count`` coefficient pairs eight per word, or twelve PCM words for ``MB_IPCM``
+   * - Conceal run (``conceal_rec_t``)
+     - 1
+     - First macroblock, count, temporal or spatial, and the reference to copy from
+   * - End (``end_rec_t``)
+     - 1
+     - End of picture with its error and slice counts
+   * - Abort
+     - 1
+     - The picture is dropped by the back end without writes
+
+Scaling words hold the six 4x4 lists (Intra Y, Cb, Cr, then Inter Y, Cb, Cr), two per word, and the Intra Y and Inter Y 8x8 lists in two words each, all in raster order after the inverse zig-zag scan. MVDs are stored per luma4x4BlkIdx at the first 4x4 block of each partition or sub-partition, list 0 in words 1 and 2 and list 1 in words 3 and 4. Coefficient pairs give the raster position after the inverse (frame or field) scan, so the back end never needs the scan order. Block ids 0 to 15 are luma 4x4 blocks (for an 8x8 transform, block 4k holds the whole 8x8 block k with positions 0 to 63), 16 is the Intra16x16 DC block, 17 and 18 the chroma DC blocks, 20 to 23 the Cb AC blocks and 24 to 27 the Cr AC blocks.
+
+Back end pipeline
+-----------------
+
+The back end is the synchronized pipeline of the thesis High-Performance Video Codec Chip Architecture Design (section 3.3.3). ``ntv_bectl`` raises the pulse on ``ntv_sync_if`` when every stage has finished its macroblock and has room for its output, and every stage starts its next macroblock on that cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Prediction path
+     - Residual path
+   * - 0
+     - record fetch and broadcast, co-located prefetch
+     - record fetch and broadcast
+   * - 1
+     - ``ntv_mvp``
+     - buffered in ``ntv_itq``
+   * - 2
+     - ``ntv_refc`` lead
+     - buffered in ``ntv_itq``
+   * - 3
+     - ``ntv_refc`` lead
+     - ``ntv_itq``
+   * - 4
+     - ``ntv_inter``
+     - buffered in ``ntv_intra``
+   * - 5
+     - ``ntv_intra`` and reconstruction
+     - ``ntv_intra`` and reconstruction
+   * - 6
+     - ``ntv_dbf`` and write-back
+     - ``ntv_dbf`` and write-back
+
+Record words are broadcast on ``ntv_recbc_if``. Slice words carry a slice slot from 0 to 7, so up to eight slices can be in the pipeline at once, and every stage keeps the slice fields it needs per slot. Macroblock words belong to the macroblock that enters step 0 at the next pulse, and each consumer buffers them until its own step. Stage outputs go into the next stage's banked buffer through ``ntv_mbbuf_if``, and the bank toggles on every pulse on both sides. ``ntv_refc`` is not gated by the pulse: it takes motion from ``ntv_mvp`` three steps ahead of ``ntv_inter`` and issues its reads as soon as it has cache space. The back end drains between pictures.

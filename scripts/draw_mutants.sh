@@ -1,0 +1,54 @@
+#!/bin/bash
+# Draw planted-fault lines for the mutant table
+#
+# Usage: scripts/draw_mutants.sh COUNT UNIT...
+# Appends COUNT new rows, half on control lines and half on datapath lines,
+# drawn with shuf from the named units' RTL. Existing rows are kept.
+set -euo pipefail
+count="$1"
+shift
+table=dv/mutants/mutants.tsv
+seed_file=dv/mutants/draw_seed
+
+if [ ! -f "$table" ]; then
+  printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
+fi
+seed=$(cat "$seed_file" 2>/dev/null || echo 1)
+next_id=$(($(wc -l < "$table")))
+
+# List candidate lines: statements with an operator the fault list can change
+candidates=$(mktemp)
+for unit in "$@"; do
+  while read -r file; do
+    awk -v unit="$unit" -v file="$file" '
+      /^[[:space:]]*\/\// { next }
+      /assert|assume|cover|\$display|\$error|\$fatal|localparam|parameter|typedef|import|input|output/ { next }
+      /(==|!=|<=|>=|&&|\|\||[^<]<[^<=]|[^>]>[^>=]| \+ | - |1'"'"'b[01]|!)/ {
+        kind = ($0 ~ /(if|case|state|valid|ready|busy|done|full|empty|count|ptr|last|first|req|grant|ack)/) ? "control" : "data"
+        printf "%s\t%s\t%d\t%s\n", unit, file, NR, kind
+      }' "$file"
+  done < <(grep -v '^-f' "rtl/$unit/ntv_$unit.f" | grep '\.sv$')
+done > "$candidates"
+
+# Drop lines already in the table
+awk -F'\t' 'NR == FNR { if (FNR > 1) seen[$3 ":" $4] = 1; next } !(($2 ":" $3) in seen)' "$table" "$candidates" > "$candidates.new"
+
+half=$((count / 2))
+{
+  grep -P '\tcontrol$' "$candidates.new" | shuf -n "$half" --random-source=<(yes "$seed")
+  grep -P '\tdata$' "$candidates.new" | shuf -n "$((count - half))" --random-source=<(yes "$seed")
+} > "$candidates.drawn"
+
+# Pick each fault from the fixed operator list, first match on the line
+while IFS=$'\t' read -r unit file line kind; do
+  old=$(sed -n "${line}p" "$file")
+  new=$(python3 scripts/mutate_line.py "$old")
+  if [ -z "$new" ]; then
+    continue
+  fi
+  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$file" "$line" "$kind" \
+    "$(echo "$old" | sed 's/^[[:space:]]*//')" "$(echo "$new" | sed 's/^[[:space:]]*//')" "test-$unit" >> "$table"
+  next_id=$((next_id + 1))
+done < "$candidates.drawn"
+rm -f "$candidates" "$candidates.new" "$candidates.drawn"
+echo "draw: $(($(wc -l < "$table") - 1)) rows in $table"

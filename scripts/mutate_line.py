@@ -1,0 +1,38 @@
+#!/usr/bin/env python3
+"""Apply the first fault from the fixed operator list that matches a line."""
+import re
+import sys
+
+# Fixed operator list, tried in order
+OPERATORS = [
+    (r"==", "!="),
+    (r"!=", "=="),
+    (r"&&", "||"),
+    (r"\|\|", "&&"),
+    (r"(?<![<>=!])>=", ">"),
+    (r"(?<![<>=!])<=(?=\s*[^=])", "<"),
+    (r"(?<=\s)<(?=\s)", "<="),
+    (r"(?<=\s)>(?=\s)", ">="),
+    (r" \+ ", " - "),
+    (r" - ", " + "),
+    (r"1'b1", "1'b0"),
+    (r"1'b0", "1'b1"),
+    (r"!(?=[\w(])", ""),
+]
+
+
+def mutate(line):
+    code, _, comment = line.partition("//")
+    # Leave nonblocking assignments alone when looking for relational operators
+    for pattern, replacement in OPERATORS:
+        for match in re.finditer(pattern, code):
+            before = code[: match.start()]
+            if replacement in ("<", ">=", "<=") or pattern.startswith("(?<![<>=!])<="):
+                if re.match(r"^\s*[\w\[\]\.:]+\s*$", before):
+                    continue
+            return before + replacement + code[match.end():] + (("//" + comment) if comment else "")
+    return ""
+
+
+if __name__ == "__main__":
+    print(mutate(sys.argv[1]))

@@ -1,0 +1,89 @@
+#!/bin/bash
+# Run the planted-fault table against each row's catching test
+#
+# Each mutant is applied to a copy of the tree. A mutant counts as killed when
+# its test fails, the testbench's cycle watchdog included; a build error or a
+# wall-clock time-out is not a kill. Only units listed in dv/mutants/units.txt
+# (units whose own tests pass) run.
+set -uo pipefail
+table=dv/mutants/mutants.tsv
+units_file=dv/mutants/units.txt
+waived_file=dv/mutants/waived.txt
+work="${BUILD:-build}/mutants"
+jobs="${JOBS:-2}"
+timeout_s="${MUTANT_TIMEOUT:-900}"
+
+if [ ! -f "$table" ] || [ ! -f "$units_file" ]; then
+  echo "mutants: missing $table or $units_file" >&2
+  exit 1
+fi
+mkdir -p "$work"
+root=$(pwd)
+
+run_one() {
+  local id="$1" unit="$2" file="$3" line="$4" old="$5" new="$6" test="$7"
+  local copy="$work/$id"
+  rm -rf "$copy"
+  mkdir -p "$copy"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+  local current
+  current=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE line $file:$line no longer holds the drawn text"
+    return
+  fi
+  python3 - "$copy/$file" "$line" "$old" "$new" <<'PY'
+import sys
+path, line, old, new = sys.argv[1], int(sys.argv[2]), sys.argv[3], sys.argv[4]
+lines = open(path).read().split("\n")
+indent = lines[line - 1][: len(lines[line - 1]) - len(lines[line - 1].lstrip())]
+lines[line - 1] = indent + new
+open(path, "w").write("\n".join(lines))
+PY
+  if ! (cd "$copy" && verilator --lint-only -Wno-fatal -f rtl/ntv_top.f --top-module ntv_top >/dev/null 2>&1); then
+    echo "$id NOBUILD $file:$line"
+    return
+  fi
+  (cd "$copy" && timeout "$timeout_s" make "$test" BUILD=build JOBS=1 >"$copy.log" 2>&1)
+  local status=$?
+  if [ $status -eq 124 ]; then
+    echo "$id TIMEOUT $file:$line ($test)"
+  elif [ $status -ne 0 ]; then
+    echo "$id KILLED $file:$line ($test)"
+  else
+    echo "$id SURVIVED $file:$line ($test)"
+  fi
+  rm -rf "$copy"
+}
+export -f run_one
+export work root timeout_s
+
+echo "mutants: units $(tr '\n' ' ' < "$units_file")"
+results="$work/results.txt"
+tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+  if grep -qx "$unit" "$units_file"; then
+    printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
+  fi
+done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
+
+killed=$(grep -c ' KILLED ' "$results" || true)
+total=$(grep -c . "$results" || true)
+bad=0
+while read -r id verdict rest; do
+  case "$verdict" in
+    KILLED) ;;
+    *)
+      if [ -f "$waived_file" ] && grep -q "^$id[[:space:]]" "$waived_file"; then
+        echo "mutants: $id $verdict is waived: $(grep "^$id[[:space:]]" "$waived_file" | cut -f2-)"
+      else
+        bad=$((bad + 1))
+      fi
+      ;;
+  esac
+done < "$results"
+echo "mutants: $killed passed, $((total - killed)) failed"
+if [ "$total" -eq 0 ]; then
+  echo "mutants: no mutant ran" >&2
+  exit 1
+fi
+[ "$bad" -eq 0 ]
