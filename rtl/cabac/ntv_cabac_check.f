@@ -1,0 +1,1 @@
+rtl/cabac/ntv_cabac_check.sv

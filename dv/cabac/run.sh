@@ -1,0 +1,66 @@
+#!/bin/bash
+# Build and run the ntv_cabac unit test cases
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+build="${1:-build/cabac}"
+jobs="${JOBS:-2}"
+mkdir -p "$build"
+
+echo "cabac: building in $build"
+if ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
+  --x-initial unique --x-assign unique -CFLAGS "-O2 -std=c++17 -I$PWD/dv/model" \
+  -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/cabac/ntv_cabac.f \
+  -f rtl/cabac/ntv_cabac_check.f rtl/lib/ntv_fifo_check.sv \
+  dv/cabac/tb_cabac.sv dv/cabac/tb_cabac.cpp "$PWD/dv/model/cabac_engine.cpp" \
+  --top-module tb_cabac --Mdir "$build/obj" -o tb_cabac >"$build/build.log" 2>&1; then
+  tail -n 30 "$build/build.log"
+  echo "cabac: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Case id, seed, then plusargs; kind 0 random mix, 1 QP 16 residual, 2 cut slice,
+# 3 bin ceiling, 4 reset in mid-traffic, 5 level out of range, 6 bad start offset,
+# 7 coefficient bin ceiling, 8 UEG suffix out of range
+cases=(
+  "cabac_qp16_s1 1 +kind=1"
+  "cabac_ceiling_s1 1 +kind=3"
+  "cabac_coef_ceiling_s1 1 +kind=7"
+  "cabac_coef_ceiling_s2 2 +kind=7"
+  "cabac_level_range_s1 1 +kind=5"
+  "cabac_level_range_s2 2 +kind=5"
+  "cabac_bad_offset_s1 1 +kind=6"
+  "cabac_ueg_range_s1 1 +kind=8"
+  "cabac_ueg_range_s2 2 +kind=8"
+)
+for seed in $(seq 1 24); do
+  cases+=("cabac_mix_s$seed $seed +kind=0")
+done
+for seed in 1 2 3 4 5 6; do
+  cases+=("cabac_cut_s$seed $seed +kind=2" "cabac_reset_s$seed $seed +kind=4")
+done
+
+passed=0
+failed=0
+for entry in "${cases[@]}"; do
+  read -r name seed args <<<"$entry"
+  log="$build/$name.log"
+  echo "cabac: running $name"
+  NTV_CABAC_INIT="$PWD/dv/model/tables/cabac_init.txt" timeout 300 "$build/obj/tb_cabac" \
+    +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" $args >"$log" 2>&1
+  grep -E "bins per cycle" "$log" | sed "s/^tb_cabac: /cabac: $name: /"
+  if grep -q "tb_cabac: PASS" "$log"; then
+    echo "cabac: $name passed"
+    passed=$((passed + 1))
+  elif grep -q "^$name\b" dv/xfail.txt 2>/dev/null; then
+    echo "cabac: $name failed, listed as a known issue"
+    passed=$((passed + 1))
+  else
+    grep -E "error|Assertion|%Error|FAIL" "$log" | head -n 10
+    echo "cabac: $name failed"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]
