@@ -1,0 +1,296 @@
+#!/usr/bin/env python3
+"""Write directed CAVLC streams for the ntv_mbsyn test.
+
+pcm       4:2:0 IDR picture mixing I_PCM, Intra16x16 and Intra4x4 macroblocks,
+          with mb_qp_delta values that wrap QPY
+pcm_mono  the same in a 4:0:0 High profile picture
+escape    three IDR pictures whose Intra4x4 blocks carry random levels up
+          to 8000, so every level_prefix escape, suffixLength step and nC
+          table is used
+noise     an x264 High profile intra stream of noise at QP 1
+"""
+import random
+import subprocess
+import sys
+
+from damage_stream import escape
+
+WIDTH_MBS = 5
+HEIGHT_MBS = 3
+
+
+class BitWriter:
+    def __init__(self):
+        self.bits = []
+
+    def u(self, width, value):
+        self.bits += [(value >> (width - 1 - index)) & 1 for index in range(width)]
+
+    def ue(self, value):
+        code = value + 1
+        length = code.bit_length()
+        self.u(length - 1, 0)
+        self.u(length, code)
+
+    def se(self, value):
+        self.ue(2 * value - 1 if value > 0 else -2 * value)
+
+    def aligned(self):
+        return len(self.bits) % 8 == 0
+
+    def trailing(self):
+        self.u(1, 1)
+        while not self.aligned():
+            self.u(1, 0)
+
+    def data(self):
+        out = bytearray()
+        for index in range(0, len(self.bits), 8):
+            byte = 0
+            for bit in self.bits[index:index + 8]:
+                byte = (byte << 1) | bit
+            out.append(byte)
+        return bytes(out)
+
+
+def nal(kind, writer):
+    return b"\x00\x00\x00\x01" + escape(bytes([0x60 | kind]) + writer.data())
+
+
+def parameter_sets(mono):
+    sps = BitWriter()
+    sps.u(8, 100 if mono else 66)
+    sps.u(8, 0)
+    sps.u(8, 30)
+    sps.ue(0)
+    if mono:
+        sps.ue(0)  # chroma_format_idc
+        sps.ue(0)
+        sps.ue(0)
+        sps.u(1, 0)
+        sps.u(1, 0)
+    sps.ue(0)  # log2_max_frame_num_minus4
+    sps.ue(2)  # pic_order_cnt_type
+    sps.ue(1)
+    sps.u(1, 0)
+    sps.ue(WIDTH_MBS - 1)
+    sps.ue(HEIGHT_MBS - 1)
+    sps.u(1, 1)  # frame_mbs_only_flag
+    sps.u(1, 1)
+    sps.u(1, 0)
+    sps.u(1, 0)
+    sps.trailing()
+    pps = BitWriter()
+    pps.ue(0)
+    pps.ue(0)
+    pps.u(1, 0)  # CAVLC
+    pps.u(1, 0)
+    pps.ue(0)
+    pps.ue(0)
+    pps.ue(0)
+    pps.u(1, 0)
+    pps.u(2, 0)
+    pps.se(0)
+    pps.se(0)
+    pps.se(0)
+    pps.u(1, 1)
+    pps.u(1, 0)
+    pps.u(1, 0)
+    pps.trailing()
+    return nal(7, sps) + nal(8, pps)
+
+
+def token_class(nc):
+    return 0 if nc < 2 else 1 if nc < 4 else 2 if nc < 8 else 3
+
+
+# coeff_token of TotalCoeff 0 per nC class, H.264 Table 9-5
+EMPTY_TOKEN = [(1, 1), (2, 3), (4, 15), (6, 3)]
+
+
+def load_tables():
+    """CAVLC code tables as held by the ROM generator."""
+    sys.path.insert(0, __file__.rsplit("/", 3)[0] + "/scripts")
+    import gen_cavlc_rom
+    return gen_cavlc_rom
+
+
+def level_code_bits(level_code, suffix_length):
+    """level_prefix and level_suffix of one levelCode, 7.3.5.3.3 read backwards."""
+    if suffix_length == 0 and level_code < 14:
+        return level_code, 0, 0
+    if suffix_length == 0 and level_code < 30:
+        return 14, 4, level_code - 14
+    if suffix_length > 0 and level_code < (15 << suffix_length):
+        return level_code >> suffix_length, suffix_length, level_code & ((1 << suffix_length) - 1)
+    base = level_code - (15 << suffix_length) - (15 if suffix_length == 0 else 0)
+    prefix = 15
+    while True:
+        offset = 0 if prefix == 15 else (1 << (prefix - 3)) - 4096
+        if 0 <= base - offset < (1 << (prefix - 3)):
+            return prefix, prefix - 3, base - offset
+        prefix += 1
+
+
+def residual_block(writer, tables, coeffs, nc):
+    """Write residual_block_cavlc for 16 levels in scan order."""
+    nonzero = [index for index in range(16) if coeffs[index]]
+    total = len(nonzero)
+    levels = [coeffs[index] for index in reversed(nonzero)]
+    ones = 0
+    while ones < min(3, total) and abs(levels[ones]) == 1:
+        ones += 1
+    table = token_class(nc)
+    index = total * 4 + ones
+    writer.u(tables.COEFF_TOKEN_LEN[table][index], tables.COEFF_TOKEN_BITS[table][index])
+    if total == 0:
+        return 0
+    for level in levels[:ones]:
+        writer.u(1, int(level < 0))
+    suffix_length = 1 if total > 10 and ones < 3 else 0
+    for position, level in enumerate(levels[ones:], start=ones):
+        level_code = 2 * level - 2 if level > 0 else -2 * level - 1
+        if position == ones and ones < 3:
+            level_code -= 2
+        prefix, size, suffix = level_code_bits(level_code, suffix_length)
+        writer.u(prefix + 1, 1)
+        writer.u(size, suffix)
+        if suffix_length == 0:
+            suffix_length = 1
+        if abs(level) > (3 << (suffix_length - 1)) and suffix_length < 6:
+            suffix_length += 1
+    zeros = nonzero[-1] + 1 - total
+    if total < 16:
+        writer.u(tables.TOTAL_ZEROS_LEN[total - 1][zeros], tables.TOTAL_ZEROS_BITS[total - 1][zeros])
+    for position in range(total - 1, 0, -1):
+        if zeros == 0:
+            break
+        run = nonzero[position] - nonzero[position - 1] - 1
+        row = min(zeros, 7) - 1
+        writer.u(tables.RUN_LEN[row][run], tables.RUN_BITS[row][run])
+        zeros -= run
+    return total
+
+
+def random_levels(rng, escape):
+    """Levels of one 4x4 block in scan order."""
+    coeffs = [0] * 16
+    for index in rng.sample(range(16), rng.randrange(17)):
+        if escape and rng.random() < 0.3:
+            magnitude = rng.choice([rng.randrange(16, 400), rng.randrange(1000, 2100), rng.randrange(2100, 8000)])
+        else:
+            magnitude = rng.choice([1, 1, 1, 2, 3, rng.randrange(4, 40)])
+        coeffs[index] = magnitude if rng.random() < 0.5 else -magnitude
+    return coeffs
+
+
+# luma4x4BlkIdx to raster position
+BLOCK_RASTER = [0, 1, 4, 5, 2, 3, 6, 7, 8, 9, 12, 13, 10, 11, 14, 15]
+
+# coded_block_pattern to me(v) code for Intra_4x4 macroblocks, 4:2:0 and 4:0:0
+INTRA_CBP = [47, 31, 15, 0, 23, 27, 29, 30, 7, 11, 13, 14, 39, 43, 45, 46, 16, 3, 5, 10, 12, 19, 21, 26, 28, 35,
+             37, 42, 44, 1, 2, 4, 8, 17, 18, 20, 24, 6, 9, 22, 25, 32, 33, 34, 36, 40, 38, 41]
+INTRA_MONO_CBP = [15, 0, 7, 11, 13, 14, 3, 5, 10, 12, 1, 2, 4, 8, 6, 9]
+
+
+def intra_picture(mono, seed, escape_levels=False):
+    rng = random.Random(seed)
+    tables = load_tables()
+    residual = escape_levels or seed > 1
+    writer = BitWriter()
+    writer.ue(0)  # first_mb_in_slice
+    writer.ue(7)  # I slice
+    writer.ue(0)
+    writer.u(4, 0)  # frame_num
+    writer.ue(0)  # idr_pic_id
+    writer.u(1, 0)
+    writer.u(1, 0)
+    writer.se(0)  # slice_qp_delta
+    writer.ue(1)  # deblocking off
+
+    # Total coefficients of each macroblock's luma blocks in raster order
+    totals = {}
+    qp = 26
+    for addr in range(WIDTH_MBS * HEIGHT_MBS):
+        x, y = addr % WIDTH_MBS, addr // WIDTH_MBS
+        kind = rng.choice(["pcm", "i16", "i4"]) if addr > 1 else ["pcm", "i16"][addr]
+        if kind == "pcm":
+            writer.ue(25)
+            while not writer.aligned():
+                writer.u(1, 0)
+            for _ in range(256 if mono else 384):
+                writer.u(8, rng.randrange(256))
+            totals[addr] = [16] * 16
+        elif kind == "i16":
+            writer.ue(3)  # Intra16x16 DC prediction, no coded blocks
+            if not mono:
+                writer.ue(0)
+            delta = rng.choice([-26, -13, 0, 7, 25])
+            writer.se(delta)
+            qp = (qp + delta + 52) % 52
+            left = totals[addr - 1][3] if x > 0 else None
+            top = totals[addr - WIDTH_MBS][12] if y > 0 else None
+            if left is not None and top is not None:
+                nc = (left + top + 1) >> 1
+            else:
+                nc = left if left is not None else (top if top is not None else 0)
+            writer.u(EMPTY_TOKEN[token_class(nc)][0], EMPTY_TOKEN[token_class(nc)][1])
+            totals[addr] = [0] * 16
+        else:
+            writer.ue(0)  # I_NxN, no 8x8 transform in these profiles' PPS
+            # Border macroblocks keep the predicted (DC) mode, which needs no neighbor
+            for _ in range(16):
+                keep = (x == 0) or (y == 0) or (rng.random() < 0.5)
+                writer.u(1, int(keep))
+                if not keep:
+                    writer.u(3, rng.randrange(8))
+            if not mono:
+                writer.ue(0 if (x == 0) or (y == 0) else rng.randrange(4))
+            cbp = rng.randrange(16) if residual else 0
+            writer.ue((INTRA_MONO_CBP if mono else INTRA_CBP).index(cbp))
+            block_totals = [0] * 16
+            if cbp:
+                delta = rng.choice([-3, 0, 2])
+                writer.se(delta)
+                qp = (qp + delta + 52) % 52
+                for block in range(16):
+                    if not cbp & (1 << (block >> 2)):
+                        continue
+                    raster = BLOCK_RASTER[block]
+                    bx, by = raster & 3, raster >> 2
+                    left = block_totals[raster - 1] if bx > 0 else (totals[addr - 1][raster + 3] if x > 0 else None)
+                    top = block_totals[raster - 4] if by > 0 else (
+                        totals[addr - WIDTH_MBS][raster + 12] if y > 0 else None)
+                    if left is not None and top is not None:
+                        nc = (left + top + 1) >> 1
+                    else:
+                        nc = left if left is not None else (top if top is not None else 0)
+                    block_totals[raster] = residual_block(writer, tables, random_levels(rng, escape_levels), nc)
+            totals[addr] = block_totals
+    writer.trailing()
+    return nal(5, writer)
+
+
+def main():
+    kind, out = sys.argv[1], sys.argv[2]
+    if kind in ("pcm", "pcm_mono"):
+        mono = kind == "pcm_mono"
+        with open(out, "wb") as handle:
+            handle.write(parameter_sets(mono) + intra_picture(mono, 7))
+    elif kind == "escape":
+        with open(out, "wb") as handle:
+            handle.write(parameter_sets(False) + b"".join(intra_picture(False, seed, True) for seed in (11, 12, 13)))
+    elif kind == "noise":
+        subprocess.run(
+            ["ffmpeg", "-hide_banner", "-loglevel", "error", "-nostdin", "-y", "-f", "lavfi", "-i",
+             "nullsrc=size=64x48:rate=25,geq=lum='random(1)*255':cb='random(2)*255':cr='random(3)*255'",
+             "-frames:v", "3", "-pix_fmt", "yuv420p", "-c:v", "libx264", "-profile:v", "high", "-threads", "1",
+             "-x264-params", "threads=1:qp=1:cabac=0:8x8dct=1:keyint=1:bframes=0", "-f", "h264", out],
+            check=True)
+    else:
+        sys.exit("write_stream: unknown kind {}".format(kind))
+    print("write_stream: wrote {} stream {}".format(kind, out))
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,97 @@
+// ntv_mbsyn port assertions
+module ntv_mbsyn_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic recw_ready,
+    input logic bits_ready,
+    input logic wr_valid,
+    input logic wr_ready,
+    input addr_t wr_addr,
+    input beat_t wr_data,
+    input strb_t wr_strb,
+    input logic wr_last,
+    input logic picq_valid,
+    input logic picq_ready,
+    input picq_entry_t picq_entry,
+    input logic res_valid,
+    input logic res_ready,
+    input slice_result_t res_result,
+    input logic rst_req,
+    input logic rst_done,
+    input logic cabac_init_valid,
+    input logic cabac_req_valid
+);
+
+  // No port takes a transfer in reset
+  a_no_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |-> !recw_ready && !bits_ready);
+
+  // Write requests hold until taken, and both beats of a burst follow each other
+  a_write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_addr
+  ) && $stable(
+      wr_data
+  ) && $stable(
+      wr_strb
+  ) && $stable(
+      wr_last
+  ));
+
+  a_write_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_ready && !wr_last |=> wr_valid && wr_last && $stable(
+      wr_addr
+  ));
+
+  a_write_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> (wr_addr[5:0] == '0));
+
+  // Picture queue entries and slice outcomes hold until taken, except across a fence
+  a_picq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || rst_req)
+    picq_valid && !picq_ready |=> picq_valid && $stable(
+      picq_entry
+  ));
+
+  a_result_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || rst_req)
+    res_valid && !res_ready |=> res_valid && $stable(
+      res_result
+  ));
+
+  // The fence is acknowledged only while it is requested
+  a_done_with_request :
+  assert property (@(posedge clk) disable iff (!rst_n) rst_done |-> rst_req);
+
+  // CABAC requests stay idle
+  a_cabac_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !cabac_init_valid && !cabac_req_valid);
+
+endmodule
+
+bind ntv_mbsyn ntv_mbsyn_check u_mbsyn_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .recw_ready(recw.ready),
+    .bits_ready(bits.ready),
+    .wr_valid(rec_wr.req_valid),
+    .wr_ready(rec_wr.req_ready),
+    .wr_addr(rec_wr.req_addr),
+    .wr_data(rec_wr.req_data),
+    .wr_strb(rec_wr.req_strb),
+    .wr_last(rec_wr.req_last),
+    .picq_valid(picq.valid),
+    .picq_ready(picq.ready),
+    .picq_entry(picq.entry),
+    .res_valid(slice_res.valid),
+    .res_ready(slice_res.ready),
+    .res_result(slice_res.result),
+    .rst_req(ctxrst.req),
+    .rst_done(ctxrst.mbsyn_done),
+    .cabac_init_valid(cabac.init_valid),
+    .cabac_req_valid(cabac.req_valid)
+);

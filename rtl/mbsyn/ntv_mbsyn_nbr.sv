@@ -1,0 +1,256 @@
+// Neighbor context of the macroblock layer
+module ntv_mbsyn_nbr
+  import ntv_pkg::*;
+  import ntv_mbsyn_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Slice and macroblock position
+    input logic slice_start,
+    input mb_addr_t first_mb,
+    input logic [MB_COLS_W-1:0] width_mbs,
+    input logic constrained_intra,
+    input logic mono,
+    input mb_addr_t mb_addr,
+    input logic [MB_POS_W-1:0] mb_x,
+    input logic [MB_POS_W-1:0] mb_y,
+
+    // Line buffer read at macroblock start, edges written at commit
+    input logic nbr_rd,
+    input logic latch_top,
+    input logic nbr_we,
+
+    // Current macroblock
+    input mb_class_e mb_class,
+    input logic transform_8x8,
+    input logic [5:0] cbp,
+    input logic [15:0][3:0] modes,
+    input logic [15:0][4:0] total_luma,
+    input logic [3:0][4:0] total_cb,
+    input logic [3:0][4:0] total_cr,
+    input logic [3:0] mode_step,
+    input logic [4:0] seq_step,
+
+    // Intra mode of the block at step from prev_intra_pred_mode_flag and rem_intra_pred_mode
+    input  logic [3:0] mode_bits,
+    output logic [3:0] mode_raster,
+    output logic [3:0] mode_final,
+
+    // Residual block at step
+    output logic seq_present,
+    output logic [3:0] seq_block,
+    output logic seq_chroma,
+    output logic seq_cr,
+    output logic [1:0] seq_chroma_index,
+    output resid_req_t resid_req,
+    output logic [5:0] handoff_block,
+    output scan_e handoff_scan
+);
+
+  nbr_t top;
+  nbr_t left;
+  logic left_avail;
+  logic top_avail;
+
+  // Top neighbor line buffer
+  nbr_t nbr_rd_data;
+  nbr_t nbr_wr_data;
+  nbr_t own_bottom;
+  nbr_t own_right;
+
+  ntv_ram_1r1w #(
+      .WIDTH(NBR_W),
+      .DEPTH(MAX_MB_COLS)
+  ) u_nbr_ram (
+      .clk(clk),
+      .wr_en(nbr_we),
+      .wr_addr(mb_x),
+      .wr_data(nbr_wr_data),
+      .rd_en(nbr_rd),
+      .rd_addr(mb_x),
+      .rd_data(nbr_rd_data)
+  );
+
+  assign left_avail = (mb_x != '0) && (mb_addr > first_mb);
+  assign top_avail = (mb_y != '0) && ({1'b0, mb_addr} >= ({1'b0, first_mb} + (MB_ADDR_W + 1)'(width_mbs)));
+
+  // Collect the edges this macroblock leaves for its neighbors
+  always_comb begin
+    own_bottom = '0;
+    own_right = '0;
+    own_bottom.inter = !((mb_class == MB_I4X4) || (mb_class == MB_I8X8) ||
+                         (mb_class == MB_I16X16) || (mb_class == MB_IPCM));
+    own_right.inter = own_bottom.inter;
+    for (int index = 0; index < 4; index++) begin
+      own_bottom.total_luma[index] = total_luma[12+index];
+      own_right.total_luma[index] = total_luma[index*4+3];
+      own_bottom.modes[index] = modes[12+index];
+      own_right.modes[index] = modes[index*4+3];
+    end
+    for (int index = 0; index < 2; index++) begin
+      own_bottom.total_cb[index] = total_cb[2+index];
+      own_bottom.total_cr[index] = total_cr[2+index];
+      own_right.total_cb[index]  = total_cb[index*2+1];
+      own_right.total_cr[index]  = total_cr[index*2+1];
+    end
+  end
+
+  assign nbr_wr_data = own_bottom;
+
+  // Intra mode prediction for the block at step
+  logic [3:0] mode_a;
+  logic [3:0] mode_b;
+  logic mode_dc;
+  logic [3:0] mode_pred;
+  logic [3:0] mode_rem;
+
+  always_comb begin
+    mode_raster = blk_to_raster((mb_class == MB_I8X8) ? {mode_step[1:0], 2'b00} : mode_step[3:0]);
+    mode_dc = 1'b0;
+    if (mode_raster[1:0] != 2'd0) begin
+      mode_a = modes[mode_raster-4'd1];
+    end else begin
+      mode_a  = left.modes[mode_raster[3:2]];
+      mode_dc = !left_avail || (constrained_intra && left.inter);
+    end
+    if (mode_raster[3:2] != 2'd0) begin
+      mode_b = modes[mode_raster-4'd4];
+    end else begin
+      mode_b  = top.modes[mode_raster[1:0]];
+      mode_dc = mode_dc || !top_avail || (constrained_intra && top.inter);
+    end
+    mode_pred = mode_dc ? 4'd2 : ((mode_a < mode_b) ? mode_a : mode_b);
+    mode_rem = {1'b0, mode_bits[2:0]};
+    mode_final = mode_bits[3] ? mode_pred : ((mode_rem < mode_pred) ? mode_rem : (mode_rem + 4'd1));
+  end
+
+  // Residual block at each sequence step
+  logic [3:0] seq_raster;
+  logic [5:0] seq_na;
+  logic [5:0] seq_nb;
+  logic seq_avail_a;
+  logic seq_avail_b;
+  logic [5:0] seq_nc;
+
+  always_comb begin
+    seq_block = 4'(seq_step - 5'd1);
+    seq_present = 1'b0;
+    seq_chroma = (seq_step > SEQ_CR_DC);
+    seq_cr = (seq_step > 5'd22);
+    seq_chroma_index = 2'(seq_step - 5'd19);
+    seq_raster = blk_to_raster((seq_step == SEQ_LUMA_DC) ? 4'd0 : seq_block[3:0]);
+    if (seq_step == SEQ_LUMA_DC) begin
+      seq_present = (mb_class == MB_I16X16);
+    end else if (seq_step <= 5'd16) begin
+      seq_present = cbp[{1'b0, seq_block[3:2]}];
+    end else if (seq_step <= SEQ_CR_DC) begin
+      seq_present = !mono && (cbp[5:4] != 2'd0);
+    end else begin
+      seq_present = !mono && cbp[5];
+    end
+
+    seq_na = '0;
+    seq_nb = '0;
+    seq_avail_a = 1'b1;
+    seq_avail_b = 1'b1;
+    if (seq_chroma) begin
+      if (seq_chroma_index[0]) begin
+        seq_na = 6'(seq_cr ? total_cr[seq_chroma_index-2'd1] : total_cb[seq_chroma_index-2'd1]);
+      end else begin
+        seq_na = 6'(seq_cr ? left.total_cr[seq_chroma_index[1]] : left.total_cb[seq_chroma_index[1]]);
+        seq_avail_a = left_avail;
+      end
+      if (seq_chroma_index[1]) begin
+        seq_nb = 6'(seq_cr ? total_cr[seq_chroma_index-2'd2] : total_cb[seq_chroma_index-2'd2]);
+      end else begin
+        seq_nb = 6'(seq_cr ? top.total_cr[seq_chroma_index[0]] : top.total_cb[seq_chroma_index[0]]);
+        seq_avail_b = top_avail;
+      end
+    end else begin
+      if (seq_raster[1:0] != 2'd0) begin
+        seq_na = 6'(total_luma[seq_raster-4'd1]);
+      end else begin
+        seq_na = 6'(left.total_luma[seq_raster[3:2]]);
+        seq_avail_a = left_avail;
+      end
+      if (seq_raster[3:2] != 2'd0) begin
+        seq_nb = 6'(total_luma[seq_raster-4'd4]);
+      end else begin
+        seq_nb = 6'(top.total_luma[seq_raster[1:0]]);
+        seq_avail_b = top_avail;
+      end
+    end
+    if (seq_avail_a && seq_avail_b) begin
+      seq_nc = (seq_na + seq_nb + 6'd1) >> 1;
+    end else if (seq_avail_a) begin
+      seq_nc = seq_na;
+    end else if (seq_avail_b) begin
+      seq_nc = seq_nb;
+    end else begin
+      seq_nc = '0;
+    end
+
+    resid_req = '0;
+    if ((seq_step == SEQ_CB_DC) || (seq_step == SEQ_CR_DC)) begin
+      resid_req.token_table = 3'd4;
+      resid_req.max_coef = 5'd4;
+    end else begin
+      if (seq_nc < 6'd2) begin
+        resid_req.token_table = 3'd0;
+      end else if (seq_nc < 6'd4) begin
+        resid_req.token_table = 3'd1;
+      end else if (seq_nc < 6'd8) begin
+        resid_req.token_table = 3'd2;
+      end else begin
+        resid_req.token_table = 3'd3;
+      end
+      if (seq_chroma || ((mb_class == MB_I16X16) && (seq_step != SEQ_LUMA_DC))) begin
+        resid_req.max_coef  = 5'd15;
+        resid_req.start_one = 1'b1;
+      end else begin
+        resid_req.max_coef = 5'd16;
+      end
+      resid_req.eight = transform_8x8 && !seq_chroma && (seq_step != SEQ_LUMA_DC);
+      resid_req.interleave = seq_block[1:0];
+    end
+
+    if (seq_step == SEQ_LUMA_DC) begin
+      handoff_block = BLK_LUMA_DC;
+    end else if (seq_step <= 5'd16) begin
+      handoff_block = transform_8x8 ? {2'b00, seq_block[3:2], 2'b00} : {2'b00, seq_block[3:0]};
+    end else if (seq_step == SEQ_CB_DC) begin
+      handoff_block = BLK_CB_DC;
+    end else if (seq_step == SEQ_CR_DC) begin
+      handoff_block = BLK_CR_DC;
+    end else begin
+      handoff_block = (seq_cr ? BLK_CR_AC : BLK_CB_AC) + 6'(seq_chroma_index);
+    end
+    if ((seq_step == SEQ_CB_DC) || (seq_step == SEQ_CR_DC)) begin
+      handoff_scan = SCAN_CHROMA_DC;
+    end else if (resid_req.eight) begin
+      handoff_scan = SCAN_8X8;
+    end else begin
+      handoff_scan = SCAN_4X4;
+    end
+  end
+
+
+  // Keep the top edge for the macroblock and the left edge for the next one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      top  <= '0;
+      left <= '0;
+    end else begin
+      if (latch_top) begin
+        top <= nbr_rd_data;
+      end
+      if (slice_start) begin
+        left <= '0;
+      end else if (nbr_we) begin
+        left <= own_right;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,414 @@
+// Macroblock syntax decoder definitions
+package ntv_mbsyn_pkg;
+  import ntv_pkg::*;
+
+  // Bit window
+  localparam int unsigned WIN_BITS = 96;
+  localparam int unsigned WIN_COUNT_W = 7;
+  localparam int unsigned STEP_BITS = 33;
+  localparam int unsigned USE_W = 6;
+
+  // Record staging
+  localparam int unsigned STAGE_BANKS = 2;
+  localparam int unsigned STAGE_WORDS = 64;
+  localparam int unsigned STAGE_ADDR_W = 7;
+  localparam int unsigned STAGE_WORD_W = 6;
+
+  // Residual block sequence of a macroblock: luma DC, 16 luma blocks, chroma DC, chroma AC
+  localparam logic [4:0] SEQ_LUMA_DC = 5'd0;
+  localparam logic [4:0] SEQ_CB_DC = 5'd17;
+  localparam logic [4:0] SEQ_CR_DC = 5'd18;
+  localparam logic [4:0] SEQ_LAST = 5'd26;
+
+  // Macroblock layer states
+  typedef enum logic [4:0] {
+    M_IDLE,
+    M_LOCATE,
+    M_SKIP_RUN,
+    M_SKIP_MB,
+    M_MB_START,
+    M_MB_TOP,
+    M_MB_TYPE,
+    M_PCM_ALIGN,
+    M_PCM,
+    M_T8_INTRA,
+    M_PRED_MODE,
+    M_CHROMA_MODE,
+    M_SUB_TYPE,
+    M_REF,
+    M_MVD,
+    M_CBP,
+    M_T8_INTER,
+    M_QP,
+    M_RESID,
+    M_COMMIT_WAIT,
+    M_COMMIT_MVD,
+    M_COMMIT_HDR,
+    M_NEXT,
+    M_ERROR
+  } m_state_e;
+
+  // Residual block kinds
+  typedef enum logic [1:0] {
+    SCAN_4X4 = 2'd0,
+    SCAN_8X8 = 2'd1,
+    SCAN_CHROMA_DC = 2'd2
+  } scan_e;
+
+  // One residual block request
+  typedef struct packed {
+    logic [2:0] token_table;  // 0-3 by nC, 4 chroma DC
+    logic [4:0] max_coef;  // 4, 15 or 16
+    logic start_one;  // AC block, scan index starts at 1
+    logic eight;  // one of the four interleaved parts of an 8x8 block
+    logic [1:0] interleave;
+  } resid_req_t;
+
+  // Neighbor line buffer entry, bottom row of a macroblock
+  typedef struct packed {
+    logic inter;
+    logic [3:0][3:0] modes;
+    logic [1:0][4:0] total_cr;
+    logic [1:0][4:0] total_cb;
+    logic [3:0][4:0] total_luma;
+  } nbr_t;
+
+  localparam int unsigned NBR_W = $bits(nbr_t);
+
+  // Map a raster 4x4 position (y * 4 + x) to luma4x4BlkIdx and back
+  function automatic logic [3:0] raster_to_blk(input logic [3:0] raster);
+    return {raster[3], raster[1], raster[2], raster[0]};
+  endfunction
+
+  function automatic logic [3:0] blk_to_raster(input logic [3:0] blk);
+    return {blk[3], blk[1], blk[2], blk[0]};
+  endfunction
+
+  // Raster position of a 4x4 scan index, frame or field scan
+  function automatic logic [5:0] scan4_position(input logic [3:0] index, input logic field);
+    logic [3:0] position;
+    if (field) begin
+      case (index)
+        4'd0: position = 4'd0;
+        4'd1: position = 4'd4;
+        4'd2: position = 4'd1;
+        4'd3: position = 4'd8;
+        4'd4: position = 4'd12;
+        4'd5: position = 4'd5;
+        4'd6: position = 4'd9;
+        4'd7: position = 4'd13;
+        4'd8: position = 4'd2;
+        4'd9: position = 4'd6;
+        4'd10: position = 4'd10;
+        4'd11: position = 4'd14;
+        4'd12: position = 4'd3;
+        4'd13: position = 4'd7;
+        4'd14: position = 4'd11;
+        default: position = 4'd15;
+      endcase
+    end else begin
+      case (index)
+        4'd0: position = 4'd0;
+        4'd1: position = 4'd1;
+        4'd2: position = 4'd4;
+        4'd3: position = 4'd8;
+        4'd4: position = 4'd5;
+        4'd5: position = 4'd2;
+        4'd6: position = 4'd3;
+        4'd7: position = 4'd6;
+        4'd8: position = 4'd9;
+        4'd9: position = 4'd12;
+        4'd10: position = 4'd13;
+        4'd11: position = 4'd10;
+        4'd12: position = 4'd7;
+        4'd13: position = 4'd11;
+        4'd14: position = 4'd14;
+        default: position = 4'd15;
+      endcase
+    end
+    return {2'b00, position};
+  endfunction
+
+  // Raster position of an 8x8 scan index, frame or field scan
+  function automatic logic [5:0] scan8_position(input logic [5:0] index, input logic field);
+    localparam logic [63:0][5:0] FRAME_SCAN = {
+      6'd63,
+      6'd62,
+      6'd55,
+      6'd47,
+      6'd54,
+      6'd61,
+      6'd60,
+      6'd53,
+      6'd46,
+      6'd39,
+      6'd31,
+      6'd38,
+      6'd45,
+      6'd52,
+      6'd59,
+      6'd58,
+      6'd51,
+      6'd44,
+      6'd37,
+      6'd30,
+      6'd23,
+      6'd15,
+      6'd22,
+      6'd29,
+      6'd36,
+      6'd43,
+      6'd50,
+      6'd57,
+      6'd56,
+      6'd49,
+      6'd42,
+      6'd35,
+      6'd28,
+      6'd21,
+      6'd14,
+      6'd7,
+      6'd6,
+      6'd13,
+      6'd20,
+      6'd27,
+      6'd34,
+      6'd41,
+      6'd48,
+      6'd40,
+      6'd33,
+      6'd26,
+      6'd19,
+      6'd12,
+      6'd5,
+      6'd4,
+      6'd11,
+      6'd18,
+      6'd25,
+      6'd32,
+      6'd24,
+      6'd17,
+      6'd10,
+      6'd3,
+      6'd2,
+      6'd9,
+      6'd16,
+      6'd8,
+      6'd1,
+      6'd0
+    };
+    localparam logic [63:0][5:0] FIELD_SCAN = {
+      6'd63,
+      6'd55,
+      6'd47,
+      6'd39,
+      6'd31,
+      6'd23,
+      6'd62,
+      6'd54,
+      6'd46,
+      6'd38,
+      6'd15,
+      6'd7,
+      6'd30,
+      6'd61,
+      6'd53,
+      6'd45,
+      6'd37,
+      6'd22,
+      6'd14,
+      6'd29,
+      6'd60,
+      6'd52,
+      6'd44,
+      6'd36,
+      6'd21,
+      6'd6,
+      6'd13,
+      6'd28,
+      6'd59,
+      6'd51,
+      6'd43,
+      6'd35,
+      6'd20,
+      6'd5,
+      6'd12,
+      6'd27,
+      6'd58,
+      6'd50,
+      6'd42,
+      6'd34,
+      6'd19,
+      6'd4,
+      6'd11,
+      6'd26,
+      6'd57,
+      6'd49,
+      6'd41,
+      6'd18,
+      6'd3,
+      6'd10,
+      6'd33,
+      6'd56,
+      6'd48,
+      6'd40,
+      6'd25,
+      6'd2,
+      6'd17,
+      6'd32,
+      6'd24,
+      6'd9,
+      6'd1,
+      6'd16,
+      6'd8,
+      6'd0
+    };
+    return field ? FIELD_SCAN[index] : FRAME_SCAN[index];
+  endfunction
+
+  // Coded block pattern of me(v), H.264 Table 9-4
+  function automatic logic [5:0] cbp_map(input logic [5:0] code, input logic intra,
+                                         input logic mono);
+    localparam logic [47:0][5:0] INTRA_CBP = {
+      6'd41,
+      6'd38,
+      6'd40,
+      6'd36,
+      6'd34,
+      6'd33,
+      6'd32,
+      6'd25,
+      6'd22,
+      6'd9,
+      6'd6,
+      6'd24,
+      6'd20,
+      6'd18,
+      6'd17,
+      6'd8,
+      6'd4,
+      6'd2,
+      6'd1,
+      6'd44,
+      6'd42,
+      6'd37,
+      6'd35,
+      6'd28,
+      6'd26,
+      6'd21,
+      6'd19,
+      6'd12,
+      6'd10,
+      6'd5,
+      6'd3,
+      6'd16,
+      6'd46,
+      6'd45,
+      6'd43,
+      6'd39,
+      6'd14,
+      6'd13,
+      6'd11,
+      6'd7,
+      6'd30,
+      6'd29,
+      6'd27,
+      6'd23,
+      6'd0,
+      6'd15,
+      6'd31,
+      6'd47
+    };
+    localparam logic [47:0][5:0] INTER_CBP = {
+      6'd41,
+      6'd38,
+      6'd25,
+      6'd22,
+      6'd30,
+      6'd29,
+      6'd27,
+      6'd23,
+      6'd28,
+      6'd26,
+      6'd21,
+      6'd19,
+      6'd24,
+      6'd20,
+      6'd18,
+      6'd17,
+      6'd46,
+      6'd45,
+      6'd43,
+      6'd39,
+      6'd40,
+      6'd36,
+      6'd34,
+      6'd33,
+      6'd44,
+      6'd42,
+      6'd37,
+      6'd35,
+      6'd31,
+      6'd9,
+      6'd6,
+      6'd14,
+      6'd13,
+      6'd11,
+      6'd7,
+      6'd47,
+      6'd15,
+      6'd12,
+      6'd10,
+      6'd5,
+      6'd3,
+      6'd32,
+      6'd8,
+      6'd4,
+      6'd2,
+      6'd1,
+      6'd16,
+      6'd0
+    };
+    localparam logic [15:0][3:0] INTRA_MONO_CBP = {
+      4'd9,
+      4'd6,
+      4'd8,
+      4'd4,
+      4'd2,
+      4'd1,
+      4'd12,
+      4'd10,
+      4'd5,
+      4'd3,
+      4'd14,
+      4'd13,
+      4'd11,
+      4'd7,
+      4'd0,
+      4'd15
+    };
+    localparam logic [15:0][3:0] INTER_MONO_CBP = {
+      4'd9,
+      4'd6,
+      4'd14,
+      4'd13,
+      4'd11,
+      4'd7,
+      4'd15,
+      4'd12,
+      4'd10,
+      4'd5,
+      4'd3,
+      4'd8,
+      4'd4,
+      4'd2,
+      4'd1,
+      4'd0
+    };
+    if (mono) begin
+      return {2'b00, intra ? INTRA_MONO_CBP[code[3:0]] : INTER_MONO_CBP[code[3:0]]};
+    end
+    return intra ? INTRA_CBP[code] : INTER_CBP[code];
+  endfunction
+
+endpackage
