@@ -1,0 +1,1 @@
+rtl/host/ntv_host_check.sv

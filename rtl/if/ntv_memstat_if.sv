@@ -2,7 +2,8 @@
 interface ntv_memstat_if;
   import ntv_pkg::*;
 
-  // Error responses, one pulse per failing transaction
+  // Error responses: one pulse per job with an error since its last report,
+  // host errors separately. job_busy stays high until that report has gone out.
   logic err_valid;
   ctx_t err_ctx;
   job_t err_job;

@@ -1,0 +1,1 @@
+rtl/mem/ntv_mem_check.sv

@@ -1,0 +1,48 @@
+Host interface unit
+===================
+
+``ntv_host`` holds the register block, fetches and checks commands, keeps the context table, streams DECODE buffers to ``ntv_nal``, retires commands in ring order and writes the completion ring. The software-visible behaviour is specified in the interface document. This page describes the structure behind it.
+
+Structure
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Module
+     - Function
+   * - ``ntv_host_regs``
+     - AXI4-Lite slave, registers, interrupt status and ``irq``, fatal status.
+   * - ``ntv_host_fetch``
+     - Reads command entries (client ``RD_HOST_CMD``), at most two ahead, into a two-entry store. Moves CMD_HEAD when an entry has arrived without error.
+   * - ``ntv_host_disp``
+     - Checks each entry in three cycles (latch, DPB size product, decision), allocates the next job number, keeps the open state as seen in ring order and the context table broadcast on ``ntv_ctxtab_if``, and hands good commands to the stream engine.
+   * - ``ntv_host_stream``
+     - Sends the job beat, then the DECODE's bytes. It reads 64-byte bursts (client ``RD_HOST_DMA``) into a 16-beat prefetch store (4,096 bits of flops), drops the beats outside the buffer and realigns the rest to byte 0 with a byte shifter.
+   * - ``ntv_host_retire``
+     - Job table of 16 entries indexed by job number, in-order retire, context reset fence.
+   * - ``ntv_host_cpl``
+     - Writes PIC and DONE entries (client ``WR_HOST_CPL``), up to four in flight, and moves CPL_TAIL on each good response.
+
+Jobs
+----
+
+Job numbers are handed out in ring order and wrap at 16, so the job table is a circular queue and the oldest job is always the next to retire. A refused command takes a job number too, already finished with BAD_COMMAND, so it retires in its place without reaching ``ntv_nal``. The job number of a command is therefore its position among all commands fetched since reset, OPEN, FLUSH, CLOSE and refused commands included, modulo 16. The picture records in the syntax ring carry this number. A job retires when ``ntv_dpb`` has reported it on ``ntv_cmpl_if`` (or the fence has ended it), ``memstat.job_busy`` for its number is clear and the completion writer takes its DONE. A job number is therefore reused only after every transaction that carried it has its response.
+
+An OPEN waits in the dispatcher until no job of its context is in the table. This keeps the context table entry unchanged while earlier jobs of the context, in particular a CLOSE, still write into the old buffers. A CLOSE clears the open flag of the context table entry when it retires, so the write guard accepts writes of the CLOSE itself and of the jobs before it.
+
+Completion order
+----------------
+
+PIC and DONE entries share one queue into the completion writer. When both wait in the same cycle the PIC entry goes first, because ``ntv_dpb`` reports a FLUSH only after it has handed over the FLUSH's last PIC entry. The writer uses one AXI ID, so responses return in order and CPL_TAIL simply counts good responses. ``cmpl.pic_done`` pulses with the response of each PIC entry. After a fatal error the writer stops, and PIC entries are taken and dropped with an immediate ``pic_done`` so that the front end can finish its jobs and the block can drain.
+
+Context reset fence
+-------------------
+
+An error response on a job (``memstat.err_valid`` without ``err_host``) marks the job BUS_ERROR and queues its context for a fence. A TIMEOUT result from ``ntv_dpb`` does the same. One fence runs at a time. ``ctxrst.req`` is held with ``ctxrst.ctx`` until ``nal_done``, ``dpb_done``, ``mbsyn_done`` and ``be_done`` are all high, ``memstat.ctx_busy`` for the context is clear and the stream engine is not sending a job of the context. The dispatcher does not start a command of a queued or fenced context. When the fence completes, every job of the context that ``ntv_dpb`` has not reported ends ABORTED (BUS_ERROR for the failing job) and the request drops for at least one cycle. Units must keep accepting stream beats of a fenced context while they drop them, because the DECODE that failed may still be streaming.
+
+Drain
+-----
+
+``memstat.hold`` is raised one cycle after the block has drained. With the enable cleared, drained means no command read outstanding or waiting, the dispatcher empty, the stream engine idle, the job table empty and no completion write outstanding. After a fatal error it means every job in the table has finished with no traffic left, no command read outstanding, the stream engine idle and no completion write outstanding. STATUS.IDLE is ``hold`` together with ``memstat.idle``.

@@ -1,0 +1,35 @@
+Memory port
+===========
+
+``ntv_mem`` is the one AXI4 master. It serves six read and six write clients, each with its own AXI ID, and records the context and job of every transaction so that errors and outstanding work can be attributed. The burst form, IDs, limits and write guard seen on the bus are specified in the interface document.
+
+Read path
+---------
+
+``ntv_mem_rd`` registers its grant. Each cycle it picks the next client from the requests that are still waiting, and in the following cycle the granted client's request is taken if the two-entry address queue in front of AR has room, fewer than 64 reads are outstanding and ``memstat.hold`` is low. The grant is a six-way pick with no dependence on the outstanding table, so the request-to-ready path stays short. ``ntv_refc`` may take up to two grants in a row while other clients wait, which gives it two grants in three under full load.
+
+Read data is registered once and routed by RID. Every client has a 64-entry queue of the context and job of its outstanding reads, popped on RLAST, so error attribution needs no search. A client raises a request only when it has room for both beats, so RREADY is high outside reset.
+
+Write path
+----------
+
+``ntv_mem_wr`` grants one client for a whole burst and takes its two beats into a four-beat data store. The next grant is chosen on the last beat, so back-to-back bursts from different clients cost no idle cycle. The address goes through three registered guard stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 1
+     - Latch address, context, job and client, and the context's entry of the context table.
+   * - 2
+     - Select the region of the client (completion ring, intermediate buffer or DPB) and form its size, which for the DPB is one 6 x 32-bit product.
+   * - 3
+     - Compare: the context is open and the whole 64-byte burst lies inside the region.
+
+A burst that passes is issued on AW, and its data follows on W in AW order. A burst that fails is never issued. It waits until its client has no write outstanding, so that the client sees responses in request order, then the client gets a response with ``rsp_err`` set, its data is dropped from the store, ``guard_fault`` pulses and the bound assertion ``a_write_guard`` fires.
+
+Status
+------
+
+``ntv_mem_stat`` counts outstanding transactions per job and per context from the cycle a request is taken to its last response. Command fetch and completion writes count only towards ``idle``. Error responses set a pending bit per job, and one pending job (host errors first) is reported on ``memstat.err_valid`` per cycle. Several errors of one job before its report give one report, which is all the host needs to end the job with BUS_ERROR. ``job_busy`` stays high for a job with an error that has not yet been reported, and during its report cycle, so that the host cannot retire the job before it has seen the error.

@@ -1,0 +1,521 @@
+// Memory port testbench
+module tb_mem;
+  import ntv_pkg::*;
+
+  localparam longint unsigned READ_BASE = 64'h10_0000_0000;
+  localparam longint unsigned IBUF_BASE = 64'h20_0000_0000;
+  localparam longint unsigned DPB_BASE = 64'h30_0000_0000;
+  localparam longint unsigned CPL_BASE = 64'h40_0000_0000;
+  localparam longint unsigned BAD_ADDR = 64'h50_0000_0000;
+  localparam int unsigned READ_AREA_BYTES = 4096;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  logic mem_rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  // AXI wires
+  logic awvalid, awready, wvalid, wready, wlast, bvalid, bready;
+  logic arvalid, arready, rvalid, rready, rlast;
+  axi_id_t awid, bid, arid, rid;
+  addr_t awaddr, araddr;
+  logic [7:0] awlen, arlen;
+  logic [2:0] awsize, arsize, awprot, arprot;
+  logic [1:0] awburst, arburst, bresp, rresp;
+  logic [3:0] awcache, arcache;
+  beat_t wdata, rdata;
+  strb_t wstrb;
+
+  ntv_mem_rd_if rd_port[NUM_RD_CLIENTS] ();
+  ntv_mem_wr_if wr_port[NUM_WR_CLIENTS] ();
+  ntv_ctxtab_if ctxtab ();
+  ntv_memstat_if memstat ();
+
+  ntv_mem u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .m_axi_awvalid(awvalid),
+      .m_axi_awready(awready),
+      .m_axi_awid(awid),
+      .m_axi_awaddr(awaddr),
+      .m_axi_awlen(awlen),
+      .m_axi_awsize(awsize),
+      .m_axi_awburst(awburst),
+      .m_axi_awcache(awcache),
+      .m_axi_awprot(awprot),
+      .m_axi_wvalid(wvalid),
+      .m_axi_wready(wready),
+      .m_axi_wdata(wdata),
+      .m_axi_wstrb(wstrb),
+      .m_axi_wlast(wlast),
+      .m_axi_bvalid(bvalid),
+      .m_axi_bready(bready),
+      .m_axi_bid(bid),
+      .m_axi_bresp(bresp),
+      .m_axi_arvalid(arvalid),
+      .m_axi_arready(arready),
+      .m_axi_arid(arid),
+      .m_axi_araddr(araddr),
+      .m_axi_arlen(arlen),
+      .m_axi_arsize(arsize),
+      .m_axi_arburst(arburst),
+      .m_axi_arcache(arcache),
+      .m_axi_arprot(arprot),
+      .m_axi_rvalid(rvalid),
+      .m_axi_rready(rready),
+      .m_axi_rid(rid),
+      .m_axi_rdata(rdata),
+      .m_axi_rresp(rresp),
+      .m_axi_rlast(rlast),
+      .host_cmd_rd(rd_port[RD_HOST_CMD]),
+      .host_dma_rd(rd_port[RD_HOST_DMA]),
+      .nal_rd(rd_port[RD_NAL_PS]),
+      .bectl_rd(rd_port[RD_BECTL_REC]),
+      .mvp_rd(rd_port[RD_MVP_COL]),
+      .refc_rd(rd_port[RD_REFC]),
+      .host_cpl_wr(wr_port[WR_HOST_CPL]),
+      .nal_wr(wr_port[WR_NAL_PS]),
+      .mbsyn_wr(wr_port[WR_MBSYN_REC]),
+      .mvp_wr(wr_port[WR_MVP_MOTION]),
+      .dbf_wr(wr_port[WR_DBF_PIXEL]),
+      .dpb_wr(wr_port[WR_DPB_DESC]),
+      .ctxtab(ctxtab),
+      .memstat(memstat)
+  );
+
+  ntv_axi_mem_bfm #(
+      .SEED(7)
+  ) u_axi_mem (
+      .clk(clk),
+      .rst_n(mem_rst_n),
+      .awvalid(awvalid),
+      .awready(awready),
+      .awid(awid),
+      .awaddr(awaddr),
+      .awlen(awlen),
+      .awsize(awsize),
+      .awburst(awburst),
+      .wvalid(wvalid),
+      .wready(wready),
+      .wdata(wdata),
+      .wstrb(wstrb),
+      .wlast(wlast),
+      .bvalid(bvalid),
+      .bready(bready),
+      .bid(bid),
+      .bresp(bresp),
+      .arvalid(arvalid),
+      .arready(arready),
+      .arid(arid),
+      .araddr(araddr),
+      .arlen(arlen),
+      .arsize(arsize),
+      .arburst(arburst),
+      .rvalid(rvalid),
+      .rready(rready),
+      .rid(rid),
+      .rdata(rdata),
+      .rresp(rresp),
+      .rlast(rlast)
+  );
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd
+    mem_rd_client #(
+        .CLIENT(c)
+    ) u_client (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (rd_port[c])
+    );
+  end
+
+  for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr
+    mem_wr_client #(
+        .CLIENT(c)
+    ) u_client (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .port (wr_port[c])
+    );
+  end
+
+  // Context buffers
+  always_comb begin
+    for (int k = 0; k < NUM_CTX; k++) begin
+      ctxtab.entry[k].open = 1'b1;
+      ctxtab.entry[k].ibuf_base = addr_t'(IBUF_BASE + longint'(k) * 64'h10_0000);
+      ctxtab.entry[k].ibuf_bytes = 32'h5_0000;
+      ctxtab.entry[k].dpb_base = addr_t'(DPB_BASE + longint'(k) * 64'h10_0000);
+      ctxtab.entry[k].slots = 7'd4;
+      ctxtab.entry[k].slot_bytes = 32'h4000;
+    end
+    ctxtab.cpl_base  = addr_t'(CPL_BASE);
+    ctxtab.cpl_bytes = 32'h1000;
+  end
+
+  logic hold = 1'b0;
+  assign memstat.hold = hold;
+
+  // Bookkeeping
+  int unsigned failures = 0;
+  int unsigned checks = 0;
+  bit [NUM_JOBS-1:0] reported_jobs = '0;
+  int unsigned host_reports = 0;
+  int unsigned guard_pulses = 0;
+  bit busy_check_on = 1;
+  string test_case;
+
+  always @(posedge clk) begin
+    if (rst_n && memstat.err_valid) begin
+      if (memstat.err_host) host_reports++;
+      else reported_jobs[memstat.err_job] = 1'b1;
+    end
+    if (rst_n && memstat.guard_fault) guard_pulses++;
+  end
+
+  // A job with a transaction in flight must show busy
+  always @(negedge clk) begin
+    if (rst_n && busy_check_on) begin
+      for (int c = 1; c < NUM_RD_CLIENTS; c++) begin
+        if (rd_pending(c) > 0 && !memstat.job_busy[c]) begin
+          $error("job %0d has reads outstanding but is not busy", c);
+          failures++;
+        end
+      end
+      for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
+        if (wr_pending(c) > 0 && !memstat.job_busy[8+c]) begin
+          $error("job %0d has writes outstanding but is not busy", 8 + c);
+          failures++;
+        end
+      end
+    end
+  end
+
+  function automatic int unsigned rd_pending(int c);
+    case (c)
+      0: return g_rd[0].u_client.pending.size();
+      1: return g_rd[1].u_client.pending.size();
+      2: return g_rd[2].u_client.pending.size();
+      3: return g_rd[3].u_client.pending.size();
+      4: return g_rd[4].u_client.pending.size();
+      default: return g_rd[5].u_client.pending.size();
+    endcase
+  endfunction
+
+  function automatic int unsigned wr_pending(int c);
+    case (c)
+      0: return g_wr[0].u_client.pending.size();
+      1: return g_wr[1].u_client.pending.size();
+      2: return g_wr[2].u_client.pending.size();
+      3: return g_wr[3].u_client.pending.size();
+      4: return g_wr[4].u_client.pending.size();
+      default: return g_wr[5].u_client.pending.size();
+    endcase
+  endfunction
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
+      failures++;
+      $display("  FAIL %s", what);
+    end
+  endtask
+
+  // Client controls
+  task automatic set_clients(input bit on);
+    g_rd[0].u_client.enable = on;
+    g_rd[1].u_client.enable = on;
+    g_rd[2].u_client.enable = on;
+    g_rd[3].u_client.enable = on;
+    g_rd[4].u_client.enable = on;
+    g_rd[5].u_client.enable = on;
+    g_wr[0].u_client.enable = on;
+    g_wr[1].u_client.enable = on;
+    g_wr[2].u_client.enable = on;
+    g_wr[3].u_client.enable = on;
+    g_wr[4].u_client.enable = on;
+    g_wr[5].u_client.enable = on;
+  endtask
+
+  function automatic int unsigned total_outstanding();
+    int unsigned sum;
+    sum = 0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) sum += rd_pending(c);
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) sum += wr_pending(c);
+    sum += g_rd[0].u_client.port.req_valid + g_rd[1].u_client.port.req_valid +
+        g_rd[2].u_client.port.req_valid + g_rd[3].u_client.port.req_valid +
+        g_rd[4].u_client.port.req_valid + g_rd[5].u_client.port.req_valid;
+    sum += g_wr[0].u_client.port.req_valid + g_wr[1].u_client.port.req_valid +
+        g_wr[2].u_client.port.req_valid + g_wr[3].u_client.port.req_valid +
+        g_wr[4].u_client.port.req_valid + g_wr[5].u_client.port.req_valid;
+    return sum;
+  endfunction
+
+  task automatic drain(input string phase);
+    int unsigned waited;
+    set_clients(0);
+    waited = 0;
+    while ((total_outstanding() != 0 || !memstat.idle) && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (4) @(posedge clk);
+    check(total_outstanding() == 0, {phase, ": every client got its responses"});
+    check(memstat.idle == 1'b1, {phase, ": memory port reports idle"});
+    check(memstat.job_busy == '0 && memstat.ctx_busy == '0, {phase, ": no job or context busy"});
+  endtask
+
+  task automatic run_traffic(input int unsigned cycles);
+    set_clients(1);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  // Load the read pattern and set up the client areas
+  task automatic setup_areas();
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      longint unsigned base;
+      base = READ_BASE + longint'(c) * READ_AREA_BYTES;
+      for (int i = 0; i < READ_AREA_BYTES; i++) begin
+        u_axi_mem.mem_write8(base + longint'(i), mem_pattern(base + longint'(i)));
+      end
+    end
+    g_rd[0].u_client.area_base = READ_BASE + 0 * READ_AREA_BYTES;
+    g_rd[1].u_client.area_base = READ_BASE + 1 * READ_AREA_BYTES;
+    g_rd[2].u_client.area_base = READ_BASE + 2 * READ_AREA_BYTES;
+    g_rd[3].u_client.area_base = READ_BASE + 3 * READ_AREA_BYTES;
+    g_rd[4].u_client.area_base = READ_BASE + 4 * READ_AREA_BYTES;
+    g_rd[5].u_client.area_base = READ_BASE + 5 * READ_AREA_BYTES;
+    g_rd[5].u_client.max_outstanding = 40;
+    g_rd[5].u_client.gap_pct = 0;
+    for (int k = 0; k < NUM_CTX; k++) begin
+      g_wr[0].u_client.area_base[k] = CPL_BASE;
+      g_wr[1].u_client.area_base[k] = IBUF_BASE + longint'(k) * 64'h10_0000 + 64'h1_0000;
+      g_wr[2].u_client.area_base[k] = IBUF_BASE + longint'(k) * 64'h10_0000 + 64'h4_F800;
+      g_wr[3].u_client.area_base[k] = DPB_BASE + longint'(k) * 64'h10_0000;
+      g_wr[4].u_client.area_base[k] = DPB_BASE + longint'(k) * 64'h10_0000 + 64'h4000;
+      g_wr[5].u_client.area_base[k] = DPB_BASE + longint'(k) * 64'h10_0000 + 64'hF800;
+    end
+    u_axi_mem.mem_fill(BAD_ADDR, 64, 8'hCC);
+  endtask
+
+  // Compare every written byte with the model memory
+  task automatic check_memory(input string phase);
+    int unsigned bad;
+    longint unsigned addr;
+    bad = 0;
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      case (c)
+        0:
+        foreach (g_wr[0].u_client.shadow[a])
+        if (u_axi_mem.mem_read8(a) != g_wr[0].u_client.shadow[a]) bad++;
+        1:
+        foreach (g_wr[1].u_client.shadow[a])
+        if (u_axi_mem.mem_read8(a) != g_wr[1].u_client.shadow[a]) bad++;
+        2:
+        foreach (g_wr[2].u_client.shadow[a])
+        if (u_axi_mem.mem_read8(a) != g_wr[2].u_client.shadow[a]) bad++;
+        3:
+        foreach (g_wr[3].u_client.shadow[a])
+        if (u_axi_mem.mem_read8(a) != g_wr[3].u_client.shadow[a]) bad++;
+        4:
+        foreach (g_wr[4].u_client.shadow[a])
+        if (u_axi_mem.mem_read8(a) != g_wr[4].u_client.shadow[a]) bad++;
+        default:
+        foreach (g_wr[5].u_client.shadow[a])
+        if (u_axi_mem.mem_read8(a) != g_wr[5].u_client.shadow[a]) bad++;
+      endcase
+    end
+    addr = BAD_ADDR;
+    check(bad == 0, $sformatf("%s: written bytes match (%0d differ)", phase, bad));
+    check(u_axi_mem.mem_read8(addr) == 8'hCC, {phase, ": planted write never reached memory"});
+  endtask
+
+  // Client-side results
+  task automatic check_clients(input string phase);
+    int unsigned mismatches;
+    int unsigned client_errors;
+    bit [NUM_JOBS-1:0] err_jobs;
+    bit host_err;
+    mismatches = g_rd[0].u_client.mismatches + g_rd[1].u_client.mismatches +
+        g_rd[2].u_client.mismatches + g_rd[3].u_client.mismatches +
+        g_rd[4].u_client.mismatches + g_rd[5].u_client.mismatches;
+    client_errors = g_rd[0].u_client.errors + g_rd[1].u_client.errors +
+        g_rd[2].u_client.errors + g_rd[3].u_client.errors + g_rd[4].u_client.errors +
+        g_rd[5].u_client.errors + g_wr[0].u_client.errors + g_wr[1].u_client.errors +
+        g_wr[2].u_client.errors + g_wr[3].u_client.errors + g_wr[4].u_client.errors +
+        g_wr[5].u_client.errors;
+    err_jobs = g_rd[1].u_client.err_jobs | g_rd[2].u_client.err_jobs |
+        g_rd[3].u_client.err_jobs | g_rd[4].u_client.err_jobs | g_rd[5].u_client.err_jobs |
+        g_wr[1].u_client.err_jobs | g_wr[2].u_client.err_jobs | g_wr[3].u_client.err_jobs |
+        g_wr[4].u_client.err_jobs | g_wr[5].u_client.err_jobs;
+    host_err = (g_rd[0].u_client.err_bursts + g_wr[0].u_client.err_bursts) != 0;
+    check(mismatches == 0, $sformatf(
+          "%s: read data matches memory (%0d bytes differ)", phase, mismatches));
+    check(client_errors == 0, {phase, ": responses arrive in request order"});
+    check(err_jobs == reported_jobs, $sformatf(
+          "%s: error reports name the failing jobs (saw %h, reported %h)",
+          phase,
+          err_jobs,
+          reported_jobs
+          ));
+    check(host_err == (host_reports != 0), $sformatf(
+          "%s: host errors reported (%0d)", phase, host_reports));
+    check(u_axi_mem.protocol_errors == 0, {phase, ": bursts are 64-byte INCR pairs"});
+  endtask
+
+  task automatic do_reset(input bit with_memory);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    if (with_memory) mem_rst_n <= 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    mem_rst_n <= 1'b1;
+  endtask
+
+  task automatic clear_results();
+    reported_jobs = '0;
+    host_reports = 0;
+    g_rd[0].u_client.err_jobs = '0;
+    g_rd[1].u_client.err_jobs = '0;
+    g_rd[2].u_client.err_jobs = '0;
+    g_rd[3].u_client.err_jobs = '0;
+    g_rd[4].u_client.err_jobs = '0;
+    g_rd[5].u_client.err_jobs = '0;
+    g_rd[0].u_client.err_bursts = 0;
+    g_wr[0].u_client.err_bursts = 0;
+    g_wr[1].u_client.err_jobs = '0;
+    g_wr[2].u_client.err_jobs = '0;
+    g_wr[3].u_client.err_jobs = '0;
+    g_wr[4].u_client.err_jobs = '0;
+    g_wr[5].u_client.err_jobs = '0;
+  endtask
+
+  initial begin
+    int unsigned run_seed;
+    run_seed = 0;
+    void'($value$plusargs("verilator+seed+%d", run_seed));
+    void'($urandom(run_seed));
+    if (!$value$plusargs("CASE=%s", test_case)) test_case = "traffic";
+    $display("tb_mem: case %s", test_case);
+    setup_areas();
+    do_reset(1);
+
+    case (test_case)
+      "traffic": begin
+        $display("  random traffic with error responses on one read area and one write");
+        u_axi_mem.err_range_en = 1;
+        u_axi_mem.err_lo = READ_BASE + 3 * READ_AREA_BYTES;
+        u_axi_mem.err_hi = READ_BASE + 3 * READ_AREA_BYTES + 1023;
+        u_axi_mem.err_range_resp = AXI_RESP_DECERR;
+        u_axi_mem.err_nth_write = 40;
+        u_axi_mem.err_nth_resp = AXI_RESP_SLVERR;
+        u_axi_mem.interleave_pct = 30;
+        run_traffic(6000);
+        drain("traffic");
+        check_clients("traffic");
+        check_memory("traffic");
+        check(u_axi_mem.max_reads_outstanding > 16, $sformatf(
+              "traffic: many reads in flight (%0d)", u_axi_mem.max_reads_outstanding));
+        check(g_rd[5].u_client.issued > g_rd[4].u_client.issued, $sformatf(
+              "traffic: ntv_refc gets the larger share (%0d against %0d)",
+              g_rd[5].u_client.issued,
+              g_rd[4].u_client.issued
+              ));
+      end
+
+      "guard": begin
+        $display("  a write outside its context is dropped and answered with an error");
+        busy_check_on = 0;
+        u_dut.u_mem_check.guard_expected = 1;
+        run_traffic(1000);
+        g_wr[2].u_client.bad_addr  = BAD_ADDR;
+        g_wr[2].u_client.plant_bad = 1;
+        run_traffic(1000);
+        g_wr[4].u_client.bad_addr  = DPB_BASE + 64'h1_0000;
+        g_wr[4].u_client.plant_bad = 1;
+        run_traffic(1000);
+        drain("guard");
+        check_clients("guard");
+        check_memory("guard");
+        check(g_wr[2].u_client.dropped_seen == 1 && g_wr[4].u_client.dropped_seen == 1,
+              "guard: both planted writes answered with an error");
+        check(guard_pulses == 2, $sformatf("guard: two guard faults (%0d)", guard_pulses));
+      end
+
+      "hold": begin
+        int unsigned accepted_at_hold;
+        $display("  hold stops new transactions and the port drains to idle");
+        run_traffic(1500);
+        hold <= 1'b1;
+        repeat (3) @(posedge clk);
+        accepted_at_hold = u_axi_mem.reads_accepted + u_axi_mem.writes_accepted;
+        repeat (2000) @(posedge clk);
+        check(memstat.idle == 1'b1, "hold: idle while held");
+        check(u_axi_mem.reads_accepted + u_axi_mem.writes_accepted <= accepted_at_hold + 8,
+              "hold: no new addresses while held");
+        hold <= 1'b0;
+        run_traffic(1500);
+        drain("hold");
+        check_clients("hold");
+        check_memory("hold");
+      end
+
+      "reset_drain": begin
+        $display("  drain, reset the port alone, traffic from the first cycle after reset");
+        run_traffic(2000);
+        drain("reset_drain first");
+        check_clients("reset_drain first");
+        @(posedge clk);
+        rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        set_clients(1);
+        rst_n <= 1'b1;
+        repeat (3000) @(posedge clk);
+        drain("reset_drain second");
+        check_clients("reset_drain second");
+        check_memory("reset_drain");
+      end
+
+      "reset_mid": begin
+        $display("  reset the port together with the memory model in mid-traffic");
+        busy_check_on = 0;
+        run_traffic(2000);
+        check(total_outstanding() > 0, "reset_mid: traffic in flight at reset");
+        @(posedge clk);
+        rst_n <= 1'b0;
+        mem_rst_n <= 1'b0;
+        repeat (4) @(posedge clk);
+        clear_results();
+        rst_n <= 1'b1;
+        mem_rst_n <= 1'b1;
+        busy_check_on = 1;
+        repeat (3000) @(posedge clk);
+        drain("reset_mid");
+        check_clients("reset_mid");
+      end
+
+      default: begin
+        $display("  unknown case %s", test_case);
+        failures++;
+      end
+    endcase
+
+    $display("tb_mem: %0d reads, %0d writes, %0d error responses, %0d reads in flight at most",
+             u_axi_mem.reads_accepted, u_axi_mem.writes_accepted, u_axi_mem.error_responses,
+             u_axi_mem.max_reads_outstanding);
+    $display("tb_mem: case %s: %0d checks, %0d failed", test_case, checks, failures);
+    if (failures == 0) $display("RESULT PASS");
+    else $display("RESULT FAIL");
+    $finish;
+  end
+
+  // Hang guard
+  initial begin
+    #2000000;
+    $display("tb_mem: time-out");
+    $display("RESULT FAIL");
+    $finish;
+  end
+
+endmodule

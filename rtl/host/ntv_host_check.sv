@@ -1,0 +1,213 @@
+// Host assertions
+module ntv_host_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awready,
+    input logic s_axil_wready,
+    input logic s_axil_arready,
+    input logic s_axil_bvalid,
+    input logic s_axil_bready,
+    input logic [1:0] s_axil_bresp,
+    input logic s_axil_rvalid,
+    input logic s_axil_rready,
+    input logic [AXIL_DATA_W-1:0] s_axil_rdata,
+    input logic stream_valid,
+    input logic stream_ready,
+    input logic stream_is_job,
+    input job_desc_t stream_job,
+    input beat_t stream_data,
+    input logic [5:0] stream_bytes,
+    input logic stream_last,
+    input logic cmd_req_valid,
+    input logic cmd_req_ready,
+    input addr_t cmd_req_addr,
+    input logic dma_req_valid,
+    input logic dma_req_ready,
+    input addr_t dma_req_addr,
+    input logic cpl_req_valid,
+    input logic cpl_req_ready,
+    input addr_t cpl_req_addr,
+    input beat_t cpl_req_data,
+    input strb_t cpl_req_strb,
+    input logic cpl_req_last,
+    input logic pic_valid,
+    input logic pic_ready,
+    input cpl_entry_t pic,
+    input logic job_valid,
+    input logic job_ready,
+    input job_t result_job,
+    input status_e result_status,
+    input logic fence_req,
+    input ctx_t fence_ctx,
+    input logic fence_complete,
+    input logic alloc_valid,
+    input job_t alloc_job,
+    input logic retire,
+    input job_t retire_job,
+    input logic [NUM_JOBS-1:0] job_valid_table,
+    input logic [NUM_JOBS-1:0] job_busy
+);
+
+  // No port takes a transfer in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |->
+    !s_axil_awready && !s_axil_wready && !s_axil_arready && !pic_ready && !job_ready &&
+    !cmd_req_valid && !dma_req_valid && !cpl_req_valid);
+
+  // Register responses hold until taken
+  a_b_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
+      s_axil_bresp
+  ));
+
+  a_r_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
+      s_axil_rdata
+  ));
+
+  // Stream beats hold until taken and carry 1 to 32 bytes
+  a_stream_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid && !stream_ready |=>
+    stream_valid && $stable(
+      stream_is_job
+  ) && $stable(
+      stream_job
+  ) && $stable(
+      stream_data
+  ) && $stable(
+      stream_bytes
+  ) && $stable(
+      stream_last
+  ));
+
+  a_stream_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stream_valid && !stream_is_job |-> stream_bytes >= 6'd1 && stream_bytes <= 6'd32);
+
+  // Memory requests hold until taken
+  a_cmd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cmd_req_valid && !cmd_req_ready |=> cmd_req_valid && $stable(
+      cmd_req_addr
+  ));
+
+  a_dma_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dma_req_valid && !dma_req_ready |=> dma_req_valid && $stable(
+      dma_req_addr
+  ));
+
+  a_cpl_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    cpl_req_valid && !cpl_req_ready |=>
+    cpl_req_valid && $stable(
+      cpl_req_addr
+  ) && $stable(
+      cpl_req_data
+  ) && $stable(
+      cpl_req_strb
+  ) && $stable(
+      cpl_req_last
+  ));
+
+  // Completions from ntv_dpb hold until taken
+  a_pic_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pic_valid && !pic_ready |=> pic_valid && $stable(
+      pic
+  ));
+
+  a_result_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      result_job
+  ) && $stable(
+      result_status
+  ));
+
+  // A result names a job in flight
+  a_result_known :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && job_ready |-> job_valid_table[result_job]);
+
+  // The fence holds its context until every unit is done
+  a_fence_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_req && !fence_complete |=> fence_req && $stable(
+      fence_ctx
+  ));
+
+  // Jobs are allocated to free numbers and retire once, in allocation order, with no traffic left
+  job_t expected_retire;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expected_retire <= '0;
+    end else if (retire) begin
+      expected_retire <= expected_retire + 1'b1;
+    end
+  end
+
+  a_alloc_free :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !job_valid_table[alloc_job]);
+
+  a_retire_once :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    retire |-> job_valid_table[retire_job] && (retire_job == expected_retire) &&
+    !job_busy[retire_job]);
+
+endmodule
+
+bind ntv_host ntv_host_check u_host_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_axil_awready(s_axil_awready),
+    .s_axil_wready(s_axil_wready),
+    .s_axil_arready(s_axil_arready),
+    .s_axil_bvalid(s_axil_bvalid),
+    .s_axil_bready(s_axil_bready),
+    .s_axil_bresp(s_axil_bresp),
+    .s_axil_rvalid(s_axil_rvalid),
+    .s_axil_rready(s_axil_rready),
+    .s_axil_rdata(s_axil_rdata),
+    .stream_valid(stream.valid),
+    .stream_ready(stream.ready),
+    .stream_is_job(stream.is_job),
+    .stream_job(stream.job),
+    .stream_data(stream.data),
+    .stream_bytes(stream.bytes),
+    .stream_last(stream.last),
+    .cmd_req_valid(cmd_rd.req_valid),
+    .cmd_req_ready(cmd_rd.req_ready),
+    .cmd_req_addr(cmd_rd.req_addr),
+    .dma_req_valid(dma_rd.req_valid),
+    .dma_req_ready(dma_rd.req_ready),
+    .dma_req_addr(dma_rd.req_addr),
+    .cpl_req_valid(cpl_wr.req_valid),
+    .cpl_req_ready(cpl_wr.req_ready),
+    .cpl_req_addr(cpl_wr.req_addr),
+    .cpl_req_data(cpl_wr.req_data),
+    .cpl_req_strb(cpl_wr.req_strb),
+    .cpl_req_last(cpl_wr.req_last),
+    .pic_valid(cmpl.pic_valid),
+    .pic_ready(cmpl.pic_ready),
+    .pic(cmpl.pic),
+    .job_valid(cmpl.job_valid),
+    .job_ready(cmpl.job_ready),
+    .result_job(cmpl.job),
+    .result_status(cmpl.status),
+    .fence_req(ctxrst.req),
+    .fence_ctx(ctxrst.ctx),
+    .fence_complete(u_retire.fence_complete),
+    .alloc_valid(u_retire.alloc_valid),
+    .alloc_job(u_retire.alloc_job),
+    .retire(u_retire.retire),
+    .retire_job(u_retire.head),
+    .job_valid_table(u_retire.valid),
+    .job_busy(memstat.job_busy)
+);
