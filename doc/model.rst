@@ -1,0 +1,224 @@
+Reference model
+===============
+
+The reference model is a C++ transaction-level H.264 decoder written from the H.264 specification (ITU-T Rec. H.264). It takes the same command verbs as the hardware and produces what the hardware must write: the syntax ring records of every context, the completion entries, and the decoded pictures. Its front half, in ``dv/model``, parses the byte stream, manages pictures and writes the records. Its back half, in ``dv/model/recon``, reads nothing but those records and reconstructs the pixels, so every record field the back end needs is checked by the pixel comparison with ffmpeg.
+
+Running the model
+-----------------
+
+``make test-model`` builds the model into ``build/model`` and runs its tests. To run the model by hand, give it a command script and an existing output folder::
+
+   build/model/ntv_model commands.txt out/
+
+With ``--bins`` before the script, the model also writes ``cabac_bins.txt``: for every CABAC slice a line ``slice ctx=.. pic=.. first_mb=.. type=.. cabac_init_idc=.. qp=..``, then one line per bin in decoding order, ``D <ctxIdx> <bin>`` for a decision, ``B <bin>`` for a bypass bin and ``T <bin>`` for a terminate bin, each followed by the name of its syntax element (for example ``D 105 1 significant_coeff_flag``), and a closing line ``end bins=.. residual_bins=..`` that counts the slice's bins and those of residual syntax (coded_block_flag, the significance map, coeff_abs_level_minus1 and coeff_sign_flag). A CABAC testbench can replay these requests and compare every bin, and a performance run can divide the residual bins by its cycles.
+
+``ntv_model --headers stream.264`` prints every syntax element of the parameter sets and slice headers, one NAL unit per block, with the element names of the standard.
+
+To compare a ring written by the hardware with the model's, run ``build/model/ntv_ring_diff expected.bin actual.bin``. It splits both byte streams into records and names the first fields that differ in the first record that differs, for example ``coef[26] expected 4:4=1, got 4:20=1``.
+
+Command script
+--------------
+
+Each line holds one verb and its fields. Numbers may be decimal or hexadecimal, may contain underscores, and may end in ``K``, ``M`` or ``G``. A ``#`` starts a comment. Every command retires with exactly one DONE entry, in script order.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verb
+     - Fields
+     - Effect
+   * - ``OPEN``
+     - ``ctx``, ``dpb``, ``slots``, ``ibuf``, ``ibuf_len``, optional ``slot_size`` and ``tag``
+     - Opens the context with no parameter sets and an empty DPB. A context that is already open, ``slots`` outside 3 to 32 or an ``ibuf_len`` below 320 KiB give BAD_COMMAND.
+   * - ``DECODE``
+     - ``ctx``, ``file``, ``tag``
+     - Decodes the whole access units in the file. A relative path is tried from the working folder, then from the script's folder.
+   * - ``FLUSH``
+     - ``ctx``, optional ``tag``
+     - Outputs every waiting picture in POC order and empties the DPB.
+   * - ``CLOSE``
+     - ``ctx``, optional ``tag``
+     - Discards the context's pictures without output and frees the context.
+
+For example::
+
+   OPEN ctx=2 dpb=0x8000_0000 slots=18 ibuf=0x9000_0000 ibuf_len=48M
+   DECODE ctx=2 file=dv/tests/cases/qcif_cbp_ip.264 tag=77
+   FLUSH ctx=2
+   CLOSE ctx=2
+
+Output files
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``records_ctx<N>.bin``
+     - The ring bytes of context N in write order, 32-byte words, without wrap-around
+   * - ``completions.txt``
+     - One line per completion entry, ``PIC ctx=2 tag=77 slot=5 poc=34 struct=frame errmb=0`` or ``DONE ctx=2 tag=77 status=OK slices=15 bad_slices=0``
+   * - ``mb_syntax.txt``
+     - One line per macroblock record (see below)
+   * - ``motion.txt``
+     - One line per decoded macroblock from the reconstruction half: context, picture serial number, ``mb``, ``intra``, and for inter macroblocks each 4x4 block in luma4x4BlkIdx order as ``<blk>=<ref_idx>:<x>,<y>/<ref_idx>:<x>,<y>`` (list 0, then list 1, ``-`` for an unused list), motion vectors in quarter samples
+   * - ``output_ctx<N>.yuv``
+     - Deblocked pictures in output order, one per PIC entry, cropped, planar 4:2:0 (chroma 128 for 4:0:0). Field pairs are interleaved, and an unpaired field fills the lines of both parities. A context that is opened again appends to its file.
+   * - ``predeblock_ctx<N>.yuv``
+     - Pictures before deblocking in decoding order, cropped
+
+A line of ``mb_syntax.txt`` names the context, the picture serial number, ``mb`` (the address), ``x`` and ``y``, the syntax ``type`` (for example ``P_L0_16x16`` or ``B_Skip``), ``class`` (``mb_class_e``), ``qp``, ``cbp``, ``t8x8`` and ``nz`` (the nonzero mask in hexadecimal). Intra macroblocks add ``i16``, ``ichroma`` and the sixteen final ``imodes``. ``MB_INTER`` macroblocks add ``part``, ``pred`` (both partitions), ``sub`` (sub-partition and prediction per 8x8 block), ``ref`` (list 0 then list 1, per 8x8 block) and every nonzero ``mvd<list>[<block>]``. The line ends with ``coefs``, the pair count, and every pair as ``block:position=level``, in record order.
+
+Record contents
+---------------
+
+Records follow the packed structs of ``ntv_pkg`` and the macroblock record rules of the macroblock syntax decoder's notes. The model makes these choices where the layout leaves them open, and the hardware must make the same ones to compare equal.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``pic_rec_t.pic_num``
+     - frame_num of the picture
+   * - ``serial``
+     - Counts the frames of a context from 1, in decoding order. Both fields of a frame share its serial number and slot.
+   * - ``slice_num``
+     - Index of the slice within its picture, from 0, bad slices included
+   * - List entries past ``num_ref_l0`` or ``num_ref_l1``
+     - All zero, ``valid`` clear
+   * - Weight entries
+     - Only with an explicit weight table (``pred_weight_table`` present), with the standard's defaults where a flag is clear; otherwise all zero
+   * - Conceal runs
+     - Written before the slice that follows a gap and before the end record. The reference is the decoded reference frame with the highest serial number, with ``CONCEAL_TEMPORAL``, or none with ``CONCEAL_SPATIAL``. A run longer than 65,535 macroblocks is split.
+   * - ``emap`` of a macroblock
+     - ``EMAP_SUBSTITUTED`` when an inter partition uses a substituted list entry, ``EMAP_ERROR_REF`` when it uses an entry whose picture had errors, otherwise ``EMAP_DECODED``
+
+Picture management follows 8.2.1 (POC types 0 to 2), 8.2.4 (list initialization for P and B frames and modification), 8.2.5 (sliding window, MMCO 1 to 6 and frame_num gaps) and the bumping process of C.4.5.3 with a DPB of min(dpb_size, slots - 2) frames. A non-reference picture that comes first in output order is output without being stored, and this is checked again after every bump. A frame_num gap inserts non-existing frames that point at the slot of the decoded reference frame with the highest serial number. A list entry that names a missing picture gets that same frame with ``substitute`` set. A new picture gets the free slot that was output longest ago, a slot never output counting as oldest and the lowest number winning a tie. A slot is free when no DPB frame that is a reference or waits for output points at it.
+
+Field pictures (PAFF) are decoded unless they use MMCO 5. A field is the second field of a frame when it follows that frame's first field with the opposite parity, the same frame_num and the same reference marking, and is not an IDR picture. The sliding window runs at the first field only. The lists of a field take the frames with a reference field, the current frame's first field included, ordered by FrameNumWrap in a P field and by POC in a B field (the smaller POC of the frame's decoded fields, with entries at or before the current field first in list 0), and pick their fields alternately starting with the current parity (8.2.4.2.2, 8.2.4.2.4 and 8.2.4.2.5). List 1 of a B field that equals list 0 gets its first two entries swapped, as for frames. List modification and MMCO in a field count picture numbers in fields, odd for the current parity (8.2.4.1), and MMCO 1, 2 and 3 act on single fields (8.2.5.4). A second field follows the marking of its first field unless it carries its own MMCO. For frame decoding only frames with both fields marked enter the lists. A field pair is output as one picture with ``struct=pair`` and the smaller of its POCs.
+
+Errors
+------
+
+The model applies the range checks of the NAL parser document (section Range checks) to slice headers and those of the macroblock syntax decoder document (section Errors) to the macroblock layer, including the limits of 16 leading zeros for Exp-Golomb codes in slice data and 17 for level_prefix. A slice ends at the first failing macroblock, and only the macroblocks before it have records. In a CABAC slice a macroblock is committed before its end_of_slice_flag is decoded. A parameter set with a value out of range is dropped, and one that asks for an unsupported tool (a profile other than 66, 77 and 100, 4:2:2 or 4:4:4, more than 8 bits, lossless bypass, more than 16 reference frames, a picture beyond the limits, slice groups) is stored as unusable, so that slices that activate it are bad. A NAL unit with forbidden_zero_bit set is dropped. An SPS is also refused for a context when max_num_ref_frames + 2 exceeds its slots or the slot size it needs exceeds ``slot_size``.
+
+Tables
+------
+
+The CABAC context initialization values are in ``dv/model/tables/cabac_init.txt``, one line per ctxIdx with m,n for I slices and for cabac_init_idc 0, 1 and 2. They are the values of H.264 Tables 9-12 to 9-33. The file was produced by reading the tables compiled into the installed ffmpeg library (libavcodec 61), which hold them in ctxIdx order. The engine self-test checks a few of them (ctxIdx 0, 11 and 399 to 401) against values typed from the standard. Entries the standard leaves undefined for a slice type (ctxIdx 11 to 59 for I slices and ctxIdx 276) are 0,0. The CABAC RTL generates its ROM from this file, and the engine self-test reads it at run time.
+
+rangeTabLPS and transIdxLPS (Tables 9-44 and 9-45), the CAVLC tables (Tables 9-5 and 9-7 to 9-10) and the coded_block_pattern mapping (Table 9-4) were typed from the standard and compared with the same library's tables, and they are equal.
+
+CABAC engine
+------------
+
+``cabac_engine.h`` holds the arithmetic decoding engine of 9.3.1.2 and 9.3.3.2 with a C interface for DPI-C. A handle is created empty, filled with ``ntv_cabac_push_byte`` or ``ntv_cabac_load_file``, started at a bit position with ``ntv_cabac_start`` (the 9-bit offset read), and initialized with ``ntv_cabac_init_contexts(slice_type, cabac_init_idc, SliceQPY)``, where slice_type uses ``slice_type_e`` (0 P, 1 B, 2 I). ``ntv_cabac_decision``, ``ntv_cabac_bypass`` and ``ntv_cabac_terminate`` decode one bin each. ``ntv_cabac_range``, ``ntv_cabac_offset`` and ``ntv_cabac_state`` (pStateIdx in bits 5:0, valMPS in bit 6) read the state. Set ``NTV_CABAC_INIT`` to load the table from another path.
+
+Test streams
+------------
+
+``dv/streams/make_streams.sh`` makes the streams in ``dv/tests/cases`` with ffmpeg's libx264 from its synthetic sources at fixed settings, single-threaded so that the output is repeatable.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Content
+   * - ``qcif_cbp_ip``
+     - Constrained Baseline, I and P, 15 frames, POC type 2
+   * - ``qcif_high_8x8_jvt``
+     - High, 8x8 transforms, the JVT default matrices
+   * - ``qcif_high_8x8_cqm``
+     - High, 8x8 transforms, custom 4x4 and 8x8 matrices that exercise fall-back rule A
+   * - ``qcif_main_refs_b``
+     - Main, four references, B slices with spatial direct, POC type 0
+   * - ``qcif_main_slices``
+     - Main, four slices per picture
+   * - ``qcif_main_wp_pyramid``
+     - Main, explicit weighted prediction, list modification, B pyramid with MMCO 1, temporal direct, implicit bi-prediction weights
+   * - ``gray_crop_high``
+     - High, 4:0:0, 168x120 with cropping
+   * - ``concat_cqm_chroma``
+     - Two High streams in a row that both use SPS 0 and PPS 0, with other matrices and chroma QP offsets (-6 and 3)
+   * - ``qcif_high_cavlc_qp6``
+     - High, CAVLC at QP 6 with level_prefix escapes, P_8x8ref0, 8x8 transforms in B slices
+   * - ``qcif_main_cabac_ip``
+     - Main, CABAC, I and P
+   * - ``qcif_high_cabac_b_wp``
+     - High, CABAC, 8x8 transforms, B pyramid, temporal direct, explicit and implicit weights
+   * - ``qcif_high_cabac_slices``
+     - High, CABAC, three slices per picture, four references, spatial direct, JVT matrices
+   * - ``qcif_main_cabac_qp10``
+     - Main, CABAC at QP 10, long coeff_abs_level_minus1 escapes
+
+The streams before the CABAC ones are CAVLC.
+
+x264 emits little reference marking syntax, so the model carries a small stream writer, ``dv/model/stream_writer.cpp``, which ``make_streams.sh`` also runs. Most of its QCIF streams mix rows of I_PCM macroblocks, whose samples differ from picture to picture, with P_L0_16x16 macroblocks that spread over every list entry, so that a wrong reference shows in the pixels.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Content
+   * - ``written_marking``
+     - MMCO 4, 3, 6, 2, 1 and 5 in turn, list modification by long-term and short-term numbers, a non-reference picture, POC type 0 restarting after MMCO 5
+   * - ``written_gap_poc1``
+     - POC type 1 with a two-entry cycle and offset_for_non_ref_pic, a non-reference picture output ahead of its predecessor, and a frame_num gap of two frames with gaps allowed
+   * - ``written_gap_mmco5``
+     - A frame_num gap of two frames followed by a picture that names a decoded frame by list modification and empties the DPB, gap frames included, with MMCO 5
+   * - ``written_b_lists``
+     - B slices with three entries in both lists, one of them long-term, one B picture between the short-term references and one after all of them, so that list 1 starts as a copy of list 0 and its first two entries are swapped
+   * - ``written_scaling``
+     - High with scaling lists in the SPS and in one of two PPSs, so that fall-back rule B applies, Intra16x16 macroblocks with luma and chroma DC levels, both chroma QP offsets, delta_pic_order_cnt_bottom that makes the bottom POC the smaller one, and constrained intra prediction in a P picture
+   * - ``written_fields``
+     - Field pictures of a 176x160 frame cropped to 144 lines: an IDR top field, P fields with up to four list entries of both parities, list modification by field picture numbers, the sliding window at two reference frames, and a non-reference field pair
+   * - ``written_b_fields``
+     - Field pairs of B fields between and after P field pairs, so that both lists alternate parity, list 1 of the last pair is swapped, and the sliding window drops a frame between the fields of a pair
+   * - ``written_field_marking``
+     - Field pairs with MMCO 4 and MMCO 3 on both fields of a frame, MMCO 6 on both fields of the current frame, long-term fields in the lists, and the sliding window
+   * - ``written_cabac_pcm``
+     - CABAC I slices mixing I_PCM with Intra16x16 macroblocks, so that the engine restarts after every I_PCM macroblock, and a picture split into two slices
+
+Damaged streams
+---------------
+
+``dv/streams/damage.py in.264 out.264 --seed N`` damages slice NAL units of a stream on a fixed seed and leaves the parameter sets alone. With ``--mode noise`` it flips one bit per 200 bytes of a slice, with ``drop`` it removes the slice, with ``truncate`` it cuts the slice at a random length, and ``mixed`` (the default) picks one of these per slice. ``--rate`` is the share of slices damaged (0.2 by default). Beside ``out.264`` it writes ``out.txt`` with one line per NAL unit of the input: its index, type, length and what was done to it (``clean``, ``noise N``, ``drop`` or ``truncate N``). ffmpeg's ``noise`` bitstream filter can be used as well, but its choices depend on the ffmpeg version.
+
+Tests
+-----
+
+``test-model`` runs these cases. Each ends as passed or failed, and the run ends with a ``N passed, N failed`` line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Check
+   * - ``model-records``
+     - A Verilator testbench fills every record and ring entry struct of ``ntv_pkg`` with known field values and compares the bits with the model's packing, then the model round-trips MVD, coefficient, PCM, list, weight and scaling words
+   * - ``model-cabac``
+     - Context initialization values, and 120 random sequences of decisions, bypass and terminate bins encoded by an encoder written from 9.3.4 and decoded back, with Range at least 256 and Offset below Range after every bin
+   * - ``model-headers-<stream>``
+     - Every SPS, PPS and slice header element equals ffmpeg's ``trace_headers`` output
+   * - ``model-pixels-<stream>``
+     - The model's output pictures equal ffmpeg's decode byte for byte, and the DONE entry is OK. For the three field streams only luma is compared, because the model reconstructs each field as a half-height frame, which leaves out the chroma offset for a reference field of the opposite parity.
+   * - ``model-writer``
+     - The stream writer reproduces the committed ``written_*`` streams byte for byte
+   * - ``model-ring-diff``
+     - The ring comparison passes two equal rings and names the coefficient of a ring with one flipped bit
+   * - ``model-damaged``
+     - Every stream above damaged with seed 1 at a rate of 0.3: the model ends within 60 seconds, every command retires with one DONE, and the DECODE ends OK or CONCEALED
+   * - ``model-slots``
+     - Three slots decode a one-reference stream equal to ffmpeg, and four slots refuse a stream with four references, every slice bad and the DONE UNSUPPORTED
+   * - ``model-two-contexts``
+     - Two contexts decode interleaved, a second OPEN and a DECODE on a closed context give BAD_COMMAND, DONE entries come in command order, and both contexts' pictures equal ffmpeg's
+
+Not modelled yet
+----------------
+
+Some paths are decoded by the model but reached by no stream yet, among them 8x8 scaling lists from the SPS, intra 8x8 with constrained intra prediction, and MMCO on a picture whose list also uses a substituted entry. When the second field of a frame repeats the MMCO 6 of its first field, ffmpeg keeps only the second field as a long-term reference, while the model keeps both fields long-term as 8.2.5.4.6 asks. A later list that reaches the first field then differs from ffmpeg, so the committed field streams use no such list.
+
+
+MBAFF pictures and field pictures with MMCO 5 are not decoded. Such slices count as bad slices and their macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.

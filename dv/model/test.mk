@@ -1,0 +1,3 @@
+TESTS += test-model
+test-model:
+	@dv/model/run.sh $(BUILD)/model

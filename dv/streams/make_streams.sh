@@ -1,0 +1,97 @@
+#!/bin/bash
+# Test streams from ffmpeg's synthetic sources and libx264
+#
+# The .264 files in dv/tests/cases are made by this script. Run it again only
+# when a stream definition changes, then commit the new files.
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+out=dv/tests/cases
+mkdir -p "$out"
+
+command -v ffmpeg >/dev/null || { echo "streams: ffmpeg is missing" >&2; exit 1; }
+
+# Encode one stream: name, lavfi source, frame count, x264 options, extra ffmpeg options
+encode() {
+  local name=$1 source=$2 frames=$3 params=$4
+  shift 4
+  echo "streams: $name"
+  ffmpeg -hide_banner -loglevel error -y -f lavfi -i "$source" -frames:v "$frames" \
+    -c:v libx264 -threads 1 -pix_fmt yuv420p "$@" -x264-params "threads=1:$params" \
+    -f h264 "$out/$name.264"
+}
+
+# Custom 4x4 and 8x8 matrices for the concatenation
+cqm_a="cqm4i=6,12,18,24,12,18,24,30,18,24,30,36,24,30,36,42"
+cqm_a="$cqm_a:cqm4p=10,14,18,22,14,18,22,26,18,22,26,30,22,26,30,34"
+cqm_b="cqm4iy=16,20,24,28,20,24,28,32,24,28,32,36,28,32,36,40"
+cqm_b="$cqm_b:cqm4ic=18,18,20,20,18,20,20,22,20,20,22,22,20,22,22,24"
+cqm_b="$cqm_b:cqm4p=12,16,20,24,16,20,24,28,20,24,28,32,24,28,32,36"
+cqm8=$(python3 -c "print(','.join(str(8 + 2 * (i // 8) + 2 * (i % 8)) for i in range(64)))")
+
+# First end-to-end stream: QCIF CAVLC I and P, Constrained Baseline
+encode qcif_cbp_ip "testsrc2=size=176x144:rate=25" 15 \
+  "keyint=30:ref=1:qp=28" -profile:v baseline
+
+# High profile CAVLC with 8x8 transforms and the JVT matrices
+encode qcif_high_8x8_jvt "mandelbrot=size=176x144:rate=25" 12 \
+  "keyint=30:ref=2:qp=26:bframes=0:8x8dct=1:cqm=jvt:cabac=0" -profile:v high
+
+# High profile CAVLC with custom 4x4 and 8x8 matrices
+encode qcif_high_8x8_cqm "testsrc2=size=176x144:rate=25" 12 \
+  "keyint=30:ref=2:qp=24:bframes=0:8x8dct=1:cabac=0:$cqm_a:cqm8=$cqm8" -profile:v high
+
+# Several references and B slices
+encode qcif_main_refs_b "testsrc2=size=176x144:rate=25" 16 \
+  "keyint=30:ref=4:qp=27:bframes=2:b-pyramid=none:cabac=0:weightp=0" -profile:v main
+
+# Multiple slices per picture
+encode qcif_main_slices "mandelbrot=size=176x144:rate=25" 10 \
+  "keyint=30:ref=2:qp=28:bframes=0:slices=4:cabac=0" -profile:v main
+
+# Weighted prediction, B pyramid with temporal direct and implicit weights, list modification
+encode qcif_main_wp_pyramid "mandelbrot=size=176x144:rate=25,fade=in:0:12" 16 \
+  "keyint=30:ref=3:qp=27:bframes=3:b-pyramid=normal:direct=temporal:weightp=2:weightb=1:cabac=0" -profile:v main
+
+# Monochrome with cropping
+encode gray_crop_high "testsrc2=size=168x120:rate=25" 8 \
+  "keyint=30:ref=2:qp=26:bframes=1:8x8dct=1:cabac=0" -profile:v high -pix_fmt gray
+
+# CAVLC at QP 6: level escapes, P_8x8ref0, 8x8 transforms in B slices
+encode qcif_high_cavlc_qp6 "testsrc2=size=176x144:rate=25" 6 \
+  "keyint=30:ref=2:qp=6:bframes=2:8x8dct=1:cabac=0:direct=spatial" -profile:v high
+
+# CABAC: I and P, then High with B pyramid and weights, then slices with the JVT matrices, then low QP
+encode qcif_main_cabac_ip "testsrc2=size=176x144:rate=25" 10 \
+  "keyint=30:ref=1:qp=28:bframes=0" -profile:v main
+encode qcif_high_cabac_b_wp "mandelbrot=size=176x144:rate=25,fade=in:0:12" 16 \
+  "keyint=30:ref=3:qp=26:bframes=3:b-pyramid=normal:direct=temporal:weightp=2:weightb=1:8x8dct=1" -profile:v high
+encode qcif_high_cabac_slices "testsrc2=size=176x144:rate=25" 16 \
+  "keyint=30:ref=4:qp=24:bframes=2:direct=spatial:8x8dct=1:cqm=jvt:slices=3" -profile:v high
+encode qcif_main_cabac_qp10 "testsrc2=size=176x144:rate=25" 4 \
+  "keyint=30:ref=1:qp=10:bframes=0" -profile:v main
+
+# Two streams that both use SPS 0 and PPS 0 with other matrices and chroma QP offsets
+encode concat_part_a "testsrc2=size=176x144:rate=25" 6 \
+  "keyint=30:ref=1:qp=26:bframes=0:8x8dct=1:cabac=0:chroma-qp-offset=-4:$cqm_a:cqm8=$cqm8" -profile:v high
+encode concat_part_b "mandelbrot=size=176x144:rate=25" 6 \
+  "keyint=30:ref=1:qp=30:bframes=0:8x8dct=1:cabac=0:chroma-qp-offset=5:$cqm_b" -profile:v high
+cat "$out/concat_part_a.264" "$out/concat_part_b.264" >"$out/concat_cqm_chroma.264"
+rm "$out/concat_part_a.264" "$out/concat_part_b.264"
+
+# Marking, long-term and POC type 1 cases from the model's own stream writer
+echo "streams: building the stream writer"
+mkdir -p build/model/streams
+g++ -std=c++17 -O2 -Idv/model -o build/model/streams/ntv_stream_writer dv/model/stream_writer.cpp \
+  dv/model/cabac_engine.cpp dv/model/cavlc_tables.cpp
+build/model/streams/ntv_stream_writer marking "$out/written_marking.264"
+build/model/streams/ntv_stream_writer gap "$out/written_gap_poc1.264"
+build/model/streams/ntv_stream_writer cabac_pcm "$out/written_cabac_pcm.264"
+build/model/streams/ntv_stream_writer b_lists "$out/written_b_lists.264"
+build/model/streams/ntv_stream_writer scaling "$out/written_scaling.264"
+build/model/streams/ntv_stream_writer gap_mmco5 "$out/written_gap_mmco5.264"
+build/model/streams/ntv_stream_writer fields "$out/written_fields.264"
+build/model/streams/ntv_stream_writer b_fields "$out/written_b_fields.264"
+build/model/streams/ntv_stream_writer field_marking "$out/written_field_marking.264"
+
+ls -l "$out"/*.264
+echo "streams: done"
