@@ -1,0 +1,235 @@
+Verification
+============
+
+The decoder is checked against a C++ transaction-level reference model that
+is written from the H.264 specification (ITU-T Rec. H.264) and from the record
+and memory formats in ``ntv_pkg``. The model is never derived from the RTL.
+ffmpeg decodes every clean stream as the independent pixel check. The model
+and the design are compared at unit boundaries, so that a mismatch names the
+unit that caused it, and the decoded pictures are compared in memory at the
+top.
+
+Reference model
+---------------
+
+The model has two halves that meet at the syntax ring records. The syntax half
+(``dv/model``) parses the byte stream, parameter sets, slice headers and
+macroblock syntax, does picture management and writes the records as the
+front end would. The reconstruction half (``dv/model/recon``) reads the records
+as ``ntv_bectl`` would and rebuilds every picture.
+
+.. list-table::
+   :header-rows: 1
+
+   * - File
+     - Contents
+   * - ``recon/recon.h``, ``recon.cpp``
+     - ``ntv::Recon``: call ``record()`` with every ring record in order, or
+       ``feed_ring()`` with a whole ring byte stream. ``on_picture`` is
+       called after each end or abort record.
+   * - ``recon/ntv_recon_dpi.h``, ``ntv_recon_dpi.cpp``
+     - The arithmetic of reconstruction as plain C functions (see below).
+   * - ``recon/recon_test.cpp``
+     - Known-answer tests of the functions, and ``--play RING OUT BEFORE
+       MOTION`` which writes deblocked frames in POC order within each IDR
+       period, frames before deblocking in decode order, and the motion of
+       every macroblock.
+
+For each picture the model produces the pixels before and after deblocking,
+the motion vectors and reference indices of every 4x4 block, and the error
+map. It keeps each deblocked picture and its motion per DPB slot, untiled,
+and takes reference and co-located pictures from there by the slot that the
+slice record's lists name.
+
+The reconstruction half covers frame and field pictures in 4:2:0 and 4:0:0:
+intra 4x4, 8x8 and 16x16 with chroma, I_PCM, P and B inter prediction with
+median and directional motion vector prediction, P_Skip, spatial and
+temporal direct, default, explicit and implicit weighted prediction, custom
+scaling matrices, and deblocking with disable_deblocking_filter_idc 0 to 2,
+slice boundaries, filter offsets and both chroma QP offsets. A field picture
+is reconstructed at half height and written into the even or odd lines of
+its slot's frame, and a reference field is read from the lines of its
+parity, with the chroma vector offset of Table 8-10 between fields of
+opposite parity. Direct prediction in a field picture needs a co-located
+picture that was also coded as fields. MBAFF pictures are reported as model
+errors and are not reconstructed yet. No stream reaches explicit weighted
+bi-prediction or concealment yet, so those paths have not been compared with
+ffmpeg.
+
+Concealed macroblocks are reconstructed with the controls that ``ntv_bectl``
+stages for them (``doc/backend.rst``): a temporal run as P_Skip macroblocks
+that read the conceal record's reference picture, a spatial run as intra
+16x16 DC with chroma DC, both in the latest slice and with the QP of the
+macroblock before them. The motion of a temporal run follows the P_Skip rule,
+which must be checked against the ``ntv_mvp`` description once it is written.
+
+``dv/model/ntv_model.cpp`` runs both halves from a file of command verbs
+(``OPEN``, ``DECODE ... file=``, ``FLUSH``, ``CLOSE``) and writes the ring
+records of each context (``records_ctx<N>.bin``), the completion entries and
+the output pictures. The tests below build it with every other
+``dv/model/*.cpp`` file except the tests.
+
+Reference functions for unit testbenches
+----------------------------------------
+
+Every argument is an ``int`` or a fixed-size ``int`` array in raster order, so
+you can import each function through DPI-C, for example:
+
+.. code-block:: systemverilog
+
+   import "DPI-C" function void ntv_itrans_4x4(input int in_coef[16],
+                                               output int out_res[16]);
+
+Add ``dv/model/recon/ntv_recon_dpi.cpp`` to the Verilator command line.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Function
+     - H.264 clause
+   * - ``ntv_chroma_qp``
+     - 8.5.8, Table 8-15
+   * - ``ntv_dequant_4x4``, ``ntv_itrans_4x4``, ``ntv_residual_4x4``
+     - 8.5.12
+   * - ``ntv_dequant_8x8``, ``ntv_itrans_8x8``
+     - 8.5.13
+   * - ``ntv_luma_dc``
+     - 8.5.10
+   * - ``ntv_chroma_dc``
+     - 8.5.11 (4:2:0)
+   * - ``ntv_intra_4x4``
+     - 8.3.1.2
+   * - ``ntv_intra_8x8``
+     - 8.3.2.2, with reference filtering
+   * - ``ntv_intra_16x16``
+     - 8.3.3
+   * - ``ntv_intra_chroma``
+     - 8.3.4 (4:2:0)
+   * - ``ntv_luma_interp``
+     - 8.4.2.2.1, 21x21 window with the block at (2, 2)
+   * - ``ntv_chroma_interp``
+     - 8.4.2.2.2, 9x9 window with the block at (0, 0)
+   * - ``ntv_weight_default``, ``ntv_weight_uni``, ``ntv_weight_bi``
+     - 8.4.2.3
+   * - ``ntv_deblock_alpha``, ``ntv_deblock_beta``, ``ntv_deblock_tc0``
+     - Tables 8-16 and 8-17
+   * - ``ntv_deblock_line``, ``ntv_deblock_edge``
+     - 8.7.2.3 and 8.7.2.4
+
+Scaling lists are passed in raster order, as in the slice record, and a flat
+list is all 16. Neighbor arrays and the availability bits are described in
+the header.
+
+Comparison points
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Point
+     - What is compared
+     - Unit named on a mismatch
+   * - Syntax ring
+     - Every 32-byte word written into the ring region, in write order, with
+       the model's record stream. The job number of picture records is
+       reported once and then masked.
+     - ``ntv_nal``, ``ntv_mbsyn``, ``ntv_dpb``
+   * - ``motion_dbf`` interface
+     - The intra flag, and the reference indices and vectors of both lists
+       for each 4x4 block, matched by picture serial number and macroblock
+       address
+     - ``ntv_mvp``
+   * - ``recon`` buffer interface
+     - The 24 rows each macroblock writes into the deblocking buffer, with the
+       model's pixels before deblocking
+     - ``ntv_intra`` and the stages before it
+   * - DPB slot in memory
+     - At the write response of each PIC entry: the untiled picture against
+       ffmpeg, the error map (all decoded) and the descriptor (size, chroma
+       format, structure, POC and errmb). When the completion monitor reads
+       the entry: the picture against ffmpeg and the model.
+     - ``ntv_dbf``, ``ntv_dpb`` when the earlier points agree
+   * - Completion ring
+     - One DONE per command in order with status OK, errmb of 0 on a clean
+       stream, and as many PIC entries as ffmpeg has frames
+     - ``ntv_host``, ``ntv_dpb``
+   * - AXI write address
+     - Every write falls in the completion ring, the intermediate buffer or
+       the DPB slots that the test registered
+     - ``ntv_mem`` and the writing unit
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Content
+   * - ``recon.functions``
+     - Known answers worked from the clauses above for every reference
+       function: table entries, single-coefficient transforms, flat and
+       ramp neighbors for intra prediction, ramps for interpolation, unit
+       weights, and the strong and normal filters on a small step.
+   * - ``recon.<stream>``
+     - The model's ring of each stream is played through the reconstruction
+       half, and the frames in POC order are compared with ffmpeg's decode by
+       ``dv/scripts/compare_ffmpeg.py``. The streams are the clean frame
+       streams of ``dv/tests/cases``, its written field streams (P and B
+       field pairs) and I_PCM in CABAC, and ten more that the script encodes with libx264
+       into the build folder: explicit weighted P, temporal direct, implicit
+       bi-prediction, a B pyramid with 8x8 transforms, a 200x120 picture with
+       cropping, 4:0:0, constrained intra prediction with filter offsets, a
+       stream with the loop filter disabled and a chroma QP offset, and two
+       CABAC streams (High with B slices and 8x8 transforms, Main with three
+       slices per picture, weighted P and temporal direct). The first
+       picture of each stream is intra, so its pixels before deblocking are
+       also compared with ffmpeg's decode without the loop filter, except
+       when it is a field pair, whose second field predicts from the
+       deblocked first field.
+   * - ``top.selfcheck``, ``top.selfcheck_field``
+     - The testbench untiles a slot image that ``dv/top/tile_frame.py``
+       tiled independently, in both layouts, and must find exactly one
+       difference after one sample is changed.
+   * - ``top.qcif_ip``
+     - The QCIF CAVLC I and P stream (``qcif_cbp_ip``) through the real path:
+       OPEN, DECODE, FLUSH and CLOSE, with every comparison point above.
+   * - ``top.bdelay``
+     - The same stream with write responses delayed by a different amount
+       for every AXI ID (up to 600 cycles), so a PIC entry that overtakes the
+       writes of its picture shows up as a stale slot.
+   * - ``top.long_<stream>``
+     - Every stream of ``dv/tests/cases`` through the real path, with the
+       same checks (``make test-top-long``, not in CI).
+
+Run them with ``make test-recon`` and ``make test-top``. A top-level case
+ends with ``RESULT: FAIL`` when 1,500,000 cycles pass, or 200,000 cycles pass
+without an AXI request from the decoder, so it never hangs.
+
+Design review coverage
+----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Finding
+     - Covered by
+   * - 7, PIC entry before the picture's writes
+     - ``top.bdelay``
+   * - 8, parameter sets re-sent with other matrices
+     - ``recon.concat_cqm_chroma`` for the model, and
+       ``top.long_concat_cqm_chroma`` for the design
+   * - 6, co-located motion for B_Skip
+     - The model's spatial and temporal direct on ``recon.qcif_main_refs_b``
+       and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b`` for
+       the design
+
+Cover points
+------------
+
+The top-level cases must reach every macroblock class of a P picture
+(I4x4, I16x16, P_Skip, and each of the four partition shapes), each 4x4
+intra mode, integer, half and quarter luma positions, every bS value from 0
+to 4, a slice boundary inside a picture, and a PIC entry whose slot was
+written on an ID with a longer write-response delay than the completion
+ring's ID. They are not measured yet.

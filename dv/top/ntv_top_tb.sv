@@ -1,0 +1,933 @@
+// Top-level testbench
+module ntv_top_tb;
+  import ntv_pkg::*;
+
+  // Buffers of the one context under test
+  localparam longint unsigned CMD_BASE = 64'h00_0010_0000;
+  localparam longint unsigned CPL_BASE = 64'h00_0020_0000;
+  localparam longint unsigned STREAM_BASE = 64'h00_1000_0000;
+  localparam longint unsigned DPB_BASE = 64'h00_8000_0000;
+  localparam longint unsigned IBUF_BASE = 64'h00_9000_0000;
+  localparam int unsigned IBUF_BYTES = 4 << 20;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned CTX = 2;
+  localparam int unsigned CMD_ENTRIES = 16;
+  localparam int unsigned CPL_ENTRIES = 64;
+
+  logic clk;
+  logic rst_n;
+  logic irq;
+
+  // AXI4-Lite
+  logic s_axil_awvalid;
+  logic s_axil_awready;
+  logic [AXIL_ADDR_W-1:0] s_axil_awaddr;
+  logic [2:0] s_axil_awprot;
+  logic s_axil_wvalid;
+  logic s_axil_wready;
+  logic [AXIL_DATA_W-1:0] s_axil_wdata;
+  logic [AXIL_DATA_W/8-1:0] s_axil_wstrb;
+  logic s_axil_bvalid;
+  logic s_axil_bready;
+  logic [1:0] s_axil_bresp;
+  logic s_axil_arvalid;
+  logic s_axil_arready;
+  logic [AXIL_ADDR_W-1:0] s_axil_araddr;
+  logic [2:0] s_axil_arprot;
+  logic s_axil_rvalid;
+  logic s_axil_rready;
+  logic [AXIL_DATA_W-1:0] s_axil_rdata;
+  logic [1:0] s_axil_rresp;
+
+  // AXI4
+  logic m_axi_awvalid;
+  logic m_axi_awready;
+  logic [AXI_ID_W-1:0] m_axi_awid;
+  logic [AXI_ADDR_W-1:0] m_axi_awaddr;
+  logic [7:0] m_axi_awlen;
+  logic [2:0] m_axi_awsize;
+  logic [1:0] m_axi_awburst;
+  logic [3:0] m_axi_awcache;
+  logic [2:0] m_axi_awprot;
+  logic m_axi_wvalid;
+  logic m_axi_wready;
+  logic [AXI_DATA_W-1:0] m_axi_wdata;
+  logic [AXI_STRB_W-1:0] m_axi_wstrb;
+  logic m_axi_wlast;
+  logic m_axi_bvalid;
+  logic m_axi_bready;
+  logic [AXI_ID_W-1:0] m_axi_bid;
+  logic [1:0] m_axi_bresp;
+  logic m_axi_arvalid;
+  logic m_axi_arready;
+  logic [AXI_ID_W-1:0] m_axi_arid;
+  logic [AXI_ADDR_W-1:0] m_axi_araddr;
+  logic [7:0] m_axi_arlen;
+  logic [2:0] m_axi_arsize;
+  logic [1:0] m_axi_arburst;
+  logic [3:0] m_axi_arcache;
+  logic [2:0] m_axi_arprot;
+  logic m_axi_rvalid;
+  logic m_axi_rready;
+  logic [AXI_ID_W-1:0] m_axi_rid;
+  logic [AXI_DATA_W-1:0] m_axi_rdata;
+  logic [1:0] m_axi_rresp;
+  logic m_axi_rlast;
+
+  ntv_top u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_awprot(s_axil_awprot),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .s_axil_wstrb(s_axil_wstrb),
+      .s_axil_bvalid(s_axil_bvalid),
+      .s_axil_bready(s_axil_bready),
+      .s_axil_bresp(s_axil_bresp),
+      .s_axil_arvalid(s_axil_arvalid),
+      .s_axil_arready(s_axil_arready),
+      .s_axil_araddr(s_axil_araddr),
+      .s_axil_arprot(s_axil_arprot),
+      .s_axil_rvalid(s_axil_rvalid),
+      .s_axil_rready(s_axil_rready),
+      .s_axil_rdata(s_axil_rdata),
+      .s_axil_rresp(s_axil_rresp),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_awlen(m_axi_awlen),
+      .m_axi_awsize(m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_awcache(m_axi_awcache),
+      .m_axi_awprot(m_axi_awprot),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_arlen(m_axi_arlen),
+      .m_axi_arsize(m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_arcache(m_axi_arcache),
+      .m_axi_arprot(m_axi_arprot),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .irq(irq)
+  );
+
+  ntv_axil_master_bfm #(
+      .ADDR_W(AXIL_ADDR_W),
+      .DATA_W(AXIL_DATA_W)
+  ) u_axil (
+      .clk(clk),
+      .awvalid(s_axil_awvalid),
+      .awready(s_axil_awready),
+      .awaddr(s_axil_awaddr),
+      .awprot(s_axil_awprot),
+      .wvalid(s_axil_wvalid),
+      .wready(s_axil_wready),
+      .wdata(s_axil_wdata),
+      .wstrb(s_axil_wstrb),
+      .bvalid(s_axil_bvalid),
+      .bready(s_axil_bready),
+      .bresp(s_axil_bresp),
+      .arvalid(s_axil_arvalid),
+      .arready(s_axil_arready),
+      .araddr(s_axil_araddr),
+      .arprot(s_axil_arprot),
+      .rvalid(s_axil_rvalid),
+      .rready(s_axil_rready),
+      .rdata(s_axil_rdata),
+      .rresp(s_axil_rresp)
+  );
+
+  ntv_axi_mem_bfm #(
+      .ID_W  (AXI_ID_W),
+      .ADDR_W(AXI_ADDR_W),
+      .DATA_W(AXI_DATA_W)
+  ) u_axi_mem (
+      .clk(clk),
+      .rst_n(rst_n),
+      .awvalid(m_axi_awvalid),
+      .awready(m_axi_awready),
+      .awid(m_axi_awid),
+      .awaddr(m_axi_awaddr),
+      .awlen(m_axi_awlen),
+      .awsize(m_axi_awsize),
+      .awburst(m_axi_awburst),
+      .wvalid(m_axi_wvalid),
+      .wready(m_axi_wready),
+      .wdata(m_axi_wdata),
+      .wstrb(m_axi_wstrb),
+      .wlast(m_axi_wlast),
+      .bvalid(m_axi_bvalid),
+      .bready(m_axi_bready),
+      .bid(m_axi_bid),
+      .bresp(m_axi_bresp),
+      .arvalid(m_axi_arvalid),
+      .arready(m_axi_arready),
+      .arid(m_axi_arid),
+      .araddr(m_axi_araddr),
+      .arlen(m_axi_arlen),
+      .arsize(m_axi_arsize),
+      .arburst(m_axi_arburst),
+      .rvalid(m_axi_rvalid),
+      .rready(m_axi_rready),
+      .rid(m_axi_rid),
+      .rdata(m_axi_rdata),
+      .rresp(m_axi_rresp),
+      .rlast(m_axi_rlast)
+  );
+
+  `include "ntv_cmd_tasks.svh"
+
+  // Clock
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // Test settings from plusargs
+  string test_name;
+  string stream_path;
+  string ffmpeg_path;
+  string model_path;
+  string before_path;
+  string motion_path;
+  string ring_path;
+  int unsigned width = 176;
+  int unsigned height = 144;
+  int unsigned width_mbs;
+  int unsigned height_mbs;
+  int unsigned slot_bytes;
+  int unsigned coded_lines;
+  int unsigned timeout_cycles = 1_500_000;
+  int unsigned stall_cycles = 200_000;
+
+  // Results
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+  longint unsigned cycle = 0;
+  longint unsigned last_activity = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (m_axi_awvalid || m_axi_arvalid) last_activity <= cycle;
+  end
+
+  function automatic void fail(string message);
+    $display("tb_top: ERROR %s", message);
+    errors++;
+  endfunction
+
+  // Expected frames, read once from raw 4:2:0 files
+  typedef byte unsigned frame_t[];
+  frame_t ffmpeg_frames[$];
+  frame_t model_frames [$];
+  frame_t before_frames[$];
+
+  function automatic int load_frames(string path, int unsigned frame_bytes, ref frame_t frames[$]);
+    int fd;
+    int value;
+    frame_t frame;
+    fd = $fopen(path, "rb");
+    if (fd == 0) return -1;
+    forever begin
+      frame = new[frame_bytes];
+      for (int unsigned i = 0; i < frame_bytes; i++) begin
+        value = $fgetc(fd);
+        if (value < 0) begin
+          $fclose(fd);
+          return frames.size();
+        end
+        frame[i] = byte'(value);
+      end
+      frames.push_back(frame);
+    end
+  endfunction
+
+  // Byte offsets within a slot. Without frame_mbs_only_flag a block holds four lines of one
+  // field, so the block row and line come from the field line.
+  bit frame_mbs_only = 1;
+  bit monochrome = 0;
+
+  function automatic longint unsigned luma_offset(int unsigned x, int unsigned y);
+    int unsigned page_columns;
+    int unsigned page_y;
+    int unsigned block_row;
+    int unsigned line;
+    page_columns = (width_mbs + 1) / 2;
+    page_y = y & 31;
+    block_row = frame_mbs_only ? page_y >> 2 : (page_y & 1) * 4 + ((page_y >> 1) >> 2);
+    line = frame_mbs_only ? page_y & 3 : (page_y >> 1) & 3;
+    return longint'(((y >> 5) * page_columns + (x >> 5)) * PAGE_BYTES + PAGE_LUMA_OFFSET +
+                    (block_row * 2 + ((x & 31) >> 4)) * 64 + line * 16 + (x & 15));
+  endfunction
+
+  // Offset of the Cb sample of a chroma pair; Cr follows it
+  function automatic longint unsigned chroma_offset(int unsigned x, int unsigned y);
+    int unsigned page_columns;
+    int unsigned page_y;
+    int unsigned block_row;
+    int unsigned line;
+    page_columns = (width_mbs + 1) / 2;
+    page_y = y & 15;
+    block_row = frame_mbs_only ? page_y >> 2 : (page_y & 1) * 2 + ((page_y >> 1) >> 2);
+    line = frame_mbs_only ? page_y & 3 : (page_y >> 1) & 3;
+    return longint'(((y >> 4) * page_columns + (x >> 4)) * PAGE_BYTES + PAGE_CHROMA_OFFSET +
+                    (block_row * 2 + ((x & 15) >> 3)) * 64 + line * 16 + (x & 7) * 2);
+  endfunction
+
+  // Untile one picture of a slot into a raw frame of the coded size
+  function automatic frame_t read_slot(int unsigned slot);
+    frame_t frame;
+    longint unsigned base;
+    int unsigned coded_width;
+    int unsigned coded_height;
+    int unsigned luma_bytes;
+    coded_width = width_mbs * 16;
+    coded_height = height_mbs * 16;
+    luma_bytes = coded_width * coded_height;
+    base = DPB_BASE + longint'(slot) * slot_bytes;
+    frame = new[luma_bytes * 3 / 2];
+    for (int unsigned y = 0; y < coded_height; y++) begin
+      for (int unsigned x = 0; x < coded_width; x++) begin
+        frame[y*coded_width+x] = u_axi_mem.mem_read8(base + luma_offset(x, y));
+      end
+    end
+    for (int unsigned y = 0; y < coded_height / 2; y++) begin
+      for (int unsigned x = 0; x < coded_width / 2; x++) begin
+        frame[luma_bytes+y*coded_width/2+x] = u_axi_mem.mem_read8(base + chroma_offset(x, y));
+        frame[luma_bytes*5/4+y*coded_width/2+x] =
+            u_axi_mem.mem_read8(base + chroma_offset(x, y) + 1);
+      end
+    end
+    return frame;
+  endfunction
+
+  // Error map and picture descriptor of a slot, which follow the pages
+  function automatic void check_slot_tail(string label, int unsigned slot, int poc);
+    longint unsigned base;
+    longint unsigned map;
+    longint unsigned descriptor;
+    int unsigned pages;
+    int unsigned errored;
+    int descriptor_poc;
+    int descriptor_errmb;
+    int descriptor_width;
+    int descriptor_height;
+    int descriptor_structure;
+    int descriptor_chroma;
+    pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
+    base = DPB_BASE + longint'(slot) * slot_bytes;
+    map = base + longint'(pages) * PAGE_BYTES;
+    errored = 0;
+    for (int unsigned mb = 0; mb < width_mbs * height_mbs; mb++) begin
+      if (u_axi_mem.mem_read8(map + longint'(mb)) != EMAP_DECODED) errored++;
+    end
+    if (errored != 0) fail($sformatf("%s: error map marks %0d macroblocks", label, errored));
+    descriptor = (map + longint'(width_mbs * height_mbs) + 63) & ~longint'(63);
+    descriptor_poc = int'(u_axi_mem.mem_read32(descriptor + 24));
+    descriptor_errmb = int'(u_axi_mem.mem_read32(descriptor + 28));
+    descriptor_width = int'(u_axi_mem.mem_read8(descriptor + 12)) +
+        256 * int'(u_axi_mem.mem_read8(descriptor + 13));
+    descriptor_height = int'(u_axi_mem.mem_read8(descriptor + 14)) +
+        256 * int'(u_axi_mem.mem_read8(descriptor + 15));
+    descriptor_structure = int'(u_axi_mem.mem_read8(descriptor + 10));
+    descriptor_chroma = int'(u_axi_mem.mem_read8(descriptor + 11));
+    if (descriptor_poc != poc || descriptor_errmb != 0 ||
+        descriptor_structure != (frame_mbs_only ? PS_FRAME : PS_PAIR) ||
+        descriptor_chroma != (monochrome ? 0 : 1) || descriptor_width != width_mbs * 16 ||
+        descriptor_height != height_mbs * 16)
+      fail($sformatf(
+           "%s: descriptor %0dx%0d chroma %0d structure %0d poc %0d errmb %0d, PIC entry poc %0d",
+           label,
+           descriptor_width,
+           descriptor_height,
+           descriptor_chroma,
+           descriptor_structure,
+           descriptor_poc,
+           descriptor_errmb,
+           poc
+           ));
+  endfunction
+
+  // Compare a coded-size frame with an expected frame of size w x h; returns the mismatch count
+  function automatic int compare_frame(string label, frame_t actual, frame_t expected,
+                                       int unsigned expected_width, int unsigned expected_height,
+                                       input bit report = 1);
+    int unsigned coded_width;
+    int unsigned coded_height;
+    int unsigned count;
+    int unsigned plane_width;
+    int unsigned plane_height;
+    int unsigned actual_base;
+    int unsigned expected_base;
+    string first;
+    coded_width = width_mbs * 16;
+    coded_height = height_mbs * 16;
+    count = 0;
+    first = "";
+    for (int plane = 0; plane < (monochrome ? 1 : 3); plane++) begin
+      plane_width   = plane == 0 ? expected_width : expected_width / 2;
+      plane_height  = plane == 0 ? expected_height : expected_height / 2;
+      actual_base   = plane == 0 ? 0 : coded_width * coded_height * (plane == 1 ? 4 : 5) / 4;
+      expected_base = plane == 0 ? 0 : expected_width * expected_height * (plane == 1 ? 4 : 5) / 4;
+      for (int unsigned y = 0; y < plane_height; y++) begin
+        for (int unsigned x = 0; x < plane_width; x++) begin
+          byte unsigned got;
+          byte unsigned want;
+          got  = actual[actual_base+y*(plane==0?coded_width : coded_width/2)+x];
+          want = expected[expected_base+y*plane_width+x];
+          if (got != want) begin
+            if (count == 0)
+              first = $sformatf(
+                  "plane %0d x=%0d y=%0d got %0d expected %0d", plane, x, y, got, want
+              );
+            count++;
+          end
+        end
+      end
+    end
+    if (count != 0 && report)
+      fail($sformatf("%s: %0d samples differ, first %s", label, count, first));
+    return count;
+  endfunction
+
+  // Check each picture at the moment its PIC entry becomes visible
+  int unsigned pics_checked = 0;
+
+  task automatic check_pictures();
+    forever begin
+      wait (drv_pics.size() > pics_checked);
+      while (drv_pics.size() > pics_checked) begin
+        drv_pic_t pic;
+        frame_t   frame;
+        pic   = drv_pics[pics_checked];
+        frame = read_slot(pic.slot);
+        checks++;
+        $display("tb_top: picture %0d in slot %0d poc %0d", pics_checked, pic.slot, pic.poc);
+        if (pic.errmb != 0)
+          fail($sformatf("picture %0d reports %0d errored macroblocks", pics_checked, pic.errmb));
+        if (pics_checked < ffmpeg_frames.size()) begin
+          void'(compare_frame(
+              $sformatf(
+                  "picture %0d vs ffmpeg", pics_checked
+              ),
+              frame,
+              ffmpeg_frames[pics_checked],
+              width,
+              height
+          ));
+        end else begin
+          fail($sformatf("picture %0d has no ffmpeg frame", pics_checked));
+        end
+        if (pics_checked < model_frames.size()) begin
+          void'(compare_frame(
+              $sformatf(
+                  "picture %0d vs model", pics_checked
+              ),
+              frame,
+              model_frames[pics_checked],
+              width,
+              height
+          ));
+        end
+        pics_checked++;
+      end
+    end
+  endtask
+
+  // Every write must fall in_buffer the rings and buffers the test registered
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready) begin
+      longint unsigned address;
+      bit in_buffer;
+      address = longint'(m_axi_awaddr);
+      in_buffer = (address >= CPL_BASE && address + 64 <= CPL_BASE + CPL_ENTRIES * 32) ||
+               (address >= IBUF_BASE && address + 64 <= IBUF_BASE + IBUF_BYTES) ||
+               (address >= DPB_BASE && address + 64 <= DPB_BASE + longint'(SLOTS) * slot_bytes);
+      if (!in_buffer) fail($sformatf("write to 0x%0h is outside every registered buffer", address));
+    end
+  end
+
+  // Pair write bursts with their data: ring words are kept in write order, and every burst
+  // waits per ID for its response
+  typedef struct {
+    longint unsigned address;
+    int unsigned id;
+    bit [1:0] halves;
+  } burst_t;
+  burst_t aw_bursts[$];
+  burst_t written[16][$];
+  int unsigned w_beat = 0;
+  logic [255:0] ring_words[$];
+  int unsigned pics_visible = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      aw_bursts.delete();
+      w_beat <= 0;
+    end else begin
+      if (m_axi_awvalid && m_axi_awready) begin
+        burst_t burst;
+        burst.address = longint'(m_axi_awaddr);
+        burst.id = int'(m_axi_awid);
+        burst.halves = '0;
+        aw_bursts.push_back(burst);
+      end
+      if (m_axi_wvalid && m_axi_wready && aw_bursts.size() > 0) begin
+        longint unsigned address;
+        address = aw_bursts[0].address + longint'(w_beat) * 32;
+        if (m_axi_wstrb != '0) aw_bursts[0].halves[w_beat%2] = 1'b1;
+        if (address >= IBUF_BASE + IBUF_RING_OFFSET && address < IBUF_BASE + IBUF_BYTES &&
+            m_axi_wstrb != '0)
+          ring_words.push_back(m_axi_wdata);
+        if (m_axi_wlast) begin
+          written[aw_bursts[0].id].push_back(aw_bursts[0]);
+          void'(aw_bursts.pop_front());
+          w_beat <= 0;
+        end else begin
+          w_beat <= w_beat + 1;
+        end
+      end
+
+      // A PIC entry can become visible once its own write has its response, so every write
+      // of its picture must be in memory by then
+      if (m_axi_bvalid && m_axi_bready && written[m_axi_bid].size() > 0) begin
+        burst_t burst;
+        burst = written[m_axi_bid].pop_front();
+        for (int half = 0; half < 2; half++) begin
+          longint unsigned entry;
+          entry = burst.address + longint'(half) * 32;
+          if (burst.halves[half] && entry >= CPL_BASE && entry < CPL_BASE + CPL_ENTRIES * 32 &&
+              u_axi_mem.mem_read8(
+                  entry
+              ) == CPL_PIC) begin
+            int unsigned slot;
+            slot = int'(u_axi_mem.mem_read8(entry + 3));
+            checks++;
+            check_slot_tail($sformatf(
+                            "slot %0d at the response of PIC entry %0d", slot, pics_visible), slot,
+                            int'(u_axi_mem.mem_read32(entry + 8)));
+            if (pics_visible < ffmpeg_frames.size()) begin
+              void'(compare_frame(
+                  $sformatf(
+                      "slot %0d at the response of PIC entry %0d", slot, pics_visible
+                  ),
+                  read_slot(
+                      slot
+                  ),
+                  ffmpeg_frames[pics_visible],
+                  width,
+                  height
+              ));
+            end
+            pics_visible++;
+          end
+        end
+      end
+    end
+  end
+
+  // Compare the ring words with the model's record stream
+  task automatic check_ring();
+    bit job_reported;
+    int fd;
+    int value;
+    int unsigned word;
+    logic [255:0] expected;
+    if (ring_path == "") return;
+    fd = $fopen(ring_path, "rb");
+    if (fd == 0) begin
+      fail($sformatf("cannot read the model ring %s", ring_path));
+      return;
+    end
+    word = 0;
+    job_reported = 0;
+    forever begin
+      expected = '0;
+      for (int i = 0; i < 32; i++) begin
+        value = $fgetc(fd);
+        if (value < 0) break;
+        expected[8*i+:8] = value[7:0];
+      end
+      if (value < 0) break;
+      checks++;
+      if (word >= ring_words.size()) begin
+        fail($sformatf(
+             "ring: front end wrote %0d words, the model has more (ntv_mbsyn, ntv_dpb)",
+             ring_words.size()
+             ));
+        break;
+      end
+      // Job numbers are compared once and then masked, so that the rest of the ring is still
+      // compared when the host numbers its jobs from another start than the model
+      if (expected[7:0] == REC_PIC && ring_words[word][7:0] == REC_PIC &&
+          ring_words[word][59:56] !== expected[59:56]) begin
+        if (!job_reported)
+          fail($sformatf(
+               "ring: picture record %0d carries job %0d, the model job %0d (ntv_host)",
+               word,
+               ring_words[word][59:56],
+               expected[59:56]
+               ));
+        job_reported = 1;
+        expected[59:56] = ring_words[word][59:56];
+      end
+      if (ring_words[word] !== expected) begin
+        int first_byte;
+        first_byte = 0;
+        while (first_byte < 31 && ring_words[word][8*first_byte+:8] === expected[8*first_byte+:8])
+        first_byte++;
+        fail($sformatf(
+             "ring: word %0d (kind %0d) differs from byte %0d: front end %h, model %h (ntv_mbsyn, ntv_dpb)",
+             word,
+             expected[7:0],
+             first_byte,
+             ring_words[word],
+             expected
+             ));
+        break;
+      end
+      word++;
+    end
+    $fclose(fd);
+    $display("tb_top: ring: %0d words compared", word);
+  endtask
+
+  // Pixels before deblocking: rows the reconstruction stage writes into the deblocking buffer.
+  // The model's frames are in decode order, and picture serial numbers count from 1.
+  logic [127:0] recon_rows[24];
+  bit recon_pending = 0;
+  int unsigned recon_mb = 0;
+  int picture_index = -1;
+  int recon_picture = -1;
+  int unsigned recon_mismatches = 0;
+  int unsigned recon_compared = 0;
+
+  function automatic void check_recon_mb(int picture, int unsigned mb_addr);
+    int unsigned mb_x;
+    int unsigned mb_y;
+    int unsigned coded_width;
+    int unsigned luma_bytes;
+    frame_t expected;
+    if (picture < 0 || picture >= before_frames.size()) return;
+    expected = before_frames[picture];
+    recon_compared++;
+    checks++;
+    coded_width = width_mbs * 16;
+    luma_bytes = coded_width * height_mbs * 16;
+    mb_x = mb_addr % width_mbs;
+    mb_y = mb_addr / width_mbs;
+    for (int row = 0; row < 24; row++) begin
+      for (int i = 0; i < 16; i++) begin
+        byte unsigned got;
+        byte unsigned want;
+        got = recon_rows[row][8*i+:8];
+        if (row < 16) begin
+          want = expected[(mb_y*16+row)*coded_width+mb_x*16+i];
+        end else begin
+          int unsigned base;
+          base = luma_bytes + (i >= 8 ? luma_bytes / 4 : 0);
+          want = expected[base+(mb_y*8+row-16)*(coded_width/2)+mb_x*8+(i%8)];
+        end
+        if (got != want) begin
+          if (recon_mismatches < 5)
+            fail($sformatf(
+                 "ntv_intra: picture %0d macroblock %0d row %0d sample %0d is %0d, model %0d",
+                 picture,
+                 mb_addr,
+                 row,
+                 i,
+                 got,
+                 want
+                 ));
+          recon_mismatches++;
+          return;
+        end
+      end
+    end
+  endfunction
+
+  // Step controls name the macroblock a step holds after the pulse, so they are sampled in the
+  // cycle after it. The rows of the previous macroblock are complete by then, because a write
+  // sampled at the pulse still belongs to it.
+  bit pulse_seen = 0;
+  bit pic_start_seen = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pulse_seen <= 0;
+      pic_start_seen <= 0;
+      recon_pending <= 0;
+    end else begin
+      pic_start_seen <= u_dut.sync.pic_start;
+      if (u_dut.sync.pic_start && !pic_start_seen) begin
+        picture_index <= picture_index + 1;
+        $display("tb_top: back end starts picture %0d (serial %0d) at cycle %0d",
+                 picture_index + 1, u_dut.sync.pic.serial, cycle);
+      end
+      pulse_seen <= u_dut.sync.pulse;
+      if (pulse_seen) begin
+        if (recon_pending && before_frames.size() > 0) check_recon_mb(recon_picture, recon_mb);
+        recon_pending <= u_dut.sync.step_valid[5];
+        recon_mb <= int'(u_dut.sync.step_ctrl[5].rec.mb_addr);
+        recon_picture <= int'(u_dut.sync.pic.serial) - 1;
+      end
+      if (u_dut.recon.wr_en && u_dut.recon.wr_addr < 24)
+        recon_rows[u_dut.recon.wr_addr] <= u_dut.recon.wr_data;
+    end
+  end
+
+  // Motion from ntv_mvp against the model's motion, keyed by picture serial and address
+  typedef int motion_line_t[];
+  motion_line_t model_motion[longint];
+  int unsigned motion_compared = 0;
+  int unsigned motion_mismatches = 0;
+
+  function automatic void load_motion(string path);
+    int fd;
+    int serial;
+    int mb_addr;
+    motion_line_t line;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      fail($sformatf("cannot read model motion from '%s'", path));
+      return;
+    end
+    while ($fscanf(
+        fd, "%d %d", serial, mb_addr
+    ) == 2) begin
+      line = new[97];
+      for (int i = 0; i < 97; i++) void'($fscanf(fd, "%d", line[i]));
+      model_motion[longint'(serial)*65536+mb_addr] = line;
+    end
+    $fclose(fd);
+  endfunction
+
+  function automatic void motion_error(string message);
+    if (motion_mismatches < 10) fail(message);
+    else errors++;
+    motion_mismatches++;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && model_motion.num() > 0 && u_dut.motion_dbf.valid && u_dut.motion_dbf.ready) begin
+      mb_motion_t got;
+      longint key;
+      motion_line_t line;
+      got = u_dut.motion_dbf.motion;
+      key = longint'(u_dut.sync.pic.serial) * 65536 + longint'(got.mb_addr);
+      motion_compared++;
+      if (!model_motion.exists(key)) begin
+        motion_error($sformatf(
+                     "ntv_mvp: picture serial %0d macroblock %0d has no model motion",
+                     u_dut.sync.pic.serial,
+                     got.mb_addr
+                     ));
+      end else begin
+        line = model_motion[key];
+        if (int'(got.intra) != line[0])
+          motion_error($sformatf(
+                       "ntv_mvp: serial %0d macroblock %0d intra flag differs",
+                       u_dut.sync.pic.serial,
+                       got.mb_addr
+                       ));
+        for (int block = 0; block < 16 && line[0] == 0; block++) begin
+          for (int list = 0; list < 2; list++) begin
+            blk_motion_t block_motion;
+            mv_t vector;
+            int want_ref;
+            int want_x;
+            int want_y;
+            block_motion = got.blocks[block];
+            vector = block_motion.mv[list];
+            want_ref = line[1+block*6+list];
+            want_x = line[3+block*6+list*2];
+            want_y = line[4+block*6+list*2];
+            if (block_motion.pred_flags[list] != (want_ref >= 0)) begin
+              motion_error($sformatf(
+                           "ntv_mvp: serial %0d macroblock %0d block %0d list %0d use differs",
+                           u_dut.sync.pic.serial,
+                           got.mb_addr,
+                           block,
+                           list
+                           ));
+            end else if (want_ref >= 0 && (int'(block_motion.ref_idx[list]) != want_ref ||
+                                           int'(vector.x) != want_x || int'(vector.y) != want_y)) begin
+              motion_error($sformatf(
+                           "ntv_mvp: serial %0d macroblock %0d block %0d list %0d is %0d (%0d, %0d), model %0d (%0d, %0d)",
+                           u_dut.sync.pic.serial,
+                           got.mb_addr,
+                           block,
+                           list,
+                           block_motion.ref_idx[list],
+                           vector.x,
+                           vector.y,
+                           want_ref,
+                           want_x,
+                           want_y
+                           ));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Watchdogs end a test that stops making progress
+  task automatic watchdog();
+    forever begin
+      @(posedge clk);
+      if (cycle > timeout_cycles) begin
+        fail($sformatf("watchdog: test not finished after %0d cycles", timeout_cycles));
+        finish_test();
+      end
+      if (cycle - last_activity > stall_cycles) begin
+        fail($sformatf("watchdog: no bus activity for %0d cycles at cycle %0d", stall_cycles, cycle
+             ));
+        finish_test();
+      end
+    end
+  endtask
+
+  task automatic finish_test();
+    if (test_name != "selfcheck") check_ring();
+    $display("tb_top: %0d AXI reads, %0d AXI writes, %0d PIC and %0d DONE entries",
+             u_axi_mem.reads_accepted, u_axi_mem.writes_accepted, drv_pics.size(),
+             drv_dones.size());
+    if (before_path != "")
+      $display(
+          "tb_top: %0d reconstructed macroblocks compared, %0d differ",
+          recon_compared,
+          recon_mismatches
+      );
+    if (motion_path != "")
+      $display(
+          "tb_top: %0d motion records compared, %0d differences", motion_compared, motion_mismatches
+      );
+    if (u_axi_mem.protocol_errors != 0)
+      fail($sformatf("%0d AXI protocol errors", u_axi_mem.protocol_errors));
+    if (drv_errors != 0) fail($sformatf("%0d completion ring errors", drv_errors));
+    if (u_axil.errors != 0) fail($sformatf("%0d register access errors", u_axil.errors));
+    if (checks == 0) fail("nothing was compared");
+    $display("tb_top: %s: %0d cycles, %0d pictures, %0d checks, %0d errors", test_name, cycle,
+             pics_checked, checks, errors);
+    $display("RESULT: %s", errors == 0 ? "PASS" : "FAIL");
+    $finish;
+  endtask
+
+  // Test sequence
+  initial begin
+    int length;
+    bit ok;
+    int unsigned frame_bytes;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "qcif_ip";
+    if (!$value$plusargs("stream=%s", stream_path)) stream_path = "";
+    if (!$value$plusargs("ffmpeg=%s", ffmpeg_path)) ffmpeg_path = "";
+    if (!$value$plusargs("model=%s", model_path)) model_path = "";
+    if (!$value$plusargs("before=%s", before_path)) before_path = "";
+    if (!$value$plusargs("motion=%s", motion_path)) motion_path = "";
+    if (!$value$plusargs("ring=%s", ring_path)) ring_path = "";
+    void'($value$plusargs("width=%d", width));
+    void'($value$plusargs("height=%d", height));
+    void'($value$plusargs("timeout=%d", timeout_cycles));
+    void'($value$plusargs("stall=%d", stall_cycles));
+    if ($test$plusargs("field_layout")) frame_mbs_only = 0;
+    if ($test$plusargs("monochrome")) monochrome = 1;
+    width_mbs  = (width + 15) / 16;
+    height_mbs = (height + 15) / 16;
+    if ($value$plusargs("coded_height=%d", coded_lines)) height_mbs = coded_lines / 16;
+    slot_bytes = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2) * PAGE_BYTES + 64 * 1024;
+    $display("tb_top: test %s, stream %s, %0dx%0d", test_name, stream_path, width, height);
+
+    // Expected pictures
+    frame_bytes = width * height * 3 / 2;
+    if (load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
+      fail($sformatf("cannot read ffmpeg frames from '%s'", ffmpeg_path));
+    if (model_path != "" && load_frames(model_path, frame_bytes, model_frames) <= 0)
+      fail($sformatf("cannot read model frames from '%s'", model_path));
+    frame_bytes = width_mbs * height_mbs * 384;
+    if (before_path != "" && load_frames(before_path, frame_bytes, before_frames) <= 0)
+      fail($sformatf("cannot read model frames before deblocking from '%s'", before_path));
+    if (motion_path != "") load_motion(motion_path);
+    $display("tb_top: %0d ffmpeg frames, %0d model frames", ffmpeg_frames.size(),
+             model_frames.size());
+
+    // Check the untiling against an image tiled by an independent script
+    if (test_name == "selfcheck") begin
+      string image_path;
+      longint unsigned slot_base;
+      int mismatches;
+      if (!$value$plusargs("slot_image=%s", image_path)) image_path = "";
+      slot_base = DPB_BASE + longint'(slot_bytes);
+      if (u_axi_mem.mem_load_file(slot_base, image_path) <= 0) begin
+        fail($sformatf("cannot load the slot image '%s'", image_path));
+      end else if (ffmpeg_frames.size() > 3) begin
+        checks++;
+        void'(compare_frame("tiled frame 3", read_slot(1), ffmpeg_frames[3], width, height));
+        u_axi_mem.mem_write8(slot_base + 2048 + 1024 + 64 * 3 + 16 + 5, u_axi_mem.mem_read8(
+                             slot_base + 2048 + 1024 + 64 * 3 + 16 + 5) ^ 8'h01);
+        mismatches =
+            compare_frame("corrupted frame 3", read_slot(1), ffmpeg_frames[3], width, height, 0);
+        checks++;
+        if (mismatches != 1) fail($sformatf("one corrupted sample shows as %0d", mismatches));
+      end
+      finish_test();
+    end
+
+    // Write responses held back per ID, so that a PIC entry can overtake its picture's writes
+    if (test_name == "bdelay") begin
+      for (int id = 0; id < (1 << AXI_ID_W); id++) u_axi_mem.b_delay[id] = (id * 97) % 600;
+    end
+
+    // Reset with the memory model
+    rst_n = 1'b0;
+    repeat (20) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+    fork
+      watchdog();
+      check_pictures();
+    join_none
+
+    length = u_axi_mem.mem_load_file(STREAM_BASE, stream_path);
+    if (length <= 0) begin
+      fail($sformatf("cannot load stream '%s'", stream_path));
+      finish_test();
+    end
+
+    drv_init(CMD_BASE, CMD_ENTRIES, CPL_BASE, CPL_ENTRIES);
+    fork
+      drv_cpl_monitor();
+    join_none
+    cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
+    cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
+    cmd_flush(CTX, 78, ST_OK);
+    cmd_close(CTX, 79, ST_OK);
+    drv_wait_done(timeout_cycles, ok);
+
+    // Let the monitor take the last entries
+    repeat (2 * drv_poll_cycles) @(posedge clk);
+    if (pics_checked != ffmpeg_frames.size())
+      fail($sformatf("%0d pictures output, ffmpeg has %0d", pics_checked, ffmpeg_frames.size()));
+    finish_test();
+  end
+
+endmodule

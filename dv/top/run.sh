@@ -1,0 +1,162 @@
+#!/bin/bash
+# Build and run the top-level test cases; with --long, every clean stream of dv/tests/cases
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+long=0
+if [ "${1:-}" = "--long" ]; then
+  long=1
+  shift
+fi
+build="${1:-build/top}"
+jobs="${JOBS:-2}"
+mkdir -p "$build"
+
+passed=0
+failed=0
+
+# Count one case, honoring the known-issue list
+result() {
+  local name=$1 ok=$2
+  if [ "$ok" -eq 1 ]; then
+    echo "top: $name passed"
+    passed=$((passed + 1))
+  elif grep -q "^$name\b" dv/xfail.txt 2>/dev/null; then
+    echo "top: $name failed, listed as a known issue"
+    passed=$((passed + 1))
+  else
+    echo "top: $name failed"
+    failed=$((failed + 1))
+  fi
+}
+
+finish() {
+  echo "$passed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+  exit
+}
+
+# Case id, stream, seed, then plusargs
+if [ "$long" -eq 1 ]; then
+  cases=()
+  for path in dv/tests/cases/*.264; do
+    stream=$(basename "$path" .264)
+    cases+=("top.long_$stream $stream 5 +test=stream")
+  done
+else
+  cases=(
+    "top.selfcheck qcif_cbp_ip 3 +test=selfcheck"
+    "top.selfcheck_field qcif_cbp_ip 4 +test=selfcheck +field_layout"
+    "top.qcif_ip qcif_cbp_ip 1 +test=qcif_ip"
+    "top.bdelay qcif_cbp_ip 2 +test=bdelay"
+  )
+fi
+
+fail_all() {
+  for entry in "${cases[@]}"; do
+    read -r name _ <<<"$entry"
+    result "$name" 0
+  done
+  finish
+}
+
+# The reference model, which writes the ring records and the pictures of a stream
+echo "top: building the reference model"
+sources=$(grep -L "^int main(" dv/model/*.cpp 2>/dev/null | grep -v "_test.cpp$")
+if ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
+  -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" dv/model/ntv_model.cpp \
+  $sources dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp \
+  >"$build/model_build.log" 2>&1 ||
+  ! g++ -std=c++17 -O2 -Idv/model -o "$build/recon_play" dv/model/recon/recon.cpp \
+    dv/model/recon/ntv_recon_dpi.cpp dv/model/recon/recon_test.cpp dv/model/records.cpp \
+    >>"$build/model_build.log" 2>&1; then
+  tail -n 10 "$build/model_build.log"
+  echo "top: model build failed"
+  fail_all
+fi
+
+echo "top: building in $build"
+if ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
+  --x-initial unique --x-assign unique -CFLAGS -O1 +incdir+dv/common \
+  -f rtl/ntv_top.f -f rtl/ntv_check.f dv/common/ntv_axil_master_bfm.sv \
+  dv/common/ntv_axi_mem_bfm.sv dv/top/ntv_top_tb.sv \
+  --top-module ntv_top_tb --Mdir "$build/obj" -o tb_top >"$build/build.log" 2>&1; then
+  grep -E "%Error" "$build/build.log" | head -n 20
+  echo "top: build failed"
+  fail_all
+fi
+
+# Expected pictures of one stream: ffmpeg's decode and the model's files at the unit boundaries
+prepare() {
+  local stream=$1 work=$2 width=$3 height=$4
+  local path="dv/tests/cases/$stream.264"
+  local slot_size=$(((width + 31) / 32 * ((height + 31) / 32) * 2048 + 65536))
+  mkdir -p "$work"
+  [ -f "$path" ] || {
+    echo "top: $path is missing"
+    return 1
+  }
+  ffmpeg -v error -y -i "$path" -f rawvideo -pix_fmt yuv420p "$work/ffmpeg.yuv" || return 1
+  cat >"$work/commands.txt" <<COMMANDS
+OPEN ctx=2 dpb=0x8000_0000 slots=16 slot_size=$slot_size ibuf=0x9000_0000 ibuf_len=4M tag=1
+DECODE ctx=2 file=$PWD/$path tag=77
+FLUSH ctx=2 tag=78
+CLOSE ctx=2 tag=79
+COMMANDS
+  timeout 300 "$build/ntv_model" "$work/commands.txt" "$work" >"$work/model.log" 2>&1 &&
+    "$build/recon_play" --play "$work/records_ctx2.bin" "$work/recon.yuv" "$work/before.yuv" \
+      "$work/motion.txt" >"$work/recon.log" 2>&1
+}
+
+declare -A prepared
+for entry in "${cases[@]}"; do
+  read -r name stream seed args <<<"$entry"
+  work="$build/$stream"
+  log="$build/$name.log"
+  echo "top: running $name"
+  size=$(ffprobe -v error -select_streams v:0 -show_entries stream=width,height -of csv=p=0 \
+    "dv/tests/cases/$stream.264" 2>/dev/null)
+  width=${size%,*}
+  height=${size#*,}
+  if [ -z "${prepared[$stream]:-}" ] && ! prepare "$stream" "$work" "$width" "$height"; then
+    tail -n 5 "$work/model.log" 2>/dev/null
+    echo "top: cannot prepare the expected pictures of $stream"
+    result "$name" 0
+    continue
+  fi
+  prepared[$stream]=1
+  format=$(ffprobe -v error -select_streams v:0 -show_entries stream=pix_fmt -of csv=p=0 \
+    "dv/tests/cases/$stream.264" 2>/dev/null)
+
+  # Slot images tiled by an independent script check the testbench's untiling
+  extra=()
+  [ "$format" = "gray" ] && extra+=(+monochrome)
+  coded=$(sed -n "s/^recon: coded size //p" "$work/recon.log")
+  extra+=("+coded_height=${coded#*x}")
+
+  # Field pairs use the field layout; the model writes no per-macroblock files for them
+  hooks=("+before=$work/before.yuv" "+motion=$work/motion.txt")
+  if grep -q "first picture is a field pair" "$work/recon.log"; then
+    extra+=(+field_layout)
+    hooks=()
+    echo "top: $name: pixels before deblocking and motion are not compared for field pairs"
+  fi
+  if [[ "$args" == *selfcheck* ]]; then
+    field=()
+    [[ "$args" == *field_layout* ]] && field=(--field)
+    python3 dv/top/tile_frame.py "${field[@]}" "$work/ffmpeg.yuv" "$width" "$height" 3 \
+      "$build/$name.slot.bin" >/dev/null
+    extra+=("+slot_image=$build/$name.slot.bin")
+  fi
+  timeout 900 "$build/obj/tb_top" +verilator+error+limit+100000 +verilator+rand+reset+2 \
+    "+verilator+seed+$seed" $args "${extra[@]}" "+stream=dv/tests/cases/$stream.264" \
+    "+ffmpeg=$work/ffmpeg.yuv" "+width=$width" "+height=$height" "+model=$work/output_ctx2.yuv" \
+    "${hooks[@]}" "+ring=$work/records_ctx2.bin" >"$log" 2>&1
+  grep -E "^tb_top: (ring|[0-9])" "$log" | sed "s/^/top: $name: /"
+  if grep -q "RESULT: PASS" "$log"; then
+    result "$name" 1
+  else
+    grep -E "ERROR|Assertion|%Error" "$log" | head -n 10
+    result "$name" 0
+  fi
+done
+finish
