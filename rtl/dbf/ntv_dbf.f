@@ -1,1 +1,6 @@
+rtl/dbf/ntv_dbf_pkg.sv
+rtl/dbf/ntv_dbf_filter.sv
+rtl/dbf/ntv_dbf_bs.sv
+rtl/dbf/ntv_dbf_burst.sv
+rtl/dbf/ntv_dbf_gather.sv
 rtl/dbf/ntv_dbf.sv

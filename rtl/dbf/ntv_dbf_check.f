@@ -1,0 +1,1 @@
+rtl/dbf/ntv_dbf_check.sv

@@ -1,1 +1,3 @@
+rtl/intra/ntv_intra_pkg.sv
+rtl/intra/ntv_intra_rows.sv
 rtl/intra/ntv_intra.sv

@@ -1,0 +1,1 @@
+rtl/intra/ntv_intra_check.sv

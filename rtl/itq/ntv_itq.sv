@@ -1,6 +1,7 @@
 // Inverse transform and quantization
 module ntv_itq
   import ntv_pkg::*;
+  import ntv_itq_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -9,11 +10,556 @@ module ntv_itq
     ntv_mbbuf_if.producer resid
 );
 
-  // Placeholder outputs
-  assign sync.itq_ready = '0;
-  assign resid.wr_en = '0;
-  assign resid.wr_addr = '0;
-  assign resid.wr_data = '0;
-  assign resid.wr_bank = '0;
+  // Coefficient words of up to five macroblocks: the one being broadcast and steps 0 to 3
+  localparam int unsigned RING_DEPTH = 256;
+  localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
+  localparam int unsigned MB_WORDS_W = 6;
+  localparam int unsigned SCALING_ADDR_W = SLICE_SLOT_W + 3;
+  localparam int unsigned ITQ_STEP = 3;
+  localparam int unsigned RESID_ROWS = 24;
+  localparam int unsigned TAG_W = 6;
+
+  typedef enum logic [1:0] {
+    S_IDLE,
+    S_LOAD,
+    S_DC,
+    S_XFORM
+  } state_e;
+
+  typedef logic [MB_WORDS_W-1:0] mb_words_t;
+
+  state_e state;
+  logic ready_q;
+  logic bank;
+
+  // Slice parameters by slot
+  slice_rec_t slice_word;
+  logic signed [SLICE_SLOTS-1:0][4:0] cb_offset;
+  logic signed [SLICE_SLOTS-1:0][4:0] cr_offset;
+
+  // Coefficient ring
+  logic coef_word;
+  logic [RING_PTR_W-1:0] wr_ptr;
+  logic [RING_PTR_W-1:0] rd_ptr;
+  mb_words_t incoming_words;
+  mb_words_t [ITQ_STEP:0] step_words;
+  logic [1:0][AXI_DATA_W-1:0] bank_rd_data;
+  logic [1:0][AXI_DATA_W-1:0] ring_rd_data;
+  logic ring_rd_en;
+  logic take_two;
+  logic first_odd;
+  logic second_valid;
+  mb_words_t words_read;
+
+  // Scaling store
+  logic scaling_wr_en;
+  logic [SCALING_ADDR_W-1:0] scaling_wr_addr;
+  logic scaling_rd_en;
+  logic [SCALING_ADDR_W-1:0] scaling_rd_addr;
+  logic [AXI_DATA_W-1:0] scaling_rd_data;
+  scaling_t scaling;
+
+  // Macroblock parameters
+  mb_ctrl_t ctrl;
+  logic intra;
+  logic intra16;
+  logic transform_8x8;
+  qp_t cb_qp;
+  qp_t cr_qp;
+  qp_div_t luma_div;
+  qp_mod_t luma_mod;
+  qp_div_t cb_div;
+  qp_mod_t cb_mod;
+  qp_div_t cr_div;
+  qp_mod_t cr_mod;
+
+  // Load sequencing
+  mb_words_t load_count;
+  mb_words_t load_issue;
+  logic coef_pending;
+  logic scaling_pending;
+  logic [2:0] scaling_index;
+  logic [2:0] scaling_index_q;
+  logic load_done;
+
+  coef_pair_t [2*COEF_PAIRS_PER_WORD-1:0] pairs;
+  logic [8:0] pair_base;
+
+  // Coefficients by block id: luma 0 to 15, then ids 16 to 27
+  coef_t [15:0][15:0] coef_luma;
+  coef_t [11:0][15:0] coef_other;
+
+  // DC results
+  logic dc_start;
+  logic dc_done;
+  dq_t [15:0] luma_dc;
+  dq_t [3:0] cb_dc;
+  dq_t [3:0] cr_dc;
+
+  // 4x4 path
+  logic [4:0] issue4;
+  logic [4:0] issue4_count;
+  logic issue4_valid;
+  logic issue4_chroma;
+  logic [2:0] chroma_item;
+  logic [TAG_W-1:0] issue4_tag;
+  coef_t [15:0] issue4_coef;
+  weight_t [15:0] issue4_weight;
+  qp_div_t issue4_div;
+  qp_mod_t issue4_mod;
+  logic issue4_has_dc;
+  dq_t issue4_dc;
+  logic core4_valid;
+  logic [TAG_W-1:0] core4_tag;
+  res_t [15:0] core4_res;
+  logic [4:0] luma4_retired;
+  logic [3:0] chroma_retired;
+
+  // 8x8 path
+  logic [4:0] issue8;
+  logic issue8_valid;
+  logic [1:0] issue8_block;
+  logic [1:0] issue8_pair;
+  coef_t [1:0][7:0] issue8_coef;
+  weight_t [1:0][7:0] issue8_weight;
+  logic core8_valid;
+  logic [1:0] core8_block;
+  logic [1:0] core8_pair;
+  res_t [1:0][7:0] core8_res;
+  logic [5:0] col8_retired;
+
+  // Residual and row writer
+  res_t [15:0][15:0] res_luma;
+  res_t [7:0][15:0] res_chroma;
+  logic [4:0] write_row;
+  logic [4:0] luma_rows_ready;
+  logic [4:0] chroma_rows_ready;
+  logic row_ready;
+
+  assign sync.itq_ready = ready_q && rst_n;
+  assign ctrl = sync.step_ctrl[ITQ_STEP];
+
+  // Accept record words outside reset only
+  assign coef_word = rst_n && recbc.valid && recbc.kind == BC_MB_COEF;
+  assign scaling_wr_en = rst_n && recbc.valid && recbc.kind == BC_SLICE &&
+      recbc.index >= 6'd1 && recbc.index <= 6'd7;
+  assign scaling_wr_addr = {recbc.slice_slot, recbc.index[2:0]};
+
+  // Keep chroma QP offsets by slot
+  assign slice_word = slice_rec_t'(recbc.data);
+
+  always_ff @(posedge clk) begin
+    if (rst_n && recbc.valid && recbc.kind == BC_SLICE && recbc.index == '0) begin
+      cb_offset[recbc.slice_slot] <= slice_word.chroma_qp_offset;
+      cr_offset[recbc.slice_slot] <= slice_word.second_chroma_qp_offset;
+    end
+  end
+
+  ntv_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(SLICE_SLOTS * 8)
+  ) u_scaling_ram (
+      .clk(clk),
+      .wr_en(scaling_wr_en),
+      .wr_addr(scaling_wr_addr),
+      .wr_data(recbc.data),
+      .rd_en(scaling_rd_en),
+      .rd_addr(scaling_rd_addr),
+      .rd_data(scaling_rd_data)
+  );
+
+  // Even and odd words in two banks, so that two words are read per cycle
+  ntv_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(RING_DEPTH / 2)
+  ) u_coef_even_ram (
+      .clk(clk),
+      .wr_en(coef_word && !wr_ptr[0]),
+      .wr_addr(wr_ptr[RING_PTR_W-1:1]),
+      .wr_data(recbc.data),
+      .rd_en(ring_rd_en),
+      .rd_addr(rd_ptr[RING_PTR_W-1:1] + (RING_PTR_W - 1)'(rd_ptr[0])),
+      .rd_data(bank_rd_data[0])
+  );
+
+  ntv_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(RING_DEPTH / 2)
+  ) u_coef_odd_ram (
+      .clk(clk),
+      .wr_en(coef_word && wr_ptr[0]),
+      .wr_addr(wr_ptr[RING_PTR_W-1:1]),
+      .wr_data(recbc.data),
+      .rd_en(ring_rd_en),
+      .rd_addr(rd_ptr[RING_PTR_W-1:1]),
+      .rd_data(bank_rd_data[1])
+  );
+
+  assign ring_rd_data[0] = first_odd ? bank_rd_data[1] : bank_rd_data[0];
+  assign ring_rd_data[1] = first_odd ? bank_rd_data[0] : bank_rd_data[1];
+
+  // Count words per macroblock and move the counts along with the steps
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      wr_ptr <= '0;
+      incoming_words <= '0;
+      step_words <= '0;
+    end else begin
+      if (coef_word) begin
+        wr_ptr <= wr_ptr + 1'b1;
+      end
+      if (sync.pulse) begin
+        incoming_words <= mb_words_t'(coef_word);
+        step_words <= {step_words[ITQ_STEP-1:0], incoming_words};
+      end else if (coef_word) begin
+        incoming_words <= incoming_words + 1'b1;
+      end
+    end
+  end
+
+  // Sequence one macroblock
+  assign load_done = words_read >= load_count && load_issue >= mb_words_t'(SCALING_WORDS) &&
+      !coef_pending && !scaling_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      state <= S_IDLE;
+      ready_q <= 1'b0;
+      rd_ptr <= '0;
+      load_count <= '0;
+      load_issue <= '0;
+      words_read <= '0;
+      coef_pending <= 1'b0;
+      second_valid <= 1'b0;
+      first_odd <= 1'b0;
+      scaling_pending <= 1'b0;
+      dc_start <= 1'b0;
+    end else begin
+      dc_start <= 1'b0;
+      coef_pending <= ring_rd_en;
+      second_valid <= ring_rd_en && take_two;
+      first_odd <= rd_ptr[0];
+      scaling_pending <= scaling_rd_en;
+      if (ring_rd_en) begin
+        rd_ptr <= rd_ptr + (take_two ? 8'd2 : 8'd1);
+        words_read <= words_read + (take_two ? 6'd2 : 6'd1);
+      end
+      case (state)
+        S_IDLE: begin
+          ready_q <= 1'b1;
+          if (sync.pulse && sync.step_valid[ITQ_STEP-1]) begin
+            state <= S_LOAD;
+            ready_q <= 1'b0;
+            load_count <= step_words[ITQ_STEP-1];
+            load_issue <= '0;
+            words_read <= '0;
+          end
+        end
+        S_LOAD: begin
+          if (scaling_rd_en) begin
+            load_issue <= load_issue + 1'b1;
+          end
+          if (load_done) begin
+            state <= S_DC;
+            dc_start <= 1'b1;
+          end
+        end
+        S_DC: begin
+          if (dc_done) begin
+            state <= S_XFORM;
+          end
+        end
+        S_XFORM: begin
+          if (resid.wr_en && resid.wr_addr == 5'(RESID_ROWS - 1)) begin
+            state   <= S_IDLE;
+            ready_q <= 1'b1;
+          end
+        end
+        default: state <= S_IDLE;
+      endcase
+    end
+  end
+
+  // Toggle the output bank on every pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bank <= 1'b0;
+    end else if (sync.pulse) begin
+      bank <= !bank;
+    end
+  end
+
+  // Issue ring and scaling reads
+  assign ring_rd_en = state == S_LOAD && words_read < load_count;
+  assign take_two = load_count - words_read >= 6'd2;
+  assign scaling_rd_en = state == S_LOAD && load_issue < mb_words_t'(SCALING_WORDS);
+  assign scaling_index = load_issue[2:0];
+  assign scaling_rd_addr = {ctrl.slice_slot, scaling_index + 3'd1};
+
+  always_ff @(posedge clk) begin
+    scaling_index_q <= scaling_index;
+  end
+
+  // Capture scaling words
+  always_ff @(posedge clk) begin
+    if (scaling_pending) begin
+      scaling[scaling_index_q] <= scaling_rd_data;
+    end
+  end
+
+  // Derive QPs of the macroblock
+  always_ff @(posedge clk) begin
+    if (state == S_LOAD) begin
+      intra <= ctrl.rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16};
+      intra16 <= ctrl.rec.mb_class == MB_I16X16;
+      transform_8x8 <= ctrl.rec.transform_8x8;
+      cb_qp <= chroma_qp(ctrl.rec.qp, cb_offset[ctrl.slice_slot]);
+      cr_qp <= chroma_qp(ctrl.rec.qp, cr_offset[ctrl.slice_slot]);
+      luma_div <= qp_div6(ctrl.rec.qp);
+      luma_mod <= qp_mod6(ctrl.rec.qp);
+    end
+  end
+
+  assign cb_div = qp_div6(cb_qp);
+  assign cb_mod = qp_mod6(cb_qp);
+  assign cr_div = qp_div6(cr_qp);
+  assign cr_mod = qp_mod6(cr_qp);
+
+  // Clear, then scatter eight pairs per word, two words per cycle
+  assign pairs  = ring_rd_data;
+
+  // Count pairs so that the padding of the last word is skipped
+  always_ff @(posedge clk) begin
+    if (state != S_LOAD) begin
+      pair_base <= '0;
+    end else if (coef_pending) begin
+      pair_base <= pair_base + 9'(2 * COEF_PAIRS_PER_WORD);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sync.pulse) begin
+      coef_luma  <= '0;
+      coef_other <= '0;
+    end else if (coef_pending) begin
+      for (int p = 0; p < 2 * COEF_PAIRS_PER_WORD; p++) begin
+        logic [5:0] id;
+        id = pairs[p].block + {4'd0, pairs[p].position[5:4]};
+        if ((p < COEF_PAIRS_PER_WORD || second_valid) && pair_base + 9'(p) < ctrl.rec.coef_count) begin
+          if (id < 6'd16) begin
+            coef_luma[id[3:0]][pairs[p].position[3:0]] <= pairs[p].level;
+          end else if (id < 6'd28) begin
+            coef_other[id-6'd16][pairs[p].position[3:0]] <= pairs[p].level;
+          end
+        end
+      end
+    end
+  end
+
+  // DC blocks
+  ntv_itq_dc u_dc (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(dc_start),
+      .luma_coef(coef_other[0]),
+      .cb_coef(coef_other[1][3:0]),
+      .cr_coef(coef_other[2][3:0]),
+      .luma_div(luma_div),
+      .luma_mod(luma_mod),
+      .cb_div(cb_div),
+      .cb_mod(cb_mod),
+      .cr_div(cr_div),
+      .cr_mod(cr_mod),
+      .luma_weight(weight_4x4(scaling, LIST_INTRA_Y, 4'd0)),
+      .cb_weight(weight_4x4(scaling, intra ? 1 : 4, 4'd0)),
+      .cr_weight(weight_4x4(scaling, intra ? 2 : 5, 4'd0)),
+      .done(dc_done),
+      .luma_dc(luma_dc),
+      .cb_dc(cb_dc),
+      .cr_dc(cr_dc)
+  );
+
+  // Issue 4x4 blocks: luma in raster stripes, then chroma Cb, Cb, Cr, Cr per stripe
+  assign issue4_count  = transform_8x8 ? 5'd8 : 5'd24;
+  assign issue4_valid  = state == S_XFORM && issue4 < issue4_count;
+  assign issue4_chroma = transform_8x8 || issue4 >= 5'd16;
+  assign chroma_item   = transform_8x8 ? issue4[2:0] : 3'(issue4 - 5'd16);
+
+  always_comb begin
+    logic [3:0] luma_block;
+    logic [1:0] chroma_block;
+    logic chroma_cr;
+    luma_block = {issue4[3], issue4[1], issue4[2], issue4[0]};
+    chroma_block = {chroma_item[2], chroma_item[0]};
+    chroma_cr = chroma_item[1];
+    if (!issue4_chroma) begin
+      issue4_tag  = {2'b00, issue4[3:0]};
+      issue4_coef = coef_luma[luma_block];
+      for (int k = 0; k < 16; k++) begin
+        issue4_weight[k] = weight_4x4(scaling, intra ? LIST_INTRA_Y : LIST_INTER_Y, 4'(k));
+      end
+      issue4_div = luma_div;
+      issue4_mod = luma_mod;
+      issue4_has_dc = intra16;
+      issue4_dc = luma_dc[issue4[3:0]];
+    end else begin
+      issue4_tag  = {1'b1, chroma_cr, 2'b00, chroma_block};
+      issue4_coef = coef_other[{chroma_cr, !chroma_cr, chroma_block}];
+      for (int k = 0; k < 16; k++) begin
+        issue4_weight[k] = weight_4x4(scaling, (intra ? 1 : 4) + (chroma_cr ? 1 : 0), 4'(k));
+      end
+      issue4_div = chroma_cr ? cr_div : cb_div;
+      issue4_mod = chroma_cr ? cr_mod : cb_mod;
+      issue4_has_dc = 1'b1;
+      issue4_dc = chroma_cr ? cr_dc[chroma_block] : cb_dc[chroma_block];
+    end
+  end
+
+  ntv_itq_core4 #(
+      .TAG_W(TAG_W)
+  ) u_core4 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(sync.flush),
+      .in_valid(issue4_valid),
+      .in_tag(issue4_tag),
+      .in_coef(issue4_coef),
+      .in_weight(issue4_weight),
+      .in_div(issue4_div),
+      .in_mod(issue4_mod),
+      .in_has_dc(issue4_has_dc),
+      .in_dc(issue4_dc),
+      .out_valid(core4_valid),
+      .out_tag(core4_tag),
+      .out_res(core4_res)
+  );
+
+  // Issue 8x8 rows
+  assign issue8_valid = state == S_XFORM && transform_8x8 && issue8 < 5'd16;
+  assign issue8_block = issue8[3:2];
+  assign issue8_pair  = issue8[1:0];
+
+  // Rows 2p and 2p+1 of an 8x8 block are one 4x4 coefficient entry
+  always_comb begin
+    for (int h = 0; h < 2; h++) begin
+      for (int k = 0; k < 8; k++) begin
+        issue8_coef[h][k]   = coef_luma[{issue8_block, issue8_pair}][{1'(h), 3'(k)}];
+        issue8_weight[h][k] = weight_8x8(scaling, !intra, {issue8_pair, 1'(h), 3'(k)});
+      end
+    end
+  end
+
+  ntv_itq_core8 u_core8 (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(sync.flush),
+      .in_valid(issue8_valid),
+      .in_block(issue8_block),
+      .in_pair(issue8_pair),
+      .in_coef(issue8_coef),
+      .in_weight(issue8_weight),
+      .in_div(luma_div),
+      .in_mod(luma_mod),
+      .out_valid(core8_valid),
+      .out_block(core8_block),
+      .out_pair(core8_pair),
+      .out_res(core8_res)
+  );
+
+  // Count issued and retired blocks
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || state != S_XFORM) begin
+      issue4 <= '0;
+      issue8 <= '0;
+      luma4_retired <= '0;
+      chroma_retired <= '0;
+      col8_retired <= '0;
+    end else begin
+      if (issue4_valid) begin
+        issue4 <= issue4 + 1'b1;
+      end
+      if (issue8_valid) begin
+        issue8 <= issue8 + 1'b1;
+      end
+      if (core4_valid && !core4_tag[5]) begin
+        luma4_retired <= luma4_retired + 1'b1;
+      end
+      if (core4_valid && core4_tag[5]) begin
+        chroma_retired <= chroma_retired + 1'b1;
+      end
+      if (core8_valid) begin
+        col8_retired <= col8_retired + 6'd2;
+      end
+    end
+  end
+
+  // Place transform results
+  always_ff @(posedge clk) begin
+    if (core4_valid) begin
+      for (int r = 0; r < 4; r++) begin
+        for (int c = 0; c < 4; c++) begin
+          if (!core4_tag[5]) begin
+            res_luma[{core4_tag[3:2], 2'(r)}][{core4_tag[1:0], 2'(c)}] <= core4_res[r*4+c];
+          end else begin
+            res_chroma[{
+              core4_tag[1], 2'(r)
+            }][{
+              core4_tag[4], core4_tag[0], 2'(c)
+            }] <= core4_res[r*4+c];
+          end
+        end
+      end
+    end
+    if (core8_valid) begin
+      for (int h = 0; h < 2; h++) begin
+        for (int r = 0; r < 8; r++) begin
+          res_luma[{core8_block[1], 3'(r)}][{core8_block[0], core8_pair, 1'(h)}] <= core8_res[h][r];
+        end
+      end
+    end
+  end
+
+  // Release rows as their stripes complete
+  always_comb begin
+    if (transform_8x8) begin
+      luma_rows_ready = col8_retired >= 6'd32 ? 5'd16 : (col8_retired >= 6'd16 ? 5'd8 : 5'd0);
+    end else begin
+      luma_rows_ready = {luma4_retired[4:2], 2'b00};
+    end
+    chroma_rows_ready = {1'b0, chroma_retired[3:2], 2'b00};
+    if (write_row < 5'd16) begin
+      row_ready = write_row < luma_rows_ready;
+    end else begin
+      row_ready = write_row - 5'd16 < chroma_rows_ready;
+    end
+  end
+
+  // Write residual rows
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || state != S_XFORM) begin
+      write_row   <= '0;
+      resid.wr_en <= 1'b0;
+    end else begin
+      resid.wr_en <= 1'b0;
+      if (row_ready && write_row < 5'(RESID_ROWS)) begin
+        resid.wr_en <= 1'b1;
+        write_row   <= write_row + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    resid.wr_addr <= write_row;
+    resid.wr_bank <= bank;
+    if (write_row < 5'd16) begin
+      resid.wr_data <= res_luma[write_row[3:0]];
+    end else begin
+      resid.wr_data <= res_chroma[write_row[2:0]];
+    end
+  end
+
+  // Fields the residual path does not use
+  logic unused;
+  assign unused = ^{ctrl.conceal, ctrl.last_in_pic, slice_word, pairs};
 
 endmodule

@@ -1,0 +1,1 @@
+rtl/itq/ntv_itq_check.sv

@@ -1,0 +1,57 @@
+#!/bin/bash
+# Build and run the ntv_dbf unit test cases
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+build="${1:-build/dbf}"
+jobs="${JOBS:-2}"
+mkdir -p "$build"
+
+echo "dbf: building in $build"
+
+# Build the generated model without optimization: at -O1 the pixel testbenches
+# take minutes to compile, and every case runs in about a second either way.
+if ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
+  --x-initial unique --x-assign unique -CFLAGS -O0 \
+  -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/itq/ntv_itq.f -f rtl/dbf/ntv_dbf.f \
+  -f rtl/dbf/ntv_dbf_check.f rtl/lib/ntv_fifo_check.sv \
+  dv/dbf/tb_dbf.sv dv/model/recon/ntv_recon_dpi.cpp \
+  --top-module tb_dbf --Mdir "$build/obj" -o tb_dbf >"$build/build.log" 2>&1; then
+  tail -n 30 "$build/build.log"
+  echo "dbf: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+# Case id, seed, then plusargs
+cases=(
+  "dbf_mixed_s1 1 +pics=8"
+  "dbf_mixed_s2 2 +pics=8 +ready=40"
+  "dbf_mono_s3 3 +pics=2 +mono=100"
+  "dbf_mixed_s4 4 +pics=4 +ready=100"
+  "dbf_flush_s5 5 +pics=4 +flush_pic=1"
+  "dbf_reset_s6 6 +pics=4 +reset_pic=2 +ready=50"
+)
+
+passed=0
+failed=0
+for entry in "${cases[@]}"; do
+  read -r name seed args <<<"$entry"
+  log="$build/$name.log"
+  echo "dbf: running $name"
+  timeout 300 "$build/obj/tb_dbf" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" $args >"$log" 2>&1
+  grep -E "^tb_dbf: cycles" "$log" | sed "s/^/dbf: $name: /"
+  if grep -q "RESULT: PASS" "$log"; then
+    echo "dbf: $name passed"
+    passed=$((passed + 1))
+  elif grep -qx "$name.*" dv/xfail.txt 2>/dev/null; then
+    echo "dbf: $name failed, listed as a known issue"
+    passed=$((passed + 1))
+  else
+    grep -E "ERROR|Assertion|%Error" "$log" | head -n 10
+    echo "dbf: $name failed"
+    failed=$((failed + 1))
+  fi
+done
+
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

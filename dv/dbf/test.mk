@@ -1,0 +1,3 @@
+TESTS += test-dbf
+test-dbf:
+	@dv/dbf/run.sh $(BUILD)/dbf

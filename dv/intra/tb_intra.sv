@@ -1,0 +1,711 @@
+// ntv_intra testbench
+module tb_intra;
+  import ntv_pkg::*;
+
+  // Reference model
+  import "DPI-C" function void ntv_intra_4x4(
+    input int mode,
+    input int nb[13],
+    input int avail,
+    output int pred[16]
+  );
+  import "DPI-C" function void ntv_intra_8x8(
+    input int mode,
+    input int nb[25],
+    input int avail,
+    output int pred[64]
+  );
+  import "DPI-C" function void ntv_intra_16x16(
+    input int mode,
+    input int top[16],
+    input int left[16],
+    input int corner,
+    input int avail,
+    output int pred[256]
+  );
+  import "DPI-C" function void ntv_intra_chroma(
+    input int mode,
+    input int top[8],
+    input int left[8],
+    input int corner,
+    input int avail,
+    output int pred[64]
+  );
+
+  localparam int AVAIL_LEFT = 1;
+  localparam int AVAIL_TOP = 2;
+  localparam int AVAIL_TOP_RIGHT = 4;
+  localparam int AVAIL_TOP_LEFT = 8;
+  localparam int INTRA_STEP = 5;
+  localparam int MAX_W = 8;
+  localparam int MAX_H = 6;
+
+  typedef int rows_t[24][16];
+
+  // Case settings
+  int seed;
+  int num_pics;
+  int monochrome_percent;
+  int constrained_percent;
+  int reset_pic;
+  int flush_pic;
+  bit no_write_window;
+
+  logic clk;
+  logic rst_n;
+
+  ntv_sync_if sync ();
+  ntv_recbc_if recbc ();
+  ntv_mbbuf_if #(
+      .DATA_W(128),
+      .ADDR_W(5)
+  ) pred ();
+  ntv_mbbuf_if #(
+      .DATA_W(256),
+      .ADDR_W(5)
+  ) resid ();
+  ntv_mbbuf_if #(
+      .DATA_W(128),
+      .ADDR_W(5)
+  ) recon ();
+
+  ntv_intra dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync(sync.intra),
+      .recbc(recbc.sink),
+      .pred(pred.consumer),
+      .resid(resid.consumer),
+      .recon(recon.producer)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // Picture state: reconstruction before deblocking
+  int width;
+  int height;
+  bit monochrome;
+  int pic_luma[MAX_H*16][MAX_W*16];
+  int pic_chroma[2][MAX_H*8][MAX_W*8];
+  bit mb_is_intra[MAX_H*MAX_W];
+  int slice_first;
+  bit slice_constrained;
+
+  // Macroblocks by id
+  mb_ctrl_t mb_ctrl[int];
+  rows_t mb_pred[int];
+  rows_t mb_resid[int];
+  rows_t mb_expected[int];
+  logic [11:0][255:0] mb_pcm[int];
+  int step_id[INTRA_STEP+1];
+
+  // Results
+  int errors;
+  int checked;
+  int cycle;
+  int got[24][16];
+  int got_count[24];
+  int expect_bank;
+  int pulse_cycle;
+  int cycles_max[8];
+  int cycles_sum[8];
+  int cycles_count[8];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Cycles from the pulse that brings a macroblock to its last reconstructed row
+  int last_busy;
+  always @(posedge clk) begin
+    if (rst_n && sync.pulse && sync.step_valid[INTRA_STEP-1]) pulse_cycle <= cycle;
+    if (rst_n && recon.wr_en && recon.wr_addr == 5'd23) last_busy <= cycle - pulse_cycle;
+  end
+
+  // Collect reconstructed rows
+  always @(posedge clk) begin
+    if (rst_n && recon.wr_en) begin
+      if (no_write_window) begin
+        $display("ERROR: recon write after a flush at cycle %0d", cycle);
+        errors++;
+      end else if (step_id[INTRA_STEP] < 0) begin
+        $display("ERROR: recon write for a bubble at cycle %0d", cycle);
+        errors++;
+      end else begin
+        if (recon.wr_bank != expect_bank[0]) begin
+          $display("ERROR: row %0d written to bank %0d", recon.wr_addr, recon.wr_bank);
+          errors++;
+        end
+        for (int c = 0; c < 16; c++) got[recon.wr_addr][c] = int'(recon.wr_data[c*8+:8]);
+        got_count[recon.wr_addr]++;
+      end
+    end
+  end
+
+  // Availability of the neighbor macroblock at an offset, per the slice and constrained intra
+  function automatic bit mb_available(input int addr, input int dx, input int dy, input bit intra);
+    int x;
+    int y;
+    int n;
+    x = addr % width + dx;
+    y = addr / width + dy;
+    if (x < 0 || x >= width || y < 0) return 0;
+    n = y * width + x;
+    if (n >= addr || n < slice_first) return 0;
+    if (intra && slice_constrained && !mb_is_intra[n]) return 0;
+    return 1;
+  endfunction
+
+  // Sample of the picture, or 0 outside it
+  function automatic int luma_at(input int x, input int y);
+    if (x < 0 || y < 0 || x >= width * 16 || y >= height * 16) return 0;
+    return pic_luma[y][x];
+  endfunction
+
+  function automatic int chroma_at(input int c, input int x, input int y);
+    if (x < 0 || y < 0 || x >= width * 8 || y >= height * 8) return 0;
+    return pic_chroma[c][y][x];
+  endfunction
+
+  function automatic int clip(input int value);
+    return value < 0 ? 0 : (value > 255 ? 255 : value);
+  endfunction
+
+  function automatic int random_residual();
+    int pick;
+    pick = $urandom_range(0, 99);
+    if (pick < 40) return 0;
+    if (pick < 95) return $urandom_range(0, 40) - 20;
+    return $urandom_range(0, 1200) - 600;
+  endfunction
+
+  // Luma4x4BlkIdx to position
+  function automatic int block_x(input int b);
+    return ((b >> 2) & 1) * 2 + (b & 1);
+  endfunction
+
+  function automatic int block_y(input int b);
+    return ((b >> 3) & 1) * 2 + ((b >> 1) & 1);
+  endfunction
+
+  // Build one macroblock and its expected reconstruction
+  task automatic make_mb(input int id, input int addr, input int slot);
+    mb_rec_t rec;
+    mb_ctrl_t ctrl;
+    rows_t pred_rows;
+    rows_t resid_rows;
+    rows_t expected;
+    bit intra;
+    bit left;
+    bit top;
+    bit corner;
+    bit right;
+    int mx;
+    int my;
+    int pick;
+    bit conceal;
+
+    mx = addr % width;
+    my = addr / width;
+    rec = mb_rec_t'({8{$urandom()}});
+    rec.kind = REC_MB;
+    rec.mb_addr = 16'(addr);
+    rec.mb_x = 8'(mx);
+    rec.mb_y = 8'(my);
+    pick = $urandom_range(0, 99);
+    if (pick < 25) rec.mb_class = MB_I4X4;
+    else if (pick < 40) rec.mb_class = MB_I8X8;
+    else if (pick < 60) rec.mb_class = MB_I16X16;
+    else if (pick < 85) rec.mb_class = MB_INTER;
+    else if (pick < 92) rec.mb_class = MB_P_SKIP;
+    else rec.mb_class = MB_IPCM;
+    intra = rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM};
+    conceal = rec.mb_class == MB_I16X16 && $urandom_range(0, 4) == 0;
+
+    left = mb_available(addr, -1, 0, intra);
+    top = mb_available(addr, 0, -1, intra);
+    corner = mb_available(addr, -1, -1, intra);
+    right = mb_available(addr, 1, -1, intra);
+
+    // Residual, zero for skipped and PCM macroblocks
+    foreach (resid_rows[r, c]) begin
+      resid_rows[r][c] = (conceal || rec.mb_class inside {MB_P_SKIP, MB_IPCM}) ? 0 : random_residual();
+      pred_rows[r][c] = $urandom_range(0, 255);
+    end
+
+    // Luma
+    if (rec.mb_class == MB_I4X4) begin
+      for (int b = 0; b < 16; b++) begin
+        int bx;
+        int by;
+        int x0;
+        int y0;
+        int nb[13];
+        int out[16];
+        int avail;
+        bit bl;
+        bit bt;
+        bit bc;
+        bit br;
+        int modes[$];
+        bx = block_x(b);
+        by = block_y(b);
+        x0 = mx * 16 + bx * 4;
+        y0 = my * 16 + by * 4;
+        bl = bx > 0 || left;
+        bt = by > 0 || top;
+        bc = (bx > 0 && by > 0) || (bx == 0 && by > 0 && left) || (bx > 0 && by == 0 && top) ||
+            (bx == 0 && by == 0 && corner);
+        if (by == 0) br = bx < 3 ? top : right;
+        else br = bx < 3 && ((by - 1) / 2 * 8 + (bx + 1) / 2 * 4 + (by - 1) % 2 * 2 + (bx + 1) % 2) < b;
+        avail = (bl ? AVAIL_LEFT : 0) | (bt ? AVAIL_TOP : 0) | (br ? AVAIL_TOP_RIGHT : 0) |
+            (bc ? AVAIL_TOP_LEFT : 0);
+        nb[0] = luma_at(x0 - 1, y0 - 1);
+        for (int k = 0; k < 8; k++) nb[1+k] = luma_at(x0 + k, y0 - 1);
+        for (int k = 0; k < 4; k++) nb[9+k] = luma_at(x0 - 1, y0 + k);
+        if (!br) for (int k = 4; k < 8; k++) nb[1+k] = nb[4];
+        modes.push_back(2);
+        if (bt) begin
+          modes.push_back(0);
+          modes.push_back(3);
+          modes.push_back(7);
+        end
+        if (bl) begin
+          modes.push_back(1);
+          modes.push_back(8);
+        end
+        if (bl && bt && bc) begin
+          modes.push_back(4);
+          modes.push_back(5);
+          modes.push_back(6);
+        end
+        rec.intra_modes[b] = 4'(modes[$urandom_range(0, modes.size() - 1)]);
+        ntv_intra_4x4(int'(rec.intra_modes[b]), nb, avail, out);
+        for (int k = 0; k < 16; k++) begin
+          int value;
+          value = clip(out[k] + resid_rows[by*4+k/4][bx*4+k%4]);
+          pic_luma[y0+k/4][x0+k%4] = value;
+          expected[by*4+k/4][bx*4+k%4] = value;
+        end
+      end
+    end else if (rec.mb_class == MB_I8X8) begin
+      for (int b = 0; b < 4; b++) begin
+        int bx;
+        int by;
+        int x0;
+        int y0;
+        int nb[25];
+        int out[64];
+        int avail;
+        bit bl;
+        bit bt;
+        bit bc;
+        bit br;
+        int modes[$];
+        bx = b % 2;
+        by = b / 2;
+        x0 = mx * 16 + bx * 8;
+        y0 = my * 16 + by * 8;
+        bl = bx > 0 || left;
+        bt = by > 0 || top;
+        bc = (bx > 0 && by > 0) || (bx == 0 && by > 0 && left) || (bx > 0 && by == 0 && top) ||
+            (bx == 0 && by == 0 && corner);
+        if (by == 0) br = bx == 0 ? top : right;
+        else br = bx == 0;
+        avail = (bl ? AVAIL_LEFT : 0) | (bt ? AVAIL_TOP : 0) | (br ? AVAIL_TOP_RIGHT : 0) |
+            (bc ? AVAIL_TOP_LEFT : 0);
+        nb[0] = luma_at(x0 - 1, y0 - 1);
+        for (int k = 0; k < 16; k++) nb[1+k] = luma_at(x0 + k, y0 - 1);
+        for (int k = 0; k < 8; k++) nb[17+k] = luma_at(x0 - 1, y0 + k);
+        modes.push_back(2);
+        if (bt) begin
+          modes.push_back(0);
+          modes.push_back(3);
+          modes.push_back(7);
+        end
+        if (bl) begin
+          modes.push_back(1);
+          modes.push_back(8);
+        end
+        if (bl && bt && bc) begin
+          modes.push_back(4);
+          modes.push_back(5);
+          modes.push_back(6);
+        end
+        pick = modes[$urandom_range(0, modes.size() - 1)];
+        for (int k = 0; k < 4; k++) rec.intra_modes[4*b+k] = 4'(pick);
+        ntv_intra_8x8(pick, nb, avail, out);
+        for (int k = 0; k < 64; k++) begin
+          int value;
+          value = clip(out[k] + resid_rows[by*8+k/8][bx*8+k%8]);
+          pic_luma[y0+k/8][x0+k%8] = value;
+          expected[by*8+k/8][bx*8+k%8] = value;
+        end
+      end
+    end else if (rec.mb_class == MB_I16X16) begin
+      int topv[16];
+      int leftv[16];
+      int out[256];
+      int modes[$];
+      for (int k = 0; k < 16; k++) begin
+        topv[k] = luma_at(mx * 16 + k, my * 16 - 1);
+        leftv[k] = luma_at(mx * 16 - 1, my * 16 + k);
+      end
+      modes.push_back(2);
+      if (top) modes.push_back(0);
+      if (left) modes.push_back(1);
+      if (top && left && corner) modes.push_back(3);
+      rec.intra16_mode = conceal ? 2'd2 : 2'(modes[$urandom_range(0, modes.size() - 1)]);
+      ntv_intra_16x16(int'(rec.intra16_mode), topv, leftv, luma_at(mx * 16 - 1, my * 16 - 1),
+                      (left ? AVAIL_LEFT : 0) | (top ? AVAIL_TOP : 0) | (corner ? AVAIL_TOP_LEFT : 0),
+                      out);
+      for (int k = 0; k < 256; k++) expected[k/16][k%16] = clip(out[k] + resid_rows[k/16][k%16]);
+    end else if (rec.mb_class == MB_IPCM) begin
+      for (int r = 0; r < 24; r++) for (int c = 0; c < 16; c++) expected[r][c] = $urandom_range(0, 255);
+    end else begin
+      for (int r = 0; r < 16; r++) for (int c = 0; c < 16; c++) expected[r][c] = clip(pred_rows[r][c] + resid_rows[r][c]);
+    end
+
+    // Chroma
+    if (intra && rec.mb_class != MB_IPCM) begin
+      int modes[$];
+      modes.push_back(0);
+      if (left) modes.push_back(1);
+      if (top) modes.push_back(2);
+      if (top && left && corner) modes.push_back(3);
+      rec.intra_chroma_mode = conceal ? 2'd0 : 2'(modes[$urandom_range(0, modes.size() - 1)]);
+    end
+    for (int c = 0; c < 2; c++) begin
+      if (monochrome) begin
+        for (int r = 0; r < 8; r++) for (int x = 0; x < 8; x++) expected[16+r][c*8+x] = 128;
+      end else if (intra && rec.mb_class != MB_IPCM) begin
+        int topv[8];
+        int leftv[8];
+        int out[64];
+        for (int k = 0; k < 8; k++) begin
+          topv[k] = chroma_at(c, mx * 8 + k, my * 8 - 1);
+          leftv[k] = chroma_at(c, mx * 8 - 1, my * 8 + k);
+        end
+        ntv_intra_chroma(int'(rec.intra_chroma_mode), topv, leftv, chroma_at(c, mx * 8 - 1, my * 8 - 1),
+                         (left ? AVAIL_LEFT : 0) | (top ? AVAIL_TOP : 0) | (corner ? AVAIL_TOP_LEFT : 0),
+                         out);
+        for (int k = 0; k < 64; k++) expected[16+k/8][c*8+k%8] = clip(out[k] + resid_rows[16+k/8][c*8+k%8]);
+      end else if (!intra) begin
+        for (int r = 0; r < 8; r++) for (int x = 0; x < 8; x++) expected[16+r][c*8+x] = clip(pred_rows[16+r][c*8+x] + resid_rows[16+r][c*8+x]);
+      end
+    end
+
+    // PCM words: luma raster, then Cb, then Cr
+    if (rec.mb_class == MB_IPCM) begin
+      logic [11:0][255:0] words;
+      for (int w = 0; w < 12; w++) begin
+        logic [255:0] word;
+        for (int b = 0; b < 32; b++) begin
+          int k;
+          k = w * 32 + b;
+          if (k < 256) word[b*8+:8] = 8'(expected[k/16][k%16]);
+          else if (k < 320) word[b*8+:8] = 8'(expected[16+(k-256)/8][(k-256)%8]);
+          else word[b*8+:8] = 8'(expected[16+(k-320)/8][8+(k-320)%8]);
+        end
+        words[w] = word;
+      end
+      mb_pcm[id] = words;
+      if (monochrome) for (int r = 16; r < 24; r++) for (int c = 0; c < 16; c++) expected[r][c] = 128;
+    end
+
+    // Keep the picture for later neighbors
+    for (int r = 0; r < 16; r++) for (int c = 0; c < 16; c++) pic_luma[my*16+r][mx*16+c] = expected[r][c];
+    for (int r = 0; r < 8; r++) begin
+      for (int c = 0; c < 8; c++) begin
+        pic_chroma[0][my*8+r][mx*8+c] = expected[16+r][c];
+        pic_chroma[1][my*8+r][mx*8+c] = expected[16+r][8+c];
+      end
+    end
+    mb_is_intra[addr] = intra;
+
+    ctrl = '0;
+    ctrl.slice_slot = 3'(slot);
+    ctrl.conceal = conceal ? CONCEAL_SPATIAL : CONCEAL_NONE;
+    if (conceal) rec.emap = EMAP_CONCEALED;
+    ctrl.rec = rec;
+    mb_ctrl[id] = ctrl;
+    mb_pred[id] = pred_rows;
+    mb_resid[id] = resid_rows;
+    mb_expected[id] = expected;
+  endtask
+
+  // Drive one broadcast word from the falling edge
+  task automatic send_word(input bc_kind_e kind, input int index, input int slot,
+                           input logic [255:0] data, input bit last);
+    recbc.valid = 1'b1;
+    recbc.kind = kind;
+    recbc.index = 6'(index);
+    recbc.slice_slot = 3'(slot);
+    recbc.data = data;
+    recbc.last = last;
+    @(negedge clk);
+    recbc.valid = 1'b0;
+  endtask
+
+  // Write the residual of step 3 and the prediction of step 4 for this step
+  task automatic write_buffers();
+    int resid_id;
+    int pred_id;
+    resid_id = step_id[3];
+    pred_id = step_id[4];
+    for (int r = 0; r < 24; r++) begin
+      resid.wr_en = resid_id >= 0;
+      resid.wr_addr = 5'(r);
+      resid.wr_bank = expect_bank[0];
+      pred.wr_en = pred_id >= 0;
+      pred.wr_addr = 5'(r);
+      pred.wr_bank = expect_bank[0];
+      for (int c = 0; c < 16; c++) begin
+        resid.wr_data[c*16+:16] = resid_id >= 0 ? 16'(mb_resid[resid_id][r][c]) : 16'h0;
+        pred.wr_data[c*8+:8] = pred_id >= 0 ? 8'(mb_pred[pred_id][r][c]) : 8'h0;
+      end
+      @(negedge clk);
+    end
+    resid.wr_en = 1'b0;
+    pred.wr_en = 1'b0;
+  endtask
+
+  // Compare the rows of the macroblock that leaves step 5
+  task automatic check_step5();
+    int id;
+    int bad;
+    int cls;
+    id = step_id[INTRA_STEP];
+    if (id < 0) return;
+    bad = 0;
+    for (int r = 0; r < 24; r++) begin
+      if (got_count[r] != 1) begin
+        if (bad < 4) $display("ERROR: mb %0d row %0d written %0d times", id, r, got_count[r]);
+        bad++;
+        continue;
+      end
+      for (int c = 0; c < 16; c++) begin
+        if (got[r][c] != mb_expected[id][r][c]) begin
+          if (bad < 6) begin
+            $display("ERROR: mb %0d (%0d,%0d) class %0d modes16 %0d chroma %0d row %0d col %0d got %0d expected %0d",
+                     id, mb_ctrl[id].rec.mb_x, mb_ctrl[id].rec.mb_y, mb_ctrl[id].rec.mb_class,
+                     mb_ctrl[id].rec.intra16_mode, mb_ctrl[id].rec.intra_chroma_mode, r, c,
+                     got[r][c], mb_expected[id][r][c]);
+          end
+          bad++;
+        end
+      end
+    end
+    if (bad != 0) begin
+      $display("ERROR: mb %0d modes %h, left %0d top %0d", id, mb_ctrl[id].rec.intra_modes,
+               mb_available(int'(mb_ctrl[id].rec.mb_addr), -1, 0, 1'b1),
+               mb_available(int'(mb_ctrl[id].rec.mb_addr), 0, -1, 1'b1));
+      for (int r = 0; r < 16; r++) begin
+        string line;
+        line = $sformatf("row %2d:", r);
+        for (int c = 0; c < 16; c++) line = {line, $sformatf(" %3d/%3d", got[r][c], mb_expected[id][r][c])};
+        $display("%s", line);
+      end
+      errors++;
+    end
+    checked++;
+    cls = int'(mb_ctrl[id].rec.mb_class);
+    cycles_count[cls]++;
+    cycles_sum[cls] += last_busy;
+    if (last_busy > cycles_max[cls]) cycles_max[cls] = last_busy;
+    mb_ctrl.delete(id);
+    mb_pred.delete(id);
+    mb_resid.delete(id);
+    mb_expected.delete(id);
+  endtask
+
+  // Raise one pulse and move the steps
+  task automatic pulse(input int staged_id);
+    @(negedge clk);
+    while (sync.intra_ready !== 1'b1) @(negedge clk);
+    repeat ($urandom_range(0, 2)) @(negedge clk);
+    check_step5();
+    sync.pulse = 1'b1;
+    @(negedge clk);
+    sync.pulse = 1'b0;
+    for (int s = INTRA_STEP; s > 0; s--) step_id[s] = step_id[s-1];
+    step_id[0] = staged_id;
+    sync.step_valid = {sync.step_valid[BE_STEPS-2:0], staged_id >= 0};
+    sync.step_ctrl = {sync.step_ctrl[BE_STEPS-2:0], staged_id >= 0 ? mb_ctrl[staged_id] : mb_ctrl_t'(0)};
+    expect_bank++;
+    foreach (got_count[r]) got_count[r] = 0;
+  endtask
+
+  initial begin
+    int slot;
+    int next_id;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("pics=%d", num_pics)) num_pics = 4;
+    if (!$value$plusargs("mono=%d", monochrome_percent)) monochrome_percent = 0;
+    if (!$value$plusargs("constrained=%d", constrained_percent)) constrained_percent = 30;
+    if (!$value$plusargs("reset_pic=%d", reset_pic)) reset_pic = -1;
+    if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
+    no_write_window = 1'b0;
+    void'($urandom(seed));
+    $display("tb_intra: seed %0d, %0d pictures", seed, num_pics);
+
+    errors = 0;
+    checked = 0;
+    cycle = 0;
+    expect_bank = 0;
+    foreach (cycles_max[k]) begin
+      cycles_max[k] = 0;
+      cycles_sum[k] = 0;
+      cycles_count[k] = 0;
+    end
+    foreach (step_id[s]) step_id[s] = -1;
+    rst_n = 1'b0;
+    sync.pic_start = 1'b0;
+    sync.pic = '0;
+    sync.pulse = 1'b0;
+    sync.step_valid = '0;
+    sync.step_ctrl = '0;
+    sync.flush = 1'b0;
+    recbc.valid = 1'b0;
+    recbc.kind = BC_PIC;
+    recbc.index = '0;
+    recbc.slice_slot = '0;
+    recbc.data = '0;
+    recbc.last = 1'b0;
+    resid.wr_en = 1'b0;
+    resid.wr_addr = '0;
+    resid.wr_data = '0;
+    resid.wr_bank = 1'b0;
+    pred.wr_en = 1'b0;
+    pred.wr_addr = '0;
+    pred.wr_data = '0;
+    pred.wr_bank = 1'b0;
+    repeat (5) @(negedge clk);
+    if (sync.intra_ready !== 1'b0) begin
+      $display("ERROR: intra_ready high in reset");
+      errors++;
+    end
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    slot = 0;
+    next_id = 0;
+    for (int p = 0; p < num_pics; p++) begin
+      pic_rec_t pic;
+      int slice_left;
+      int abandon_at;
+      width = $urandom_range(2, MAX_W);
+      height = $urandom_range(2, MAX_H);
+      monochrome = $urandom_range(0, 99) < monochrome_percent;
+      pic = '0;
+      pic.kind = REC_PIC;
+      pic.width_mbs = 9'(width);
+      pic.height_mbs = 8'(height);
+      pic.chroma_format = monochrome ? 2'd0 : 2'd1;
+      pic.frame_mbs_only = 1'b1;
+      $display("tb_intra: picture %0d, %0dx%0d macroblocks%s", p, width, height, monochrome ? ", monochrome" : "");
+
+      // Picture start
+      sync.pic = pic;
+      sync.pic_start = 1'b1;
+      send_word(BC_PIC, 0, 0, 256'(pic), 1'b1);
+      sync.pic_start = 1'b0;
+
+      slice_left = 0;
+      abandon_at = (p == flush_pic || p == reset_pic) ? $urandom_range(1, width * height - 1) : -1;
+      for (int addr = 0; addr < width * height; addr++) begin
+        int id;
+        if (addr == abandon_at) begin
+          repeat ($urandom_range(0, 40)) @(negedge clk);
+          if (p == flush_pic) begin
+            $display("tb_intra: flush at macroblock %0d", addr);
+            sync.flush = 1'b1;
+            @(negedge clk);
+            sync.flush = 1'b0;
+          end else begin
+            $display("tb_intra: reset at macroblock %0d", addr);
+            rst_n = 1'b0;
+            repeat (4) begin
+              @(negedge clk);
+              if (sync.intra_ready !== 1'b0) begin
+                $display("ERROR: intra_ready high in reset");
+                errors++;
+              end
+            end
+            rst_n = 1'b1;
+            expect_bank = 0;
+          end
+          sync.step_valid = '0;
+          no_write_window = 1'b1;
+          for (int k = 0; k <= INTRA_STEP; k++) begin
+            if (step_id[k] >= 0) begin
+              mb_ctrl.delete(step_id[k]);
+              mb_pred.delete(step_id[k]);
+              mb_resid.delete(step_id[k]);
+              mb_expected.delete(step_id[k]);
+            end
+            step_id[k] = -1;
+          end
+          repeat (40) @(negedge clk);
+          no_write_window = 1'b0;
+          break;
+        end
+        if (slice_left == 0) begin
+          slice_rec_t slice;
+          slot = (slot + 1) % SLICE_SLOTS;
+          slice_first = addr;
+          slice_constrained = $urandom_range(0, 99) < constrained_percent;
+          slice_left = $urandom_range(1, width * height);
+          slice = slice_rec_t'({8{$urandom()}});
+          slice.kind = REC_SLICE;
+          slice.first_mb = 16'(addr);
+          slice.constrained_intra = slice_constrained;
+          write_buffers();
+          send_word(BC_SLICE, 0, slot, 256'(slice), 1'b0);
+          pulse(-1);
+        end
+        id = next_id++;
+        make_mb(id, addr, slot);
+        slice_left--;
+
+        // Step traffic, then the staged macroblock's words
+        write_buffers();
+        send_word(BC_MB_HEADER, 0, 0, 256'(mb_ctrl[id].rec), mb_ctrl[id].rec.mb_class != MB_IPCM);
+        if (mb_ctrl[id].rec.mb_class == MB_IPCM) begin
+          logic [11:0][255:0] words;
+          words = mb_pcm[id];
+          for (int w = 0; w < 12; w++) send_word(BC_MB_PCM, 1 + w, 0, words[w], w == 11);
+        end
+        pulse(id);
+      end
+
+      // Drain before the next picture
+      for (int k = 0; k <= INTRA_STEP; k++) begin
+        write_buffers();
+        pulse(-1);
+      end
+      $display("tb_intra: %0d macroblocks checked, %0d with errors", checked, errors);
+    end
+
+    for (int k = 0; k < 8; k++) begin
+      if (cycles_count[k] > 0) begin
+        mb_class_e cls;
+        cls = mb_class_e'(k);
+        $display("tb_intra: %s cycles per macroblock: mean %0d, max %0d over %0d", cls.name(),
+                 cycles_sum[k] / cycles_count[k], cycles_max[k], cycles_count[k]);
+      end
+    end
+    $display("tb_intra: %0d macroblocks checked, %0d with errors", checked, errors);
+    if (errors == 0 && checked > 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL");
+    $finish;
+  end
+
+  // Watchdog
+  initial begin
+    #50000000;
+    $display("ERROR: watchdog expired");
+    $display("RESULT: FAIL");
+    $finish;
+  end
+
+endmodule

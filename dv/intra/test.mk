@@ -1,0 +1,3 @@
+TESTS += test-intra
+test-intra:
+	@dv/intra/run.sh $(BUILD)/intra

@@ -1,0 +1,3 @@
+TESTS += test-itq
+test-itq:
+	@dv/itq/run.sh $(BUILD)/itq

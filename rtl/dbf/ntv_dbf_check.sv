@@ -1,0 +1,80 @@
+// ntv_dbf assertions
+module ntv_dbf_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic pulse,
+    input logic ready,
+    input logic motion_valid,
+    input logic motion_ready,
+    input mb_motion_t motion,
+    input logic mb_start,
+    input logic [3:0] motion_count,
+    input logic req_valid,
+    input logic req_ready,
+    input addr_t req_addr,
+    input logic req_last,
+    input logic [5:0] outstanding,
+    input logic rsp_valid,
+    input logic picdone
+);
+
+  // Pulses only come while the stage is ready
+  a_pulse_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse |-> ready);
+
+  // Nothing is accepted during reset
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !ready && !motion_ready);
+
+  // Offered motion stays until taken
+  a_motion_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    motion_valid && !motion_ready |=> motion_valid && $stable(
+      motion
+  ));
+
+  // Every macroblock finds its motion waiting
+  a_motion_present :
+  assert property (@(posedge clk) disable iff (!rst_n) mb_start |-> motion_count != '0);
+
+  // Bursts hold their request until accepted and are 64-byte aligned
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+      req_addr
+  ) && $stable(
+      req_last
+  ));
+
+  a_req_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req_addr[5:0] == '0);
+
+  // Responses never outnumber bursts, and a picture is done only when all have come back
+  a_rsp_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> outstanding != '0);
+
+  a_done_drained :
+  assert property (@(posedge clk) disable iff (!rst_n) picdone |-> outstanding == '0 && !req_valid);
+
+endmodule
+
+bind ntv_dbf ntv_dbf_check u_dbf_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pulse(sync.pulse),
+    .ready(sync.dbf_ready),
+    .motion_valid(motion.valid),
+    .motion_ready(motion.ready),
+    .motion(motion.motion),
+    .mb_start(mb_start),
+    .motion_count(motion_count),
+    .req_valid(pix_wr.req_valid),
+    .req_ready(pix_wr.req_ready),
+    .req_addr(pix_wr.req_addr),
+    .req_last(pix_wr.req_last),
+    .outstanding(outstanding),
+    .rsp_valid(pix_wr.rsp_valid),
+    .picdone(picdone.valid)
+);

@@ -1,0 +1,57 @@
+// ntv_itq assertions
+module ntv_itq_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic pulse,
+    input logic flush,
+    input logic ready,
+    input logic coef_word,
+    input logic [7:0] wr_ptr,
+    input logic [7:0] rd_ptr,
+    input logic [5:0] load_count,
+    input logic resid_wr_en,
+    input logic [4:0] resid_wr_addr
+);
+
+  // Pulses only come while the stage is ready
+  a_pulse_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse |-> ready);
+
+  // Ready drops during reset
+  a_ready_reset :
+  assert property (@(posedge clk) !rst_n |-> !ready);
+
+  // Residual rows stay inside the buffer
+  a_row_range :
+  assert property (@(posedge clk) disable iff (!rst_n) resid_wr_en |-> resid_wr_addr < 5'd24);
+
+  // No row is written once ready is back
+  a_no_write_when_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) ready |-> !resid_wr_en);
+
+  // A macroblock never carries more words than its largest record
+  a_word_count :
+  assert property (@(posedge clk) disable iff (!rst_n) load_count <= 6'(MB_MAX_COEFS / COEF_PAIRS_PER_WORD));
+
+  // Ring never holds more than its depth
+  a_ring_room :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    coef_word |-> 8'(wr_ptr + 8'd1) != rd_ptr);
+
+endmodule
+
+bind ntv_itq ntv_itq_check u_itq_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pulse(sync.pulse),
+    .flush(sync.flush),
+    .ready(sync.itq_ready),
+    .coef_word(coef_word),
+    .wr_ptr(wr_ptr),
+    .rd_ptr(rd_ptr),
+    .load_count(load_count),
+    .resid_wr_en(resid.wr_en),
+    .resid_wr_addr(resid.wr_addr)
+);
