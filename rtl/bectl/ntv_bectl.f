@@ -1,1 +1,2 @@
+rtl/bectl/ntv_bectl_fetch.sv
 rtl/bectl/ntv_bectl.sv

@@ -1,0 +1,1 @@
+rtl/bectl/ntv_bectl_check.sv

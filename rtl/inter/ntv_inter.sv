@@ -10,12 +10,381 @@ module ntv_inter
     ntv_mbbuf_if.producer pred
 );
 
-  // Placeholder outputs
-  assign sync.inter_ready = '0;
-  assign win.ready = '0;
-  assign pred.wr_en = '0;
-  assign pred.wr_addr = '0;
-  assign pred.wr_data = '0;
-  assign pred.wr_bank = '0;
+  localparam int unsigned WIN_ROWS = 21;
+  localparam int unsigned WIN_COLS = 24;
+  localparam int unsigned BEAT_ROWS = 9;
+  localparam int unsigned MB_ROWS = 24;
+  localparam int unsigned LATENCY = 3;
+  localparam int unsigned INTER_STEP = 4;
+
+  typedef logic [WIN_ROWS-1:0][WIN_COLS-1:0][7:0] window_t;
+
+  typedef struct packed {
+    logic chroma;
+    logic list;
+    logic [3:0] block;
+    logic [1:0] width4;
+    logic [1:0] height4;
+    mv_t mv;
+    logic last_of_mb;
+  } win_info_t;
+
+  // Block result on its way to the macroblock buffer
+  typedef struct packed {
+    logic chroma;
+    logic list;
+    logic [3:0] x;  // top left sample of the block within the macroblock
+    logic [3:0] y;
+    logic [2:0] width;
+    logic [2:0] height;
+  } block_info_t;
+
+  // Window double buffer
+  window_t [1:0] window;
+  win_info_t [1:0] info;
+  logic [1:0] full;
+  logic fill_sel;
+  logic work_sel;
+
+  // Block walk over the working window
+  logic [1:0] block_x;
+  logic [1:0] block_y;
+  logic [1:0] blocks_x;
+  logic [1:0] blocks_y;
+  logic issue;
+  logic issue_last;
+  block_info_t issue_info;
+  logic [3:0] part_x4;
+  logic [3:0] part_y4;
+
+  // Filter inputs and pipeline
+  logic [8:0][8:0][7:0] luma_window;
+  logic [4:0][4:0][1:0][7:0] chroma_window;
+  logic [8:0][8:0][7:0] luma_window_q;
+  logic [4:0][4:0][1:0][7:0] chroma_window_q;
+  logic [1:0] luma_xfrac_q;
+  logic [1:0] luma_yfrac_q;
+  logic [2:0] chroma_xfrac_q;
+  logic [2:0] chroma_yfrac_q;
+  logic [3:0][3:0][7:0] luma_pred;
+  logic [1:0][3:0][3:0][7:0] chroma_pred;
+  logic [LATENCY-1:0] pipe_valid;
+  block_info_t [LATENCY-1:0] pipe_info;
+
+  // Macroblock prediction and list 0 copy for averaging
+  logic [MB_ROWS-1:0][15:0][7:0] mirror;
+  logic [MB_ROWS-1:0][15:0][7:0] list0;
+  logic [15:0] has_list0_luma;
+  logic [15:0] has_list0_chroma;
+  logic [MB_ROWS-1:0] dirty;
+  logic [MB_ROWS-1:0] dirty_set;
+  logic write_any;
+  logic [4:0] write_row;
+
+  // Step control
+  logic ready;
+  logic bank;
+  logic accepting;
+  logic windows_done;
+  logic needs_windows;
+  logic beat_take;
+  mb_class_e step_class;
+
+  assign step_class = sync.step_ctrl[INTER_STEP].rec.mb_class;
+  assign needs_windows = sync.step_valid[INTER_STEP]
+      && (step_class inside {MB_INTER, MB_P_SKIP, MB_B_SKIP, MB_B_DIRECT});
+
+  // Take beats of the current macroblock into the free window buffer
+  assign beat_take = win.valid && win.ready;
+  assign win.ready = rst_n && accepting && !full[fill_sel];
+
+  always_ff @(posedge clk) begin
+    if (beat_take) begin
+      for (int r = 0; r < BEAT_ROWS; r++) begin
+        if (32'(win.row) + 32'(r) < WIN_ROWS) begin
+          window[fill_sel][32'(win.row)+r] <= win.samples[r];
+        end
+      end
+      info[fill_sel].chroma <= win.chroma;
+      info[fill_sel].list <= win.list;
+      info[fill_sel].block <= win.block;
+      info[fill_sel].width4 <= win.width4;
+      info[fill_sel].height4 <= win.height4;
+      info[fill_sel].mv <= win.mv;
+      info[fill_sel].last_of_mb <= win.last_of_mb;
+    end
+  end
+
+  // Walk 4x4 blocks of the working window, one per cycle
+  assign blocks_x = info[work_sel].chroma ? 2'(info[work_sel].width4 >> 1) : info[work_sel].width4;
+  assign blocks_y = info[work_sel].chroma ? 2'(info[work_sel].height4 >> 1) : info[work_sel].height4;
+  assign issue = full[work_sel];
+  assign issue_last = (block_x == blocks_x) && (block_y == blocks_y);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      full <= '0;
+      fill_sel <= 1'b0;
+      work_sel <= 1'b0;
+      block_x <= '0;
+      block_y <= '0;
+    end else begin
+      if (beat_take && win.last) begin
+        full[fill_sel] <= 1'b1;
+        fill_sel <= !fill_sel;
+      end
+      if (issue) begin
+        if (issue_last) begin
+          full[work_sel] <= 1'b0;
+          work_sel <= !work_sel;
+          block_x <= '0;
+          block_y <= '0;
+        end else if (block_x == blocks_x) begin
+          block_x <= '0;
+          block_y <= block_y + 1'b1;
+        end else begin
+          block_x <= block_x + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Partition origin from its first 4x4 block
+  assign part_x4 = {2'b00, info[work_sel].block[2], info[work_sel].block[0]};
+  assign part_y4 = {2'b00, info[work_sel].block[3], info[work_sel].block[1]};
+
+  always_comb begin
+    issue_info.chroma = info[work_sel].chroma;
+    issue_info.list   = info[work_sel].list;
+    if (info[work_sel].chroma) begin
+      issue_info.x = 4'(2 * part_x4) + 4'(4 * block_x);
+      issue_info.y = 4'(2 * part_y4) + 4'(4 * block_y);
+      issue_info.width = (info[work_sel].width4 == 2'd0) ? 3'd2 : 3'd4;
+      issue_info.height = (info[work_sel].height4 == 2'd0) ? 3'd2 : 3'd4;
+    end else begin
+      issue_info.x = 4'(4 * part_x4) + 4'(4 * block_x);
+      issue_info.y = 4'(4 * part_y4) + 4'(4 * block_y);
+      issue_info.width = 3'd4;
+      issue_info.height = 3'd4;
+    end
+  end
+
+  // Cut the block's sub-window out of the working window
+  always_comb begin
+    for (int r = 0; r < 9; r++) begin
+      for (int c = 0; c < 9; c++) begin
+        luma_window[r][c] = window[work_sel][4*block_y+r][4*block_x+c];
+      end
+    end
+    for (int r = 0; r < 5; r++) begin
+      for (int c = 0; c < 5; c++) begin
+        chroma_window[r][c][0] = window[work_sel][4*block_y+r][8*block_x+2*c];
+        chroma_window[r][c][1] = window[work_sel][4*block_y+r][8*block_x+2*c+1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    luma_window_q <= luma_window;
+    chroma_window_q <= chroma_window;
+    luma_xfrac_q <= info[work_sel].mv.x[1:0];
+    luma_yfrac_q <= info[work_sel].mv.y[1:0];
+    chroma_xfrac_q <= info[work_sel].mv.x[2:0];
+    chroma_yfrac_q <= info[work_sel].mv.y[2:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      pipe_valid <= '0;
+    end else begin
+      pipe_valid <= {pipe_valid[LATENCY-2:0], issue};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    pipe_info <= {pipe_info[LATENCY-2:0], issue_info};
+  end
+
+  ntv_inter_luma u_luma (
+      .clk(clk),
+      .window(luma_window_q),
+      .xfrac(luma_xfrac_q),
+      .yfrac(luma_yfrac_q),
+      .pred(luma_pred)
+  );
+
+  ntv_inter_chroma u_chroma (
+      .clk(clk),
+      .window(chroma_window_q),
+      .xfrac(chroma_xfrac_q),
+      .yfrac(chroma_yfrac_q),
+      .pred(chroma_pred)
+  );
+
+  // Default weighted prediction: list 0 is kept, list 1 averages with it
+  block_info_t done_info;
+  logic done_valid;
+  logic done_bi;
+
+  assign done_valid = pipe_valid[LATENCY-1];
+  assign done_info = pipe_info[LATENCY-1];
+  assign done_bi = done_info.chroma ? has_list0_chroma[{done_info.y[2:1], done_info.x[2:1]}]
+                                    : has_list0_luma[{done_info.y[3:2], done_info.x[3:2]}];
+
+  function automatic logic [7:0] average(input logic [7:0] a, input logic [7:0] b);
+    return 8'(({1'b0, a} + {1'b0, b} + 9'd1) >> 1);
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (done_valid) begin
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          if (!done_info.chroma) begin
+            if (!done_info.list) begin
+              list0[32'(done_info.y)+y][32'(done_info.x)+x]  <= luma_pred[y][x];
+              mirror[32'(done_info.y)+y][32'(done_info.x)+x] <= luma_pred[y][x];
+            end else if (done_bi) begin
+              mirror[32'(done_info.y)+y][32'(done_info.x)+x] <=
+                  average(list0[32'(done_info.y)+y][32'(done_info.x)+x], luma_pred[y][x]);
+            end else begin
+              mirror[32'(done_info.y)+y][32'(done_info.x)+x] <= luma_pred[y][x];
+            end
+          end else if (3'(y) < done_info.height && 3'(x) < done_info.width) begin
+            for (int c = 0; c < 2; c++) begin
+              if (!done_info.list) begin
+                list0[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x]  <= chroma_pred[c][y][x];
+                mirror[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= chroma_pred[c][y][x];
+              end else if (done_bi) begin
+                mirror[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= average(
+                    list0[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x], chroma_pred[c][y][x]);
+              end else begin
+                mirror[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= chroma_pred[c][y][x];
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Mark list 0 coverage per 4x4 luma block and per 2x2 chroma block
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.pulse) begin
+      has_list0_luma   <= '0;
+      has_list0_chroma <= '0;
+    end else if (done_valid && !done_info.list) begin
+      if (!done_info.chroma) begin
+        has_list0_luma[{done_info.y[3:2], done_info.x[3:2]}] <= 1'b1;
+      end else begin
+        for (int y = 0; y < 2; y++) begin
+          for (int x = 0; x < 2; x++) begin
+            if (3'(2 * y) < done_info.height && 3'(2 * x) < done_info.width) begin
+              has_list0_chroma[{2'(done_info.y[2:1]+2'(y)), 2'(done_info.x[2:1]+2'(x))}] <= 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Rows of a list 1 block are written at once. Rows of a list 0 block wait, because a
+  // list 1 block usually replaces them, and are flushed when the last window is done.
+  logic [MB_ROWS-1:0] block_rows;
+  logic [MB_ROWS-1:0] held;
+  logic drained;
+
+  always_comb begin
+    block_rows = '0;
+    if (done_valid) begin
+      for (int y = 0; y < 4; y++) begin
+        if (!done_info.chroma) begin
+          block_rows[32'(done_info.y)+y] = 1'b1;
+        end else if (3'(y) < done_info.height) begin
+          block_rows[16+32'(done_info.y)+y] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign drained   = windows_done && (full == '0) && (pipe_valid == '0);
+  assign dirty_set = (done_info.list ? block_rows : '0) | (drained ? held : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || sync.pulse) begin
+      held <= '0;
+    end else if (drained) begin
+      held <= '0;
+    end else begin
+      held <= (held & ~(write_any ? (MB_ROWS'(1) << write_row) : '0))
+          | (done_info.list ? '0 : block_rows);
+    end
+  end
+
+  always_comb begin
+    write_any = 1'b0;
+    write_row = '0;
+    for (int r = MB_ROWS - 1; r >= 0; r--) begin
+      if (dirty[r]) begin
+        write_any = 1'b1;
+        write_row = 5'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      dirty <= '0;
+    end else begin
+      dirty <= (dirty & ~(write_any ? (MB_ROWS'(1) << write_row) : '0)) | dirty_set;
+    end
+  end
+
+  assign pred.wr_en   = write_any;
+  assign pred.wr_addr = write_row;
+  assign pred.wr_data = mirror[write_row];
+  assign pred.wr_bank = bank;
+
+  // Windows of the macroblock in step 4 are taken until its last one
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      accepting <= 1'b0;
+      windows_done <= 1'b0;
+    end else if (sync.pulse) begin
+      accepting <= 1'b0;
+      windows_done <= 1'b0;
+    end else begin
+      if (needs_windows && !windows_done && !accepting) begin
+        accepting <= 1'b1;
+      end
+      if (beat_take && win.last_of_mb) begin
+        accepting <= 1'b0;
+        windows_done <= 1'b1;
+      end
+    end
+  end
+
+  // Ready once every block of the macroblock is in the buffer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ready <= 1'b0;
+      bank  <= 1'b0;
+    end else if (sync.flush) begin
+      ready <= 1'b1;
+    end else if (sync.pulse) begin
+      ready <= 1'b0;
+      bank  <= !bank;
+    end else if (!needs_windows) begin
+      ready <= 1'b1;
+    end else if (drained && (held == '0) && (dirty == '0)) begin
+      ready <= 1'b1;
+    end
+  end
+
+  assign sync.inter_ready = rst_n && ready;
+
+  // Record words are not needed until weighted prediction uses the slice tables
+  logic unused;
+  assign unused = ^{recbc.valid, recbc.kind, recbc.index, recbc.slice_slot, recbc.data, recbc.last,
+                    sync.pic_start, sync.pic, win.row[4:3]};
 
 endmodule

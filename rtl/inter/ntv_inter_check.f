@@ -1,0 +1,1 @@
+rtl/inter/ntv_inter_check.sv

@@ -1,0 +1,44 @@
+#!/bin/bash
+# Build and run the ntv_bectl unit test
+set -u
+build="${1:-build/bectl}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+mkdir -p "$build"
+cd "$root"
+
+echo "test-bectl: building in $build"
+if ! verilator --binary --timing --assert -Wno-fatal -j 2 \
+    --x-initial unique --x-assign unique \
+    -CFLAGS "-O2 -std=c++17 -I$root/dv/model" \
+    --top-module tb_bectl --Mdir "$build/obj" -o tb_bectl \
+    -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/bectl/ntv_bectl.f \
+    rtl/lib/ntv_fifo_check.sv -f rtl/bectl/ntv_bectl_check.f \
+    dv/bectl/tb_bectl.sv dv/bectl/tb_bectl.cpp dv/model/records.cpp \
+    > "$build/build.log" 2>&1; then
+  tail -30 "$build/build.log"
+  echo "test-bectl: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+passed=0
+failed=0
+# case 0 random stalls, 1 watchdog, 2 slow front end, 3 ring wrap, 4 throughput, 5 context reset
+for run in "0 1" "0 2" "0 3" "1 1" "2 1" "3 1" "3 2" "4 1" "5 1" "5 2"; do
+  set -- $run
+  id="bectl-case$1-seed$2"
+  log="$build/$id.log"
+  timeout 300 "$build/obj/tb_bectl" +case=$1 +seed=$2 +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
+  if grep -q "passed$" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
+    echo "$id: passed ($(grep -o '[0-9]* macroblocks, [0-9]* pulses, [0-9]* cycles' "$log"))"
+    passed=$((passed + 1))
+  elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
+    echo "$id: known issue"
+  else
+    echo "$id: FAILED"
+    grep -m 10 "bectl:\|%Error\|Assertion" "$log"
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,3 @@
+TESTS += test-bectl
+test-bectl:
+	@dv/bectl/run.sh $(BUILD)/bectl

@@ -1,0 +1,3 @@
+TESTS += test-inter
+test-inter:
+	@dv/inter/run.sh $(BUILD)/inter

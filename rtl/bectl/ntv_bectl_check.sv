@@ -1,0 +1,70 @@
+// Back end control assertions
+module ntv_bectl_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic pulse,
+    input logic pic_start,
+    input logic flush,
+    input logic [BE_STEPS-1:0] step_valid,
+    input logic bc_valid,
+    input bc_kind_e bc_kind,
+    input logic rd_req_valid,
+    input logic rd_req_ready,
+    input addr_t rd_req_addr,
+    input logic picq_ready,
+    input logic staged
+);
+
+  // Pulse, picture start and flush never meet
+  a_pulse_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pulse && (pic_start || flush)));
+
+  // A picture starts on an empty pipeline
+  a_start_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pic_start |-> (step_valid == '0));
+
+  // Macroblock words never share a cycle with a pulse
+  a_mb_word_between_pulses :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bc_valid && (bc_kind inside {BC_MB_HEADER, BC_MB_MVD, BC_MB_COEF, BC_MB_PCM, BC_CONCEAL})
+    |-> !pulse);
+
+  // No macroblock word while one is staged
+  a_no_word_when_staged :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bc_valid && (bc_kind == BC_MB_HEADER) |-> !staged);
+
+  // Read request holds until taken
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_req_valid && !rd_req_ready |=> rd_req_valid && $stable(
+      rd_req_addr
+  ));
+
+  // Bursts are 64-byte aligned
+  a_req_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> (rd_req_addr[5:0] == '0));
+
+  // Nothing is accepted in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !picq_ready && !rd_req_valid);
+
+endmodule
+
+bind ntv_bectl ntv_bectl_check u_bectl_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .pulse(pulse),
+    .pic_start(sync.pic_start),
+    .flush(flush),
+    .step_valid(step_valid),
+    .bc_valid(bc_valid),
+    .bc_kind(bc_kind),
+    .rd_req_valid(rec_rd.req_valid),
+    .rd_req_ready(rec_rd.req_ready),
+    .rd_req_addr(rec_rd.req_addr),
+    .picq_ready(picq.ready),
+    .staged(staged)
+);
