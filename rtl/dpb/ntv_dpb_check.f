@@ -1,0 +1,1 @@
+rtl/dpb/ntv_dpb_check.sv

@@ -11,13 +11,13 @@ interface ntv_fe_evt_if;
   slice_rec_t slice_rec;  // fields ntv_dpb does not fill
   logic bad;  // job or slice ended by an error in ntv_nal
 
-  // Slice record words 1 to 7 (scaling) and 40 to 55 (weights) after each SLICE event
+  // Slice record words 1 to 7 (scaling) and 40 to 55 (weights), only after a good SLICE event
   logic word_valid;
   logic word_ready;
   logic [5:0] word_index;
   beat_t word_data;
 
-  // POC type 1 table read, data one cycle after the index
+  // POC type 1 table read, data one cycle after the index; the table holds while a SLICE event is valid
   logic poc_offset_req;
   logic [7:0] poc_offset_index;
   logic signed [31:0] poc_offset;

@@ -1,6 +1,7 @@
 // NAL parser
 module ntv_nal
   import ntv_pkg::*;
+  import ntv_nal_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,35 +14,419 @@ module ntv_nal
     ntv_ctxrst_if.nal ctxrst
 );
 
-  // Placeholder outputs
-  assign stream.ready = '0;
-  assign ps_rd.req_valid = '0;
-  assign ps_rd.req_addr = '0;
-  assign ps_rd.req_ctx = '0;
-  assign ps_rd.req_job = '0;
-  assign ps_wr.req_valid = '0;
-  assign ps_wr.req_addr = '0;
-  assign ps_wr.req_ctx = '0;
-  assign ps_wr.req_job = '0;
-  assign ps_wr.req_data = '0;
-  assign ps_wr.req_strb = '0;
-  assign ps_wr.req_last = '0;
-  assign evt.valid = '0;
-  assign evt.kind = FE_EVT_JOB_START;
-  assign evt.job = '0;
-  assign evt.slice = '0;
-  assign evt.slice_rec = '0;
-  assign evt.bad = '0;
-  assign evt.word_valid = '0;
-  assign evt.word_index = '0;
-  assign evt.word_data = '0;
-  assign evt.poc_offset = '0;
-  assign bits.valid = '0;
-  assign bits.data = '0;
-  assign bits.count = '0;
-  assign bits.first = '0;
-  assign bits.phase = '0;
-  assign bits.last = '0;
-  assign ctxrst.nal_done = '0;
+  // Scanner to bit reader
+  logic item_valid;
+  logic item_ready;
+  rbsp_item_t item;
+  logic skip_req;
+  logic [1:0] skip_seq;
+
+  ntv_nal_scan u_scan (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stream(stream),
+      .item_valid(item_valid),
+      .item_ready(item_ready),
+      .item(item),
+      .skip_req(skip_req),
+      .skip_seq(skip_seq)
+  );
+
+  // Bit reader
+  logic job_valid;
+  rbsp_item_t job_item;
+  logic job_ready;
+  logic nal_active;
+  logic nal_next;
+  rd_op_e rd_op;
+  logic [5:0] rd_bits;
+  logic rd_ok;
+  logic rd_err;
+  logic [31:0] rd_value;
+  logic more_known;
+  logic more_data;
+  logic data_mode;
+  logic data_done;
+  ntv_bits_if data_bits ();
+
+  ntv_nal_bitrd u_bitrd (
+      .clk(clk),
+      .rst_n(rst_n),
+      .item_valid(item_valid),
+      .item_ready(item_ready),
+      .item(item),
+      .skip_req(skip_req),
+      .skip_seq(skip_seq),
+      .job_valid(job_valid),
+      .job_item(job_item),
+      .job_ready(job_ready),
+      .nal_active(nal_active),
+      .nal_next(nal_next),
+      .rd_op(rd_op),
+      .rd_bits(rd_bits),
+      .rd_ok(rd_ok),
+      .rd_err(rd_err),
+      .rd_value(rd_value),
+      .more_known(more_known),
+      .more_data(more_data),
+      .data_mode(data_mode),
+      .data_done(data_done),
+      .bits(data_bits.source)
+  );
+
+  // Parameter set parser
+  logic ps_start;
+  logic ps_done;
+  rd_op_e ps_rd_op;
+  logic [5:0] ps_rd_bits;
+  logic build_start;
+  logic build_pps;
+  logic list_wr;
+  logic [2:0] list_index;
+  logic [5:0] list_pos;
+  logic [7:0] list_value;
+  logic list_fill;
+  logic [1:0] list_fill_src;
+  logic offset_wr;
+  logic [7:0] offset_index;
+  logic signed [31:0] offset_value;
+  logic ps_commit;
+  logic commit;
+  ctx_t commit_ctx;
+  job_t commit_job;
+  logic [7:0] commit_id;
+  seq_info_t commit_seq;
+  sps_extra_t commit_extra;
+  pps_fields_t commit_pps;
+  logic commit_busy;
+
+  logic [7:0] header;
+  ctx_t clear_ctx;
+  // Top state
+  typedef enum logic [2:0] {
+    T_IDLE,
+    T_HEADER,
+    T_PS_WAIT,
+    T_PS,
+    T_SLICE,
+    T_NEXT,
+    T_JOB
+  } state_e;
+
+  state_e state;
+  job_desc_t cur_job;
+  logic job_open;
+  logic dropping;
+  logic job_evt_drop;
+  logic [4:0] nal_type;
+
+  ntv_nal_ps u_ps (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ps_start),
+      .start_pps(nal_type == NAL_PPS),
+      .start_ctx(cur_job.ctx),
+      .start_job(cur_job.job),
+      .done(ps_done),
+      .rd_op(ps_rd_op),
+      .rd_bits(ps_rd_bits),
+      .rd_ok(rd_ok),
+      .rd_err(rd_err),
+      .rd_value(rd_value),
+      .more_known(more_known),
+      .more_data(more_data),
+      .build_start(build_start),
+      .build_pps(build_pps),
+      .list_wr(list_wr),
+      .list_index(list_index),
+      .list_pos(list_pos),
+      .list_value(list_value),
+      .list_fill(list_fill),
+      .list_fill_src(list_fill_src),
+      .offset_wr(offset_wr),
+      .offset_index(offset_index),
+      .offset_value(offset_value),
+      .commit(ps_commit),
+      .commit_ctx(commit_ctx),
+      .commit_job(commit_job),
+      .commit_id(commit_id),
+      .commit_seq(commit_seq),
+      .commit_extra(commit_extra),
+      .commit_pps(commit_pps)
+  );
+
+  // Commits of a context being reset are dropped
+  assign commit = ps_commit && !dropping;
+
+  // Slice header parser
+  logic slice_start;
+  logic slice_done;
+  rd_op_e slice_rd_op;
+  logic [5:0] slice_rd_bits;
+  logic act_req;
+  ctx_t act_ctx;
+  job_t act_job;
+  logic [7:0] act_pps_id;
+  logic act_idr;
+  logic act_done;
+  logic act_fail;
+  logic act_unsupported;
+  pps_fields_t act_pps;
+  seq_info_t act_seq;
+  list_set_t act_lists;
+  logic slice_evt_valid;
+  logic slice_evt_ready;
+  slice_ctl_t slice_evt;
+  slice_rec_t slice_rec;
+  logic slice_bad;
+  logic slice_word_valid;
+  logic slice_word_ready;
+  logic [5:0] slice_word_index;
+  logic [255:0] slice_word_data;
+
+  ntv_nal_slice u_slice (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(slice_start),
+      .start_ref_idc(header[6:5]),
+      .start_type(header[4:0]),
+      .start_ctx(cur_job.ctx),
+      .start_job(cur_job.job),
+      .done(slice_done),
+      .rd_op(slice_rd_op),
+      .rd_bits(slice_rd_bits),
+      .rd_ok(rd_ok),
+      .rd_err(rd_err),
+      .rd_value(rd_value),
+      .act_req(act_req),
+      .act_ctx(act_ctx),
+      .act_job(act_job),
+      .act_pps_id(act_pps_id),
+      .act_idr(act_idr),
+      .act_done(act_done),
+      .act_fail(act_fail),
+      .act_unsupported(act_unsupported),
+      .act_pps(act_pps),
+      .act_seq(act_seq),
+      .act_lists(act_lists),
+      .evt_valid(slice_evt_valid),
+      .evt_ready(slice_evt_ready),
+      .evt_slice(slice_evt),
+      .evt_rec(slice_rec),
+      .evt_bad(slice_bad),
+      .word_valid(slice_word_valid),
+      .word_ready(slice_word_ready),
+      .word_index(slice_word_index),
+      .word_data(slice_word_data),
+      .data_mode(data_mode),
+      .data_done(data_done)
+  );
+
+  // Parameter set store
+  logic clear_req;
+
+  ntv_nal_store u_store (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ps_rd(ps_rd),
+      .ps_wr(ps_wr),
+      .ctxtab(ctxtab),
+      .build_start(build_start),
+      .build_pps(build_pps),
+      .list_wr(list_wr),
+      .list_index(list_index),
+      .list_pos(list_pos),
+      .list_value(list_value),
+      .list_fill(list_fill),
+      .list_fill_src(list_fill_src),
+      .offset_wr(offset_wr),
+      .offset_index(offset_index),
+      .offset_value(offset_value),
+      .commit(commit),
+      .commit_ctx(commit_ctx),
+      .commit_job(commit_job),
+      .commit_id(commit_id),
+      .commit_seq(commit_seq),
+      .commit_extra(commit_extra),
+      .commit_pps(commit_pps),
+      .commit_busy(commit_busy),
+      .act_req(act_req),
+      .act_ctx(act_ctx),
+      .act_job(act_job),
+      .act_pps_id(act_pps_id),
+      .act_idr(act_idr),
+      .act_done(act_done),
+      .act_fail(act_fail),
+      .act_unsupported(act_unsupported),
+      .act_pps(act_pps),
+      .act_seq(act_seq),
+      .act_lists(act_lists),
+      .clear_req(clear_req),
+      .clear_ctx(clear_ctx),
+      .poc_offset_req(evt.poc_offset_req),
+      .poc_offset_index(evt.poc_offset_index),
+      .poc_offset(evt.poc_offset)
+  );
+
+  // Field reads go to whichever parser owns the NAL
+  always_comb begin
+    case (state)
+      T_HEADER: begin
+        rd_op   = RD_U;
+        rd_bits = 6'd8;
+      end
+      T_PS: begin
+        rd_op   = ps_rd_op;
+        rd_bits = ps_rd_bits;
+      end
+      T_SLICE: begin
+        rd_op   = slice_rd_op;
+        rd_bits = slice_rd_bits;
+      end
+      default: begin
+        rd_op   = RD_NONE;
+        rd_bits = 6'd1;
+      end
+    endcase
+  end
+
+  // NAL dispatch
+  logic header_ok;
+  assign header = rd_value[7:0];
+  assign header_ok = (state == T_HEADER) && rd_ok;
+  assign ps_start = (state == T_PS_WAIT) && !commit_busy;
+  assign slice_start = header_ok && !dropping && !header[7] &&
+      ((header[4:0] == NAL_SLICE) || (header[4:0] == NAL_IDR));
+  assign nal_next = (state == T_NEXT);
+
+  // Job events
+  logic job_evt;
+  assign job_evt = (state == T_JOB);
+
+  always_comb begin
+    evt.valid = 1'b0;
+    evt.kind = FE_EVT_SLICE;
+    evt.job = cur_job;
+    evt.slice = slice_evt;
+    evt.slice_rec = slice_rec;
+    evt.bad = slice_bad;
+    if (job_evt) begin
+      evt.valid = !job_evt_drop;
+      evt.kind  = (job_item.kind == ITEM_JOB) ? FE_EVT_JOB_START : FE_EVT_JOB_END;
+      evt.job   = (job_item.kind == ITEM_JOB) ? job_item.job : cur_job;
+      evt.bad   = 1'b0;
+    end else begin
+      evt.valid = slice_evt_valid;
+    end
+  end
+
+  // The end of a job dropped by a context reset is not reported
+  assign slice_evt_ready = evt.ready;
+  assign job_ready = job_evt && (evt.ready || job_evt_drop);
+  assign evt.word_valid = slice_word_valid;
+  assign evt.word_index = slice_word_index;
+  assign evt.word_data = slice_word_data;
+  assign slice_word_ready = evt.word_ready;
+
+  // Job items carry no data bytes
+  logic unused;
+  assign unused = ^{job_item.count, job_item.bytes, job_item.nal_end, job_item.nal_seq};
+
+  // Slice data to the macroblock decoder
+  assign bits.valid = data_bits.valid;
+  assign bits.data = data_bits.data;
+  assign bits.count = data_bits.count;
+  assign bits.first = data_bits.first;
+  assign bits.phase = data_bits.phase;
+  assign bits.last = data_bits.last;
+  assign data_bits.ready = bits.ready;
+
+  // Context reset fence
+  logic fence_here;
+  assign fence_here = ctxrst.req && job_open && (cur_job.ctx == ctxrst.ctx);
+  assign clear_req = (ctxrst.req && (!fence_here || dropping)) ||
+      (job_evt && job_valid && (job_item.kind == ITEM_JOB) &&
+       ((job_item.job.kind == JOB_OPEN) || (job_item.job.kind == JOB_CLOSE)) && evt.ready);
+  assign clear_ctx = ctxrst.req ? ctxrst.ctx : job_item.job.ctx;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctxrst.nal_done <= 1'b0;
+    end else begin
+      ctxrst.nal_done <= ctxrst.req && (!fence_here || dropping);
+    end
+  end
+
+  // Top sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= T_IDLE;
+      job_open <= 1'b0;
+      dropping <= 1'b0;
+      job_evt_drop <= 1'b0;
+      cur_job <= '0;
+      nal_type <= '0;
+    end else begin
+      if (fence_here) begin
+        dropping <= 1'b1;
+      end
+      case (state)
+        T_IDLE: begin
+          if (nal_active) begin
+            state <= T_HEADER;
+          end else if (job_valid) begin
+            job_evt_drop <= (job_item.kind == ITEM_JOB_END) && (dropping || fence_here);
+            state <= T_JOB;
+          end
+        end
+        T_HEADER: begin
+          if (rd_err) begin
+            state <= T_NEXT;
+          end else if (rd_ok) begin
+            nal_type <= header[4:0];
+            if (dropping || header[7]) begin
+              state <= T_NEXT;
+            end else if ((header[4:0] == NAL_SPS) || (header[4:0] == NAL_PPS)) begin
+              state <= T_PS_WAIT;
+            end else if (slice_start) begin
+              state <= T_SLICE;
+            end else begin
+              state <= T_NEXT;
+            end
+          end
+        end
+        T_PS_WAIT: begin
+          if (!commit_busy) begin
+            state <= T_PS;
+          end
+        end
+        T_PS: begin
+          if (ps_done) begin
+            state <= T_NEXT;
+          end
+        end
+        T_SLICE: begin
+          if (slice_done) begin
+            state <= T_NEXT;
+          end
+        end
+        T_NEXT: begin
+          state <= T_IDLE;
+        end
+        default: begin
+          if (job_ready) begin
+            state <= T_IDLE;
+            if (job_item.kind == ITEM_JOB) begin
+              cur_job  <= job_item.job;
+              job_open <= 1'b1;
+              dropping <= 1'b0;
+            end else begin
+              job_open <= 1'b0;
+            end
+          end
+        end
+      endcase
+    end
+  end
 
 endmodule

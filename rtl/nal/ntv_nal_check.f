@@ -1,0 +1,1 @@
+rtl/nal/ntv_nal_check.sv

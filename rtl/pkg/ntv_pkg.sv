@@ -490,7 +490,7 @@ package ntv_pkg;
   localparam int unsigned MAX_LIST_MODS = 33;
 
   typedef struct packed {
-    logic [1:0] idc;  // modification_of_pic_nums_idc 0 to 2; 3 never stored
+    logic [1:0] idc;  // modification_of_pic_nums_idc; entries after the last one hold 3
     logic [16:0] value;  // abs_diff_pic_num_minus1 or long_term_pic_num
   } list_mod_t;
 

@@ -1,0 +1,173 @@
+Picture manager (ntv_dpb)
+=========================
+
+``ntv_dpb`` turns the job and slice events of ``ntv_nal`` into ring records
+for ``ntv_mbsyn``, manages the decoded picture buffer of every context and
+reports PIC entries and job results to ``ntv_host``. It works on one event at
+a time. Its modules are:
+
+=================  ================================================================
+module             function
+=================  ================================================================
+``ntv_dpb``        event sequence, DPB table, marking, slot allocation, descriptors
+``ntv_dpb_poc``    picture order count, types 0, 1 and 2
+``ntv_dpb_list``   reference list initialization and modification
+``ntv_dpb_mark``   MMCO operations, sliding window and marking of the current picture
+``ntv_dpb_scan``   table search for bumping, sliding window, concealment, free slots
+``ntv_dpb_rec``    picture, slice, conceal-run and end records
+``ntv_dpb_out``    output queue, PIC entries and job results
+=================  ================================================================
+
+DPB table
+---------
+
+The table has 32 entries (``dpb_entry_t``), separate from the slots: whether
+an entry is used, the slot it points at, whether it is a non-existing frame,
+short or long-term reference state, the long-term frame index, whether it still
+needs output, frame number, both POCs, decode serial number, the tag of the
+DECODE that carried it and its concealed macroblock count. The table of the
+context in work is held in flops (32 entries of 159 bits), because every step
+searches all entries at once. When a job of another context starts, the
+32 entries are written to a 512-entry table RAM (``ntv_ram_sp``) and those of
+the new context are read back, which takes 66 cycles. Per context, flops keep
+the picture order and frame number state of the previous picture, the serial
+counter and the output order of the slots. Per context and slot, flops keep four
+flags: reconstructed, waiting for its PIC entry, waiting for its descriptor
+write response, and released by a picture that is still in the back end.
+
+Pictures
+--------
+
+A SLICE event starts a new picture when no picture is open, when
+``first_mb_in_slice`` is 0 (there is no ASO), or when any field that H.264
+7.4.1.2.4 compares differs from the open picture. The open picture is then
+finished first. A new picture goes through these steps:
+
+1. Its POC is computed (``ntv_dpb_poc``). Type 1 divides
+   (absFrameNum - 1) by the cycle length with a 32-step restoring divider and
+   sums the offset table read from ``ntv_nal`` one entry a cycle.
+2. An IDR picture unmarks every reference. The pictures still waiting are
+   output in POC order unless ``no_output_of_prior_pics_flag`` is set, in which
+   case they are dropped.
+3. A gap in ``frame_num`` (H.264 8.2.5.2) adds one non-existing frame for each
+   missing frame number, with the sliding window before each, and only the last
+   ``max_num_ref_frames`` of them because earlier ones would be unmarked at
+   once. A non-existing frame is a short-term reference entry that points at the
+   slot, POCs and serial number of the most recent decoded reference picture,
+   so it holds that slot and uses no slot of its own. It is flagged errored
+   when ``gaps_in_frame_num_value_allowed_flag`` is 0.
+4. A free table entry and a free slot are allocated (see below) and the
+   picture record is written.
+
+Each slice then waits until ``ntv_mbsyn`` has reported every earlier slice of
+the picture, writes a conceal-run record for any macroblocks between the end of
+the last reported slice and its own first macroblock, builds its lists and
+writes its slice record: word 0 with ``slice_num``, words 1 to 7 passed from
+``ntv_nal``, list words 8 to 39 and weight words 40 to 55 passed from
+``ntv_nal``. A slice whose first macroblock lies before the end of the
+previous one is dropped as bad. Slice events are accepted only once their
+picture is started, so the POC type 1 table in ``ntv_nal`` still belongs to
+their SPS.
+
+A picture ends at the first slice of the next picture or at the end of its
+job. The tail of the picture not covered by a good slice gets a conceal-run
+record, then the picture is marked, bumping runs, the end record is written
+and the 64-byte picture descriptor is written to the slot. Concealment uses the
+most recent reference picture (temporal) or, without one, spatial
+concealment.
+
+Marking follows H.264 8.2.5: IDR pictures become short-term or, with
+``long_term_reference_flag``, long-term index 0. Other reference pictures use
+MMCO 1 to 6 in order when ``adaptive_ref_pic_marking_mode_flag`` is set, or
+else the sliding window, which unmarks the short-term reference with the
+smallest FrameNumWrap once ``max(max_num_ref_frames, 1)`` frames are marked.
+
+Lists follow H.264 8.2.4. ``ntv_dpb_list`` picks one entry per cycle with
+the smallest sort key: P lists by descending PicNum then ascending
+LongTermPicNum, B lists by POC before and after the current picture then
+long-term, and list 1 has its first two entries swapped when it equals list 0.
+Each modification (``modification_of_pic_nums_idc`` 0 to 2) takes one cycle.
+A list entry with no picture behind it (a modification names a picture the DPB
+does not hold, the list is shorter than ``num_ref_idx_active``, or the entry is
+a non-existing frame) is replaced by the most recent decoded reference picture
+with ``substitute`` and ``errored`` set.
+
+Slots and output
+----------------
+
+A slot is free when no used table entry points at it, its picture is reconstructed
+(``ntv_picdone_if``) and its descriptor write has its response, its PIC entry
+is not waiting, and it was not released by a picture that the back end has
+not finished. Among free slots the one output longest ago is taken, so the
+display has the most time to read it. Each context keeps its slots in the order
+of their last PIC entry, oldest first, and a slot moves to the end when its PIC
+entry is written. OPEN starts the order at slot 0. If no slot is free and nothing is pending that could free one,
+the oldest short-term reference is unmarked, or else the oldest long-term one.
+
+Bumping (H.264 C.4.5.3) runs after a picture is marked and before it is
+stored, with a DPB of min(dpb_frames, slots - 2) frames that does not count the
+current picture. While the DPB is full, the picture with the smallest POC that
+needs output is output. A non-reference current picture with a smaller POC
+than every picture waiting is output at once without being stored
+(C.4.5.2). Output pictures join a 16-entry queue. The head is sent as a PIC
+entry once its picture is reconstructed and its descriptor written, and it
+counts as output when ``pic_done`` returns.
+
+A slice whose SPS needs more than ``slots - 2`` reference frames, or more
+bytes per slot than OPEN gave, is bad and its job ends UNSUPPORTED. So does a
+slice that ``ntv_nal`` reports bad because its SPS or PPS is unusable.
+
+Jobs
+----
+
+Every job gets one result on ``ntv_cmpl_if``. OPEN and CLOSE empty the
+context's table. FLUSH outputs every waiting picture in POC order and empties
+the table. A job's result is sent once its JOB_END has been processed, every
+picture it started is reconstructed and every PIC entry it caused has been
+written, so the result of a FLUSH follows its PIC entries. The status is
+UNSUPPORTED, CONCEALED (a macroblock of the job was concealed or a slice was
+bad, even one that started no picture) or OK, with the job's slice and bad slice counts.
+
+On a context reset, ``dpb_done`` is raised when the manager is between
+events, and the context's table and flags are cleared at that time. A wait of
+the reset context for slice results, for the end of a picture or for a free
+slot is given up first, because the fence drops the work it waits for. A slice
+record already taken has its remaining record words drained.
+
+Not supported yet
+-----------------
+
+Field pictures and MBAFF lists are not implemented, and lists are built for
+frames only.
+
+Verification
+------------
+
+``make test-dpb`` drives ``ntv_nal`` and ``ntv_dpb`` together with
+stand-ins for ``ntv_mbsyn`` (every slice decodes, macroblock counts from the
+stream), the back end (pictures finish in order after 20 to 400 cycles) and
+the host (random PIC write delays). Expected POCs, lists and output order come
+from a frame-only model of H.264 8.2.1, 8.2.4, 8.2.5 and C.4 in the test script,
+fed with the header fields that ffmpeg's ``trace_headers`` prints. Every case
+runs on two seeds, and all pass.
+
+======================  ==========================================================
+case                    content
+======================  ==========================================================
+baseline                POC type 2, P pictures, sliding window
+poc1                    the baseline stream with its SPS rewritten to POC type 1
+main_b                  POC type 0, B pictures, list modifications
+high_cqm                B pyramid with MMCO 1 and reference B pictures
+damaged                 two bad slices, conceal runs and CONCEALED results
+two_ctx                 two contexts interleaved job by job (table RAM swap)
+fence                   two_ctx with a context reset of context 1 in mid-stream;
+                        context 0 must decode and output as without it
+unsupported             a High 10 stream on context 2 between baseline jobs on
+                        context 0: UNSUPPORTED results, no pictures
+qcif_main_refs_b        stream file: several references and B pictures
+qcif_main_wp_pyramid    stream file: weighted prediction and B pyramid
+qcif_high_cabac_b_wp    stream file: High profile B pictures with weights
+written_b_lists         stream file: MMCO 4 and 6, long-term references in B lists
+written_marking         stream file: MMCO 1 to 6 and long-term list modification
+written_gap_poc1        stream file: POC type 1 with a frame_num gap
+======================  ==========================================================

@@ -1,0 +1,196 @@
+NAL parser (ntv_nal)
+====================
+
+``ntv_nal`` turns the Annex B bytes of a DECODE job into parameter set
+records in memory, slice header events for ``ntv_dpb`` and slice data words
+for ``ntv_mbsyn``. It is built from five modules:
+
+========================  ==========================================================
+module                    function
+========================  ==========================================================
+``ntv_nal_scan``          start code search, emulation prevention removal, skipping
+``ntv_nal_bitrd``         128-bit RBSP window, field reads, slice data words
+``ntv_nal_ps``            SPS and PPS syntax, range checks, derived sequence facts
+``ntv_nal_slice``         slice header syntax, range checks, events and record words
+``ntv_nal_store``         parameter set records in memory and their on-chip copies
+========================  ==========================================================
+
+Byte path
+---------
+
+The scanner holds one 32-byte stream beat and handles four bytes per cycle.
+Zero bytes are held back until the next byte shows whether they are data, part
+of an emulation prevention sequence (``00 00 03``) or part of a start code, so
+every item it passes on holds up to six RBSP bytes. Zeros beyond the second in
+a row are dropped, because inside a NAL unit they can only be trailing zeros
+before a start code. Bytes before the first start code of a job are skipped,
+and so is the rest of a NAL unit that the parser has finished or rejected.
+While it skips, the scanner searches the whole beat for a start code and
+consumes 32 bytes per cycle.
+
+The bit reader keeps up to 128 RBSP bits of the current NAL unit and never
+takes bytes of the next one. A field read (``u(n)`` up to 32 bits, ``ue(v)``,
+``se(v)``) completes in one cycle when enough bits are present. A read past
+the end of the NAL unit, or an Exp-Golomb code with 32 or more leading zeros,
+is an error that makes the slice bad. ``more_rbsp_data()`` is true when any
+bit after the current one is set.
+
+Slice data
+----------
+
+After a good slice header the bit reader sends the rest of the RBSP to
+``ntv_mbsyn`` in 32-bit words. The first word has ``first`` set and ``phase``
+gives the bit position of its bit 31 within its byte. The stop bit and
+everything after it are removed, and ``last`` marks the final word, whose
+``count`` is 1 to 32. Note that a run of more than 64 zero bits inside the
+slice data (``cabac_zero_word`` padding) is sent as data, because the window
+cannot wait for the end of the NAL unit.
+
+Parameter set records
+---------------------
+
+Every SPS and PPS is parsed, range checked and written as a record through
+``ps_wr``. Fields are packed as in ``ntv_nal_pkg`` (``seq_info_t``,
+``sps_extra_t`` and ``pps_fields_t``).
+
+================  ==============================  ===============================
+record word       SPS (2048 bytes at id * 2048)   PPS (512 bytes at 0x10000 + id * 512)
+================  ==============================  ===============================
+0                 ``seq_info_t``                  ``pps_fields_t``
+1                 ``sps_extra_t`` (with hash)     zero
+2 to 8            scaling lists after rule A      scaling lists as written
+9 to 31           unused                          unused
+32 to 63          POC type 1 offsets, 8 a word    not present
+================  ==============================  ===============================
+
+Scaling lists use the slice record layout: word 2 holds 4x4 lists 0 and 1,
+word 3 lists 2 and 3, word 4 lists 4 and 5, words 5 and 6 the Intra Y 8x8 list
+and words 7 and 8 the Inter Y 8x8 list, in raster order. An SPS without
+``seq_scaling_matrix_present_flag`` stores zero lists and is resolved as flat.
+A PPS stores its own lists with ``list_present`` and ``list_default`` flags.
+The matrices of each slice are resolved with fall-back rule A or B (H.264
+Table 7-2) when the slice activates its parameter sets.
+
+Parameter sets that are parsed without error but use an unsupported tool are
+stored as unusable: profiles other than 66, 77 and 100, ``chroma_format_idc``
+2 or 3, bit depths above 8, ``qpprime_y_zero_transform_bypass_flag``, a frame
+size beyond 256 by 144 macroblocks or 36,864 macroblocks, more than 16
+reference frames, and ``num_slice_groups_minus1`` above 0. A parameter set with
+a field out of range or cut short is dropped and the stored record keeps its
+old contents.
+
+The sequence facts in ``seq_info_t`` are derived as follows. ``dpb_frames``
+is ``max_dec_frame_buffering`` when ``bitstream_restriction_flag`` is set, else
+MaxDpbMbs of H.264 Table A-1 divided by the frame size in macroblocks, capped
+at 16, by repeated subtraction. ``num_reorder_frames`` defaults to the same
+value. Cropping offsets are in luma samples. ``slot_bytes_needed`` is the page
+area (2,048 bytes for each 32x32 luma area) plus the error map rounded up to 64
+bytes plus the 64-byte descriptor.
+
+On-chip copies and activation
+-----------------------------
+
+Two SPS entries and two PPS entries are kept on chip, each tagged with its
+context and id. A new parameter set is built in the entry that the last slice
+did not use, so the entry that a pending event refers to is never overwritten.
+When a slice activates a PPS and SPS that are not on chip, the records are read
+back through ``ps_rd`` into the other entry, after every earlier parameter set
+write has its response. Writing a parameter set invalidates the on-chip copy of
+the same id. OPEN and CLOSE clear the context's stored and active state.
+
+An SPS that arrives with the id of the context's active SPS is compared with it
+by a 32-bit hash of all its parsed values. An identical repeat is not written
+again. A different one is written to the pending record at ibuf + 0x30000 and
+takes effect only at the next IDR picture that activates that id, when it is
+read back and copied to its own record. A later repeat that matches the active
+SPS again cancels the pending one. One pending SPS is kept per context.
+
+Events
+------
+
+Every job gives a JOB_START event and a JOB_END event on ``ntv_fe_evt_if``.
+Each slice gives one SLICE event. A good slice is followed on the word channel
+by slice record words 1 to 7 (resolved matrices) and 40 to 55 (weights), then
+by its slice data. A bad slice has ``bad`` set, and no words and no data
+follow it. A slice with ``redundant_pic_cnt`` above 0 gives no event.
+
+``slice_ctl_t`` carries the parsed header. A slice made bad by an unusable
+parameter set has ``seq.usable`` 0 and a nonzero ``seq.profile_idc``, so that
+``ntv_dpb`` can end its job UNSUPPORTED. A slice made bad by damage or by a
+missing parameter set has all of ``seq`` zero. Entries of ``mods_l0`` and
+``mods_l1`` after the last modification hold ``idc`` 3. ``slice_rec_t`` word 0
+has every field except ``slice_num``. Explicit weights (``weighted_pred_flag``
+in P slices, ``weighted_bipred_idc`` 1 in B slices) fill words 40 to 55, with
+the default weight ``1 << denominator`` and offset 0 for entries whose flag is
+0. Other slices send zero weight words.
+
+``ntv_dpb`` reads the POC type 1 offsets of the active SPS through
+``poc_offset_req`` and ``poc_offset_index``, with data one cycle later. The
+table holds the values of the SLICE event's SPS while that event is valid, so
+it must be read before the event is accepted.
+
+Range checks
+------------
+
+A slice is bad when a read runs past the end of the NAL unit or a field is out
+of range:
+
+==================================  ===============================================
+field                               limit
+==================================  ===============================================
+``first_mb_in_slice``               below the picture size (halved for fields and MBAFF)
+``slice_type``                      0 to 9, not SP or SI, I in IDR pictures
+``pic_parameter_set_id``            0 to 255, stored and usable with a usable SPS
+``frame_num``                       0 in IDR pictures
+``idr_pic_id``                      0 to 65,535
+``redundant_pic_cnt``               0 to 127
+``num_ref_idx_active_minus1``       15 for frames, 31 for fields
+modification count                  ``num_ref_idx_active`` + 1
+``abs_diff_pic_num_minus1``         below MaxPicNum
+``long_term_pic_num``               0 to 31
+weight denominators                 0 to 7
+weights and offsets                 -128 to 127
+MMCO count and operation            32, operations 0 to 6
+``long_term_frame_idx``             below ``max_num_ref_frames``
+``cabac_init_idc``                  0 to 2
+slice QP                            0 to 51
+``disable_deblocking_filter_idc``   0 to 2
+alpha and beta offsets              -6 to 6
+``cabac_alignment_one_bit``         all ones
+==================================  ===============================================
+
+Context reset
+-------------
+
+On a context reset request for the context of the job in progress, the parser
+stops committing parameter sets, skips the job's remaining NAL units and does
+not report its JOB_END. A slice already in progress is finished, because its
+event and data handshakes cannot be withdrawn. ``nal_done`` is raised once the
+context's parameter set state is cleared.
+
+Verification
+------------
+
+``make test-nal`` runs the cases below and every stream in ``dv/tests/cases``.
+The cases written here run on two seeds (seed 2 with random beat sizes and 60%
+ready on every output), the stream files once on seed 2. Streams are made with
+ffmpeg and libx264 into the build folder. Expected fields come from ffmpeg's
+``trace_headers`` bitstream filter and the slice data bits from the stream
+bytes.
+
+=============  ===================================================================
+case           content
+=============  ===================================================================
+baseline       Constrained Baseline, CAVLC, POC type 2, two slices per picture
+poc1           the baseline stream with its SPS rewritten to POC type 1
+main_b         Main, CABAC, B pictures, explicit weights, list modification
+high_cqm       High, 8x8 transform, default matrices by fall-back, B pyramid, MMCO
+two_ctx        baseline and main_b interleaved on contexts 0 and 1 (record reads)
+damaged        truncated slice header, slice QP out of range, damaged SPS repeat,
+               a NAL unit with ``forbidden_zero_bit`` set, a data partition NAL
+reset          ``rst_n`` asserted in the middle of main_b (reads outstanding), then
+               OPEN and baseline offered in the first cycle out of reset
+=============  ===================================================================
+
+All runs pass. The context reset fence is run by the ``ntv_dpb`` test (case
+fence). Field pictures and MBAFF streams have not been run.

@@ -1,0 +1,31 @@
+#!/bin/bash
+# Build the ntv_dpb testbench and run its cases
+set -euo pipefail
+cd "$(dirname "$0")/../.."
+BUILD_DIR="${1:-build/dpb}"
+JOBS="${JOBS:-2}"
+mkdir -p "$BUILD_DIR/obj"
+
+for tool in verilator ffmpeg python3; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "dpb: required tool $tool is missing"
+    echo "0 passed, 1 failed"
+    exit 1
+  fi
+done
+
+echo "dpb: building testbench in $BUILD_DIR"
+if ! verilator --binary --timing --assert -Wno-fatal -j "$JOBS" \
+  --x-initial unique --x-assign unique -CFLAGS -O1 \
+  -Mdir "$BUILD_DIR/obj" -o tb_dpb \
+  -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/nal/ntv_nal.f -f rtl/dpb/ntv_dpb.f \
+  -f rtl/nal/ntv_nal_check.f -f rtl/dpb/ntv_dpb_check.f rtl/lib/ntv_fifo_check.sv dv/dpb/tb_dpb.sv \
+  --top-module tb_dpb >"$BUILD_DIR/build.log" 2>&1; then
+  tail -20 "$BUILD_DIR/build.log"
+  echo "dpb: testbench build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+echo "dpb: running cases"
+python3 dv/dpb/run.py "$BUILD_DIR"

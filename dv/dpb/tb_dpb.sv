@@ -1,0 +1,434 @@
+// ntv_dpb unit testbench, fed by ntv_nal
+module tb_dpb;
+  import ntv_pkg::*;
+
+  logic clk;
+  logic rst_n;
+
+  ntv_stream_if stream ();
+  ntv_mem_rd_if ps_rd ();
+  ntv_mem_wr_if ps_wr ();
+  ntv_mem_wr_if desc_wr ();
+  ntv_ctxtab_if ctxtab ();
+  ntv_fe_evt_if evt ();
+  ntv_bits_if bits ();
+  ntv_ctxrst_if ctxrst ();
+  ntv_recw_if recw ();
+  ntv_slice_res_if slice_res ();
+  ntv_cmpl_if cmpl ();
+  ntv_picdone_if picdone ();
+
+  ntv_nal u_nal (
+      .clk(clk),
+      .rst_n(rst_n),
+      .stream(stream),
+      .ps_rd(ps_rd),
+      .ps_wr(ps_wr),
+      .ctxtab(ctxtab),
+      .evt(evt),
+      .bits(bits),
+      .ctxrst(ctxrst)
+  );
+
+  ntv_dpb u_dpb (
+      .clk(clk),
+      .rst_n(rst_n),
+      .evt(evt),
+      .recw(recw),
+      .slice_res(slice_res),
+      .cmpl(cmpl),
+      .picdone(picdone),
+      .desc_wr(desc_wr),
+      .ctxtab(ctxtab),
+      .ctxrst(ctxrst)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  string stim_name;
+  string log_name;
+  string mbs_name;
+  int log_fd;
+  int seed;
+  int slots;
+
+  // Contexts: 16-slot DPB of 1 MB slots
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      ctxtab.entry[c] = '0;
+      ctxtab.entry[c].open = 1'b1;
+      ctxtab.entry[c].dpb_base = addr_t'(40'h20_0000_0000 + 40'(c) * 40'h400_0000);
+      ctxtab.entry[c].slots = 6'(slots);
+      ctxtab.entry[c].slot_bytes = 32'h0010_0000;
+      ctxtab.entry[c].ibuf_base = addr_t'(40'h10_0000_0000 + 40'(c) * 40'h100_0000);
+      ctxtab.entry[c].ibuf_bytes = 32'h0100_0000;
+    end
+  end
+  assign ctxtab.cpl_base  = '0;
+  assign ctxtab.cpl_bytes = '0;
+  // Context reset fence, held until the front-end units acknowledge
+  int fence_at;
+  int fence_ctx;
+  int fences;
+  assign ctxrst.mbsyn_done = ctxrst.req;
+  assign ctxrst.be_done = ctxrst.req;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctxrst.req <= 1'b0;
+      ctxrst.ctx <= '0;
+    end else if (ctxrst.req && ctxrst.nal_done && ctxrst.dpb_done) begin
+      ctxrst.req <= 1'b0;
+      fences++;
+      $fdisplay(log_fd, "FENCE ctx=%0d", ctxrst.ctx);
+    end else if (fence_at > 0 && --fence_at == 0) begin
+      ctxrst.req <= 1'b1;
+      ctxrst.ctx <= ctx_t'(fence_ctx);
+    end
+  end
+
+  // Random backpressure, drawn away from the sampling edge
+  logic lucky_a;
+  logic lucky_b;
+  logic lucky_c;
+  always @(negedge clk) begin
+    lucky_a <= ($urandom_range(0, 99) < 70);
+    lucky_b <= ($urandom_range(0, 99) < 70);
+    lucky_c <= ($urandom_range(0, 99) < 70);
+  end
+
+  // Parameter set memory
+  beat_t mem[addr_t];
+  addr_t rd_queue[$];
+  int rd_beat;
+  assign ps_rd.req_ready   = rst_n && (rd_queue.size() < 4) && lucky_a;
+  assign ps_wr.req_ready   = rst_n && lucky_b;
+  assign desc_wr.req_ready = rst_n && lucky_c;
+  int desc_writes;
+
+  always @(posedge clk) begin
+    ps_rd.rsp_valid <= 1'b0;
+    ps_rd.rsp_last <= 1'b0;
+    ps_rd.rsp_err <= 1'b0;
+    ps_wr.rsp_valid <= 1'b0;
+    ps_wr.rsp_err <= 1'b0;
+    desc_wr.rsp_valid <= 1'b0;
+    desc_wr.rsp_err <= 1'b0;
+    if (rst_n) begin
+      if (ps_rd.req_valid && ps_rd.req_ready) rd_queue.push_back(ps_rd.req_addr);
+      if (rd_queue.size() != 0) begin
+        addr_t a;
+        a = rd_queue[0] + addr_t'(32 * rd_beat);
+        ps_rd.rsp_valid <= 1'b1;
+        ps_rd.rsp_data  <= mem.exists(a) ? mem[a] : '0;
+        ps_rd.rsp_last  <= (rd_beat == 1);
+        if (rd_beat == 1) begin
+          rd_beat = 0;
+          void'(rd_queue.pop_front());
+        end else begin
+          rd_beat = 1;
+        end
+      end
+      if (ps_wr.req_valid && ps_wr.req_ready) begin
+        mem[ps_wr.req_addr+addr_t'(ps_wr.req_last?32 : 0)] = ps_wr.req_data;
+        if (ps_wr.req_last) ps_wr.rsp_valid <= 1'b1;
+      end
+      if (desc_wr.req_valid && desc_wr.req_ready && desc_wr.req_last) begin
+        desc_wr.rsp_valid <= 1'b1;
+        desc_writes++;
+      end
+    end else begin
+      rd_beat = 0;
+    end
+  end
+
+  // Stimulus
+  typedef struct {
+    job_desc_t desc;
+    byte unsigned data[$];
+  } job_rec_t;
+
+  job_rec_t jobs[$];
+  int slice_mbs[$];
+
+  task automatic read_stimulus();
+    int fd;
+    fd = $fopen(stim_name, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", stim_name);
+    while (!$feof(
+        fd
+    )) begin
+      string line;
+      if ($fgets(line, fd) <= 1) continue;
+      if (line.substr(0, 0) == "J") begin
+        job_rec_t j;
+        int k;
+        int c;
+        int jb;
+        int t;
+        int len;
+        void'($sscanf(line, "J %d %d %d %d %d", k, c, jb, t, len));
+        j.desc = '0;
+        j.desc.kind = job_kind_e'(k);
+        j.desc.ctx = ctx_t'(c);
+        j.desc.job = job_t'(jb);
+        j.desc.tag = tag_t'(t);
+        j.desc.length = 32'(len);
+        jobs.push_back(j);
+      end else if (line.substr(0, 0) == "H") begin
+        for (int i = 2; i + 1 < line.len(); i += 2) begin
+          string hex;
+          hex = line.substr(i, i + 1);
+          if (hex.substr(0, 0) == "\n") break;
+          jobs[$].data.push_back(byte'(hex.atohex()));
+        end
+      end
+    end
+    $fclose(fd);
+    fd = $fopen(mbs_name, "r");
+    if (fd == 0) $fatal(1, "cannot open %s", mbs_name);
+    while (!$feof(
+        fd
+    )) begin
+      int v;
+      if ($fscanf(fd, "%d", v) == 1) slice_mbs.push_back(v);
+    end
+    $fclose(fd);
+  endtask
+
+  logic stream_taken;
+  always @(posedge clk) stream_taken <= stream.valid && stream.ready;
+
+  task automatic send_beat(input logic is_job, input job_desc_t desc, input beat_t d, input int n,
+                           input logic last);
+    stream.valid = 1'b1;
+    stream.is_job = is_job;
+    stream.job = desc;
+    stream.data = d;
+    stream.bytes = 6'(n);
+    stream.last = last;
+    do @(negedge clk); while (!stream_taken);
+    stream.valid = 1'b0;
+  endtask
+
+  task automatic drive_jobs();
+    @(negedge clk);
+    foreach (jobs[i]) begin
+      int pos;
+      send_beat(1'b1, jobs[i].desc, '0, 0, 1'b0);
+      pos = 0;
+      while (pos < jobs[i].data.size()) begin
+        int n;
+        beat_t d;
+        n = 32;
+        if (pos + n > jobs[i].data.size()) n = jobs[i].data.size() - pos;
+        d = '0;
+        for (int b = 0; b < n; b++) d[8*b+:8] = jobs[i].data[pos+b];
+        send_beat(1'b0, '0, d, n, pos + n == jobs[i].data.size());
+        pos += n;
+      end
+    end
+  endtask
+
+  // Stand-in macroblock decoder: takes records and slice data, reports every slice as good
+  assign recw.ready = rst_n && lucky_a;
+  assign bits.ready = rst_n && lucky_b;
+  int record_word;
+  int slice_index;
+  int results_queued[$];
+  int result_first[$];
+  ctx_t result_ctx[$];
+  job_t result_job[$];
+  pic_rec_t cur_pic;
+  int pic_pending[$];
+  ctx_t done_ctx[$];
+  job_t done_job[$];
+  int done_slot[$];
+  int done_serial[$];
+  int done_delay[$];
+
+  always @(posedge clk) begin
+    if (rst_n && recw.valid && recw.ready) begin
+      if (recw.first) begin
+        record_word = 0;
+      end else begin
+        record_word++;
+      end
+      if (recw.first && recw.data[7:0] == 8'(REC_PIC)) begin
+        cur_pic = pic_rec_t'(recw.data);
+        $fdisplay(log_fd, "PICREC ctx=%0d slot=%0d serial=%0d poc=%0d idr=%0d", cur_pic.ctx,
+                  cur_pic.slot, cur_pic.serial, int'(cur_pic.poc_top), cur_pic.idr);
+      end
+      if (recw.first && recw.data[7:0] == 8'(REC_SLICE)) begin
+        slice_rec_t r;
+        r = slice_rec_t'(recw.data);
+        $fdisplay(log_fd, "SLICEREC ctx=%0d first_mb=%0d type=%0d l0=%0d l1=%0d", recw.ctx,
+                  r.first_mb, r.slice_type, r.num_ref_l0, r.num_ref_l1);
+        result_first.push_back(int'(r.first_mb));
+        result_ctx.push_back(recw.ctx);
+        result_job.push_back(recw.job);
+      end
+      if (!recw.first && record_word >= SLICE_LIST0_WORD && record_word < SLICE_WEIGHT0_WORD) begin
+        ref_entry_t lo;
+        ref_entry_t hi;
+        lo = ref_entry_t'(recw.data[127:0]);
+        hi = ref_entry_t'(recw.data[255:128]);
+        if (lo.valid && !lo.substitute)
+          $fdisplay(
+              log_fd,
+              "REF list=%0d idx=%0d slot=%0d poc=%0d long=%0d",
+              record_word >= SLICE_LIST1_WORD,
+              2 * ((record_word - 8) % 16),
+              lo.slot,
+              int'(lo.poc_top),
+              lo.long_term
+          );
+        if (hi.valid && !hi.substitute)
+          $fdisplay(
+              log_fd,
+              "REF list=%0d idx=%0d slot=%0d poc=%0d long=%0d",
+              record_word >= SLICE_LIST1_WORD,
+              2 * ((record_word - 8) % 16) + 1,
+              hi.slot,
+              int'(hi.poc_top),
+              hi.long_term
+          );
+      end
+      if (recw.first && recw.data[7:0] == 8'(REC_CONCEAL)) begin
+        conceal_rec_t c;
+        c = conceal_rec_t'(recw.data);
+        $fdisplay(log_fd, "CONCEAL first=%0d count=%0d", c.first_mb, c.count);
+      end
+      if (recw.first && recw.data[7:0] == 8'(REC_END)) begin
+        end_rec_t e;
+        e = end_rec_t'(recw.data);
+        $fdisplay(log_fd, "END errmb=%0d slices=%0d bad=%0d", e.errmb, e.slices, e.bad_slices);
+        done_ctx.push_back(cur_pic.ctx);
+        done_job.push_back(cur_pic.job);
+        done_slot.push_back(int'(cur_pic.slot));
+        done_serial.push_back(int'(cur_pic.serial));
+        done_delay.push_back($urandom_range(20, 400));
+      end
+    end
+  end
+
+  // Slice results after the slice data is taken
+  int bits_done;
+  always @(posedge clk) begin
+    slice_res.valid <= 1'b0;
+    if (rst_n && bits.valid && bits.ready && bits.last) bits_done++;
+    if (rst_n && bits_done > 0 && result_first.size() > 0 && !slice_res.valid) begin
+      slice_res.valid <= 1'b1;
+      slice_res.result.ctx <= result_ctx.pop_front();
+      slice_res.result.job <= result_job.pop_front();
+      slice_res.result.bad <= 1'b0;
+      slice_res.result.first_mb <= mb_addr_t'(result_first.pop_front());
+      slice_res.result.mb_count <= 17'(slice_mbs[slice_index]);
+      slice_index++;
+      bits_done--;
+    end
+  end
+
+  // Stand-in back end: pictures finish in order after a delay
+  always @(posedge clk) begin
+    picdone.valid <= 1'b0;
+    if (rst_n && done_delay.size() > 0) begin
+      if (done_delay[0] > 0) begin
+        done_delay[0] = done_delay[0] - 1;
+      end else begin
+        picdone.valid <= 1'b1;
+        picdone.info.ctx <= done_ctx.pop_front();
+        picdone.info.job <= done_job.pop_front();
+        picdone.info.slot <= slot_t'(done_slot.pop_front());
+        picdone.info.serial <= serial_t'(done_serial.pop_front());
+        picdone.info.errmb <= '0;
+        picdone.info.aborted <= 1'b0;
+        void'(done_delay.pop_front());
+      end
+    end
+  end
+
+  // Stand-in host: completion writes answered after a delay
+  int   pic_timer;
+  logic pic_busy;
+  int   dones;
+  assign cmpl.pic_ready = rst_n && !pic_busy;
+  assign cmpl.job_ready = rst_n && lucky_c;
+  always @(posedge clk) begin
+    cmpl.pic_done <= 1'b0;
+    if (rst_n) begin
+      if (cmpl.pic_valid && cmpl.pic_ready) begin
+        $fdisplay(log_fd, "PIC ctx=%0d tag=%0d slot=%0d poc=%0d errmb=%0d", cmpl.pic.ctx,
+                  cmpl.pic.tag, cmpl.pic.slot, int'(cmpl.pic.word2), cmpl.pic.word3);
+        pic_busy <= 1'b1;
+        pic_timer = $urandom_range(2, 30);
+      end else if (pic_busy) begin
+        if (pic_timer == 0) begin
+          cmpl.pic_done <= 1'b1;
+          pic_busy <= 1'b0;
+        end else begin
+          pic_timer--;
+        end
+      end
+      if (cmpl.job_valid && cmpl.job_ready) begin
+        $fdisplay(log_fd, "DONE job=%0d status=%0d slices=%0d bad=%0d", cmpl.job, cmpl.status,
+                  cmpl.slices, cmpl.bad_slices);
+        dones++;
+      end
+    end else begin
+      pic_busy <= 1'b0;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("stim=%s", stim_name)) $fatal(1, "no +stim");
+    if (!$value$plusargs("mbs=%s", mbs_name)) $fatal(1, "no +mbs");
+    if (!$value$plusargs("log=%s", log_name)) $fatal(1, "no +log");
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("slots=%d", slots)) slots = 16;
+    if (!$value$plusargs("fence_at=%d", fence_at)) fence_at = 0;
+    if (!$value$plusargs("fence_ctx=%d", fence_ctx)) fence_ctx = 0;
+    void'($urandom(seed));
+    log_fd = $fopen(log_name, "w");
+    read_stimulus();
+    stream.valid = 1'b0;
+    stream.is_job = 1'b0;
+    stream.job = '0;
+    stream.data = '0;
+    stream.bytes = '0;
+    stream.last = 1'b0;
+    slice_res.valid = 1'b0;
+    picdone.valid = 1'b0;
+    cmpl.pic_done = 1'b0;
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    fork
+      drive_jobs();
+      begin
+        repeat (3000000) @(posedge clk);
+        $fdisplay(log_fd, "TIMEOUT");
+        $fclose(log_fd);
+        $fatal(1, "time-out");
+      end
+      begin
+        // With a fence the reset context's job in progress has no result, so wait for quiet
+        if (fence_at > 0 || fences > 0) begin
+          int quiet;
+          quiet = 0;
+          while (quiet < 30000) begin
+            @(posedge clk);
+            quiet = (evt.valid || recw.valid || bits.valid || stream.valid) ? 0 : quiet + 1;
+          end
+        end else begin
+          wait (dones == jobs.size());
+        end
+        repeat (100) @(posedge clk);
+        $fdisplay(log_fd, "FINISH descriptors=%0d", desc_writes);
+        $fclose(log_fd);
+        $finish;
+      end
+    join_any
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+TESTS += test-dpb
+test-dpb:
+	@dv/dpb/run.sh $(BUILD)/dpb

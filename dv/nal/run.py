@@ -1,0 +1,251 @@
+#!/usr/bin/env python3
+"""Run the ntv_nal cases: make streams with ffmpeg, simulate, compare with trace_headers."""
+import os
+import subprocess
+import sys
+
+sys.dont_write_bytecode = True
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import nal_check as nc  # noqa: E402
+
+JOB_DECODE = 1
+JOB_OPEN = 0
+
+STREAMS = {
+    "baseline": ["-profile:v", "baseline", "-x264-params", "slices=2:ref=3:bframes=0:keyint=4"],
+    "main_b": ["-profile:v", "main", "-x264-params",
+               "slices=2:ref=3:bframes=2:b-adapt=0:weightp=2:b-pyramid=none:keyint=6:direct=spatial"],
+    "high10": ["-profile:v", "high10", "-pix_fmt", "yuv420p10le", "-x264-params", "keyint=4"],
+    "high_cqm": ["-profile:v", "high", "-x264-params",
+                 "slices=3:8x8dct=1:cqm=jvt:bframes=3:b-adapt=0:ref=3:b-pyramid=normal:keyint=8:direct=temporal:weightb=1"],
+}
+
+
+def make_stream(build, name, frames=8):
+    path = os.path.join(build, f"{name}.264")
+    if name == "poc1" and not os.path.exists(path):
+        make_poc1(build, path)
+    if not os.path.exists(path):
+        cmd = ["ffmpeg", "-hide_banner", "-loglevel", "error", "-nostdin", "-f", "lavfi", "-i",
+               "testsrc=size=176x144:rate=25", "-frames:v", str(frames), "-pix_fmt", "yuv420p",
+               "-c:v", "libx264"] + STREAMS[name] + ["-y", path]
+        # A later -pix_fmt in the stream options overrides the default one
+        subprocess.run(cmd, check=True)
+    return path
+
+
+def make_poc1(build, path):
+    """The baseline stream with its SPS rewritten to POC type 1 (slice headers stay valid)."""
+    base = make_stream(build, "baseline")
+    traced = nc.load_stream(base)
+    sps = next(n for n in traced if n.type == 7)
+    new_bits = (nc.ue_code(1) + "1" + nc.se_code(-1) + nc.se_code(0) + nc.ue_code(3) +
+                nc.se_code(1) + nc.se_code(3) + nc.se_code(2))
+    raw = rewrite_field(sps, "pic_order_cnt_type", new_bits)
+    out = [raw if (n and (n[0] & 31) == 7) else n for n in all_nals(base)]
+    with open(path, "wb") as f:
+        f.write(nc.annexb(out))
+
+
+def all_nals(path):
+    return [n for n in nc.split_annexb(open(path, "rb").read()) if n]
+
+
+def au_jobs(nals, ctx, first_job, tag):
+    """Group NAL units into DECODE jobs of whole access units."""
+    groups = []
+    current = []
+    has_vcl = False
+    for n in nals:
+        t = n[0] & 31
+        first_slice = t in nc.VCL_TYPES and nc.bits_of(n[1:2])[0] == "1"
+        if first_slice and has_vcl:
+            groups.append(current)
+            current = []
+            has_vcl = False
+        current.append(n)
+        has_vcl = has_vcl or t in nc.VCL_TYPES
+    if current:
+        groups.append(current)
+    jobs = []
+    for k, g in enumerate(groups):
+        data = nc.annexb(g) + (b"\x00\x00" if k % 3 == 1 else b"")
+        jobs.append((JOB_DECODE, ctx, (first_job + k) % 16, tag + k, data))
+    return jobs
+
+
+def rewrite_field(nal, name, new_bits):
+    """Replace one traced field of a NAL unit and re-apply emulation prevention."""
+    for pos, fname, bits, _ in nal.fields:
+        if fname == name:
+            text = nc.bits_of(nc.to_rbsp(nal.raw))
+            body = text[:pos] + new_bits + text[pos + len(bits):]
+            return nc.add_ep(nc.from_bits(body))
+    raise KeyError(name)
+
+
+def open_job(ctx, job):
+    return (JOB_OPEN, ctx, job, 0, b"")
+
+
+def case_clean(build, name):
+    path = make_stream(build, name)
+    traced = nc.load_stream(path)
+    jobs = [open_job(0, 0)] + au_jobs(all_nals(path), 0, 1, 100)
+    return jobs, {0: nc.expectations(traced)}
+
+
+def case_file(path):
+    """A stream from the project's test cases on context 3."""
+    traced = nc.load_stream(path)
+    jobs = [open_job(3, 0)] + au_jobs(all_nals(path), 3, 1, 400)
+    return jobs, {3: nc.expectations(traced)}
+
+
+def case_two_ctx(build):
+    a = make_stream(build, "baseline")
+    b = make_stream(build, "main_b")
+    ja = au_jobs(all_nals(a), 0, 1, 100)
+    jb = au_jobs(all_nals(b), 1, 9, 200)
+    jobs = [open_job(0, 0), open_job(1, 8)]
+    for k in range(max(len(ja), len(jb))):
+        if k < len(ja):
+            jobs.append(ja[k])
+        if k < len(jb):
+            jobs.append(jb[k])
+    return jobs, {0: nc.expectations(nc.load_stream(a)), 1: nc.expectations(nc.load_stream(b))}
+
+
+def case_damaged(build):
+    path = make_stream(build, "main_b")
+    traced = nc.load_stream(path)
+    out = []
+    bad = set()
+    sps0 = next(n for n in traced if n.type == 7)
+    vcl_seen = 0
+    damaged_done = False
+    for n in traced:
+        if n.type in nc.VCL_TYPES:
+            vcl_seen += 1
+            # Truncate one slice inside its header
+            if vcl_seen == 4:
+                cut = nc.Nal(n.raw[:3], n.fields)
+                cut.type = n.type
+                bad.add(len(out))
+                out.append(cut)
+                continue
+            # Slice QP out of range
+            if vcl_seen == 7:
+                raw = rewrite_field(n, "slice_qp_delta", nc.se_code(40))
+                bad.add(len(out))
+                out.append(nc.Nal(raw, n.fields))
+                continue
+            # An IDR picture is preceded by a clean SPS repeat
+            if n.type == 5 and damaged_done and n.get("first_mb_in_slice") == 0:
+                out.append(sps0)
+        out.append(n)
+        # A damaged SPS repeat after the second slice: other frame size, same id
+        if n.type in nc.VCL_TYPES and vcl_seen == 2 and not damaged_done:
+            raw = rewrite_field(sps0, "pic_width_in_mbs_minus1", nc.ue_code(5))
+            dmg = nc.Nal(raw, sps0.fields)
+            dmg.damaged = True
+            out.append(dmg)
+            damaged_done = True
+            # A NAL unit with forbidden_zero_bit set and a data partition are skipped
+            for raw in (bytes([0x85, 0x88, 0x84]), bytes([0x02, 0xFF, 0x00, 0x00, 0x03, 0x01])):
+                skip = nc.Nal(raw, [])
+                skip.skipped = True
+                out.append(skip)
+    stream = [n.raw for n in out]
+    jobs = [open_job(0, 0)] + au_jobs(stream, 0, 1, 300)
+    kept = [n for n in out if not getattr(n, "skipped", False)]
+    bad_kept = {kept.index(out[i]) for i in bad}
+    case_damaged.kept = kept
+    case_damaged.bad = bad_kept
+    return jobs, {0: nc.expectations(kept, bad_kept)}
+
+
+def case_reset(build):
+    """main_b is cut by a reset in mid-traffic; baseline then decodes from a fresh OPEN."""
+    a = make_stream(build, "main_b")
+    b = make_stream(build, "baseline")
+    jobs = [open_job(0, 0)] + au_jobs(all_nals(a), 0, 1, 100) + [None]
+    jobs += [open_job(0, 0)] + au_jobs(all_nals(b), 0, 1, 200)
+    return jobs, {0: nc.expectations(nc.load_stream(b))}
+
+
+CASES = [
+    ("baseline", lambda b: case_clean(b, "baseline")),
+    ("poc1", lambda b: case_clean(b, "poc1")),
+    ("main_b", lambda b: case_clean(b, "main_b")),
+    ("high_cqm", lambda b: case_clean(b, "high_cqm")),
+    ("two_ctx", case_two_ctx),
+    ("damaged", case_damaged),
+    ("reset", case_reset),
+]
+
+OWN_CASES = [name for name, _ in CASES]
+CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+if os.path.isdir(CASE_DIR):
+    for stream_name in sorted(os.listdir(CASE_DIR)):
+        if stream_name.endswith(".264"):
+            CASES.append((stream_name[:-4], lambda b, p=os.path.join(CASE_DIR, stream_name): case_file(p)))
+
+SEEDS = [1, 2]
+
+
+def main():
+    build = sys.argv[1]
+    sim = os.path.join(build, "obj", "tb_nal")
+    passed = failed = 0
+    xfail = set()
+    xfail_path = os.path.join(os.path.dirname(__file__), "..", "xfail.txt")
+    if os.path.exists(xfail_path):
+        for line in open(xfail_path):
+            if line.strip() and not line.startswith("#"):
+                xfail.add(line.split()[0])
+    for name, make in CASES:
+        # Stream files run once, with random beat sizes and backpressure
+        for seed in (SEEDS if name in OWN_CASES else SEEDS[1:]):
+            case_id = f"nal.{name}.s{seed}"
+            try:
+                jobs, expected = make(build)
+                stim = os.path.join(build, f"{name}.s{seed}.stim")
+                log = os.path.join(build, f"{name}.s{seed}.log")
+                nc.write_stim(stim, jobs)
+                ready = 100 if seed == 1 else 60
+                run = subprocess.run([sim, f"+stim={stim}", f"+log={log}", f"+seed={seed}",
+                                      f"+reset_at={1500 * seed}",
+                                      f"+ready={ready}", f"+random_beats={seed - 1}",
+                                      f"+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
+                                     capture_output=True, text=True, timeout=300)
+                errors = []
+                if run.returncode != 0:
+                    errors.append(f"simulation exited with {run.returncode}: {run.stderr[-300:]}")
+                if "%Error" in run.stdout or "%Error" in run.stderr:
+                    errors.append("assertion or error in simulation")
+                got = nc.parse_log(log)
+                for ctx, exp in expected.items():
+                    errors += nc.compare(exp, got.get(ctx, []), f"ctx {ctx}")
+            except Exception as exc:  # a case that cannot run fails
+                errors = [f"case could not run: {exc}"]
+            if errors:
+                for e in errors[:10]:
+                    print(f"  {e}")
+                if case_id in xfail:
+                    print(f"{case_id}: known issue")
+                    passed += 1
+                else:
+                    print(f"{case_id}: FAILED")
+                    failed += 1
+            else:
+                print(f"{case_id}: passed")
+                passed += 1
+            sys.stdout.flush()
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

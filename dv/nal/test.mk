@@ -1,0 +1,3 @@
+TESTS += test-nal
+test-nal:
+	@dv/nal/run.sh $(BUILD)/nal

@@ -1,0 +1,110 @@
+// Picture manager assertions
+module ntv_dpb_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic evt_ready,
+    input logic recw_valid,
+    input logic recw_ready,
+    input beat_t recw_data,
+    input logic recw_first,
+    input logic recw_last,
+    input logic pic_valid,
+    input logic pic_ready,
+    input cpl_entry_t pic,
+    input logic job_valid,
+    input logic job_ready,
+    input job_t job,
+    input logic desc_valid,
+    input logic desc_ready,
+    input addr_t desc_addr,
+    input logic desc_last,
+    input logic alloc,
+    input logic alloc_used,
+    input logic alloc_recon,
+    input logic alloc_out_wait,
+    input logic alloc_desc_wait,
+    input logic alloc_released,
+    input logic alloc_in_range
+);
+
+  // Nothing is accepted in reset
+  a_evt_reset :
+  assert property (@(posedge clk) !rst_n |-> !evt_ready);
+
+  // Records, PIC entries, job results and descriptor writes hold until taken
+  a_recw_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    recw_valid && !recw_ready |=> recw_valid && $stable(
+      recw_data
+  ) && $stable(
+      recw_first
+  ) && $stable(
+      recw_last
+  ));
+
+  a_pic_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pic_valid && !pic_ready |=> pic_valid && $stable(
+      pic
+  ));
+
+  a_job_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+
+  a_desc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_valid && !desc_ready |=> desc_valid && $stable(
+      desc_addr
+  ) && $stable(
+      desc_last
+  ));
+
+  a_desc_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    desc_valid && desc_ready && !desc_last |=> desc_valid && desc_last && $stable(
+      desc_addr
+  ));
+
+  a_desc_align :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid |-> (desc_addr[5:0] == 6'd0));
+
+  // A slot is allocated only when unreferenced, output, reconstructed and not read
+  a_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc |-> !alloc_used && alloc_recon && !alloc_out_wait && !alloc_desc_wait && !alloc_released &&
+    alloc_in_range);
+
+endmodule
+
+bind ntv_dpb ntv_dpb_check u_dpb_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .evt_ready(evt.ready),
+    .recw_valid(recw.valid),
+    .recw_ready(recw.ready),
+    .recw_data(recw.data),
+    .recw_first(recw.first),
+    .recw_last(recw.last),
+    .pic_valid(cmpl.pic_valid),
+    .pic_ready(cmpl.pic_ready),
+    .pic(cmpl.pic),
+    .job_valid(cmpl.job_valid),
+    .job_ready(cmpl.job_ready),
+    .job(cmpl.job),
+    .desc_valid(desc_wr.req_valid),
+    .desc_ready(desc_wr.req_ready),
+    .desc_addr(desc_wr.req_addr),
+    .desc_last(desc_wr.req_last),
+    .alloc((state == M_ALLOC) && free_found),
+    .alloc_used(table_q[free_entry].used),
+    .alloc_recon(recon[ctx][free_slot]),
+    .alloc_out_wait(out_wait[ctx][free_slot]),
+    .alloc_desc_wait(desc_wait[ctx][free_slot]),
+    .alloc_released(released[ctx][free_slot]),
+    .alloc_in_range(6'(free_slot) < slot_count)
+);

@@ -1,0 +1,123 @@
+// Picture output and job results
+module ntv_dpb_out
+  import ntv_pkg::*;
+  import ntv_dpb_pkg::*;
+#(
+    parameter int unsigned OUT_DEPTH = 16,
+    parameter int unsigned PEND_W = 6
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // Pictures in output order
+    input logic push,
+    input out_entry_t push_entry,
+    output logic push_ready,
+    input logic [NUM_CTX-1:0][MAX_SLOTS-1:0] recon,
+    input logic [NUM_CTX-1:0][MAX_SLOTS-1:0] desc_wait,
+    output logic pic_valid,
+    output cpl_entry_t pic,
+    input logic pic_ready,
+    input logic pic_done,
+    output logic popped,
+    output out_entry_t popped_entry,
+
+    // Job results
+    input logic [NUM_JOBS-1:0] job_active,
+    input logic [NUM_JOBS-1:0] job_ended,
+    input logic [NUM_JOBS-1:0] job_concealed,
+    input logic [NUM_JOBS-1:0] job_unsupported,
+    input logic [NUM_JOBS-1:0][PEND_W-1:0] job_pics,
+    input logic [NUM_JOBS-1:0][PEND_W-1:0] job_outs,
+    input logic [NUM_JOBS-1:0][31:0] job_slices,
+    input logic [NUM_JOBS-1:0][31:0] job_bad,
+    output logic result_valid,
+    input logic result_ready,
+    output job_t result_job,
+    output status_e result_status,
+    output logic [31:0] result_slices,
+    output logic [31:0] result_bad
+);
+
+  // Output queue
+  logic head_valid;
+  out_entry_t head;
+  logic [$clog2(OUT_DEPTH+1)-1:0] count;
+  logic sent;
+
+  ntv_fifo #(
+      .WIDTH($bits(out_entry_t)),
+      .DEPTH(OUT_DEPTH)
+  ) u_fifo (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(push),
+      .in_ready(push_ready),
+      .in_data(push_entry),
+      .out_valid(head_valid),
+      .out_ready(popped),
+      .out_data(head),
+      .count(count)
+  );
+
+  // PIC entry once the picture and its descriptor are written
+  assign pic_valid = head_valid && !sent && recon[head.ctx][head.slot] && !desc_wait[head.ctx][head.slot];
+  always_comb begin
+    pic = '0;
+    pic.kind = CPL_PIC;
+    pic.ctx = 8'(head.ctx);
+    pic.code = PS_FRAME;
+    pic.slot = 8'(head.slot);
+    pic.tag = head.tag;
+    pic.word2 = head.poc;
+    pic.word3 = 32'(head.errmb);
+  end
+
+  // A picture counts as output once its entry is written
+  assign popped = sent && pic_done;
+  assign popped_entry = head;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent <= 1'b0;
+    end else if (pic_valid && pic_ready) begin
+      sent <= 1'b1;
+    end else if (popped) begin
+      sent <= 1'b0;
+    end
+  end
+
+  // Job results; the one presented stays until it is taken
+  logic result_found;
+  job_t result_pick;
+  always_comb begin
+    result_found = 1'b0;
+    result_pick  = '0;
+    for (int j = NUM_JOBS - 1; j >= 0; j--) begin
+      if (job_active[j] && job_ended[j] && (job_pics[j] == '0) && (job_outs[j] == '0)) begin
+        result_found = 1'b1;
+        result_pick  = job_t'(j);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      result_valid <= 1'b0;
+      result_job   <= '0;
+    end else if (!result_valid || result_ready) begin
+      result_valid <= result_found && !(result_valid && (result_pick == result_job));
+      result_job   <= result_pick;
+    end
+  end
+
+  assign result_status = job_unsupported[result_job] ? ST_UNSUPPORTED :
+      (job_concealed[result_job] ? ST_CONCEALED : ST_OK);
+  assign result_slices = job_slices[result_job];
+  assign result_bad = job_bad[result_job];
+
+  // Queue level
+  logic unused;
+  assign unused = ^count;
+
+endmodule

@@ -1,0 +1,250 @@
+// RBSP bit reader
+module ntv_nal_bitrd
+  import ntv_pkg::*;
+  import ntv_nal_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Items from the scanner
+    input logic item_valid,
+    output logic item_ready,
+    input rbsp_item_t item,
+    output logic skip_req,
+    output logic [1:0] skip_seq,
+
+    // Job items between NAL units
+    output logic job_valid,
+    output rbsp_item_t job_item,
+    input logic job_ready,
+
+    // NAL state
+    output logic nal_active,
+    input  logic nal_next,
+
+    // Field reads
+    input rd_op_e rd_op,
+    input logic [5:0] rd_bits,
+    output logic rd_ok,
+    output logic rd_err,
+    output logic [31:0] rd_value,
+    output logic more_known,
+    output logic more_data,
+
+    // Slice data
+    input logic data_mode,
+    output logic data_done,
+    ntv_bits_if.source bits
+);
+
+  localparam int unsigned WIN_W = 128;
+  localparam int unsigned AVAIL_W = 8;
+  localparam int unsigned ITEM_W = ITEM_BYTES * 8;
+
+  logic [WIN_W-1:0] win;
+  logic [AVAIL_W-1:0] avail;
+  logic tail;
+  logic started;
+  logic dropping;
+  logic [1:0] seq;
+  logic [2:0] phase;
+  logic first_word;
+
+  // Item handling
+  logic absorb;
+  logic [ITEM_W-1:0] item_bits;
+
+  always_comb begin
+    for (int k = 0; k < ITEM_BYTES; k++) begin
+      item_bits[ITEM_W-1-8*k-:8] = item.bytes[k];
+    end
+  end
+
+  assign job_valid = item_valid && (item.kind != ITEM_DATA) && !started && !dropping;
+  assign job_item = item;
+  assign absorb = item_valid && (item.kind == ITEM_DATA) && !tail &&
+      (avail <= AVAIL_W'(WIN_W - ITEM_W)) && !nal_next;
+  assign item_ready = (job_valid && job_ready) || absorb ||
+      (dropping && item_valid && (item.kind == ITEM_DATA));
+  assign nal_active = started && !dropping;
+  assign skip_req = nal_next && !tail;
+  assign skip_seq = seq;
+
+  // Exp-Golomb decode
+  logic [5:0] lead;
+  logic lead_ok;
+  logic [32:0] code;
+  logic [6:0] ue_len;
+
+  always_comb begin
+    lead = 6'd32;
+    for (int k = 0; k < 32; k++) begin
+      if (win[WIN_W-32+k]) begin
+        lead = 6'(31 - k);
+      end
+    end
+    lead_ok = (lead != 6'd32);
+    ue_len = {lead, 1'b1};
+    code = 33'(win[WIN_W-1-:64] >> (7'd63 - {lead, 1'b0})) - 33'd1;
+  end
+
+  // Field value and length
+  logic [6:0] need;
+  logic [31:0] value;
+  logic bad_code;
+  logic [2:0] align_bits;
+
+  always_comb begin
+    need = '0;
+    value = '0;
+    bad_code = 1'b0;
+    align_bits = 3'd0 - phase;
+    case (rd_op)
+      RD_U: begin
+        need  = 7'(rd_bits);
+        value = win[WIN_W-1-:32] >> (6'd32 - rd_bits);
+      end
+      RD_UE: begin
+        need = ue_len;
+        bad_code = !lead_ok;
+        value = code[31:0];
+      end
+      RD_SE: begin
+        need = ue_len;
+        bad_code = !lead_ok;
+        if (code[0]) begin
+          value = 32'((code + 33'd1) >> 1);
+        end else begin
+          value = 32'(-(code >> 1));
+        end
+      end
+      RD_ALIGN: begin
+        need = 7'(align_bits);
+        // Alignment bits read as one flag: set when they are all ones
+        value = 32'((win[WIN_W-1-:8] >> (4'd8 - 4'(align_bits))) == (8'hFF >> (4'd8 - 4'(align_bits))));
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  assign rd_value = value;
+  assign rd_ok = (rd_op != RD_NONE) && nal_active && !bad_code && (AVAIL_W'(need) <= avail);
+  assign rd_err = (rd_op != RD_NONE) && nal_active && (bad_code || (tail && (AVAIL_W'(need) > avail)));
+
+  // more_rbsp_data: bits beyond avail are always zero
+  assign more_data = (win[WIN_W-2:0] != '0);
+  assign more_known = tail || more_data || (avail >= AVAIL_W'(96));
+
+  // Slice data words with the stop bit removed
+  logic [6:0] last_one;
+  logic stop_found;
+  logic [7:0] before_stop;
+
+  always_comb begin
+    stop_found = 1'b0;
+    last_one   = '0;
+    for (int k = WIN_W - 1; k >= 0; k--) begin
+      if (win[k]) begin
+        stop_found = 1'b1;
+        last_one   = 7'(k);
+      end
+    end
+    before_stop = 8'(WIN_W - 1) - 8'(last_one);
+  end
+
+  logic [5:0] word_count;
+  logic word_last;
+
+  always_comb begin
+    bits.valid = 1'b0;
+    word_count = 6'd32;
+    word_last  = 1'b0;
+    if (data_mode && nal_active) begin
+      if (tail) begin
+        bits.valid = 1'b1;
+        if (stop_found) begin
+          if (before_stop <= 8'd32) begin
+            word_last  = 1'b1;
+            word_count = (before_stop == '0) ? 6'd1 : 6'(before_stop);
+          end
+        end else if (avail <= AVAIL_W'(32)) begin
+          word_last  = 1'b1;
+          word_count = (avail == '0) ? 6'd1 : 6'(avail);
+        end
+      end else begin
+        // A set bit past the one after the word shows that the stop bit is not next to it.
+        // A run of zero bits longer than the window goes out as data.
+        bits.valid = (win[WIN_W-34:0] != '0) || (avail >= AVAIL_W'(96));
+      end
+    end
+  end
+
+  assign bits.data  = (word_last && (before_stop == '0)) ? '0 : win[WIN_W-1-:32];
+  assign bits.count = word_count;
+  assign bits.last  = word_last;
+  assign bits.first = first_word;
+  assign bits.phase = phase;
+  assign data_done  = bits.valid && bits.ready && word_last;
+
+  // Bits taken this cycle
+  logic [6:0] take;
+  logic [AVAIL_W-1:0] left;
+
+  always_comb begin
+    take = '0;
+    if (rd_ok) begin
+      take = need;
+    end else if (bits.valid && bits.ready) begin
+      take = (AVAIL_W'(word_count) > avail) ? 7'(avail) : 7'(word_count);
+    end
+    left = avail - AVAIL_W'(take);
+  end
+
+  // Window update
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      win <= '0;
+      avail <= '0;
+      tail <= 1'b0;
+      started <= 1'b0;
+      dropping <= 1'b0;
+      seq <= '0;
+      phase <= '0;
+      first_word <= 1'b1;
+    end else begin
+      if (nal_next) begin
+        win <= '0;
+        avail <= '0;
+        tail <= 1'b0;
+        started <= 1'b0;
+        phase <= '0;
+        first_word <= 1'b1;
+        dropping <= !tail;
+        if (tail) begin
+          seq <= seq + 2'd1;
+        end
+      end else if (dropping) begin
+        if (item_valid && (item.kind == ITEM_DATA) && item.nal_end) begin
+          dropping <= 1'b0;
+          seq <= seq + 2'd1;
+        end
+      end else begin
+        if (absorb) begin
+          win <= (win << take) | ({item_bits, {(WIN_W - ITEM_W) {1'b0}}} >> left);
+          avail <= left + AVAIL_W'({item.count, 3'b000});
+          started <= 1'b1;
+          tail <= item.nal_end;
+        end else begin
+          win   <= win << take;
+          avail <= left;
+        end
+        phase <= phase + 3'(take);
+        if (bits.valid && bits.ready) begin
+          first_word <= 1'b0;
+        end
+      end
+    end
+  end
+
+endmodule
