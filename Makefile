@@ -45,12 +45,12 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@scripts/check_elab.sh $(BUILD)/elab/yosys.log
 
+include $(sort $(wildcard dv/*/test.mk))
+
 test: $(TESTS)
 	@echo "test: all tests finished"
 
 long: $(LONG_TESTS)
-
-include $(sort $(wildcard dv/*/test.mk))
 
 mutants:
 	@scripts/run_mutants.sh
@@ -60,8 +60,9 @@ clean:
 
 # The README's test command: everything CI runs on each landing
 .PHONY: ci
+TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
 ci:
 	$(MAKE) lint
-	$(MAKE) test
+	$(MAKE) -j$(TEST_JOBS) -O test JOBS=2
 	$(MAKE) elab
-	$(MAKE) mutants
+	$(MAKE) mutants JOBS=$(TEST_JOBS)

@@ -270,6 +270,10 @@ int main(int argc, char** argv) {
     };
     unsigned ctx = unsigned(number("ctx", 0, true));
     uint32_t tag = uint32_t(number("tag", 0, false));
+
+    // Number every command in ring order, refused ones included, as ntv_host does
+    unsigned command_job = job;
+    job = (job + 1) % 16;
     std::printf("model: %s ctx=%u\n", verb.c_str(), ctx);
     std::fflush(stdout);
     if (ctx >= 16) {
@@ -357,8 +361,7 @@ int main(int argc, char** argv) {
         return 2;
       }
       std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
-      c.decoder->decode(bytes, tag, job);
-      job = (job + 1) % 16;
+      c.decoder->decode(bytes, tag, command_job);
     } else if (verb == "FLUSH") {
       if (!c.open) {
         done(ctx, tag, ST_BAD_COMMAND);
