@@ -2,10 +2,10 @@
 interface ntv_refwin_if;
   import ntv_pkg::*;
 
-  localparam int unsigned WIN_ROWS = 8;
+  localparam int unsigned WIN_ROWS = 9;
   localparam int unsigned WIN_COLS = 24;
 
-  // Eight rows of one window per beat; chroma rows hold interleaved CbCr pairs
+  // Nine rows of one window per beat; chroma rows hold interleaved CbCr pairs
   logic valid;
   logic ready;
   logic chroma;

@@ -1,6 +1,7 @@
 // Motion vector prediction
 module ntv_mvp
   import ntv_pkg::*;
+  import ntv_mvp_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -13,22 +14,626 @@ module ntv_mvp
     ntv_ctxtab_if.user ctxtab
 );
 
-  // Placeholder outputs
-  assign sync.mvp_ready = '0;
-  assign to_refc.valid = '0;
-  assign to_refc.motion = '0;
-  assign to_dbf.valid = '0;
-  assign to_dbf.motion = '0;
-  assign col_rd.req_valid = '0;
-  assign col_rd.req_addr = '0;
-  assign col_rd.req_ctx = '0;
-  assign col_rd.req_job = '0;
-  assign motion_wr.req_valid = '0;
-  assign motion_wr.req_addr = '0;
-  assign motion_wr.req_ctx = '0;
-  assign motion_wr.req_job = '0;
-  assign motion_wr.req_data = '0;
-  assign motion_wr.req_strb = '0;
-  assign motion_wr.req_last = '0;
+  localparam int unsigned MVP_STEP = 1;
+  localparam int unsigned LINE_W = $bits(line_t);
+  localparam int unsigned OUTSTANDING_W = 6;
+
+  typedef enum logic [2:0] {
+    ST_IDLE,
+    ST_TOP,
+    ST_WALK,
+    ST_LOOKUP,
+    ST_WRITE,
+    ST_DRAIN
+  } state_e;
+
+  // ------------------------------------------------------------------
+  // Record words: MVDs and conceal references, slice numbers, list entries
+  // ------------------------------------------------------------------
+  mv_t [1:0][15:0] mvd_s1;
+  ref_entry_t conceal_s1;
+  logic [SLICE_SLOTS-1:0][15:0] slot_id;
+  logic ref_rd;
+  logic [REF_TAB_ADDR_W-1:0] ref_rd_addr;
+  ref_fact_t [1:0] ref_rd_fact;
+
+  ntv_mvp_records u_records (
+      .clk(clk),
+      .rst_n(rst_n),
+      .pulse(sync.pulse),
+      .pic_start(sync.pic_start),
+      .recbc(recbc),
+      .mvd(mvd_s1),
+      .conceal_ref(conceal_s1),
+      .slot_id(slot_id),
+      .ref_rd(ref_rd),
+      .ref_rd_addr(ref_rd_addr),
+      .ref_rd_fact(ref_rd_fact)
+  );
+
+  // ------------------------------------------------------------------
+  // Macroblock in step 1
+  // ------------------------------------------------------------------
+  state_e state;
+  mb_ctrl_t ctrl;
+  mb_rec_t rec;
+  logic [15:0] cur_slice_id;
+  logic is_inter_class;
+  logic is_intra_class;
+  logic walk_needed;
+
+  assign ctrl = sync.step_ctrl[MVP_STEP];
+  assign rec = ctrl.rec;
+  assign cur_slice_id = slot_id[ctrl.slice_slot];
+  assign is_inter_class = (rec.mb_class == MB_INTER) || (rec.mb_class == MB_P_SKIP);
+  assign is_intra_class = (rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM});
+  assign walk_needed = is_inter_class;
+
+  // Neighbour macroblocks
+  line_t line_rd_data;
+  logic line_rd;
+  logic [MB_POS_W-1:0] line_rd_col;
+  logic line_wr;
+  line_t line_wr_data;
+  line_t top;
+  line_t top_right;
+  blk_t top_left;
+  blk_t [3:0] left_col;
+  logic [15:0] left_slice_id;
+  logic [15:0] prev_slice_top;
+  logic top_avail;
+  logic top_right_avail;
+  logic top_left_avail;
+  logic left_avail;
+  logic [1:0] top_phase;
+
+  ntv_ram_1r1w #(
+      .WIDTH(LINE_W),
+      .DEPTH(MAX_MB_COLS)
+  ) u_line (
+      .clk(clk),
+      .wr_en(line_wr),
+      .wr_addr(rec.mb_x),
+      .wr_data(line_wr_data),
+      .rd_en(line_rd),
+      .rd_addr(line_rd_col),
+      .rd_data(line_rd_data)
+  );
+
+  assign top_avail = (rec.mb_y != '0) && (top.slice_id == cur_slice_id);
+  assign top_right_avail = (rec.mb_y != '0)
+      && (MB_COLS_W'(rec.mb_x) + 1'b1 < sync.pic.width_mbs)
+      && (top_right.slice_id == cur_slice_id);
+  assign top_left_avail = (rec.mb_y != '0) && (rec.mb_x != '0) && (left_slice_id == cur_slice_id)
+      && (prev_slice_top == cur_slice_id);
+  assign left_avail = (rec.mb_x != '0) && (left_slice_id == cur_slice_id);
+
+  // Current macroblock blocks in raster order
+  blk_t [15:0] cur;
+  logic [15:0] done;
+
+  // Walk over luma4x4BlkIdx and both lists
+  logic [3:0] walk_block;
+  logic walk_list;
+  logic walk_phase;
+  logic [3:0] walk_raster;
+  logic [1:0] blk_x4;
+  logic [1:0] blk_y4;
+  logic [1:0] quad;
+  logic part_start;
+  logic [2:0] part_x4;
+  logic [2:0] part_y4;
+  logic [2:0] part_w4;
+  logic [2:0] part_h4;
+  logic [1:0] part_pred;
+  shape_e part_shape;
+  logic list_used;
+  sref_t part_ref;
+  mv_t part_mvd;
+  logic [15:0] part_mask;
+  logic walk_end;
+
+  assign walk_raster = raster_of_block(walk_block);
+  assign blk_x4 = walk_raster[1:0];
+  assign blk_y4 = walk_raster[3:2];
+  assign quad = walk_block[3:2];
+
+  // Partition geometry of the block under the walk
+  always_comb begin
+    part_start = 1'b0;
+    part_x4 = 3'(blk_x4);
+    part_y4 = 3'(blk_y4);
+    part_w4 = 3'd1;
+    part_h4 = 3'd1;
+    part_pred = rec.sub_pred[quad];
+    part_shape = SHAPE_MEDIAN;
+    if (rec.mb_class == MB_P_SKIP) begin
+      part_start = (walk_block == '0);
+      part_x4 = '0;
+      part_y4 = '0;
+      part_w4 = 3'd4;
+      part_h4 = 3'd4;
+      part_pred = PRED_L0;
+      part_shape = SHAPE_SKIP;
+    end else begin
+      case (rec.part)
+        PART_16X16: begin
+          part_start = (walk_block == '0);
+          part_x4 = '0;
+          part_y4 = '0;
+          part_w4 = 3'd4;
+          part_h4 = 3'd4;
+          part_pred = rec.part_pred[0];
+        end
+        PART_16X8: begin
+          part_start = (walk_block == 4'd0) || (walk_block == 4'd8);
+          part_x4 = '0;
+          part_y4 = 3'({blk_y4[1], 1'b0});
+          part_w4 = 3'd4;
+          part_h4 = 3'd2;
+          part_pred = rec.part_pred[blk_y4[1]];
+          part_shape = blk_y4[1] ? SHAPE_16X8_BOTTOM : SHAPE_16X8_TOP;
+        end
+        PART_8X16: begin
+          part_start = (walk_block == 4'd0) || (walk_block == 4'd4);
+          part_x4 = 3'({blk_x4[1], 1'b0});
+          part_y4 = '0;
+          part_w4 = 3'd2;
+          part_h4 = 3'd4;
+          part_pred = rec.part_pred[blk_x4[1]];
+          part_shape = blk_x4[1] ? SHAPE_8X16_RIGHT : SHAPE_8X16_LEFT;
+        end
+        default: begin
+          case (rec.sub_part[quad])
+            SUB_8X8: begin
+              part_start = (walk_block[1:0] == 2'd0);
+              part_x4 = 3'({blk_x4[1], 1'b0});
+              part_y4 = 3'({blk_y4[1], 1'b0});
+              part_w4 = 3'd2;
+              part_h4 = 3'd2;
+            end
+            SUB_8X4: begin
+              part_start = !walk_block[0];
+              part_x4 = 3'({blk_x4[1], 1'b0});
+              part_w4 = 3'd2;
+            end
+            SUB_4X8: begin
+              part_start = !walk_block[1];
+              part_y4 = 3'({blk_y4[1], 1'b0});
+              part_h4 = 3'd2;
+            end
+            default: begin
+              part_start = 1'b1;
+            end
+          endcase
+        end
+      endcase
+    end
+  end
+
+  assign list_used = part_pred[walk_list];
+  assign part_ref = (rec.mb_class == MB_P_SKIP) ? '0 : sref_t'({1'b0, rec.ref_idx[walk_list][quad]});
+  assign part_mvd = (rec.mb_class == MB_P_SKIP) ? '0 : mvd_s1[walk_list][walk_block];
+  assign walk_end = (walk_block == 4'd15) && walk_list;
+
+  always_comb begin
+    part_mask = '0;
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) begin
+        if (3'(x) >= part_x4 && 3'(x) < part_x4 + part_w4 && 3'(y) >= part_y4
+            && 3'(y) < part_y4 + part_h4) begin
+          part_mask[4*y+x] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Neighbour of a position in 4x4 units; -1 is the macroblock to the left or above
+  function automatic nb_t neighbour(input logic signed [3:0] x, input logic signed [3:0] y,
+                                    input logic list);
+    nb_t  result;
+    blk_t blk;
+    logic avail;
+    blk   = '0;
+    avail = 1'b0;
+    if (x >= 0 && x < 4 && y >= 0) begin
+      blk   = cur[4*y[1:0]+x[1:0]];
+      avail = done[4*y[1:0]+x[1:0]];
+    end else if (x < 0 && y >= 0) begin
+      blk   = left_col[y[1:0]];
+      avail = left_avail;
+    end else if (y < 0 && x >= 0 && x < 4) begin
+      blk   = top.row[x[1:0]];
+      avail = top_avail;
+    end else if (y < 0 && x >= 4) begin
+      blk   = top_right.row[0];
+      avail = top_right_avail;
+    end else if (y < 0 && x < 0) begin
+      blk   = top_left;
+      avail = top_left_avail;
+    end
+    result.avail = avail;
+    result.ref_idx = avail ? blk.ref_idx[list] : NO_REF;
+    result.mv = (avail && blk.ref_idx[list] >= 0) ? blk.mv[list] : '0;
+    return result;
+  endfunction
+
+  nb_t nb_a;
+  nb_t nb_b;
+  nb_t nb_c;
+  nb_t nb_d;
+  nb_t pred_a;
+  nb_t pred_b;
+  nb_t pred_c;
+  shape_e pred_shape;
+  sref_t pred_ref;
+  mv_t pred_mvd;
+  logic [15:0] pred_mask;
+  mv_t mvp;
+  mv_t mv_final;
+
+  always_comb begin
+    nb_a = neighbour($signed({1'b0, part_x4}) - 4'sd1, $signed({1'b0, part_y4}), walk_list);
+    nb_b = neighbour($signed({1'b0, part_x4}), $signed({1'b0, part_y4}) - 4'sd1, walk_list);
+    nb_c =
+        neighbour($signed({1'b0, part_x4 + part_w4}), $signed({1'b0, part_y4}) - 4'sd1, walk_list);
+    nb_d = neighbour($signed({1'b0, part_x4}) - 4'sd1, $signed({1'b0, part_y4}) - 4'sd1, walk_list);
+  end
+
+  // Register the neighbours, then predict in the next cycle
+  always_ff @(posedge clk) begin
+    if (state == ST_WALK && !walk_phase) begin
+      pred_a <= nb_a;
+      pred_b <= nb_b;
+      pred_c <= nb_c.avail ? nb_c : nb_d;
+      pred_shape <= part_shape;
+      pred_ref <= part_ref;
+      pred_mvd <= part_mvd;
+      pred_mask <= part_mask;
+    end
+  end
+
+  ntv_mvp_pred u_pred (
+      .a(pred_a),
+      .b(pred_b),
+      .c(pred_c),
+      .shape(pred_shape),
+      .ref_idx(pred_ref),
+      .mvp(mvp)
+  );
+
+  assign mv_final.x = mvp.x + pred_mvd.x;
+  assign mv_final.y = mvp.y + pred_mvd.y;
+
+  // ------------------------------------------------------------------
+  // Motion store and outputs
+  // ------------------------------------------------------------------
+  logic [2:0] lookup_count;
+  logic [1:0] lookup_quad_q;
+  logic lookup_list_q;
+  logic lookup_valid_q;
+  logic lookup_odd_q;
+  logic [3:0] quad_list;
+  logic [3:0] quad_used;
+  ref_fact_t [3:0] quad_fact;
+  logic [3:0] quad_raster;
+  logic [1:0] lookup_quad;
+
+  assign lookup_quad = lookup_count[1:0];
+  assign quad_raster = {lookup_quad[1], 1'b0, lookup_quad[0], 1'b0};
+
+  always_comb begin
+    ref_rd = 1'b0;
+    ref_rd_addr = '0;
+    if (state == ST_LOOKUP && !lookup_count[2]) begin
+      ref_rd = 1'b1;
+      ref_rd_addr = {
+        ctrl.slice_slot,
+        (cur[quad_raster].ref_idx[0] < 0),
+        (cur[quad_raster].ref_idx[0] < 0) ? cur[quad_raster].ref_idx[1][4:1]
+                                           : cur[quad_raster].ref_idx[0][4:1]
+      };
+    end
+  end
+
+  // Burst data: vectors per 4x4, then the facts per 8x8 and the macroblock flags
+  logic [1:0][1:0][AXI_DATA_W-1:0] store_beats;
+  logic [1:0] beat_index;
+  addr_t slot_base;
+  logic [AXI_ADDR_W-1:0] slot_product;
+  logic [15:0] page_index;
+  logic [MB_COLS_W-1:0] page_cols;
+  addr_t store_addr;
+
+  always_comb begin
+    store_beats = '0;
+    for (int k = 0; k < 16; k++) begin
+      logic [3:0] raster;
+      raster = raster_of_block(4'(k));
+      if (cur[raster].ref_idx[0] >= 0) begin
+        store_beats[0][k/8][32*(k%8)+:32] = cur[raster].mv[0];
+      end else if (cur[raster].ref_idx[1] >= 0) begin
+        store_beats[0][k/8][32*(k%8)+:32] = cur[raster].mv[1];
+      end
+    end
+    for (int q = 0; q < 4; q++) begin
+      logic [3:0] raster;
+      raster = {1'(q >> 1), 1'b0, 1'(q & 1), 1'b0};
+      if (quad_used[q]) begin
+        store_beats[1][0][64*q+:16] = quad_fact[q].serial;
+        store_beats[1][0][64*q+16+:8] = {
+          3'b000, quad_list[q] ? cur[raster].ref_idx[1][4:0] : cur[raster].ref_idx[0][4:0]
+        };
+        store_beats[1][0][64*q+24+:8] = {
+          3'b000, 1'b1, quad_fact[q].parity, quad_fact[q].long_term, quad_list[q]
+        };
+      end
+    end
+    store_beats[1][1][7:0] = {6'b000000, rec.field, is_intra_class};
+  end
+
+  // Slot base and page of the macroblock
+  assign page_cols = (sync.pic.width_mbs + 1'b1) >> 1;
+
+  always_ff @(posedge clk) begin
+    slot_product <= AXI_ADDR_W'(sync.pic.slot) * AXI_ADDR_W'(ctxtab.entry[sync.pic.ctx].slot_bytes);
+    slot_base <= ctxtab.entry[sync.pic.ctx].dpb_base + slot_product;
+    page_index <= 16'(rec.mb_y >> 1) * 16'(page_cols) + 16'(rec.mb_x >> 1);
+  end
+
+  assign store_addr = slot_base + (addr_t'(page_index) << 11) + addr_t'(PAGE_MOTION_OFFSET)
+      + (addr_t'({rec.mb_y[0], rec.mb_x[0]}) << 7) + (addr_t'(beat_index[1]) << 6);
+
+  // Write bursts and count their responses
+  logic write_take;
+  logic [OUTSTANDING_W-1:0] outstanding;
+  logic refc_pending;
+  logic dbf_pending;
+  mb_motion_t motion;
+
+  assign write_take = motion_wr.req_valid && motion_wr.req_ready;
+  assign motion_wr.req_valid = rst_n && (state == ST_WRITE);
+  assign motion_wr.req_addr = store_addr;
+  assign motion_wr.req_ctx = sync.pic.ctx;
+  assign motion_wr.req_job = sync.pic.job;
+  assign motion_wr.req_data = store_beats[beat_index[1]][beat_index[0]];
+  assign motion_wr.req_strb = '1;
+  assign motion_wr.req_last = beat_index[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else begin
+      outstanding <= outstanding + OUTSTANDING_W'(write_take && motion_wr.req_last)
+          - OUTSTANDING_W'(motion_wr.rsp_valid);
+    end
+  end
+
+  always_comb begin
+    motion = '0;
+    motion.mb_addr = rec.mb_addr;
+    motion.mb_x = rec.mb_x;
+    motion.mb_y = rec.mb_y;
+    motion.slice_slot = ctrl.slice_slot;
+    motion.intra = is_intra_class;
+    motion.field = rec.field;
+    for (int k = 0; k < 16; k++) begin
+      logic [3:0] raster;
+      raster = raster_of_block(4'(k));
+      for (int l = 0; l < 2; l++) begin
+        motion.blocks[k].pred_flags[l] = (cur[raster].ref_idx[l] >= 0);
+        motion.blocks[k].ref_idx[l] = (cur[raster].ref_idx[l] >= 0)
+            ? cur[raster].ref_idx[l][REF_IDX_W-1:0] : '0;
+        motion.blocks[k].mv[l] = (cur[raster].ref_idx[l] >= 0) ? cur[raster].mv[l] : '0;
+      end
+    end
+  end
+
+  assign to_refc.valid  = rst_n && refc_pending;
+  assign to_refc.motion = motion;
+  assign to_dbf.valid   = rst_n && dbf_pending;
+  assign to_dbf.motion  = motion;
+
+  // ------------------------------------------------------------------
+  // Macroblock sequence
+  // ------------------------------------------------------------------
+  logic ready;
+  logic start;
+  logic abandon;
+
+  assign start = (state == ST_IDLE) && sync.step_valid[MVP_STEP] && !ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state <= ST_IDLE;
+      ready <= 1'b0;
+      top_phase <= '0;
+      walk_block <= '0;
+      walk_list <= 1'b0;
+      walk_phase <= 1'b0;
+      lookup_count <= '0;
+      beat_index <= '0;
+      abandon <= 1'b0;
+      refc_pending <= 1'b0;
+      dbf_pending <= 1'b0;
+      done <= '0;
+    end else if (sync.flush) begin
+      // Finish a burst already offered, because a write port cannot withdraw a beat
+      refc_pending <= 1'b0;
+      dbf_pending  <= 1'b0;
+      if (state == ST_WRITE && !(write_take && beat_index[0])) begin
+        abandon <= 1'b1;
+        ready   <= 1'b0;
+        if (write_take) begin
+          beat_index <= beat_index + 1'b1;
+        end
+      end else begin
+        abandon <= 1'b0;
+        state   <= ST_IDLE;
+        ready   <= 1'b1;
+      end
+    end else begin
+      if (sync.pulse) begin
+        ready <= !sync.step_valid[MVP_STEP-1];
+      end
+      if (to_refc.ready) begin
+        refc_pending <= 1'b0;
+      end
+      if (to_dbf.ready) begin
+        dbf_pending <= 1'b0;
+      end
+      case (state)
+        ST_IDLE: begin
+          if (!sync.step_valid[MVP_STEP] && !sync.pulse) begin
+            ready <= 1'b1;
+          end
+          if (start) begin
+            state <= ST_TOP;
+            top_phase <= '0;
+            done <= '0;
+          end
+        end
+        ST_TOP: begin
+          top_phase <= top_phase + 1'b1;
+          if (top_phase == 2'd2) begin
+            state <= walk_needed ? ST_WALK : ST_LOOKUP;
+            walk_block <= '0;
+            walk_list <= 1'b0;
+            walk_phase <= 1'b0;
+            lookup_count <= '0;
+          end
+        end
+        ST_WALK: begin
+          if (!walk_phase && part_start && list_used) begin
+            walk_phase <= 1'b1;
+          end else begin
+            walk_phase <= 1'b0;
+            walk_list  <= !walk_list;
+            if (walk_list) begin
+              walk_block <= walk_block + 1'b1;
+            end
+            if (walk_phase) begin
+              done <= done | pred_mask;
+            end
+            if (walk_end) begin
+              state <= ST_LOOKUP;
+            end
+          end
+        end
+        ST_LOOKUP: begin
+          lookup_count <= lookup_count + 1'b1;
+          if (lookup_count == 3'd4) begin
+            state <= ST_WRITE;
+            beat_index <= '0;
+            refc_pending <= 1'b1;
+            dbf_pending <= 1'b1;
+          end
+        end
+        ST_WRITE: begin
+          if (write_take) begin
+            beat_index <= beat_index + 1'b1;
+            if (abandon && beat_index[0]) begin
+              abandon <= 1'b0;
+              state   <= ST_IDLE;
+              ready   <= 1'b1;
+            end else if (beat_index == 2'd3) begin
+              state <= ST_DRAIN;
+            end
+          end
+        end
+        default: begin
+          if (!refc_pending && !dbf_pending
+              && (!ctrl.last_in_pic || (outstanding == '0 && !write_take))) begin
+            state <= ST_IDLE;
+            ready <= 1'b1;
+          end
+        end
+      endcase
+    end
+  end
+
+  // Build the macroblock's blocks
+  always_ff @(posedge clk) begin
+    if (start) begin
+      for (int i = 0; i < 16; i++) begin
+        cur[i].ref_idx <= {NO_REF, NO_REF};
+        cur[i].mv <= '0;
+      end
+    end else if (state == ST_WALK && walk_phase) begin
+      for (int i = 0; i < 16; i++) begin
+        if (pred_mask[i]) begin
+          cur[i].ref_idx[walk_list] <= pred_ref;
+          cur[i].mv[walk_list] <= mv_final;
+        end
+      end
+    end
+  end
+
+  // Read the top and top-right entries of the line buffer
+  always_comb begin
+    line_rd = (state == ST_TOP) && (top_phase != 2'd2);
+    line_rd_col = rec.mb_x + MB_POS_W'(top_phase[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (state == ST_TOP && top_phase == 2'd1) begin
+      top <= line_rd_data;
+    end
+    if (state == ST_TOP && top_phase == 2'd2) begin
+      top_right <= line_rd_data;
+    end
+  end
+
+  // Keep the right column and the top corner for the next macroblock
+  assign line_wr = (state == ST_LOOKUP) && (lookup_count == '0);
+
+  always_comb begin
+    line_wr_data.slice_id = cur_slice_id;
+    for (int x = 0; x < 4; x++) begin
+      line_wr_data.row[x] = cur[12+x];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (line_wr) begin
+      for (int y = 0; y < 4; y++) begin
+        left_col[y] <= cur[4*y+3];
+      end
+      left_slice_id <= cur_slice_id;
+      top_left <= top.row[3];
+      prev_slice_top <= top.slice_id;
+    end
+  end
+
+  // Facts of the reference each 8x8 block uses
+  always_ff @(posedge clk) begin
+    lookup_valid_q <= (state == ST_LOOKUP) && !lookup_count[2];
+    lookup_quad_q <= lookup_quad;
+    lookup_list_q <= (cur[quad_raster].ref_idx[0] < 0);
+    lookup_odd_q <= (cur[quad_raster].ref_idx[0] < 0) ? cur[quad_raster].ref_idx[1][0]
+                                                       : cur[quad_raster].ref_idx[0][0];
+    if (lookup_valid_q) begin
+      quad_list[lookup_quad_q] <= lookup_list_q;
+      quad_used[lookup_quad_q] <= is_inter_class
+          && (cur[{lookup_quad_q[1], 1'b0, lookup_quad_q[0], 1'b0}].ref_idx != {NO_REF, NO_REF});
+      quad_fact[lookup_quad_q] <= (ctrl.conceal == CONCEAL_TEMPORAL) ? ref_fact_t'({
+        conceal_s1.valid, conceal_s1.long_term, conceal_s1.parity, conceal_s1.serial
+      }) : ref_fact_t'(ref_rd_fact[lookup_odd_q]);
+    end
+  end
+
+  assign sync.mvp_ready   = rst_n && ready;
+
+  // Co-located reads come with direct prediction
+  assign col_rd.req_valid = 1'b0;
+  assign col_rd.req_addr  = '0;
+  assign col_rd.req_ctx   = '0;
+  assign col_rd.req_job   = '0;
+
+  // Fields that direct prediction and deblocking will use
+  logic unused;
+  assign unused = ^{conceal_s1, rec, col_rd.req_ready, col_rd.rsp_valid, col_rd.rsp_data, col_rd.rsp_last,
+                    col_rd.rsp_err, motion_wr.rsp_err, recbc.last,
+                    ctxtab.cpl_base, ctxtab.cpl_bytes};
 
 endmodule

@@ -1,0 +1,1 @@
+rtl/mvp/ntv_mvp_check.sv

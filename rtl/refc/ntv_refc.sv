@@ -1,6 +1,7 @@
 // Reference cache
 module ntv_refc
   import ntv_pkg::*;
+  import ntv_refc_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -12,22 +13,489 @@ module ntv_refc
     ntv_ctxtab_if.user ctxtab
 );
 
-  // Placeholder outputs
-  assign motion.ready = '0;
-  assign ref_rd.req_valid = '0;
-  assign ref_rd.req_addr = '0;
-  assign ref_rd.req_ctx = '0;
-  assign ref_rd.req_job = '0;
-  assign win.valid = '0;
-  assign win.chroma = '0;
-  assign win.list = '0;
-  assign win.block = '0;
-  assign win.width4 = '0;
-  assign win.height4 = '0;
-  assign win.mv = '0;
-  assign win.row = '0;
-  assign win.last = '0;
-  assign win.last_of_mb = '0;
-  assign win.samples = '0;
+  localparam int unsigned HEADER_SLOTS = 8;
+  localparam int unsigned DESC_DEPTH = 128;
+  localparam int unsigned MOTION_DEPTH = 4;
+
+  // Reference list entry as far as addressing goes
+  typedef struct packed {
+    logic  valid;
+    slot_t slot;
+  } ref_loc_t;
+
+  // Partition facts of a macroblock in flight
+  typedef struct packed {
+    logic conceal;
+    slot_t conceal_slot;
+    mb_class_e mb_class;
+    part_e part;
+    logic [3:0][1:0] sub_part;
+    logic [3:0][1:0] sub_pred;
+  } mb_shape_t;
+
+  // Window parameters before clamping
+  typedef struct packed {
+    logic chroma;
+    logic list;
+    logic [3:0] block;
+    logic [1:0] width4;
+    logic [1:0] height4;
+    mv_t mv;
+    logic last_of_mb;
+    slot_t slot;
+    scoord_t origin_x;
+    scoord_t origin_y;
+    coord_t max_x;
+    coord_t max_y;
+    logic [4:0] lines;
+    logic [4:0] columns;
+  } win_param_t;
+
+  logic clear;
+
+  assign clear = sync.flush || sync.pic_start;
+
+  // ------------------------------------------------------------------
+  // Slot bases of the picture's context, one add per cycle after pic_start
+  // ------------------------------------------------------------------
+  addr_t [MAX_SLOTS-1:0] slot_base;
+  addr_t base_acc;
+  logic [SLOT_W:0] base_count;
+  logic base_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.pic_start) begin
+      base_acc   <= ctxtab.entry[sync.pic.ctx].dpb_base;
+      base_count <= '0;
+      base_ready <= 1'b0;
+    end else if (!base_ready) begin
+      slot_base[base_count[SLOT_W-1:0]] <= base_acc;
+      base_acc <= base_acc + addr_t'(ctxtab.entry[sync.pic.ctx].slot_bytes);
+      base_count <= base_count + 1'b1;
+      base_ready <= (base_count == (SLOT_W + 1)'(MAX_SLOTS - 1));
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Record words: list slots by slice slot, shapes by macroblock address
+  // ------------------------------------------------------------------
+  ref_loc_t [SLICE_SLOTS-1:0][1:0][MAX_REFS-1:0] ref_loc;
+  mb_shape_t [HEADER_SLOTS-1:0] shape_tab;
+  logic [5:0] list_word;
+  ref_entry_t [1:0] list_pair;
+  mb_rec_t bc_mb;
+  conceal_rec_t bc_conceal;
+
+  assign list_word = recbc.index - 6'(SLICE_LIST0_WORD);
+  assign list_pair = recbc.data;
+  assign bc_mb = mb_rec_t'(recbc.data);
+  assign bc_conceal = conceal_rec_t'(recbc.data);
+
+  always_ff @(posedge clk) begin
+    if (recbc.valid && recbc.kind == BC_SLICE && recbc.index >= 6'(SLICE_LIST0_WORD)
+        && recbc.index < 6'(SLICE_WEIGHT0_WORD)) begin
+      for (int e = 0; e < 2; e++) begin
+        ref_loc[recbc.slice_slot][list_word[4]][{
+          list_word[3:0], 1'(e)
+        }] <=
+        '{valid: list_pair[e].valid, slot: list_pair[e].slot};
+      end
+    end
+    if (recbc.valid && recbc.kind == BC_MB_HEADER) begin
+      shape_tab[bc_mb.mb_addr[2:0]] <= '{
+          conceal: 1'b0,
+          conceal_slot: '0,
+          mb_class: bc_mb.mb_class,
+          part: bc_mb.part,
+          sub_part: bc_mb.sub_part,
+          sub_pred: bc_mb.sub_pred
+      };
+    end
+    if (recbc.valid && recbc.kind == BC_CONCEAL) begin
+      shape_tab[bc_conceal.first_mb[2:0]] <= '{
+          conceal: 1'b1,
+          conceal_slot: bc_conceal.ref_pic.slot,
+          mb_class: (bc_conceal.mode == CONCEAL_TEMPORAL) ? MB_P_SKIP : MB_I16X16,
+          part: PART_16X16,
+          sub_part: '0,
+          sub_pred: '0
+      };
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Motion of the macroblock being served
+  // ------------------------------------------------------------------
+  mb_motion_t cur;
+  logic busy;
+  mb_shape_t shape;
+  logic [63:0] win_mask;
+  logic [5:0] win_index;
+  logic [63:0] remaining;
+  logic found;
+  logic [5:0] found_index;
+  logic [5:0] last_index;
+  logic load;
+
+  // Motion of the macroblocks in steps 1 to 4 fits, so ntv_mvp never waits here and the walk
+  // of a macroblock whose windows overflow the cache cannot hold back the pulse
+  logic queue_valid;
+  mb_motion_t queued;
+  mb_shape_t queued_shape;
+
+  ntv_refc_queue #(
+      .WIDTH($bits(mb_shape_t) + $bits(mb_motion_t)),
+      .DEPTH(MOTION_DEPTH)
+  ) u_motion (
+      .clk(clk),
+      .rst_n(rst_n && !clear),
+      .in_valid(motion.valid),
+      .in_ready(motion.ready),
+      .in_data({shape_tab[motion.motion.mb_addr[2:0]], motion.motion}),
+      .out_valid(queue_valid),
+      .out_ready(load),
+      .out_data({queued_shape, queued})
+  );
+
+  assign load = queue_valid && !busy && base_ready && !clear;
+
+  // First block of the partition holding each 4x4 block
+  /* verilator lint_off UNUSEDSIGNAL */
+  // The conceal fields of the shape do not change the partitions
+  function automatic logic partition_start(input mb_shape_t s, input logic [3:0] block);
+    logic [1:0] quad;
+    quad = block[3:2];
+    case (s.mb_class)
+      MB_P_SKIP: return block == '0;
+      MB_INTER: begin
+        case (s.part)
+          PART_16X16: return block == '0;
+          PART_16X8:  return (block == 4'd0) || (block == 4'd8);
+          PART_8X16:  return (block == 4'd0) || (block == 4'd4);
+          default: begin
+            if (s.sub_pred[quad] == PRED_DIRECT) begin
+              return 1'b1;
+            end
+            case (s.sub_part[quad])
+              SUB_8X8: return block[1:0] == 2'd0;
+              SUB_8X4: return !block[0];
+              SUB_4X8: return !block[1];
+              default: return 1'b1;
+            endcase
+          end
+        endcase
+      end
+      default:   return 1'b1;
+    endcase
+  endfunction
+
+  // Partition size in 4-sample units minus 1
+  function automatic logic [3:0] partition_size(input mb_shape_t s, input logic [3:0] block);
+    logic [1:0] quad;
+    quad = block[3:2];
+    case (s.mb_class)
+      MB_P_SKIP: return 4'b1111;
+      MB_INTER: begin
+        case (s.part)
+          PART_16X16: return 4'b1111;
+          PART_16X8:  return 4'b1101;
+          PART_8X16:  return 4'b0111;
+          default: begin
+            if (s.sub_pred[quad] == PRED_DIRECT) begin
+              return 4'b0000;
+            end
+            case (s.sub_part[quad])
+              SUB_8X8: return 4'b0101;
+              SUB_8X4: return 4'b0100;
+              SUB_4X8: return 4'b0001;
+              default: return 4'b0000;
+            endcase
+          end
+        endcase
+      end
+      default:   return 4'b0000;
+    endcase
+  endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Windows in order: per partition list 0 luma, list 1 luma, list 0 chroma, list 1 chroma
+  logic inter_class;
+  logic [63:0] mask_next;
+  mb_shape_t shape_next;
+
+  assign shape_next  = queued_shape;
+  assign inter_class = shape_next.mb_class inside {MB_INTER, MB_P_SKIP, MB_B_SKIP, MB_B_DIRECT};
+
+  always_comb begin
+    mask_next = '0;
+    for (int k = 0; k < 16; k++) begin
+      for (int w = 0; w < 4; w++) begin
+        mask_next[4*k+w] = inter_class && partition_start(shape_next, 4'(k)) &&
+            queued.blocks[k].pred_flags[w&1] && ((w < 2) || (sync.pic.chroma_format != 2'd0));
+      end
+    end
+  end
+
+  assign remaining = win_mask & ~((64'd1 << win_index) - 64'd1);
+
+  always_comb begin
+    found = 1'b0;
+    found_index = '0;
+    last_index = '0;
+    for (int i = 63; i >= 0; i--) begin
+      if (remaining[i]) begin
+        found = 1'b1;
+        found_index = 6'(i);
+      end
+    end
+    for (int i = 0; i < 64; i++) begin
+      if (win_mask[i]) begin
+        last_index = 6'(i);
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Walk: next window of the macroblock, then its clamped block ranges
+  // ------------------------------------------------------------------
+  logic a_valid;
+  logic a_advance;
+  win_param_t a;
+  logic b_valid;
+  logic b_advance;
+  win_req_t b;
+  logic req_ready;
+  logic walk_step;
+
+  assign b_advance = !b_valid || req_ready;
+  assign a_advance = !a_valid || b_advance;
+  assign walk_step = busy && found && a_advance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      busy <= 1'b0;
+      win_mask <= '0;
+      win_index <= '0;
+    end else if (load) begin
+      busy <= (mask_next != '0);
+      win_mask <= mask_next;
+      win_index <= '0;
+    end else if (busy && !found) begin
+      busy <= 1'b0;
+    end else if (walk_step) begin
+      win_index <= found_index + 1'b1;
+      if (found_index == last_index) begin
+        busy <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      cur   <= queued;
+      shape <= shape_next;
+    end
+  end
+
+  // Stage A: window parameters of the found index
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      a_valid <= 1'b0;
+    end else if (a_advance) begin
+      a_valid <= walk_step;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (walk_step) begin
+      logic [3:0] raster;
+      logic [3:0] size;
+      mv_t mv;
+      raster = {found_index[5], found_index[3], found_index[4], found_index[2]};
+      size = partition_size(shape, found_index[5:2]);
+      mv = cur.blocks[found_index[5:2]].mv[found_index[0]];
+      a.chroma <= found_index[1];
+      a.list <= found_index[0];
+      a.block <= found_index[5:2];
+      a.width4 <= size[3:2];
+      a.height4 <= size[1:0];
+      a.mv <= mv;
+      a.last_of_mb <= (found_index == last_index);
+      if (found_index[1]) begin
+        a.lines <= 5'(2 * size[1:0] + 3);
+        a.columns <= 5'(2 * size[3:2] + 3);
+        a.max_x <= COORD_W'(8 * sync.pic.width_mbs - 1);
+        a.max_y <= COORD_W'(8 * sync.pic.height_mbs - 1);
+        a.origin_x <= $signed(
+            {1'b0, COORD_W'(8 * cur.mb_x) + COORD_W'(2 * raster[1:0])}
+        ) + scoord_t'(mv.x >>> 3);
+        a.origin_y <= $signed(
+            {1'b0, COORD_W'(8 * cur.mb_y) + COORD_W'(2 * raster[3:2])}
+        ) + scoord_t'(mv.y >>> 3);
+      end else begin
+        a.lines <= 5'(4 * size[1:0] + 9);
+        a.columns <= 5'(4 * size[3:2] + 9);
+        a.max_x <= COORD_W'(16 * sync.pic.width_mbs - 1);
+        a.max_y <= COORD_W'(16 * sync.pic.height_mbs - 1);
+        a.origin_x <= $signed(
+            {1'b0, COORD_W'(16 * cur.mb_x) + COORD_W'(4 * raster[1:0])}
+        ) + scoord_t'(mv.x >>> 2) - scoord_t'(2);
+        a.origin_y <= $signed(
+            {1'b0, COORD_W'(16 * cur.mb_y) + COORD_W'(4 * raster[3:2])}
+        ) + scoord_t'(mv.y >>> 2) - scoord_t'(2);
+      end
+      if (shape.conceal) begin
+        a.slot <= shape.conceal_slot;
+      end else begin
+        a.slot <= ref_loc[cur.slice_slot][found_index[0]]
+            [cur.blocks[found_index[5:2]].ref_idx[found_index[0]]].slot;
+      end
+    end
+  end
+
+  // Clamp one coordinate into 0 to max
+  function automatic coord_t clamp(input scoord_t value, input coord_t max);
+    if (value < 0) begin
+      return '0;
+    end else if (value > $signed({1'b0, max})) begin
+      return max;
+    end
+    return COORD_W'(value);
+  endfunction
+
+  // Stage B: clamp before any address is formed, then block columns and rows
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      b_valid <= 1'b0;
+    end else if (b_advance) begin
+      b_valid <= a_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (b_advance && a_valid) begin
+      coord_t x_first;
+      coord_t x_last;
+      coord_t y_first;
+      coord_t y_last;
+      x_first = clamp(a.origin_x, a.max_x);
+      x_last  = clamp(a.origin_x + scoord_t'(a.columns) - scoord_t'(1), a.max_x);
+      y_first = clamp(a.origin_y, a.max_y);
+      y_last  = clamp(a.origin_y + scoord_t'(a.lines) - scoord_t'(1), a.max_y);
+      b.chroma <= a.chroma;
+      b.list <= a.list;
+      b.block <= a.block;
+      b.width4 <= a.width4;
+      b.height4 <= a.height4;
+      b.mv <= a.mv;
+      b.last_of_mb <= a.last_of_mb;
+      b.frame_order <= sync.pic.frame_mbs_only;
+      b.slot <= a.slot;
+      b.base <= slot_base[a.slot];
+      b.origin_x <= a.origin_x;
+      b.origin_y <= a.origin_y;
+      b.max_x <= a.max_x;
+      b.max_y <= a.max_y;
+      b.lines <= a.lines;
+      b.col_first <= a.chroma ? (x_first >> 3) : (x_first >> 4);
+      b.col_last <= a.chroma ? (x_last >> 3) : (x_last >> 4);
+      b.row_first <= y_first >> 2;
+      b.row_last <= y_last >> 2;
+      for (int p = 0; p < 2; p++) begin
+        coord_t first;
+        coord_t last;
+        first = y_first + COORD_W'(y_first[0] != 1'(p));
+        last  = y_last - COORD_W'(y_last[0] != 1'(p));
+        b.parity_used[p] <= (first <= last) && (y_last >= COORD_W'(y_first[0] != 1'(p)));
+        b.field_first[p] <= first >> 3;
+        b.field_last[p]  <= last >> 3;
+      end
+    end
+  end
+
+  // ------------------------------------------------------------------
+  // Tags, pins and reads; then banks and beats
+  // ------------------------------------------------------------------
+  logic tag_desc_valid;
+  logic tag_desc_ready;
+  desc_t tag_desc;
+  logic serve_desc_valid;
+  logic serve_desc_ready;
+  desc_t serve_desc;
+  logic release_valid;
+  entry_map_t release_map;
+  logic [BANKS-1:0][WAYS-1:0] line_ready;
+  logic fill_valid;
+  logic [BANK_W-1:0] fill_bank;
+  logic [WAY_W-1:0] fill_way;
+  logic [2*AXI_DATA_W-1:0] fill_data;
+
+  ntv_refc_tags u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .page_cols((sync.pic.width_mbs + 1'b1) >> 1),
+      .ctx(sync.pic.ctx),
+      .job(sync.pic.job),
+      .req_valid(b_valid),
+      .req_ready(req_ready),
+      .req(b),
+      .desc_valid(tag_desc_valid),
+      .desc_ready(tag_desc_ready),
+      .desc(tag_desc),
+      .release_valid(release_valid),
+      .release_map(release_map),
+      .line_ready(line_ready),
+      .fill_valid(fill_valid),
+      .fill_bank(fill_bank),
+      .fill_way(fill_way),
+      .fill_data(fill_data),
+      .rd_valid(ref_rd.req_valid),
+      .rd_ready(ref_rd.req_ready),
+      .rd_addr(ref_rd.req_addr),
+      .rd_ctx(ref_rd.req_ctx),
+      .rd_job(ref_rd.req_job),
+      .rsp_valid(ref_rd.rsp_valid),
+      .rsp_last(ref_rd.rsp_last),
+      .rsp_data(ref_rd.rsp_data)
+  );
+
+  ntv_refc_queue #(
+      .WIDTH($bits(desc_t)),
+      .DEPTH(DESC_DEPTH)
+  ) u_desc (
+      .clk(clk),
+      .rst_n(rst_n && !clear),
+      .in_valid(tag_desc_valid),
+      .in_ready(tag_desc_ready),
+      .in_data(tag_desc),
+      .out_valid(serve_desc_valid),
+      .out_ready(serve_desc_ready),
+      .out_data(serve_desc)
+  );
+
+  ntv_refc_serve u_serve (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .desc_valid(serve_desc_valid),
+      .desc_ready(serve_desc_ready),
+      .desc(serve_desc),
+      .line_ready(line_ready),
+      .fill_valid(fill_valid),
+      .fill_bank(fill_bank),
+      .fill_way(fill_way),
+      .fill_data(fill_data),
+      .release_valid(release_valid),
+      .release_map(release_map),
+      .win(win)
+  );
+
+  // Fields that weighted prediction and field references will use
+  logic unused;
+  assign unused = ^{list_word[5], recbc.last, sync.pulse, sync.step_valid, sync.step_ctrl,
+                    sync.pic, ref_rd.rsp_err, ctxtab.cpl_base, ctxtab.cpl_bytes, cur,
+                    list_pair, bc_mb, bc_conceal};
 
 endmodule

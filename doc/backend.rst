@@ -1,0 +1,324 @@
+Back end pipeline
+=================
+
+The back end is a synchronized macroblock pipeline (High-Performance Video Codec Chip Architecture Design, section 3.3.3). ``ntv_bectl`` reads the syntax ring, broadcasts record words to every stage on ``ntv_recbc_if`` and moves every stage to its next macroblock on one sync pulse on ``ntv_sync_if``. ``ntv_refc`` is the memory stage and runs ahead of the pulse. This page gives the cycle-level rules that every stage is built to, then the design of ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc`` and ``ntv_inter``.
+
+Steps
+-----
+
+A macroblock enters step 0 on a pulse and moves one step on each later pulse.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Prediction path
+     - Residual path
+   * - 0
+     - ``ntv_bectl`` holds the control, co-located prefetch
+     - coefficients held by ``ntv_itq``
+   * - 1
+     - ``ntv_mvp``
+     - held
+   * - 2, 3
+     - ``ntv_refc`` fetches ahead
+     - ``ntv_itq`` in step 3
+   * - 4
+     - ``ntv_inter``
+     - held in the input buffer of ``ntv_intra``
+   * - 5
+     - ``ntv_intra``, reconstruction
+     - ``ntv_intra``, reconstruction
+   * - 6
+     - ``ntv_dbf``, write-back
+     - ``ntv_dbf``, write-back
+
+Sync rules
+----------
+
+You can rely on these rules in every stage.
+
+* ``pulse`` is high for one cycle. It is a combinational AND of the stage readies and the state of ``ntv_bectl``, so every stage must drive its ready straight from a flop.
+* ``step_valid[s]`` and ``step_ctrl[s]`` change on the clock edge at the end of the pulse cycle. From the next cycle on they name the macroblock that step ``s`` holds, until the next pulse. A stage that sees the pulse at an edge reads its new control in the following cycle.
+* A stage lowers its ready on the pulse edge if its step received a valid macroblock, and raises it again when it has finished that macroblock and has room for its output. A stage whose step holds a bubble may keep its ready high, so pulses can come on back-to-back cycles when the pipeline is empty.
+* Ready is low during reset.
+* A pulse is raised when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
+* ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle. Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
+* ``flush`` is high for one cycle when the picture is abandoned (watchdog, abort record or context reset). Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set once its issued writes have their responses.
+* ``last_in_pic`` is set in the control of the macroblock whose address is PicSizeInMbs - 1.
+* The motion writes of ``ntv_mvp`` are acknowledged before the last macroblock of a picture leaves step 1, because ``ntv_mvp`` holds its ready low until then. ``ntv_dbf`` can therefore raise ``ntv_picdone_if`` after its own write responses alone.
+
+The macroblock buffers of ``ntv_mbbuf_if`` are owned by the consumer. Producer and consumer each keep a bank bit that is reset to 0 and toggles on every pulse. The producer writes its step's output with ``wr_bank`` equal to its bank bit, and the consumer reads the bank that was written during the previous step.
+
+Broadcast rules
+---------------
+
+``ntv_recbc_if`` carries at most one 32-byte word per cycle and has no back-pressure, so every sink must take every word.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Index
+     - Meaning
+   * - ``BC_PIC``
+     - 0
+     - picture record, sent in the ``pic_start`` cycle
+   * - ``BC_SLICE``
+     - 0 to 55
+     - slice record word for slice slot ``slice_slot``
+   * - ``BC_MB_HEADER``
+     - 0
+     - ``mb_rec_t`` of the next macroblock
+   * - ``BC_MB_MVD``
+     - 1 to 4
+     - MVD words of an ``MB_INTER`` macroblock
+   * - ``BC_MB_COEF``
+     - 1 or 5 onwards
+     - coefficient words, after the MVD words if any
+   * - ``BC_MB_PCM``
+     - 1 to 12
+     - PCM words of an ``MB_IPCM`` macroblock
+   * - ``BC_CONCEAL``
+     - 0
+     - one word per concealed macroblock
+
+* ``index`` is the word index within the record and ``last`` marks the final word of the record.
+* The words of a macroblock are broadcast in record order after the pulse that moved the previous macroblock into step 0, and all before the pulse that moves this macroblock into step 0. They belong to that macroblock.
+* Slice slots are assigned 0, 1, ..., 7 and then reused in order. The words of a slice go to a slot only when no step and no staged macroblock uses that slot, so a stage can keep slice data by slot until its macroblock leaves step 6. Eight slots and seven steps mean this wait happens only for slices of one macroblock.
+* A conceal-run record is expanded. For each macroblock of the run ``ntv_bectl`` broadcasts one ``BC_CONCEAL`` word, a copy of the record with ``first_mb`` set to that macroblock and ``count`` set to 1, and stages a control that it builds itself (see below).
+
+Control of a concealed macroblock
+---------------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Temporal mode
+     - Spatial mode
+   * - ``rec.mb_class``
+     - ``MB_P_SKIP``
+     - ``MB_I16X16``
+   * - ``rec.intra16_mode`` and ``rec.intra_chroma_mode``
+     - 0
+     - 2 (DC) and 0 (DC)
+   * - ``rec.qp``
+     - QP of the previous macroblock, or the slice QP of a slice record since then, or 0 before the first record of the picture
+     - same
+   * - ``rec.emap``
+     - ``EMAP_CONCEALED``
+     - ``EMAP_CONCEALED``
+   * - ``conceal``
+     - ``CONCEAL_TEMPORAL``
+     - ``CONCEAL_SPATIAL`` (also for ``CONCEAL_NONE``)
+   * - ``slice_slot``
+     - slot of the latest slice
+     - slot of the latest slice
+
+Every other field is 0. The macroblock position is counted on from the previous macroblock of the picture, so a conceal run must follow it without a gap. The reference picture of temporal concealment is the ``ref_pic`` field of the ``BC_CONCEAL`` word, never a list entry, because a picture whose first slice was lost has no slice record.
+
+ntv_bectl
+---------
+
+``ntv_bectl`` takes one picture queue entry at a time. It starts reading the context's ring at the entry's offset. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
+
+The next picture starts only after three things: the previous picture's end record has been read, every step is empty, and ``ntv_picdone_if`` has reported the previous picture. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
+
+The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush``. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
+
+During a context reset (``ntv_ctxrst_if``), picture queue entries of that context are taken and dropped. A picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end and the flushed picture has been reported done, and the context's read pointer is then cleared to 0.
+
+ntv_mvp
+-------
+
+``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
+
+The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity and long-term flag of each referenced picture are read for the motion store.
+
+A macroblock goes through these steps:
+
+#. Read the top and top-right entries of the top line buffer (256 macroblocks, one RAM entry each holding the bottom row of four 4x4 blocks in both lists and the slice number). The top-left neighbour is the top entry that the previous macroblock read.
+#. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one.
+#. Write the bottom row to the line buffer and keep the right column as the next macroblock's left neighbour.
+#. Look up the reference facts of the four 8x8 blocks.
+#. Offer the motion on both ports and write the two 64-byte bursts of the motion store.
+
+Neighbour availability follows the slice of each macroblock. Slice slots are reused, so ``ntv_mvp`` numbers the slice records of a picture from 1 and compares these numbers. Concealed macroblocks before the first slice record of a picture have number 0.
+
+``mvp_ready`` rises when both ports have taken the motion and both bursts are accepted. For the macroblock with ``last_in_pic`` it also waits until every motion write of the picture has its response. On ``flush`` a burst already started is finished and nothing else is written.
+
+Motion store
+~~~~~~~~~~~~
+
+Each macroblock has 128 bytes at page offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_x & 1)), written as two bursts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Content
+   * - 0 to 63
+     - one ``mv_t`` per 4x4 block in luma4x4BlkIdx order: the list 0 vector, or the list 1 vector when list 0 is not used, or 0
+   * - 64 + 8 * n, 0 and 1
+     - serial number of the picture that 8x8 block n refers to
+   * - 64 + 8 * n, 2
+     - refIdxCol in bits 4:0
+   * - 64 + 8 * n, 3
+     - bit 0 list of the vector (1 for list 1), bit 1 long-term, bits 3:2 parity (``parity_e``), bit 4 set when the block has motion
+   * - 64 + 8 * n, 4 to 7
+     - 0
+   * - 96
+     - bit 0 intra macroblock, bit 1 field decoding flag
+   * - 97 to 127
+     - 0
+
+An 8x8 block without motion has bytes 64 + 8 * n to 71 + 8 * n all 0.
+
+Not built yet
+~~~~~~~~~~~~~
+
+B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks get no motion, and ``col_rd`` stays idle. Neighbours are taken as in frame pictures, so field and MBAFF neighbour rules (6.4.12.2) are not applied, and a field picture writes its motion store at the address of its field macroblock row.
+
+Measured cycles
+~~~~~~~~~~~~~~~
+
+The ``test-mvp`` testbench feeds random P and B macroblocks of every partition shape, P_Skip, intra and concealed macroblocks in random slices and compares both ports and the motion store with the reference model. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Measure
+     - Cycles
+   * - average from the pulse into step 1 to ready
+     - 43 to 49
+   * - worst, including the wait for write responses at the end of a picture
+     - 132
+
+ntv_refc
+--------
+
+``ntv_refc`` serves the windows of each macroblock from a block cache. Its stages run independently of the pulse and hand on to each other through ready handshakes:
+
+#. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``.
+#. The walk lists the windows in order, with the reference slot from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the picture, before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
+#. The tag stage looks up as many as three block rows of up to three block columns per cycle, pins each line, allocates a line for each miss and queues its read. A third row joins only when its bank differs from those of the other two.
+#. A descriptor queue of 128 windows (in a RAM) holds each window with the bank and way of its lines.
+#. The serve stage sends the window beats once every line of the head window has its data, and releases the window's pins when ``ntv_inter`` takes its last beat.
+
+Cache
+~~~~~
+
+A line holds one 64-byte block of one reference picture. The tag is the slot, the plane, the block column and the block row (in field order the field block row and its parity). There are 16 banks of 16 ways, so the cache holds 16 KB. The lines are in 16 RAMs of 16 x 512 bits. The tags, pins and ages are registers, because a lookup compares all 16 ways of its bank in one cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line order
+     - Bank
+   * - frame (``frame_mbs_only``)
+     - block column mod 4, block row mod 4
+   * - parity-split
+     - block column mod 4, parity, field block row mod 2
+
+A window is at most 24 bytes wide, so it spans at most three block columns, each with its own column phase. The nine lines of a beat span at most three frame block rows, or at most two field block rows of each parity, so every line that a beat needs sits in a different bank. The serve stage therefore reads a whole beat, any unaligned 16x8 luma window included, in one cycle, and sends one beat per cycle.
+
+A line is pinned once for each window that uses it. Windows are served and released in the order in which they were pinned, so the oldest window can always be served and a tag stage that finds no free way only waits. When a macroblock's windows need more ways of a bank than there are, the tag stage waits until ``ntv_inter`` has consumed the earlier windows of the same macroblock, so the overflow is served in passes within its step. The victim of each bank is picked a cycle ahead: an empty way, else the least recently used way without pins. A victim that has been pinned in the meantime makes the rows wait one cycle.
+
+``pic_start`` and ``flush`` clear the tags, pins, queue and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
+
+Addresses
+~~~~~~~~~
+
+The block holding luma line y (within the picture) at column x is in page (y >> 5) * page_cols + (x >> 5) of the reference slot, where page_cols = (width_mbs + 1) >> 1. Its index in the page is block_row * 2 + ((x >> 4) & 1), with block_row = (y >> 2) & 7 in frame order and (y & 1) * 4 + ((y >> 3) & 3) in parity-split order. Chroma works the same with 16 lines and 16 pairs per page, 8 pairs per block, and 1024 added to the offset. Because every coordinate is clamped first, no motion vector makes a read leave the pages of the reference picture, and an assertion checks every read for this.
+
+Not built yet
+~~~~~~~~~~~~~
+
+References of field pictures and of MBAFF field macroblocks are addressed as frames, and the vertical chroma offset between fields (8.4.1.4) is not applied. A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
+
+Measured results
+~~~~~~~~~~~~~~~~
+
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Content
+     - Cycles per macroblock
+     - Read bytes per sample used
+   * - 1080p, random partitions, motion within 2 samples of a global vector, frame order
+     - 43
+     - 1.12
+   * - the same in parity-split order
+     - 53
+     - 1.37
+   * - sixteen bi-predicted 4x4 partitions, coherent motion, frame order
+     - 80
+     - 0.40
+   * - the same in parity-split order
+     - 119
+     - 0.76
+   * - sixteen bi-predicted 4x4 partitions, random vectors and any of 32 references, frame order
+     - 150
+     - 1.40
+   * - the same in parity-split order
+     - 172
+     - 1.59
+
+``ntv_inter`` takes a beat on every cycle in these runs. With random vectors and references most blocks miss, and 69 to 79 reads a macroblock keep the read port busy for 138 to 158 cycles, which is the limit. In parity-split order a 4x4 luma window touches two blocks of each parity in a block column instead of three frame blocks, so it needs more reads.
+
+ntv_inter
+---------
+
+``ntv_inter`` takes the windows of the macroblock in step 4 from ``ntv_refc``, interpolates them and writes the prediction into the pred buffer of ``ntv_intra``. It takes windows only while its step holds an inter macroblock (``MB_INTER``, ``MB_P_SKIP``, ``MB_B_SKIP`` or ``MB_B_DIRECT``) and stops after the beat with ``last_of_mb``, so windows of the next macroblock wait in ``ntv_refc`` until the pulse. Its ready is high at once for any other macroblock and for a bubble.
+
+Each window is collected in one of two window buffers (21 rows of 24 bytes). While the next window fills the other buffer, the working window is cut into 4x4 blocks, one per cycle, and each block goes through a three-cycle filter pipeline. The luma filter computes all sixteen quarter-sample positions of a 4x4 block in one cycle (H.264 8.4.2.2.1), and the chroma filter computes a 4x4 block of Cb and of Cr together (8.4.2.2.2). A list 0 block is written to the macroblock image and kept in a list 0 copy. A list 1 block is averaged with the list 0 copy when list 0 covered the same block (8.4.2.3.1), and is written as it is otherwise. Explicit and implicit weights are not built yet, and they will be applied at this point from the slice record's weight words.
+
+The pred buffer takes whole 16-sample rows, so a row is written again from the macroblock image whenever a block changes it. Rows changed by list 1 blocks are written at once. Rows changed by list 0 blocks are written at the end of the macroblock unless a list 1 block has rewritten them, because in a bi-predicted partition the list 1 block follows. Ready rises when every row has been written.
+
+Window format
+~~~~~~~~~~~~~
+
+``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``block``, ``width4``, ``height4``
+     - first 4x4 block (luma4x4BlkIdx) and partition size in 4-sample units minus 1, the same for the luma and the chroma window
+   * - ``mv``
+     - luma motion vector in quarter samples. The low two bits give the luma fraction and the low three bits the chroma fraction.
+   * - ``row``
+     - first window row of the beat: 0, 9 or 18. A beat carries nine rows.
+   * - luma window
+     - (W + 5) x (H + 5) samples, whose sample (2, 2) is the integer position of the partition's top left sample
+   * - chroma window
+     - (W / 2 + 1) x (H / 2 + 1) CbCr pairs, Cb in the even byte, whose pair (0, 0) is the integer chroma position of the partition's top left sample
+
+Measured cycles
+~~~~~~~~~~~~~~~
+
+The ``test-inter`` testbench measures the cycles from the pulse to ready with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macroblock
+     - Cycles
+   * - sixteen bi-predicted 4x4 partitions, beats on every cycle
+     - 82
+   * - 16x16, 16x8, 8x16 and 8x8, mixed lists, idle beats
+     - 48 to 62 on average
+   * - sixteen 4x4 partitions, mixed lists, idle beats
+     - 81 to 83 on average
+
+A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats.
+
+Measured back end control
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The ``test-bectl`` testbench (case 4) runs small pictures with 19 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.

@@ -1,0 +1,46 @@
+#!/bin/bash
+# Build and run the ntv_mvp unit test against the reference model
+set -u
+build="${1:-build/mvp}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+mkdir -p "$build"
+cd "$root"
+
+echo "test-mvp: building in $build"
+if ! verilator --binary --timing --assert -Wno-fatal -j 2 \
+    --x-initial unique --x-assign unique \
+    -CFLAGS "-O2 -std=c++17 -I$root/dv/model -I$root/dv/model/recon" \
+    --top-module tb_mvp --Mdir "$build/obj" -o tb_mvp \
+    -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/mvp/ntv_mvp.f \
+    -f rtl/mvp/ntv_mvp_check.f \
+    dv/mvp/tb_mvp.sv dv/mvp/tb_mvp.cpp dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp \
+    dv/model/records.cpp \
+    > "$build/build.log" 2>&1; then
+  tail -30 "$build/build.log"
+  echo "test-mvp: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+passed=0
+failed=0
+# case: name, seed, disruption of every picture after the first (0 none, 1 flush, 2 reset)
+for run in "clean 1 0" "clean 2 0" "flush 3 1" "flush 4 1" "reset 5 2" "reset 6 2"; do
+  set -- $run
+  id="mvp-$1-seed$2"
+  log="$build/$id.log"
+  timeout 120 "$build/obj/tb_mvp" +seed=$2 +pictures=4 +disrupt=$3 \
+    +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
+  if grep -q "mvp: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
+    echo "$id: passed ($(grep -o '[0-9]* macroblocks, average [0-9]* cycles, worst [0-9]* cycles' "$log"))"
+    passed=$((passed + 1))
+  elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
+    echo "$id: known issue"
+  else
+    echo "$id: FAILED"
+    grep -m 10 "mvp:\|%Error\|Assertion" "$log"
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

@@ -1,0 +1,342 @@
+// ntv_mvp unit testbench
+module tb_mvp;
+  import ntv_pkg::*;
+
+  import "DPI-C" function int tb_mvp_setup(input int seed, input int picture);
+  import "DPI-C" function void tb_mvp_pic(output bit [255:0] word);
+  import "DPI-C" function int tb_mvp_word_count(input int mb);
+  import "DPI-C" function void tb_mvp_word(
+    input int mb, input int i, output int kind, output int index, output int slot,
+    output int last, output bit [255:0] data);
+  import "DPI-C" function void tb_mvp_ctrl(
+    input int mb, output bit [255:0] header, output int slot, output int conceal);
+  import "DPI-C" function void tb_mvp_expect(
+    input int mb, input int block, output int flags, output int ref0, output int ref1,
+    output int mv0, output int mv1);
+  import "DPI-C" function void tb_mvp_store(input int mb, input int beat, output bit [255:0] data);
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  ntv_sync_if sync ();
+  ntv_recbc_if recbc ();
+  ntv_motion_if to_refc ();
+  ntv_motion_if to_dbf ();
+  ntv_mem_rd_if col_rd ();
+  ntv_mem_wr_if motion_wr ();
+  ntv_ctxtab_if ctxtab ();
+
+  ntv_mvp u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync(sync),
+      .recbc(recbc),
+      .to_refc(to_refc),
+      .to_dbf(to_dbf),
+      .col_rd(col_rd),
+      .motion_wr(motion_wr),
+      .ctxtab(ctxtab)
+  );
+
+  int seed = 1;
+  int pictures = 3;
+  int disrupt = 0;
+  bit release_reset = 1'b1;
+  bit disrupted;
+  int errors = 0;
+  int checked_mbs = 0;
+  int mb_total = 0;
+  int exp_refc = 0;
+  int exp_dbf = 0;
+  int wr_mb = 0;
+  int wr_beat = 0;
+  int mb_count = 0;
+  int rsp_pending = 0;
+  int cycles_sum = 0;
+  int cycles_worst = 0;
+  int cycles_count = 0;
+  int cycles_now = 0;
+  bit timing = 1'b0;
+  longint timing_cycle = 0;
+  pic_rec_t pic;
+  addr_t slot_base;
+  mb_ctrl_t ctrl_of[$];
+  int rsp_due[$];
+  longint cycle = 0;
+
+  // Unused ports and the step inputs of other stages
+  assign col_rd.req_ready = 1'b0;
+  assign col_rd.rsp_valid = 1'b0;
+  assign col_rd.rsp_data = '0;
+  assign col_rd.rsp_last = 1'b0;
+  assign col_rd.rsp_err = 1'b0;
+  assign ctxtab.cpl_base = '0;
+  assign ctxtab.cpl_bytes = '0;
+  assign sync.inter_ready = 1'b1;
+  assign sync.itq_ready = 1'b1;
+  assign sync.intra_ready = 1'b1;
+  assign sync.dbf_ready = 1'b1;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $display("mvp: %0d: %s", cycle, what);
+  endtask
+
+  // Random ready on both motion ports
+  always @(posedge clk) begin
+    to_refc.ready <= rst_n && ($urandom_range(0, 3) != 0);
+    to_dbf.ready  <= rst_n && ($urandom_range(0, 2) != 0);
+    motion_wr.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+  end
+
+  // Compare one motion beat with the model
+  task automatic check_motion(input string port, input int mb, input mb_motion_t m);
+    int flags, ref0, ref1, mv0, mv1;
+    bit [255:0] header;
+    int slot, conceal;
+    mb_rec_t rec;
+    tb_mvp_ctrl(mb, header, slot, conceal);
+    rec = mb_rec_t'(header);
+    if (m.mb_addr != rec.mb_addr || m.mb_x != rec.mb_x || m.mb_y != rec.mb_y
+        || int'(m.slice_slot) != slot)
+      fail($sformatf("%s macroblock %0d position or slot differs", port, mb));
+    if (m.intra != (rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM}))
+      fail($sformatf("%s macroblock %0d intra flag differs", port, mb));
+    for (int k = 0; k < 16; k++) begin
+      tb_mvp_expect(mb, k, flags, ref0, ref1, mv0, mv1);
+      if (int'(m.blocks[k].pred_flags) != flags || int'(m.blocks[k].ref_idx[0]) != ref0
+          || int'(m.blocks[k].ref_idx[1]) != ref1 || m.blocks[k].mv[0] != mv0
+          || m.blocks[k].mv[1] != mv1)
+        fail($sformatf("%s macroblock %0d class %0d block %0d: got flags %0d ref %0d/%0d mv %h/%h, model flags %0d ref %0d/%0d mv %h/%h",
+                       port, mb, rec.mb_class, k, m.blocks[k].pred_flags, m.blocks[k].ref_idx[0],
+                       m.blocks[k].ref_idx[1], m.blocks[k].mv[0], m.blocks[k].mv[1], flags, ref0,
+                       ref1, mv0, mv1));
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && to_refc.valid && to_refc.ready) begin
+      check_motion("to_refc", exp_refc, to_refc.motion);
+      exp_refc++;
+    end
+    if (rst_n && to_dbf.valid && to_dbf.ready) begin
+      check_motion("to_dbf", exp_dbf, to_dbf.motion);
+      exp_dbf++;
+    end
+  end
+
+  // Memory write model: check every beat, answer each burst after a random delay
+  always @(posedge clk) begin
+    motion_wr.rsp_valid <= 1'b0;
+    motion_wr.rsp_err   <= 1'b0;
+    if (rsp_due.size() != 0 && rsp_due[0] <= cycle) begin
+      void'(rsp_due.pop_front());
+      motion_wr.rsp_valid <= 1'b1;
+      rsp_pending--;
+    end
+    if (rst_n && motion_wr.req_valid && motion_wr.req_ready) begin
+      bit [255:0] header;
+      bit [255:0] expect_data;
+      int slot, conceal;
+      mb_rec_t rec;
+      addr_t expect_addr;
+      int page_cols;
+      tb_mvp_ctrl(wr_mb, header, slot, conceal);
+      rec = mb_rec_t'(header);
+      page_cols = (int'(pic.width_mbs) + 1) / 2;
+      expect_addr = slot_base + addr_t'(((int'(rec.mb_y) / 2) * page_cols + int'(rec.mb_x) / 2) * 2048)
+          + addr_t'(1536 + 128 * ((int'(rec.mb_y) % 2) * 2 + int'(rec.mb_x) % 2) + 64 * (wr_beat / 2));
+      tb_mvp_store(wr_mb, wr_beat, expect_data);
+      if (motion_wr.req_addr != expect_addr)
+        fail($sformatf("motion store of macroblock %0d beat %0d at %h, expected %h", wr_mb, wr_beat,
+                       motion_wr.req_addr, expect_addr));
+      if (motion_wr.req_data != expect_data)
+        fail($sformatf("motion store of macroblock %0d beat %0d: %h, expected %h", wr_mb, wr_beat,
+                       motion_wr.req_data, expect_data));
+      if (motion_wr.req_last != wr_beat[0] || motion_wr.req_strb != '1)
+        fail("motion store burst framing");
+      if (motion_wr.req_ctx != pic.ctx || motion_wr.req_job != pic.job)
+        fail("motion store context or job");
+      if (wr_beat[0]) begin
+        rsp_due.push_back(int'(cycle) + $urandom_range(4, 60));
+        rsp_pending++;
+      end
+      wr_beat = (wr_beat + 1) % 4;
+      if (wr_beat == 0) wr_mb++;
+    end
+  end
+
+  // Cycles from the pulse into step 1 to ready
+  always @(posedge clk) begin
+    if (timing && cycle > timing_cycle) begin
+      cycles_now++;
+      if (sync.mvp_ready) begin
+        timing = 1'b0;
+        cycles_sum += cycles_now;
+        cycles_count++;
+        if (cycles_now > cycles_worst) cycles_worst = cycles_now;
+        if (sync.step_ctrl[1].last_in_pic && (rsp_pending != 0 || rsp_due.size() != 0))
+          fail("ready for the last macroblock before its motion writes were answered");
+      end
+    end
+  end
+
+  task automatic broadcast(input int mb);
+    int kind, index, slot, last;
+    bit [255:0] data;
+    for (int i = 0; i < tb_mvp_word_count(mb); i++) begin
+      while ($urandom_range(0, 3) == 0) begin
+        recbc.valid <= 1'b0;
+        @(posedge clk);
+      end
+      tb_mvp_word(mb, i, kind, index, slot, last, data);
+      recbc.valid <= 1'b1;
+      recbc.kind <= bc_kind_e'(kind);
+      recbc.index <= 6'(index);
+      recbc.slice_slot <= 3'(slot);
+      recbc.last <= last[0];
+      recbc.data <= data;
+      @(posedge clk);
+    end
+    recbc.valid <= 1'b0;
+  endtask
+
+  task automatic pulse(input bit valid, input mb_ctrl_t ctrl);
+    // Sample ready after the edge, as the combinational pulse of ntv_bectl does
+    #1;
+    while (!sync.mvp_ready) begin
+      @(posedge clk);
+      #1;
+    end
+    repeat ($urandom_range(0, 2)) @(posedge clk);
+    sync.pulse <= 1'b1;
+    @(posedge clk);
+    sync.pulse <= 1'b0;
+    sync.step_valid <= {sync.step_valid[BE_STEPS-2:0], valid};
+    sync.step_ctrl <= {sync.step_ctrl[BE_STEPS-2:0], ctrl};
+    timing = sync.step_valid[0];
+    timing_cycle = cycle;
+    cycles_now = 0;
+  endtask
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("pictures=%d", pictures));
+    void'($value$plusargs("disrupt=%d", disrupt));
+    recbc.valid = 1'b0;
+    sync.pic_start = 1'b0;
+    sync.pulse = 1'b0;
+    sync.flush = 1'b0;
+    sync.step_valid = '0;
+    sync.step_ctrl = '0;
+    sync.pic = '0;
+    ctxtab.entry = '0;
+    repeat (6) begin
+      @(posedge clk);
+      if (sync.mvp_ready || to_refc.valid || to_dbf.valid || motion_wr.req_valid)
+        fail("a port is active in reset");
+    end
+
+    for (int p = 0; p < pictures; p++) begin
+      bit [255:0] word;
+      int n;
+      mb_ctrl_t ctrl;
+      n = tb_mvp_setup(seed, p);
+      tb_mvp_pic(word);
+      pic = pic_rec_t'(word);
+      ctxtab.entry[pic.ctx].open <= 1'b1;
+      ctxtab.entry[pic.ctx].dpb_base <= addr_t'($urandom_range(1, 255)) << 32;
+      ctxtab.entry[pic.ctx].slot_bytes <= 32'(2048 * ((int'(pic.width_mbs) + 1) / 2)
+                                              * ((int'(pic.height_mbs) + 1) / 2) + 4096);
+      @(posedge clk);
+      slot_base = ctxtab.entry[pic.ctx].dpb_base
+          + addr_t'(pic.slot) * addr_t'(ctxtab.entry[pic.ctx].slot_bytes);
+      exp_refc = 0;
+      exp_dbf = 0;
+      wr_mb = 0;
+      wr_beat = 0;
+      // The first picture after a reset starts in the first cycle out of reset
+      sync.pic <= pic;
+      sync.pic_start <= 1'b1;
+      if (release_reset) rst_n <= 1'b1;
+      release_reset = 1'b0;
+      disrupted = 1'b0;
+      recbc.valid <= 1'b1;
+      recbc.kind <= BC_PIC;
+      recbc.index <= '0;
+      recbc.data <= word;
+      @(posedge clk);
+      sync.pic_start <= 1'b0;
+      recbc.valid <= 1'b0;
+      $display("mvp: picture %0d, %0dx%0d macroblocks", p, pic.width_mbs, pic.height_mbs);
+      for (int i = 0; i < n + BE_STEPS; i++) begin
+        ctrl = '0;
+        if (i < n) begin
+          bit [255:0] header;
+          int slot, conceal;
+          broadcast(i);
+          tb_mvp_ctrl(i, header, slot, conceal);
+          ctrl.rec = mb_rec_t'(header);
+          ctrl.slice_slot = 3'(slot);
+          ctrl.conceal = conceal_e'(conceal);
+          ctrl.last_in_pic = (i == n - 1);
+        end
+        pulse(i < n, ctrl);
+        // Abandon every picture after the first halfway, by a flush or by a reset
+        if (p >= 1 && disrupt != 0 && i == n / 2) begin
+          // Half of the time hit a motion store burst in progress
+          if ($urandom_range(0, 1) == 0) begin
+            repeat ($urandom_range(0, 40)) @(posedge clk);
+          end else begin
+            for (int t = 0; t < 200 && !motion_wr.req_valid; t++) @(posedge clk);
+            repeat ($urandom_range(0, 1)) @(posedge clk);
+          end
+          disrupted = 1'b1;
+          if (disrupt == 1) begin
+            $display("mvp: flush after macroblock %0d", i);
+            sync.flush <= 1'b1;
+            sync.step_valid <= '0;
+            @(posedge clk);
+            sync.flush <= 1'b0;
+          end else begin
+            $display("mvp: reset after macroblock %0d", i);
+            rst_n <= 1'b0;
+            sync.step_valid <= '0;
+            @(posedge clk);
+            rsp_due.delete();
+            rsp_pending = 0;
+            repeat (4) @(posedge clk);
+            if (sync.mvp_ready || to_refc.valid || to_dbf.valid || motion_wr.req_valid)
+              fail("a port is active in reset");
+            release_reset = 1'b1;
+          end
+          break;
+        end
+      end
+      if (!release_reset) begin
+        while (!sync.mvp_ready) @(posedge clk);
+      end
+      repeat (80) @(posedge clk);
+      if (!disrupted && (exp_refc != n || exp_dbf != n || wr_mb != n))
+        fail($sformatf("picture %0d: %0d macroblocks, %0d to ntv_refc, %0d to ntv_dbf, %0d stored",
+                       p, n, exp_refc, exp_dbf, wr_mb));
+      mb_total += n;
+    end
+
+    $display("mvp: %0d macroblocks, average %0d cycles, worst %0d cycles", mb_total,
+             cycles_sum / (cycles_count > 0 ? cycles_count : 1), cycles_worst);
+    if (errors == 0) $display("mvp: seed %0d passed", seed);
+    else $display("mvp: seed %0d failed with %0d errors", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #50000000;
+    $display("mvp: time-out");
+    $finish;
+  end
+
+endmodule

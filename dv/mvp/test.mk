@@ -1,0 +1,3 @@
+TESTS += test-mvp
+test-mvp:
+	@dv/mvp/run.sh $(BUILD)/mvp

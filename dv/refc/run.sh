@@ -1,0 +1,54 @@
+#!/bin/bash
+# Build and run the ntv_refc unit test against the reference model
+set -u
+build="${1:-build/refc}"
+root="$(cd "$(dirname "$0")/../.." && pwd)"
+mkdir -p "$build"
+cd "$root"
+
+echo "test-refc: building in $build"
+if ! verilator --binary --timing --assert -Wno-fatal -j 2 \
+    --x-initial unique --x-assign unique \
+    -CFLAGS "-O2 -std=c++17" \
+    --top-module tb_refc --Mdir "$build/obj" -o tb_refc \
+    -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/refc/ntv_refc.f \
+    -f rtl/refc/ntv_refc_check.f \
+    dv/refc/tb_refc.sv \
+    > "$build/build.log" 2>&1; then
+  tail -30 "$build/build.log"
+  echo "test-refc: build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
+passed=0
+failed=0
+# case: name, seed, line order (1 frame, 0 field), mode, macroblocks, percent of cycles inter is
+# ready, and a flush (1) or reset (2) after a third and two thirds of the macroblocks
+# mode 0 random shapes and far vectors in a small picture, 1 a 1080p stream with coherent
+# motion, 2 sixteen bi-predicted 4x4 partitions per macroblock with random references and
+# vectors, 3 the same partitions with coherent motion in a 1080p stream
+for run in "random-frame 1 1 0 60 67" "random-field 2 0 0 60 67" "random-frame 3 1 0 60 67" \
+           "random-field 4 0 0 60 67" "stream-frame 5 1 1 240 100" "stream-field 6 0 1 240 100" \
+           "worst-frame 7 1 2 30 100" "worst-field 8 0 2 30 100" \
+           "coherent4x4-frame 9 1 3 60 100" "coherent4x4-field 10 0 3 60 100" \
+           "flush-frame 11 1 0 60 67 1" "flush-field 12 0 0 60 67 1" \
+           "reset-frame 13 1 0 60 67 2" "reset-field 14 0 0 60 67 2"; do
+  set -- $run
+  id="refc-$1-seed$2"
+  log="$build/$id.log"
+  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} \
+    +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
+  if grep -q "refc: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
+    echo "$id: passed ($(grep -o '[0-9]* macroblocks, .* times)' "$log"))"
+    passed=$((passed + 1))
+  elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
+    echo "$id: known issue"
+  else
+    echo "$id: FAILED"
+    grep -m 10 "refc:\|%Error\|Assertion" "$log"
+    failed=$((failed + 1))
+  fi
+done
+echo "$passed passed, $failed failed"
+[ "$failed" -eq 0 ]

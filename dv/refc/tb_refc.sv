@@ -1,0 +1,479 @@
+// ntv_refc unit testbench
+module tb_refc;
+  import ntv_pkg::*;
+
+  localparam int unsigned SLOTS = 8;
+  localparam int unsigned CTX = 3;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = !clk;
+
+  ntv_sync_if sync ();
+  ntv_recbc_if recbc ();
+  ntv_motion_if motion ();
+  ntv_mem_rd_if ref_rd ();
+  ntv_refwin_if win ();
+  ntv_ctxtab_if ctxtab ();
+
+  ntv_refc u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .sync(sync),
+      .recbc(recbc),
+      .motion(motion),
+      .ref_rd(ref_rd),
+      .win(win),
+      .ctxtab(ctxtab)
+  );
+
+  int seed = 1;
+  int mbs = 60;
+  int frame_order = 1;
+  int mode = 0;
+  int ready_pct = 67;
+  int start_addr = 0;
+  int disrupt = 0;
+  int dropped = 0;
+  mv_t global_mv;
+  longint first_cycle = -1;
+  longint last_cycle = 0;
+  int errors = 0;
+  int width_mbs;
+  int height_mbs;
+  addr_t dpb_base;
+  int slot_bytes;
+  int pages;
+  slot_t list_slot[2][32];
+  longint cycle = 0;
+  longint read_bytes = 0;
+  longint used_samples = 0;
+  longint mb_cycles = 0;
+  int mbs_done = 0;
+  mb_motion_t served[$];
+  int served_conceal[$];  // slot of a concealed macroblock's reference, or -1
+  longint served_at[$];
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  task automatic fail(input string what);
+    errors++;
+    if (errors < 20) $display("refc: %0d: %s", cycle, what);
+  endtask
+
+  // Slot contents: a hash of the byte address
+  int epoch = 0;
+
+  function automatic logic [7:0] mem_byte(input addr_t a);
+    logic [39:0] h;
+    h = a ^ (a >> 9) ^ (a >> 17) ^ (a >> 27);
+    return h[7:0] ^ 8'h5a ^ 8'(epoch * 37);
+  endfunction
+
+  function automatic int clampi(input int v, input int hi);
+    return v < 0 ? 0 : (v > hi ? hi : v);
+  endfunction
+
+  // Reference samples through the tiled layout, clamped to the picture
+  function automatic logic [7:0] luma(input int slot, input int x, input int y);
+    int page, yl, brow, line, block, pc;
+    x = clampi(x, 16 * width_mbs - 1);
+    y = clampi(y, 16 * height_mbs - 1);
+    pc = (width_mbs + 1) / 2;
+    page = (y / 32) * pc + x / 32;
+    yl = y % 32;
+    brow = frame_order ? yl / 4 : (yl % 2) * 4 + (yl / 2) / 4;
+    line = frame_order ? yl % 4 : (yl / 2) % 4;
+    block = brow * 2 + (x / 16) % 2;
+    return mem_byte(dpb_base + addr_t'(slot) * addr_t'(slot_bytes)
+                    + addr_t'(page * 2048 + block * 64 + line * 16 + x % 16));
+  endfunction
+
+  function automatic logic [7:0] chroma(input int slot, input int x, input int y, input int comp);
+    int page, yl, brow, line, block, pc;
+    x = clampi(x, 8 * width_mbs - 1);
+    y = clampi(y, 8 * height_mbs - 1);
+    pc = (width_mbs + 1) / 2;
+    page = (y / 16) * pc + x / 16;
+    yl = y % 16;
+    brow = frame_order ? yl / 4 : (yl % 2) * 2 + (yl / 2) / 4;
+    line = frame_order ? yl % 4 : (yl / 2) % 4;
+    block = brow * 2 + (x / 8) % 2;
+    return mem_byte(dpb_base + addr_t'(slot) * addr_t'(slot_bytes)
+                    + addr_t'(page * 2048 + 1024 + block * 64 + line * 16 + (x % 8) * 2 + comp));
+  endfunction
+
+  // Memory: random acceptance and latency, responses in order
+  addr_t rd_addr_q[$];
+  longint rd_due_q[$];
+  int rsp_beat = 0;
+
+  always @(posedge clk) begin
+    ref_rd.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+  end
+
+  always @(posedge clk) begin
+    ref_rd.rsp_valid <= 1'b0;
+    ref_rd.rsp_last  <= 1'b0;
+    ref_rd.rsp_err   <= 1'b0;
+    if (rst_n && ref_rd.req_valid && ref_rd.req_ready) begin
+      addr_t a;
+      a = ref_rd.req_addr;
+      if (a[5:0] != '0) fail($sformatf("unaligned read at %h", a));
+      if (a < dpb_base || a + 64 > dpb_base + addr_t'(SLOTS) * addr_t'(slot_bytes)
+          || ((a - dpb_base) % addr_t'(slot_bytes)) >= addr_t'(pages * 2048))
+        fail($sformatf("read at %h outside the pictures of the slots", a));
+      if (ref_rd.req_ctx != CTX[3:0]) fail("read context");
+      rd_addr_q.push_back(a);
+      rd_due_q.push_back(cycle + longint'($urandom_range(5, 120)));
+      read_bytes += 64;
+    end
+    if (rd_addr_q.size() != 0 && rd_due_q[0] <= cycle) begin
+      for (int b = 0; b < 32; b++) begin
+        ref_rd.rsp_data[8*b+:8] <= mem_byte(rd_addr_q[0] + addr_t'(32 * rsp_beat + b));
+      end
+      ref_rd.rsp_valid <= 1'b1;
+      ref_rd.rsp_last  <= (rsp_beat == 1);
+      if (rsp_beat == 1) begin
+        void'(rd_addr_q.pop_front());
+        void'(rd_due_q.pop_front());
+      end
+      rsp_beat = 1 - rsp_beat;
+    end
+  end
+
+  // Windows: check every sample and the coverage of each block
+  logic [26:0][23:0][7:0] got;
+  logic [1:0][1:0][15:0] covered;
+
+  function automatic int blk_x(input int b);
+    return ((b >> 2) & 1) * 8 + (b & 1) * 4;
+  endfunction
+  function automatic int blk_y(input int b);
+    return ((b >> 3) & 1) * 8 + ((b >> 1) & 1) * 4;
+  endfunction
+
+  always @(posedge clk) begin
+    win.ready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
+  end
+
+  always @(posedge clk) begin
+    // A beat in the cycle of a flush is dropped on both sides
+    if (rst_n && win.valid && win.ready && !sync.flush) begin
+      for (int r = 0; r < 9; r++) got[32'(win.row)+r] = win.samples[r];
+      if (win.last) begin
+        mb_motion_t m;
+        int lines, bytes, w4, h4, slot, x0, y0, bad;
+        if (served.size() == 0) begin
+          fail("window with no macroblock in service");
+        end else begin
+          m = served[0];
+          w4 = int'(win.width4) + 1;
+          h4 = int'(win.height4) + 1;
+          slot = (served_conceal[0] >= 0) ? served_conceal[0]
+              : int'(list_slot[win.list][m.blocks[win.block].ref_idx[win.list]]);
+          bad = 0;
+          if (m.blocks[win.block].mv[win.list] != win.mv || !m.blocks[win.block].pred_flags[win.list])
+            fail($sformatf("window of block %0d list %0d has the wrong motion", win.block, win.list));
+          if (!win.chroma) begin
+            lines = 4 * h4 + 5;
+            bytes = 4 * w4 + 5;
+            x0 = 16 * int'(m.mb_x) + blk_x(int'(win.block)) + (int'(win.mv.x) >>> 2) - 2;
+            y0 = 16 * int'(m.mb_y) + blk_y(int'(win.block)) + (int'(win.mv.y) >>> 2) - 2;
+            for (int r = 0; r < lines; r++)
+              for (int c = 0; c < bytes; c++)
+                if (got[r][c] != luma(slot, x0 + c, y0 + r)) bad++;
+          end else begin
+            lines = 2 * h4 + 1;
+            bytes = 2 * (2 * w4 + 1);
+            x0 = 8 * int'(m.mb_x) + blk_x(int'(win.block)) / 2 + (int'(win.mv.x) >>> 3);
+            y0 = 8 * int'(m.mb_y) + blk_y(int'(win.block)) / 2 + (int'(win.mv.y) >>> 3);
+            for (int r = 0; r < lines; r++)
+              for (int c = 0; c < bytes; c++)
+                if (got[r][c] != chroma(slot, x0 + c / 2, y0 + r, c % 2)) bad++;
+          end
+          used_samples += longint'(lines * bytes);
+          if (bad != 0)
+            fail($sformatf("macroblock %0d window block %0d list %0d chroma %0d: %0d samples differ",
+                           m.mb_addr, win.block, win.list, win.chroma, bad));
+          for (int b = 0; b < 16; b++) begin
+            if (blk_x(b) >= blk_x(int'(win.block)) && blk_x(b) < blk_x(int'(win.block)) + 4 * w4
+                && blk_y(b) >= blk_y(int'(win.block)) && blk_y(b) < blk_y(int'(win.block)) + 4 * h4) begin
+              if (covered[win.chroma][win.list][b]) fail($sformatf("block %0d served twice", b));
+              covered[win.chroma][win.list][b] = 1'b1;
+              if (m.blocks[b].mv[win.list] != win.mv)
+                fail($sformatf("block %0d is inside a window of other motion", b));
+            end
+          end
+          if (win.last_of_mb) begin
+            for (int b = 0; b < 16; b++)
+              for (int l = 0; l < 2; l++)
+                for (int ch = 0; ch < 2; ch++)
+                  if (covered[ch][l][b] != m.blocks[b].pred_flags[l])
+                    fail($sformatf("macroblock %0d block %0d list %0d chroma %0d coverage", m.mb_addr, b, l, ch));
+            covered = '0;
+            mb_cycles += cycle - served_at[0];
+            mbs_done++;
+            last_cycle = cycle;
+            void'(served.pop_front());
+            void'(served_conceal.pop_front());
+            void'(served_at.pop_front());
+          end
+        end
+      end
+    end
+  end
+
+  // Record taken by ntv_refc: remember it for the window checks
+  always @(posedge clk) begin
+    if (rst_n && motion.valid && motion.ready) begin
+      served.push_back(motion.motion);
+      served_at.push_back(cycle);
+      if (first_cycle < 0) first_cycle = cycle;
+    end
+  end
+
+  task automatic send_word(input bc_kind_e kind, input int index, input beat_t data);
+    recbc.valid <= 1'b1;
+    recbc.kind <= kind;
+    recbc.index <= 6'(index);
+    recbc.slice_slot <= 3'd2;
+    recbc.data <= data;
+    recbc.last <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Picture start, in the first cycle out of reset when one ends, then the slice lists
+  task automatic start_picture();
+    sync.pic_start <= 1'b1;
+    rst_n <= 1'b1;
+    @(posedge clk);
+    sync.pic_start <= 1'b0;
+    for (int w = 8; w < 40; w++) begin
+      ref_entry_t [1:0] pair;
+      pair = '0;
+      for (int e = 0; e < 2; e++) begin
+        int list, idx;
+        list = (w - 8) / 16;
+        idx = 2 * ((w - 8) % 16) + e;
+        list_slot[list][idx] = slot_t'($urandom_range(0, SLOTS - 1));
+        pair[e].valid = 1'b1;
+        pair[e].slot = list_slot[list][idx];
+      end
+      send_word(BC_SLICE, w, beat_t'(pair));
+    end
+    recbc.valid <= 1'b0;
+    @(posedge clk);
+  endtask
+
+  // Abandon the picture in mid-traffic by a flush or a reset; the next picture has new contents
+  task automatic disrupt_picture();
+    repeat ($urandom_range(0, 60)) @(posedge clk);
+    if (disrupt == 1) begin
+      $display("refc: %0d: flush with %0d macroblocks in service", cycle, served.size());
+      sync.flush <= 1'b1;
+      @(posedge clk);
+      sync.flush <= 1'b0;
+    end else begin
+      $display("refc: reset with %0d macroblocks in service", served.size());
+      rst_n <= 1'b0;
+      @(posedge clk);
+      rd_addr_q.delete();
+      rd_due_q.delete();
+      rsp_beat = 0;
+      repeat (4) begin
+        @(posedge clk);
+        if (motion.ready || ref_rd.req_valid || win.valid) fail("a port is active in reset");
+      end
+    end
+    dropped += served.size();
+    served.delete();
+    served_conceal.delete();
+    served_at.delete();
+    covered = '0;
+    epoch++;
+    repeat ($urandom_range(0, 10)) begin
+      @(posedge clk);
+      if (win.valid) fail("window offered after the picture was abandoned");
+    end
+    start_picture();
+  endtask
+
+  function automatic mv_t random_mv();
+    mv_t mv;
+    if (mode == 1 || mode == 3) begin
+      mv.x = global_mv.x + 16'($urandom_range(0, 16)) - 16'sd8;
+      mv.y = global_mv.y + 16'($urandom_range(0, 16)) - 16'sd8;
+    end else if (mode == 2) begin
+      mv.x = 16'($urandom_range(0, 64)) - 16'sd32;
+      mv.y = 16'($urandom_range(0, 64)) - 16'sd32;
+    end else if ($urandom_range(0, 3) == 0) begin
+      mv.x = 16'($urandom_range(0, 32000)) - 16'sd16000;
+      mv.y = 16'($urandom_range(0, 32000)) - 16'sd16000;
+    end else begin
+      mv.x = 16'($urandom_range(0, 256)) - 16'sd128;
+      mv.y = 16'($urandom_range(0, 256)) - 16'sd128;
+    end
+    return mv;
+  endfunction
+
+  initial begin
+    void'($value$plusargs("seed=%d", seed));
+    void'($value$plusargs("mbs=%d", mbs));
+    void'($value$plusargs("frame=%d", frame_order));
+    void'($value$plusargs("mode=%d", mode));
+    void'($value$plusargs("ready=%d", ready_pct));
+    void'($value$plusargs("disrupt=%d", disrupt));
+    void'($urandom(seed));
+    width_mbs = $urandom_range(2, 9);
+    height_mbs = $urandom_range(2, 6);
+    // Streams: 1920x1088 in raster order from a random row, with motion around a global vector
+    if (mode != 0) begin
+      width_mbs = 120;
+      height_mbs = 68;
+      start_addr = width_mbs * $urandom_range(0, 60);
+      global_mv.x = 16'($urandom_range(0, 256)) - 16'sd128;
+      global_mv.y = 16'($urandom_range(0, 128)) - 16'sd64;
+    end
+    pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
+    slot_bytes = pages * 2048 + 4096;
+    dpb_base = addr_t'($urandom_range(1, 200)) << 28;
+    recbc.valid = 1'b0;
+    covered = '0;
+    motion.valid = 1'b0;
+    sync.pic_start = 1'b0;
+    sync.pulse = 1'b0;
+    sync.flush = 1'b0;
+    sync.step_valid = '0;
+    sync.step_ctrl = '0;
+    sync.pic = '0;
+    sync.pic.ctx = CTX[3:0];
+    sync.pic.width_mbs = 9'(width_mbs);
+    sync.pic.height_mbs = 8'(height_mbs);
+    sync.pic.frame_mbs_only = frame_order[0];
+    sync.pic.chroma_format = 2'd1;
+    ctxtab.entry = '0;
+    ctxtab.entry[CTX].open = 1'b1;
+    ctxtab.entry[CTX].dpb_base = dpb_base;
+    ctxtab.entry[CTX].slot_bytes = 32'(slot_bytes);
+    ctxtab.cpl_base = '0;
+    ctxtab.cpl_bytes = '0;
+    repeat (5) begin
+      @(posedge clk);
+      if (motion.ready || ref_rd.req_valid || win.valid) fail("a port is active in reset");
+    end
+    $display("refc: %0dx%0d macroblocks, %s line order", width_mbs, height_mbs,
+             frame_order ? "frame" : "field");
+    start_picture();
+
+    for (int i = 0; i < mbs; i++) begin
+      mb_rec_t rec;
+      mb_motion_t m;
+      int addr;
+      bit conceal;
+      if (disrupt != 0 && (i == mbs / 3 || i == 2 * mbs / 3)) disrupt_picture();
+      addr = (start_addr + i) % (width_mbs * height_mbs);
+      rec = '0;
+      rec.kind = REC_MB;
+      rec.mb_addr = 16'(addr);
+      rec.mb_x = 8'(addr % width_mbs);
+      rec.mb_y = 8'(addr / width_mbs);
+      rec.mb_class = ($urandom_range(0, 5) == 0) ? MB_P_SKIP : MB_INTER;
+      // Some macroblocks of the random cases are concealed from a picture outside the lists
+      conceal = (mode == 0) && ($urandom_range(0, 7) == 0);
+      if (conceal) rec.mb_class = MB_P_SKIP;
+      rec.part = part_e'($urandom_range(0, 3));
+      for (int q = 0; q < 4; q++) rec.sub_part[q] = 2'($urandom_range(0, 3));
+      if (mode >= 2) begin
+        rec.mb_class = MB_INTER;
+        rec.part = PART_8X8;
+        rec.sub_part = {4{SUB_4X4}};
+      end
+      m = '0;
+      m.mb_addr = rec.mb_addr;
+      m.mb_x = rec.mb_x;
+      m.mb_y = rec.mb_y;
+      m.slice_slot = 3'd2;
+      // Motion shared by the blocks of each partition
+      for (int b = 0; b < 16; b++) begin
+        int first;
+        int q;
+        q = b / 4;
+        if (rec.mb_class == MB_P_SKIP || rec.part == PART_16X16) first = 0;
+        else if (rec.part == PART_16X8) first = (b < 8) ? 0 : 8;
+        else if (rec.part == PART_8X16) first = ((b / 4) % 2) * 4;
+        else if (rec.sub_part[q] == SUB_8X8) first = 4 * q;
+        else if (rec.sub_part[q] == SUB_8X4) first = b & ~1;
+        else if (rec.sub_part[q] == SUB_4X8) first = b & ~2;
+        else first = b;
+        if (first == b) begin
+          int flags;
+          flags = (rec.mb_class == MB_P_SKIP) ? 1 : (mode >= 2 ? 3 : $urandom_range(1, 3));
+          if (rec.part == PART_8X8 && rec.mb_class == MB_INTER && b != 4 * q) begin
+            flags = m.blocks[4 * q].pred_flags;
+          end
+          m.blocks[b].pred_flags = 2'(flags);
+          for (int l = 0; l < 2; l++) begin
+            if (flags[l]) begin
+              m.blocks[b].ref_idx[l] = 5'($urandom_range(0, (mode == 1 || mode == 3) ? 1 : 31));
+              m.blocks[b].mv[l] = random_mv();
+            end
+          end
+          if (rec.part == PART_8X8 && rec.mb_class == MB_INTER && b != 4 * q) begin
+            m.blocks[b].ref_idx = m.blocks[4 * q].ref_idx;
+          end
+        end else begin
+          m.blocks[b] = m.blocks[first];
+        end
+      end
+      if (conceal) begin
+        conceal_rec_t word;
+        word = '0;
+        word.kind = REC_CONCEAL;
+        word.words = 8'd1;
+        word.first_mb = rec.mb_addr;
+        word.count = 16'd1;
+        word.mode = CONCEAL_TEMPORAL;
+        word.ref_pic.valid = 1'b1;
+        word.ref_pic.slot = slot_t'($urandom_range(0, SLOTS - 1));
+        served_conceal.push_back(int'(word.ref_pic.slot));
+        for (int b = 0; b < 16; b++) begin
+          m.blocks[b].pred_flags = 2'b01;
+          m.blocks[b].ref_idx = '0;
+          m.blocks[b].mv[1] = '0;
+          m.blocks[b].mv[0] = m.blocks[0].mv[0];
+        end
+        send_word(BC_CONCEAL, 0, beat_t'(word));
+      end else begin
+        served_conceal.push_back(-1);
+        send_word(BC_MB_HEADER, 0, beat_t'(rec));
+      end
+      recbc.valid <= 1'b0;
+      motion.valid <= 1'b1;
+      motion.motion <= m;
+      @(posedge clk);
+      while (!motion.ready) @(posedge clk);
+      motion.valid <= 1'b0;
+    end
+    repeat (200000) begin
+      @(posedge clk);
+      if (mbs_done + dropped == mbs) break;
+    end
+    if (mbs_done + dropped != mbs) fail($sformatf("%0d of %0d macroblocks served", mbs_done, mbs));
+    $display("refc: %0d macroblocks, %0d cycles per macroblock, average latency %0d cycles, read bytes %0d for %0d window samples (%0d.%02d times)",
+             mbs_done, mbs_done ? (last_cycle - first_cycle) / mbs_done : 0,
+             mbs_done ? mb_cycles / mbs_done : 0, read_bytes, used_samples,
+             used_samples ? read_bytes / used_samples : 0,
+             used_samples ? (read_bytes * 100 / used_samples) % 100 : 0);
+    if (errors == 0) $display("refc: seed %0d passed", seed);
+    else $display("refc: seed %0d failed with %0d errors", seed, errors);
+    $finish;
+  end
+
+  initial begin
+    #100000000;
+    $display("refc: time-out");
+    $finish;
+  end
+
+endmodule

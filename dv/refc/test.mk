@@ -1,0 +1,3 @@
+TESTS += test-refc
+test-refc:
+	@dv/refc/run.sh $(BUILD)/refc

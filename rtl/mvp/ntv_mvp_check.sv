@@ -1,0 +1,89 @@
+// Motion vector prediction assertions
+module ntv_mvp_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic mvp_ready,
+    input logic pulse,
+    input logic entering_valid,
+    input logic refc_valid,
+    input logic refc_ready,
+    input logic dbf_valid,
+    input logic dbf_ready,
+    input logic wr_valid,
+    input logic wr_ready,
+    input logic wr_last,
+    input addr_t wr_addr,
+    input addr_t slot_base,
+    input logic [31:0] slot_bytes,
+    input logic [5:0] outstanding,
+    input logic col_valid,
+    input logic flush
+);
+
+  // Motion beats hold until taken or the picture is dropped
+  a_refc_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    refc_valid && !refc_ready |=> refc_valid);
+
+  a_dbf_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+    dbf_valid && !dbf_ready |=> dbf_valid);
+
+  // A write burst holds its address for both beats
+  a_wr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && !wr_ready |=> wr_valid && $stable(
+      wr_addr
+  ));
+
+  a_wr_burst :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid && wr_ready && !wr_last |=> wr_valid && $stable(
+      wr_addr
+  ) && wr_last);
+
+  // Motion writes stay inside the slot
+  a_wr_in_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    wr_valid |-> (wr_addr >= slot_base) && (wr_addr + 40'd64 <= slot_base + addr_t'(slot_bytes))
+      && (wr_addr[5:0] == '0));
+
+  // Responses never outnumber bursts
+  a_outstanding :
+  assert property (@(posedge clk) disable iff (!rst_n) outstanding != '1);
+
+  // Ready drops after a pulse into a valid step
+  a_ready_drops :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse && entering_valid |=> !mvp_ready);
+
+  // Nothing is offered in reset, and co-located reads stay idle
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !mvp_ready && !refc_valid && !dbf_valid && !wr_valid);
+
+  a_col_idle :
+  assert property (@(posedge clk) !col_valid);
+
+endmodule
+
+bind ntv_mvp ntv_mvp_check u_mvp_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .mvp_ready(sync.mvp_ready),
+    .pulse(sync.pulse),
+    .entering_valid(sync.step_valid[0]),
+    .refc_valid(to_refc.valid),
+    .refc_ready(to_refc.ready),
+    .dbf_valid(to_dbf.valid),
+    .dbf_ready(to_dbf.ready),
+    .wr_valid(motion_wr.req_valid),
+    .wr_ready(motion_wr.req_ready),
+    .wr_last(motion_wr.req_last),
+    .wr_addr(motion_wr.req_addr),
+    .slot_base(slot_base),
+    .slot_bytes(ctxtab.entry[sync.pic.ctx].slot_bytes),
+    .outstanding(outstanding),
+    .col_valid(col_rd.req_valid),
+    .flush(sync.flush)
+);

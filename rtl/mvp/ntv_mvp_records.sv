@@ -1,0 +1,111 @@
+// Motion vector prediction record capture
+module ntv_mvp_records
+  import ntv_pkg::*;
+  import ntv_mvp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic pulse,
+    input logic pic_start,
+    ntv_recbc_if.sink recbc,
+
+    // Words of the macroblock in step 1
+    output mv_t [1:0][15:0] mvd,
+    output ref_entry_t conceal_ref,
+
+    // Slice number of each slice slot
+    output logic [SLICE_SLOTS-1:0][15:0] slot_id,
+
+    // List entry facts by slice slot, list and index
+    input logic ref_rd,
+    input logic [REF_TAB_ADDR_W-1:0] ref_rd_addr,
+    output ref_fact_t [1:0] ref_rd_fact
+);
+
+  // MVDs and conceal references of the next two macroblocks
+  mv_t [1:0][15:0] mvd_in;
+  mv_t [1:0][15:0] mvd_s0;
+  ref_entry_t conceal_in;
+  ref_entry_t conceal_s0;
+  logic [15:0] slice_count;
+  logic mvd_word;
+  logic mvd_list;
+  logic mvd_half;
+  conceal_rec_t conceal_word;
+
+  assign mvd_word = recbc.valid && (recbc.kind == BC_MB_MVD) && (recbc.index >= 6'd1)
+      && (recbc.index <= 6'd4);
+  assign mvd_list = (recbc.index >= 6'd3);
+  assign mvd_half = recbc.index[0] ? 1'b0 : 1'b1;
+  assign conceal_word = conceal_rec_t'(recbc.data);
+
+  always_ff @(posedge clk) begin
+    if (mvd_word) begin
+      for (int i = 0; i < 8; i++) begin
+        mvd_in[mvd_list][8*mvd_half+i] <= mv_t'(recbc.data[32*i+:32]);
+      end
+    end
+    if (recbc.valid && recbc.kind == BC_CONCEAL) begin
+      conceal_in <= conceal_word.ref_pic;
+    end
+    if (pulse) begin
+      mvd_s0 <= mvd_in;
+      mvd <= mvd_s0;
+      conceal_s0 <= conceal_in;
+      conceal_ref <= conceal_s0;
+    end
+  end
+
+  // Number slices so that neighbours compare by slice, not by reused slot
+  always_ff @(posedge clk) begin
+    if (!rst_n || pic_start) begin
+      slice_count <= '0;
+      slot_id <= '0;
+    end else if (recbc.valid && recbc.kind == BC_SLICE && recbc.index == '0) begin
+      slice_count <= slice_count + 1'b1;
+      slot_id[recbc.slice_slot] <= slice_count + 1'b1;
+    end
+  end
+
+  // Keep list entries by slice slot, even and odd entries in separate RAMs
+  logic ref_wr;
+  logic [REF_TAB_ADDR_W-1:0] ref_wr_addr;
+  ref_entry_t [1:0] ref_wr_entry;
+  ref_fact_t [1:0] ref_wr_fact;
+  logic [5:0] list_word;
+
+  assign list_word = recbc.index - 6'(SLICE_LIST0_WORD);
+  assign ref_wr = recbc.valid && (recbc.kind == BC_SLICE)
+      && (recbc.index >= 6'(SLICE_LIST0_WORD)) && (recbc.index < 6'(SLICE_WEIGHT0_WORD));
+  assign ref_wr_addr = {recbc.slice_slot, list_word[4:0]};
+  assign ref_wr_entry = recbc.data;
+
+  always_comb begin
+    for (int e = 0; e < 2; e++) begin
+      ref_wr_fact[e].valid = ref_wr_entry[e].valid;
+      ref_wr_fact[e].long_term = ref_wr_entry[e].long_term;
+      ref_wr_fact[e].parity = ref_wr_entry[e].parity;
+      ref_wr_fact[e].serial = ref_wr_entry[e].serial;
+    end
+  end
+
+  for (genvar e = 0; e < 2; e++) begin : g_ref_tab
+    ntv_ram_1r1w #(
+        .WIDTH($bits(ref_fact_t)),
+        .DEPTH(REF_TAB_DEPTH)
+    ) u_ref_tab (
+        .clk(clk),
+        .wr_en(ref_wr),
+        .wr_addr(ref_wr_addr),
+        .wr_data(ref_wr_fact[e]),
+        .rd_en(ref_rd),
+        .rd_addr(ref_rd_addr),
+        .rd_data(ref_rd_fact[e])
+    );
+  end
+
+  // Other record fields are used by later stages
+  logic unused;
+  assign unused = ^{conceal_word, list_word[5], recbc.last};
+
+endmodule

@@ -1,0 +1,74 @@
+// Reference cache assertions
+module ntv_refc_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic rd_valid,
+    input logic rd_ready,
+    input addr_t rd_addr,
+    input logic [8:0] miss_new,
+    input addr_t [8:0] miss_addr,
+    input addr_t window_base,
+    input logic [MB_COLS_W-1:0] width_mbs,
+    input logic [MB_POS_W-1:0] height_mbs,
+    input logic win_valid,
+    input logic win_ready,
+    input logic win_last,
+    input logic win_last_of_mb,
+    input logic motion_ready,
+    input logic clear
+);
+
+  logic [31:0] picture_bytes;
+
+  assign picture_bytes = 32'(PAGE_BYTES) * ((32'(width_mbs) + 1) >> 1) * ((32'(height_mbs) + 1) >> 1);
+
+  // Every block read falls inside the pages of the reference picture
+  for (genvar j = 0; j < 9; j++) begin : g_miss
+    a_read_in_slot :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      miss_new[j] |-> (miss_addr[j] >= window_base)
+        && (miss_addr[j] + 40'd64 <= window_base + addr_t'(picture_bytes))
+        && (miss_addr[j][5:0] == '0));
+  end
+
+  // A read request holds until taken
+  a_read_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_addr
+  ));
+
+  // A window beat holds until taken or the picture is dropped, and a macroblock ends on a window end
+  a_win_stable :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    win_valid && !win_ready |=> win_valid);
+
+  a_last_of_mb :
+  assert property (@(posedge clk) disable iff (!rst_n) win_valid && win_last_of_mb |-> win_last);
+
+  // Nothing is offered or taken in reset
+  a_reset_quiet :
+  assert property (@(posedge clk) !rst_n |-> !rd_valid && !win_valid && !motion_ready);
+
+endmodule
+
+bind ntv_refc ntv_refc_check u_refc_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .rd_valid(ref_rd.req_valid),
+    .rd_ready(ref_rd.req_ready),
+    .rd_addr(ref_rd.req_addr),
+    .miss_new(u_tags.miss_new),
+    .miss_addr(u_tags.col_addr),
+    .window_base(u_tags.cmp_req.base),
+    .width_mbs(sync.pic.width_mbs),
+    .height_mbs(sync.pic.height_mbs),
+    .win_valid(win.valid),
+    .win_ready(win.ready),
+    .win_last(win.last),
+    .win_last_of_mb(win.last_of_mb),
+    .motion_ready(motion.ready),
+    .clear(sync.flush || sync.pic_start)
+);

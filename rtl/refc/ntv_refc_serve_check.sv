@@ -1,0 +1,51 @@
+// Reference cache bank assertions
+module ntv_refc_serve_check
+  import ntv_pkg::*;
+  import ntv_refc_pkg::*;
+#(
+    parameter int unsigned BEAT_ROWS = 9
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic prep_load,
+    input logic [BEAT_ROWS-1:0] row_in,
+    input logic [BEAT_ROWS-1:0][2:0] row_slot,
+    input entry_map_t entries
+);
+
+  // Every line of a beat sits in its own bank, so one read per bank serves the beat
+  logic conflict;
+
+  always_comb begin
+    conflict = 1'b0;
+    for (int r1 = 0; r1 < BEAT_ROWS; r1++) begin
+      for (int j1 = 0; j1 < COL_SLOTS; j1++) begin
+        for (int r2 = 0; r2 < BEAT_ROWS; r2++) begin
+          for (int j2 = 0; j2 < COL_SLOTS; j2++) begin
+            if (row_in[r1] && row_in[r2] && entries[row_slot[r1]][j1].used
+                && entries[row_slot[r2]][j2].used
+                && entries[row_slot[r1]][j1].bank == entries[row_slot[r2]][j2].bank
+                && entries[row_slot[r1]][j1].way != entries[row_slot[r2]][j2].way) begin
+              conflict = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_bank_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) prep_load |-> !conflict);
+
+endmodule
+
+bind ntv_refc_serve ntv_refc_serve_check #(
+    .BEAT_ROWS(BEAT_ROWS)
+) u_serve_check (
+    .clk(clk),
+    .rst_n(rst_n),
+    .prep_load(prep_load),
+    .row_in(row_in),
+    .row_slot(row_slot),
+    .entries(desc.entries)
+);
