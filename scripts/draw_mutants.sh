@@ -33,22 +33,23 @@ done > "$candidates"
 # Drop lines already in the table
 awk -F'\t' 'NR == FNR { if (FNR > 1) seen[$3 ":" $4] = 1; next } !(($2 ":" $3) in seen)' "$table" "$candidates" > "$candidates.new"
 
+# Shuffle each kind once; take lines in that order until half the count has a fault
 half=$((count / 2))
-{
-  grep -P '\tcontrol$' "$candidates.new" | shuf -n "$half" --random-source=<(yes "$seed")
-  grep -P '\tdata$' "$candidates.new" | shuf -n "$((count - half))" --random-source=<(yes "$seed")
-} > "$candidates.drawn"
-
-# Pick each fault from the fixed operator list, first match on the line
-while IFS=$'\t' read -r unit file line kind; do
-  old=$(sed -n "${line}p" "$file")
-  new=$(python3 scripts/mutate_line.py "$old")
-  if [ -z "$new" ]; then
-    continue
-  fi
-  printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$file" "$line" "$kind" \
-    "$(echo "$old" | sed 's/^[[:space:]]*//')" "$(echo "$new" | sed 's/^[[:space:]]*//')" "test-$unit" >> "$table"
-  next_id=$((next_id + 1))
-done < "$candidates.drawn"
-rm -f "$candidates" "$candidates.new" "$candidates.drawn"
+for kind in control data; do
+  want=$half
+  [ "$kind" = data ] && want=$((count - half))
+  taken=0
+  while IFS=$'\t' read -r unit file line _; do
+    [ "$taken" -ge "$want" ] && break
+    old=$(sed -n "${line}p" "$file")
+    # Pick the fault from the fixed operator list, first match on the line
+    new=$(python3 scripts/mutate_line.py "$old")
+    [ -z "$new" ] && continue
+    printf '%s\t%s\t%s\t%s\t%s\t%s\t%s\t%s\n' "M$next_id" "$unit" "$file" "$line" "$kind" \
+      "$(echo "$old" | sed 's/^[[:space:]]*//')" "$(echo "$new" | sed 's/^[[:space:]]*//')" "test-$unit" >> "$table"
+    next_id=$((next_id + 1))
+    taken=$((taken + 1))
+  done < <(grep -P "\t$kind\$" "$candidates.new" | shuf --random-source=<(yes "$seed"))
+done
+rm -f "$candidates" "$candidates.new"
 echo "draw: $(($(wc -l < "$table") - 1)) rows in $table"

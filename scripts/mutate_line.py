@@ -23,13 +23,12 @@ OPERATORS = [
 
 def mutate(line):
     code, _, comment = line.partition("//")
-    # Leave nonblocking assignments alone when looking for relational operators
     for pattern, replacement in OPERATORS:
         for match in re.finditer(pattern, code):
             before = code[: match.start()]
-            if replacement in ("<", ">=", "<=") or pattern.startswith("(?<![<>=!])<="):
-                if re.match(r"^\s*[\w\[\]\.:]+\s*$", before):
-                    continue
+            # A <= outside parentheses is a nonblocking assignment, not a comparison
+            if match.group(0) == "<=" and before.count("(") <= before.count(")"):
+                continue
             return before + replacement + code[match.end():] + (("//" + comment) if comment else "")
     return ""
 
