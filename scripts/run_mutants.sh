@@ -15,6 +15,8 @@ known_file=dv/mutants/known_survivors.txt
 work="${BUILD:-build}/mutants"
 jobs="${JOBS:-2}"
 timeout_s="${MUTANT_TIMEOUT:-900}"
+# Failure lines of the project's test scripts
+fail_pattern='^FAIL |FAILED$|^[a-z-]+: [^ ]+ failed$|^\[[0-9]+\] %Error: .*Assertion failed' 
 
 if [ ! -f "$table" ] || [ ! -f "$units_file" ]; then
   echo "mutants: missing $table or $units_file" >&2
@@ -47,8 +49,24 @@ PY
     echo "$id NOBUILD $file:$line"
     return
   fi
-  (cd "$copy" && timeout "$timeout_s" make "$test" BUILD=build JOBS=1 >"$copy.log" 2>&1)
-  local status=$?
+  # Stop at the first failing case; a wall-clock limit still bounds the run
+  (cd "$copy" && exec setsid timeout "$timeout_s" make "$test" BUILD=build JOBS=1 >"$copy.log" 2>&1) &
+  local runner=$!
+  local status=
+  while kill -0 "$runner" 2>/dev/null; do
+    if grep -Eq "$fail_pattern" "$copy.log" 2>/dev/null &&
+      ! grep -E "$fail_pattern" "$copy.log" | grep -Eqi "build failed|time-?out|timed out"; then
+      kill -TERM -- "-$runner" 2>/dev/null
+      wait "$runner" 2>/dev/null
+      status=1
+      break
+    fi
+    sleep 2
+  done
+  if [ -z "$status" ]; then
+    wait "$runner"
+    status=$?
+  fi
   if [ $status -eq 124 ]; then
     echo "$id TIMEOUT $file:$line ($test)"
   elif [ $status -ne 0 ]; then
@@ -59,7 +77,7 @@ PY
   rm -rf "$copy"
 }
 export -f run_one
-export work root timeout_s
+export work root timeout_s fail_pattern
 
 echo "mutants: units $(tr '\n' ' ' < "$units_file")"
 results="$work/results.txt"
