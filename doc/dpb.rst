@@ -72,7 +72,10 @@ their SPS.
 A picture ends at the first slice of the next picture or at the end of its
 job. The tail of the picture not covered by a good slice gets a conceal-run
 record, then the picture is marked, bumping runs, the end record is written
-and the 64-byte picture descriptor is written to the slot. Concealment uses the
+and the 64-byte picture descriptor is written to the slot. The descriptor
+carries the POC that the PIC entry will report, so a picture with MMCO 5 has
+POC 0 there, while its picture record keeps the POC it was decoded with
+(H.264 8.2.1). Concealment uses the
 most recent reference picture (temporal) or, without one, spatial
 concealment.
 
@@ -144,12 +147,29 @@ Verification
 ------------
 
 ``make test-dpb`` drives ``ntv_nal`` and ``ntv_dpb`` together with
-stand-ins for ``ntv_mbsyn`` (every slice decodes, macroblock counts from the
-stream), the back end (pictures finish in order after 20 to 400 cycles) and
-the host (random PIC write delays). Expected POCs, lists and output order come
-from a frame-only model of H.264 8.2.1, 8.2.4, 8.2.5 and C.4 in the test script,
-fed with the header fields that ffmpeg's ``trace_headers`` prints. Every case
-runs on two seeds, and all pass.
+stand-ins for ``ntv_mbsyn`` (every slice decodes, with the macroblock count of
+the reference model's slice), the back end (pictures finish in order after 20
+to 400 cycles) and the host (random PIC write delays). Every case is also
+written as a command script for the reference model (``ntv_model``), one
+DECODE per access unit with 16 slots of 1 MiB, and the model's results are the
+expected values:
+
+* every picture, slice, conceal-run and end record, word for word, except the
+  job number of the picture record,
+* the PIC entries of each context in order (tag, slot, POC, errmb),
+* the status and slice counts of every job result,
+* the descriptor written to a slot before its PIC entry, whose POC must equal
+  the entry's.
+
+Every case runs on two seeds. ``dv/dpb/run.sh BUILD CASE...`` runs only the
+named cases. All cases pass except the two damaged ones. In those the model
+counts macroblocks predicted from a picture with errors in ``errmb`` and in
+the ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
+``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
+carries no count of the others. In ``damaged_sps`` the model also applies an
+SPS repeat with other contents at once instead of at the next IDR picture
+(H.264 7.4.1.2.1), and it counts a data partition NAL unit as a bad slice,
+which ``ntv_nal`` skips.
 
 ======================  ==========================================================
 case                    content
@@ -159,9 +179,11 @@ poc1                    the baseline stream with its SPS rewritten to POC type 1
 main_b                  POC type 0, B pictures, list modifications
 high_cqm                B pyramid with MMCO 1 and reference B pictures
 damaged                 two bad slices, conceal runs and CONCEALED results
+damaged_sps             damaged with an SPS repeat of another frame size and a
+                        data partition NAL unit
 two_ctx                 two contexts interleaved job by job (table RAM swap)
 fence                   two_ctx with a context reset of context 1 in mid-stream;
-                        context 0 must decode and output as without it
+                        context 0 must match the model as without it
 unsupported             a High 10 stream on context 2 between baseline jobs on
                         context 0: UNSUPPORTED results, no pictures
 qcif_main_refs_b        stream file: several references and B pictures
@@ -170,4 +192,5 @@ qcif_high_cabac_b_wp    stream file: High profile B pictures with weights
 written_b_lists         stream file: MMCO 4 and 6, long-term references in B lists
 written_marking         stream file: MMCO 1 to 6 and long-term list modification
 written_gap_poc1        stream file: POC type 1 with a frame_num gap
+written_gap_mmco5       stream file: frame_num gap, then MMCO 5 (descriptor POC 0)
 ======================  ==========================================================

@@ -533,7 +533,7 @@ A 64-byte block holds 16 luma samples by 4 lines, or 8 CbCr pairs by 4 lines. Fo
 
 With frame_mbs_only_flag set, a block holds four consecutive frame lines. Otherwise a block holds four lines of one field, and the top field fills the first half of the block rows. Monochrome pictures leave the chroma bytes unwritten.
 
-The error map follows the pages at offset pages * 2,048: one byte per macroblock in raster order of the frame, with the values below. The 64-byte picture descriptor follows at the next 64-byte boundary after the error map. The slot size must cover the descriptor.
+The error map follows the pages at offset pages * 2,048: one byte per macroblock in raster order of the frame, with the values below. The 64-byte picture descriptor follows at the next 64-byte boundary after the error map. The slot size must cover the descriptor. In a field pair, field macroblock row y of the top field takes map row 2y and that of the bottom field row 2y + 1, so the two fields fill the map once. The errmb count of a PIC entry and of the descriptor counts only concealed macroblocks (value 1), because the other values mark macroblocks that were decoded from the stream.
 
 .. list-table::
    :header-rows: 1

@@ -163,4 +163,5 @@ Limits
 ------
 
 * MBAFF is not built: ``ntv_intra`` has no field macroblock pairs and ``ntv_dbf`` has no mixed edges. The line buffers hold one macroblock row.
+* A field that never gets its second field writes only the lines and error map rows of its own parity. The other parity keeps what the slot held before.
 * ``ntv_dbf`` takes the chroma QP table from ``ntv_itq_pkg``, so its file list needs ``rtl/itq/ntv_itq.f`` first, as ``rtl/ntv_top.f`` has it.

@@ -3,10 +3,11 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 BUILD_DIR="${1:-build/dpb}"
+shift || true
 JOBS="${JOBS:-2}"
 mkdir -p "$BUILD_DIR/obj"
 
-for tool in verilator ffmpeg python3; do
+for tool in verilator ffmpeg python3 g++; do
   if ! command -v "$tool" >/dev/null; then
     echo "dpb: required tool $tool is missing"
     echo "0 passed, 1 failed"
@@ -27,5 +28,17 @@ if ! verilator --binary --timing --assert -Wno-fatal -j "$JOBS" \
   exit 1
 fi
 
+echo "dpb: building the reference model"
+sources=$(grep -L "^int main(" dv/model/*.cpp | grep -v "_test.cpp$")
+# shellcheck disable=SC2086
+if ! g++ -std=c++17 -O2 -Idv/model -o "$BUILD_DIR/ntv_model" \
+  -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" dv/model/ntv_model.cpp \
+  $sources dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp >"$BUILD_DIR/model_build.log" 2>&1; then
+  tail -20 "$BUILD_DIR/model_build.log"
+  echo "dpb: model build failed"
+  echo "0 passed, 1 failed"
+  exit 1
+fi
+
 echo "dpb: running cases"
-python3 dv/dpb/run.py "$BUILD_DIR"
+python3 dv/dpb/run.py "$BUILD_DIR" "$@"

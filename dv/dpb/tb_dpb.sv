@@ -133,6 +133,14 @@ module tb_dpb;
         mem[ps_wr.req_addr+addr_t'(ps_wr.req_last?32 : 0)] = ps_wr.req_data;
         if (ps_wr.req_last) ps_wr.rsp_valid <= 1'b1;
       end
+      if (desc_wr.req_valid && desc_wr.req_ready && !desc_wr.req_last) begin
+        pic_desc_t d;
+        addr_t offset;
+        d = pic_desc_t'(desc_wr.req_data);
+        offset = desc_wr.req_addr - addr_t'(40'h20_0000_0000);
+        $fdisplay(log_fd, "DESC ctx=%0d slot=%0d serial=%0d poc=%0d errmb=%0d", offset >> 26,
+                  (offset >> 20) & 40'h3f, d.serial, int'(d.poc), d.errmb);
+      end
       if (desc_wr.req_valid && desc_wr.req_ready && desc_wr.req_last) begin
         desc_wr.rsp_valid <= 1'b1;
         desc_writes++;
@@ -254,6 +262,7 @@ module tb_dpb;
       end else begin
         record_word++;
       end
+      $fdisplay(log_fd, "RECW ctx=%0d first=%0d data=%064h", recw.ctx, recw.first, recw.data);
       if (recw.first && recw.data[7:0] == 8'(REC_PIC)) begin
         cur_pic = pic_rec_t'(recw.data);
         $fdisplay(log_fd, "PICREC ctx=%0d slot=%0d serial=%0d poc=%0d idr=%0d", cur_pic.ctx,

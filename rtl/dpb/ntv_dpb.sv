@@ -356,7 +356,8 @@ module ntv_dpb
   always_comb begin
     desc = '0;
     desc.errmb = 32'(pic_errmb);
-    desc.poc = (pic_poc_top < pic_poc_bottom) ? pic_poc_top : pic_poc_bottom;
+    // MMCO 5 counts the stored POC from the smaller field, which leaves a frame at 0 (H.264 8.2.1)
+    desc.poc = pic.has_mmco5 ? '0 : frame_poc(pic_poc_top, pic_poc_bottom);
     desc.crop_left = pic.seq.crop_left;
     desc.crop_right = pic.seq.crop_right;
     desc.crop_top = pic.seq.crop_top;
