@@ -368,7 +368,7 @@ def main():
     build = sys.argv[1]
     only = sys.argv[2:]
     sim = os.path.join(build, "obj", "tb_dpb")
-    passed = failed = 0
+    passed = failed = known = 0
     xfail = set()
     xfail_path = os.path.join(HERE, "..", "xfail.txt")
     if os.path.exists(xfail_path):
@@ -387,8 +387,8 @@ def main():
             for e in errors[:10]:
                 print(f"  {e}")
             if errors and case_id in xfail:
-                print(f"{case_id}: known issue")
-                passed += 1
+                print(f"{case_id}: failed, a known issue in dv/xfail.txt")
+                known += 1
             elif errors:
                 print(f"{case_id}: FAILED")
                 failed += 1
@@ -396,6 +396,8 @@ def main():
                 print(f"{case_id}: passed")
                 passed += 1
             sys.stdout.flush()
+    if known:
+        print(f"{known} known issues failed as listed")
     print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
 
