@@ -54,13 +54,15 @@ for entry in "${cases[@]}"; do
     passed=$((passed + 1))
   elif grep -q "^$name\b" dv/xfail.txt 2>/dev/null; then
     echo "cabac: $name failed, listed as a known issue"
-    passed=$((passed + 1))
+    known=$((${known:-0} + 1))
   else
     grep -E "error|Assertion|%Error|FAIL" "$log" | head -n 10
     echo "cabac: $name failed"
     failed=$((failed + 1))
   fi
 done
+
+if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

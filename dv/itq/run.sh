@@ -45,13 +45,15 @@ for entry in "${cases[@]}"; do
     passed=$((passed + 1))
   elif grep -qx "$name.*" dv/xfail.txt 2>/dev/null; then
     echo "itq: $name failed, listed as a known issue"
-    passed=$((passed + 1))
+    known=$((${known:-0} + 1))
   else
     grep -E "ERROR|Assertion|%Error" "$log" | head -n 10
     echo "itq: $name failed"
     failed=$((failed + 1))
   fi
 done
+
+if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

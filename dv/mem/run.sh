@@ -34,7 +34,7 @@ for c in $cases; do
       passed=$((passed + 1))
     elif grep -qx "$id" <(cut -d' ' -f1 "$root/dv/xfail.txt" 2>/dev/null); then
       echo "XFAIL $id (known issue)"
-      passed=$((passed + 1))
+      known=$((${known:-0} + 1))
     else
       echo "FAIL $id (log: $log)"
       grep -E "FAIL|Error|error" "$log" | head -5
@@ -42,5 +42,6 @@ for c in $cases; do
     fi
   done
 done
+if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -17,7 +17,7 @@ result() {
     passed=$((passed + 1))
   elif grep -qE "^$name( |$)" dv/xfail.txt 2>/dev/null; then
     echo "model: $name failed, listed as a known issue"
-    passed=$((passed + 1))
+    known=$((${known:-0} + 1))
   else
     echo "model: $name failed"
     failed=$((failed + 1))
@@ -25,6 +25,7 @@ result() {
 }
 
 finish() {
+  if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
   echo "$passed passed, $failed failed"
   [ "$failed" -eq 0 ]
   exit

@@ -22,7 +22,7 @@ result() {
     passed=$((passed + 1))
   elif grep -q "^$name\b" dv/xfail.txt 2>/dev/null; then
     echo "top: $name failed, listed as a known issue"
-    passed=$((passed + 1))
+    known=$((${known:-0} + 1))
   else
     echo "top: $name failed"
     failed=$((failed + 1))
@@ -30,6 +30,7 @@ result() {
 }
 
 finish() {
+  if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
   echo "$passed passed, $failed failed"
   [ "$failed" -eq 0 ]
   exit

@@ -16,7 +16,7 @@ result() {
     passed=$((passed + 1))
   elif grep -q "^$name\b" dv/xfail.txt 2>/dev/null; then
     echo "recon: $name failed, listed as a known issue"
-    passed=$((passed + 1))
+    known=$((${known:-0} + 1))
   else
     echo "recon: $name failed"
     failed=$((failed + 1))
@@ -136,6 +136,8 @@ COMMANDS
     result "$name" 0
   fi
 done
+
+if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]
