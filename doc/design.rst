@@ -109,3 +109,15 @@ The back end is the synchronized pipeline of the thesis High-Performance Video C
      - ``ntv_dbf`` and write-back
 
 Record words are broadcast on ``ntv_recbc_if``. Slice words carry a slice slot from 0 to 7, so up to eight slices can be in the pipeline at once, and every stage keeps the slice fields it needs per slot. Macroblock words belong to the macroblock that enters step 0 at the next pulse, and each consumer buffers them until its own step. Stage outputs go into the next stage's banked buffer through ``ntv_mbbuf_if``, and the bank toggles on every pulse on both sides. ``ntv_refc`` is not gated by the pulse: it takes motion from ``ntv_mvp`` three steps ahead of ``ntv_inter`` and issues its reads as soon as it has cache space. The back end drains between pictures.
+
+Errors and concealment
+----------------------
+
+An error inside a slice (a value out of range, a read past the end of the NAL unit, the bin ceiling or the front end watchdog) ends the slice at the failing macroblock. Macroblocks before it keep their committed records, and the front end resynchronizes at the next slice. ``ntv_dpb`` learns each slice's outcome from ``ntv_mbsyn`` and writes conceal-run records for the macroblocks that no good slice covered. Concealed macroblocks go through the normal back end path, as skipped inter macroblocks that copy along their neighbours' motion from the nearest reference, or as intra DC macroblocks when no reference exists.
+
+These rules hold for damaged input:
+
+* A damaged slice can decode legal but wrong macroblocks past the first macroblock of the next slice. The front end therefore looks ahead in the DECODE buffer for the next slice header of the same picture and ends the current slice at that slice's first_mb_in_slice. A slice that tries to continue past it counts as bad. This lookahead is not built yet.
+* An SPS that arrives with the id of the active SPS but other content is kept apart and takes effect only at the next IDR picture that activates it, because H.264 does not allow the active SPS to change inside a coded video sequence. A damaged repeat therefore never disables a stream that decodes.
+* A slot counts as referenced while any DPB entry marked as reference points at it, a non-existing frame from a frame_num gap included. Substitutes for missing references are chosen before the current picture's slot is allocated and are never that slot.
+* ``ntv_dbf`` does not filter an edge between a decoded macroblock and a concealed one, so that concealed pixels never spread into undamaged slices. The reference model follows the same rule.

@@ -224,6 +224,25 @@ Design review coverage
        and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b`` for
        the design
 
+Planned damaged-input cases
+---------------------------
+
+These cases come from the design review and need parts that are not built yet. Each becomes a top-level case when its part lands.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Expected outcome
+   * - A CABAC slice damaged so that it decodes past the first macroblock of the next, undamaged slice
+     - The next slice decodes exactly and matches ffmpeg; the damaged slice counts as bad.
+   * - A damaged repeat of the active SPS (chroma_format_idc 3, or another width) between two non-IDR pictures
+     - Every later slice decodes with the active SPS until the next IDR picture.
+   * - max_num_ref_frames 1, three slots, a frame_num gap, then three non-reference pictures predicting from the gap entry
+     - The substitute slot is never allocated while the gap entry is a reference, and every picture matches the model.
+   * - An all-intra stream with eight slices per picture, one slice dropped
+     - The slices next to the lost one match ffmpeg exactly, because no edge between a decoded and a concealed macroblock is filtered.
+
 Cover points
 ------------
 

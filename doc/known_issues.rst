@@ -1,0 +1,86 @@
+Known issues
+============
+
+This list holds every feature that is not built yet, every test case that fails, every target that is missed or not yet measured, and every weakness found by a test, a probe or by reading. Each has a line and a reason. A release needs all features and no known data corruption or hang.
+
+Features not built
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason and effect
+   * - CABAC macroblock layer in ``ntv_mbsyn``
+     - The engine ``ntv_cabac`` is finished, but the macroblock syntax that drives it is not. CABAC slices end as bad slices with no macroblocks, so their pictures are concealed. Test case ``mbsyn-cabac-streams`` fails and is listed in ``dv/xfail.txt``.
+   * - B direct prediction (B_Skip, B_Direct_16x16, direct 8x8) and the co-located read
+     - ``ntv_mvp`` gives such macroblocks no motion, so ``ntv_inter`` waits for windows that never come until the back end watchdog abandons the picture. A B stream with direct macroblocks therefore ends TIMEOUT. This is a hang that the watchdog bounds.
+   * - Explicit and implicit weighted prediction in ``ntv_inter``
+     - Only default (averaging) prediction is built. Weighted streams decode with wrong pixels.
+   * - Field pictures (PAFF) and MBAFF in the back end and ``ntv_dpb``
+     - ``ntv_dpb`` has no field lists, ``ntv_refc`` addresses references as frames without the chroma field offset, ``ntv_mvp`` lacks the field neighbour rules, and ``ntv_intra`` and ``ntv_dbf`` have no field macroblock pairs or mixed edges. ``ntv_mbsyn`` reports MBAFF slices as bad. The reference model has no MBAFF and no MMCO 5 in field pictures.
+   * - Lookahead for a damaged slice that runs into the next slice
+     - Design review case 13. The front end does not yet look ahead for the next slice header of the same picture, so a damaged CABAC slice that decodes past the start of the next slice loses that slice.
+   * - Drain to a picture boundary
+     - Clearing the global enable waits until no job is in flight, not only until the running jobs reach a picture boundary.
+   * - ``make coverage``, ``make formal`` as CI targets, ``make pnr``
+     - Not set up yet. The CABAC proofs run with ``make formal-cabac`` and the ring writer's bounded proof with ``make formal-mbsyn``, outside CI.
+
+Failing test cases
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Reason
+   * - ``mbsyn-cabac-streams``
+     - The CABAC macroblock layer is not built.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Status
+   * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
+     - Not measured. It needs the CABAC macroblock layer and B direct modes at the top level. Unit figures are in ``doc/backend.rst`` and ``doc/pixel.rst``.
+   * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
+     - Measured at the unit level only, 1.92 bins per cycle on residual blocks typical of QP 16 (``make test-cabac``, case ``cabac_qp16_s1``). The stream-level figure needs the CABAC macroblock layer.
+   * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
+     - Measured at the unit level only (``make test-refc``): 1.12 (frame order) and 1.37 (field order) on a 1080p motion pattern.
+   * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
+     - Not run. It needs concealment and the CABAC path at the top level.
+   * - 320 MHz in ASAP7
+     - See ``doc/synthesis.rst`` for the units synthesized so far. Layout has not been run.
+
+Weaknesses
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Item
+     - Reason
+   * - A slice that ``ntv_dpb`` drops after ``ntv_nal`` sent its data
+     - The slice data has no slice record in front of it, so ``ntv_mbsyn`` would take it as the next slice's data. ``ntv_nal`` must not send data for a slice that ``ntv_dpb`` rejects, or the interface needs a discard. No test reaches this yet.
+   * - The CABAC context-init table is shared by the model and the ROM generator
+     - ``dv/model/tables/cabac_init.txt`` feeds both the reference model and ``scripts/gen_cabac_rom.py``, so a wrong entry is not caught by ``test-cabac``. Only decoding against ffmpeg at the top level can catch it.
+   * - Flop arrays over 4,096 bits
+     - The tags, pins and ages of ``ntv_refc`` (about 11 kbit) and the working DPB table of ``ntv_dpb`` (5,088 bits) are flops, because every lookup compares all entries at once. The saved per-context DPB tables are in ``ntv_ram_sp``.
+   * - Modules over about 600 lines of logic
+     - ``ntv_mbsyn_mbctl`` (about 800), ``ntv_dpb`` (about 1,070), ``ntv_nal_ps``, ``ntv_nal_slice`` and ``ntv_nal_store`` (755 to 816).
+   * - Unusable parameter sets on ``ntv_fe_evt_if``
+     - An unsupported tool is encoded as ``seq.usable`` 0 with a nonzero ``profile_idc``, not by a bit of its own.
+   * - One pending SPS per context
+     - A second SPS id received with other content while one is already pending replaces it.
+   * - ``cabac_zero_word`` padding
+     - Padding longer than 64 zero bits can reach ``ntv_mbsyn`` with the zeros still attached.
+   * - Testbench C++ at -O0
+     - ``dv/intra``, ``dv/itq`` and ``dv/dbf`` compile the generated C++ at -O0 because -O1 took minutes to build. Each case still runs in about a second.
