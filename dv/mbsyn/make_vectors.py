@@ -193,11 +193,21 @@ def main():
             slice_picture.append(len(bad_per_picture))
         add_record(words, job)
 
-    # A slice that ends early is bad; a picture's end record tells whether its others are good
+    # A slice that ends early is bad, and the others good, when the count of bad slices in the
+    # picture's end record agrees. A picture without bad slices has none, because a damaged CABAC
+    # slice can end early on an end_of_slice_flag. Otherwise the flag is not checked.
     early = [count < span for (_, _, span), count in zip(expect_slices, counts)]
     known = [sum(short for short, picture in zip(early, slice_picture) if picture == index) == bad
              for index, bad in enumerate(bad_per_picture)]
-    expect_slices = [(first_mb, int(short) if (short or known[picture]) else -1, count)
+
+    def expected_bad(short, picture):
+        if picture < len(bad_per_picture) and bad_per_picture[picture] == 0:
+            return 0
+        if picture < len(known) and known[picture]:
+            return int(short)
+        return -1
+
+    expect_slices = [(first_mb, expected_bad(short, picture), count)
                      for (first_mb, _, _), count, short, picture in
                      zip(expect_slices, counts, early, slice_picture)]
 

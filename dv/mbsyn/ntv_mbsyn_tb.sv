@@ -172,19 +172,12 @@ module ntv_mbsyn_tb;
     ctxtab.cpl_bytes = '0;
   end
 
-  // Idle CABAC engine
-  assign cabac.init_ready = 1'b0;
-  assign cabac.req_ready = 1'b0;
-  assign cabac.rsp_valid = 1'b0;
-  assign cabac.rsp_bins = '0;
-  assign cabac.rsp_count = '0;
-  assign cabac.rsp_value = '0;
-  assign cabac.coef_valid = 1'b0;
-  assign cabac.coef_index = '0;
-  assign cabac.coef_level = '0;
-  assign cabac.coef_last = 1'b0;
-  assign cabac.err = 1'b0;
-  assign cabac.consume = '0;
+  // CABAC engine
+  ntv_cabac u_cabac (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .cabac(cabac)
+  );
 
   // Context reset fence driven by the test sequence
   logic fence_req;
@@ -416,6 +409,21 @@ module ntv_mbsyn_tb;
   longint unsigned starved_cycles;
   initial profile = $test$plusargs("profile");
 
+  // CABAC residual syntax: coded_block_flag decisions and RESIDUAL requests, bins and cycles
+  longint unsigned residual_cycles;
+  longint unsigned residual_bins;
+  logic residual_busy;
+
+  assign residual_busy = u_dut.u_mbctl.cabac_mode && (u_dut.u_mbctl.u_cabac.kind == EL_BLOCK) &&
+      (u_dut.u_mbctl.u_cabac.state != 0);
+
+  always @(posedge clk) begin
+    if (profile && rst_n && residual_busy) begin
+      residual_cycles += 1;
+      residual_bins += longint'(u_cabac.u_core.bins_now);
+    end
+  end
+
   always @(posedge clk) begin
     if (profile && rst_n) begin
       state_cycles[u_dut.u_mbctl.state.name()] += 1;
@@ -588,6 +596,7 @@ module ntv_mbsyn_tb;
     if (profile) begin
       foreach (state_cycles[name]) $display("profile: %s %0d", name, state_cycles[name]);
       $display("profile: waiting for bits %0d", starved_cycles);
+      $display("profile: CABAC residual bins %0d in %0d cycles", residual_bins, residual_cycles);
     end
     $display("tb: %0d cycles", cycle);
     if (errors == 0) begin

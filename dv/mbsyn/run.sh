@@ -40,8 +40,8 @@ g++ -std=c++17 -O2 -Idv/model -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/caba
 echo "test-mbsyn: building the testbench"
 verilator --binary --timing --assert -Wno-fatal -j "$jobs" --x-initial unique --x-assign unique \
   -CFLAGS -O1 -Mdir "$build/obj" --top-module ntv_mbsyn_tb \
-  -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/mbsyn/ntv_mbsyn.f \
-  rtl/lib/ntv_fifo_check.sv -f rtl/mbsyn/ntv_mbsyn_check.f dv/mbsyn/ntv_mbsyn_tb.sv \
+  -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/cabac/ntv_cabac.f -f rtl/mbsyn/ntv_mbsyn.f \
+  rtl/lib/ntv_fifo_check.sv -f rtl/cabac/ntv_cabac_check.f -f rtl/mbsyn/ntv_mbsyn_check.f dv/mbsyn/ntv_mbsyn_tb.sv \
   -o ntv_mbsyn_tb >"$build/verilator.log" 2>&1 || fail_setup "testbench build failed, see $build/verilator.log"
 
 passed=0
@@ -56,7 +56,7 @@ record() {
     passed=$((passed + 1))
   elif echo "$xfail_ids" | grep -qx "$id"; then
     echo "test-mbsyn: $id failed (known issue in dv/xfail.txt)"
-    passed=$((passed + 1))
+    known=$((${known:-0} + 1))
   else
     echo "test-mbsyn: $id FAILED"
     failed=$((failed + 1))
@@ -92,10 +92,7 @@ simulate() {
 }
 
 # Clean streams, each on two seeds: a large ring, then a small ring with a slow reader and
-# data words of random sizes.
-# Streams with CABAC slices form one case, because the CABAC macroblock layer is not built.
-cabac_ok=1
-cabac_seen=0
+# data words of random sizes
 for stream in dv/tests/cases/*.264; do
   name=$(basename "$stream" .264)
   echo "test-mbsyn: case $name"
@@ -103,21 +100,9 @@ for stream in dv/tests/cases/*.264; do
     record "mbsyn-$name" 0
     continue
   fi
-  if [ -f "$build/cases/$name/cabac" ]; then
-    cabac_seen=1
-    if ! timeout 600 "$build/obj/ntv_mbsyn_tb" +vectors="$build/cases/$name" +verilator+rand+reset+2 \
-      +verilator+seed+1 >"$build/cases/$name/sim_1.log" 2>&1 || ! grep -q "^tb: PASS" "$build/cases/$name/sim_1.log"; then
-      echo "test-mbsyn: $name does not match (CABAC slices)"
-      cabac_ok=0
-    fi
-    continue
-  fi
   simulate "mbsyn-$name-s1" "$name" 1
   simulate "mbsyn-$name-s2" "$name/split" 2 +ring_bytes=2048 +reader=8 +stall=40 +rsp_delay=120
 done
-if [ "$cabac_seen" = 1 ]; then
-  record mbsyn-cabac-streams "$cabac_ok"
-fi
 
 # Another context than 0, with its own ring base
 if [ -s "$build/cases/qcif_cbp_ip/ring.hex" ]; then
@@ -163,6 +148,19 @@ else
   record mbsyn-fence 0
 fi
 
+# The same in a CABAC stream, with the engine mid-slice
+if [ -s "$build/cases/qcif_high_cabac_b_wp/ring.hex" ]; then
+  for kind in fence reset; do
+    for at in 3000 30000; do
+      echo "test-mbsyn: case $kind at cycle $at, CABAC"
+      simulate "mbsyn-cabac-$kind-$at" qcif_high_cabac_b_wp "$at" +restart="$kind" +restart_at="$at" \
+        +ring_bytes=4096 +reader=15
+    done
+  done
+else
+  record mbsyn-cabac-fence 0
+fi
+
 # Directed streams written by dv/mbsyn/write_stream.py
 # ffmpeg must decode each one without a complaint, as a check of the writer
 for kind in pcm pcm_mono escape noise; do
@@ -180,7 +178,8 @@ for kind in pcm pcm_mono escape noise; do
 done
 
 # Damaged slice data: flipped bits and slices cut short
-for stream in dv/tests/cases/qcif_main_refs_b.264 dv/tests/cases/qcif_high_8x8_cqm.264 dv/tests/cases/qcif_main_slices.264; do
+for stream in dv/tests/cases/qcif_main_refs_b.264 dv/tests/cases/qcif_high_8x8_cqm.264 dv/tests/cases/qcif_main_slices.264 \
+  dv/tests/cases/qcif_high_cabac_slices.264 dv/tests/cases/qcif_main_cabac_ip.264; do
   base=$(basename "$stream" .264)
   for mode in flip cut; do
     seed=$([ "$mode" = flip ] && echo 1 || echo 2)
@@ -195,6 +194,8 @@ for stream in dv/tests/cases/qcif_main_refs_b.264 dv/tests/cases/qcif_high_8x8_c
     simulate "mbsyn-$name" "$name" "$seed"
   done
 done
+
+if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
 
 echo "$passed passed, $failed failed"
 [ "$failed" -eq 0 ]

@@ -7,6 +7,8 @@ rtl/mbsyn/ntv_mbsyn_rsdctl.sv
 rtl/mbsyn/ntv_mbsyn_nbr.sv
 rtl/mbsyn/ntv_mbsyn_mbinfo.sv
 rtl/mbsyn/ntv_mbsyn_field.sv
+rtl/mbsyn/ntv_mbsyn_cabac.sv
+rtl/mbsyn/ntv_mbsyn_mvdctx.sv
 rtl/mbsyn/ntv_mbsyn_mbctl.sv
 rtl/mbsyn/ntv_mbsyn_stage.sv
 rtl/mbsyn/ntv_mbsyn_ringwr.sv

@@ -224,7 +224,8 @@ module ntv_mbsyn
       .stage_data(stage_data),
       .commit(commit),
       .commit_bank(commit_bank),
-      .commit_words(commit_words)
+      .commit_words(commit_words),
+      .cabac(cabac)
   );
 
   // Record staging
@@ -323,33 +324,13 @@ module ntv_mbsyn
       !(slice_pending && (slice_ctx == ctxrst.ctx)) && stage_empty && ctx_idle[ctxrst.ctx];
   assign clear = ctxrst.mbsyn_done;
 
-  // CABAC requests stay idle; the engine reads bits through the window
-  assign cabac.init_valid = 1'b0;
-  assign cabac.init_slice_type = SLICE_P;
-  assign cabac.init_idc = '0;
-  assign cabac.init_qp = '0;
-  assign cabac.init_engine_only = 1'b0;
-  assign cabac.mb_start = 1'b0;
-  assign cabac.req_valid = 1'b0;
-  assign cabac.req_op = CABAC_DECISION;
-  assign cabac.req_ctx0 = '0;
-  assign cabac.req_ctx1_if0 = '0;
-  assign cabac.req_ctx1_if1 = '0;
-  assign cabac.req_two_if0 = 1'b0;
-  assign cabac.req_two_if1 = 1'b0;
-  assign cabac.req_count = '0;
-  assign cabac.req_block_cat = '0;
-  assign cabac.req_max_coef = '0;
-  assign cabac.req_field = 1'b0;
-  assign cabac.coef_ready = 1'b0;
+  // Bit window for the CABAC engine
   assign cabac.window = window[WIN_BITS-1-:32];
   assign cabac.window_count = (avail > WIN_COUNT_W'(32)) ? 6'd32 : avail[5:0];
   assign cabac.window_end = ended && (avail <= WIN_COUNT_W'(32));
 
-  // Responses of an idle engine carry nothing
+  // Completion fields of the context table are for other units
   logic unused;
-  assign unused = cabac.init_ready ^ cabac.req_ready ^ cabac.rsp_valid ^ (^cabac.rsp_bins) ^
-      (^cabac.rsp_count) ^ (^cabac.rsp_value) ^ cabac.coef_valid ^ (^cabac.coef_index) ^
-      (^cabac.coef_level) ^ cabac.coef_last ^ cabac.err ^ (^ctxtab.cpl_base) ^ (^ctxtab.cpl_bytes);
+  assign unused = (^ctxtab.cpl_base) ^ (^ctxtab.cpl_bytes);
 
 endmodule

@@ -21,7 +21,10 @@ module ntv_mbsyn_check
     input logic rst_req,
     input logic rst_done,
     input logic cabac_init_valid,
-    input logic cabac_req_valid
+    input logic cabac_init_ready,
+    input logic cabac_req_valid,
+    input logic cabac_req_ready,
+    input logic [15:0] cabac_req_fields
 );
 
   // No port takes a transfer in reset
@@ -67,9 +70,19 @@ module ntv_mbsyn_check
   a_done_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) rst_done |-> rst_req);
 
-  // CABAC requests stay idle
-  a_cabac_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !cabac_init_valid && !cabac_req_valid);
+  // CABAC requests are held until taken, and never overlap an init
+  a_cabac_req_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || rst_req)
+    cabac_req_valid && !cabac_req_ready |=> cabac_req_valid && $stable(
+      cabac_req_fields
+  ));
+
+  a_cabac_init_hold :
+  assert property (@(posedge clk) disable iff (!rst_n || rst_req)
+    cabac_init_valid && !cabac_init_ready |=> cabac_init_valid);
+
+  a_cabac_one_request :
+  assert property (@(posedge clk) disable iff (!rst_n) !(cabac_init_valid && cabac_req_valid));
 
 endmodule
 
@@ -93,5 +106,8 @@ bind ntv_mbsyn ntv_mbsyn_check u_mbsyn_check (
     .rst_req(ctxrst.req),
     .rst_done(ctxrst.mbsyn_done),
     .cabac_init_valid(cabac.init_valid),
-    .cabac_req_valid(cabac.req_valid)
+    .cabac_init_ready(cabac.init_ready),
+    .cabac_req_valid(cabac.req_valid),
+    .cabac_req_ready(cabac.req_ready),
+    .cabac_req_fields({cabac.req_op, cabac.req_ctx0, cabac.req_block_cat[2:0]})
 );

@@ -11,6 +11,11 @@ module ntv_mbsyn_field
     input logic ended,
     input logic [2:0] byte_phase,
     output logic bits_ok,
+
+    // Element decoded by the CABAC engine instead of the window
+    input logic cabac,
+    input logic [16:0] cabac_code,
+    input logic cabac_error,
     output logic [16:0] eg_code,
     output logic signed [15:0] mvd_value,
 
@@ -60,7 +65,7 @@ module ntv_mbsyn_field
     end
     eg_valid = (eg_zeros <= 5'(EG_MAX_ZEROS));
     eg_length = {eg_zeros, 1'b1};
-    eg_code = 17'((window[WIN_BITS-1-:33] >> (6'd32 - eg_length + 6'd1)) - 33'd1);
+    eg_code = cabac ? cabac_code : 17'((window[WIN_BITS-1-:33] >> (6'd32 - eg_length + 6'd1)) - 33'd1);
     eg_signed = eg_code[0] ? $signed({1'b0, 17'((eg_code + 17'd1) >> 1)}) :
         -$signed({1'b0, 17'(eg_code >> 1)});
     eg_past_end = !eg_valid || (ended && (WIN_COUNT_W'(eg_length) > avail));
@@ -70,64 +75,68 @@ module ntv_mbsyn_field
   always_comb begin
     own_consume = '0;
     fail = 1'b0;
-    case (state)
-      M_SKIP_RUN, M_MB_TYPE, M_CHROMA_MODE, M_SUB_TYPE, M_CBP, M_QP: begin
-        if (bits_ok) begin
-          fail = eg_past_end;
-          own_consume = eg_past_end ? '0 : eg_length;
-        end
-      end
-      M_REF: begin
-        if (bits_ok && walk_ref_present && (step < 5'(part_count))) begin
-          if (walk_refs == 6'd2) begin
-            fail = ended && (avail == '0);
-            own_consume = fail ? '0 : USE_W'(1);
-          end else begin
+    if (cabac) begin
+      fail = cabac_error;
+    end else begin
+      case (state)
+        M_SKIP_RUN, M_MB_TYPE, M_CHROMA_MODE, M_SUB_TYPE, M_CBP, M_QP: begin
+          if (bits_ok) begin
             fail = eg_past_end;
             own_consume = eg_past_end ? '0 : eg_length;
           end
         end
-      end
-      M_MVD: begin
-        if (bits_ok && walk_uses && (step < 5'(part_count))) begin
-          fail = eg_past_end || (component ? ((eg_signed < -18'sd2048) || (eg_signed > 18'sd2047)) :
-                                 ((eg_signed < -18'sd8192) || (eg_signed > 18'sd8191)));
-          own_consume = fail ? '0 : eg_length;
-        end
-      end
-      M_T8_INTRA, M_T8_INTER: begin
-        if (bits_ok) begin
-          fail = ended && (avail == '0);
-          own_consume = fail ? '0 : USE_W'(1);
-        end
-      end
-      M_PRED_MODE: begin
-        if (bits_ok) begin
-          fail = ended && (WIN_COUNT_W'(window[WIN_BITS-1] ? 1 : 4) > avail);
-          own_consume = fail ? '0 : (window[WIN_BITS-1] ? USE_W'(1) : USE_W'(4));
-        end
-      end
-      M_PCM_ALIGN: begin
-        if (bits_ok) begin
-          fail = ended && (WIN_COUNT_W'(4'd8 - 4'(byte_phase)) > avail) && (byte_phase != 3'd0);
-          own_consume = (fail || (byte_phase == 3'd0)) ? '0 : USE_W'(4'd8 - 4'(byte_phase));
-        end
-      end
-      M_PCM: begin
-        if (!pcm_zero) begin
-          if (avail >= WIN_COUNT_W'(32)) begin
-            own_consume = USE_W'(32);
-          end else if (ended) begin
-            fail = 1'b1;
+        M_REF: begin
+          if (bits_ok && walk_ref_present && (step < 5'(part_count))) begin
+            if (walk_refs == 6'd2) begin
+              fail = ended && (avail == '0);
+              own_consume = fail ? '0 : USE_W'(1);
+            end else begin
+              fail = eg_past_end;
+              own_consume = eg_past_end ? '0 : eg_length;
+            end
           end
         end
-      end
-      M_RESID: begin
-        fail = resid_error;
-      end
-      default: begin
-      end
-    endcase
+        M_MVD: begin
+          if (bits_ok && walk_uses && (step < 5'(part_count))) begin
+            fail = eg_past_end || (component ? ((eg_signed < -18'sd2048) || (eg_signed > 18'sd2047)) :
+                                 ((eg_signed < -18'sd8192) || (eg_signed > 18'sd8191)));
+            own_consume = fail ? '0 : eg_length;
+          end
+        end
+        M_T8_INTRA, M_T8_INTER: begin
+          if (bits_ok) begin
+            fail = ended && (avail == '0);
+            own_consume = fail ? '0 : USE_W'(1);
+          end
+        end
+        M_PRED_MODE: begin
+          if (bits_ok) begin
+            fail = ended && (WIN_COUNT_W'(window[WIN_BITS-1] ? 1 : 4) > avail);
+            own_consume = fail ? '0 : (window[WIN_BITS-1] ? USE_W'(1) : USE_W'(4));
+          end
+        end
+        M_PCM_ALIGN, M_CABAC_ALIGN: begin
+          if (bits_ok) begin
+            fail = ended && (WIN_COUNT_W'(4'd8 - 4'(byte_phase)) > avail) && (byte_phase != 3'd0);
+            own_consume = (fail || (byte_phase == 3'd0)) ? '0 : USE_W'(4'd8 - 4'(byte_phase));
+          end
+        end
+        M_PCM: begin
+          if (!pcm_zero) begin
+            if (avail >= WIN_COUNT_W'(32)) begin
+              own_consume = USE_W'(32);
+            end else if (ended) begin
+              fail = 1'b1;
+            end
+          end
+        end
+        M_RESID: begin
+          fail = resid_error;
+        end
+        default: begin
+        end
+      endcase
+    end
     if ((state != M_IDLE) && (state != M_ERROR) && (state != M_LOCATE) && watchdog_expired) begin
       fail = 1'b1;
     end
@@ -144,7 +153,7 @@ module ntv_mbsyn_field
       M_MB_TYPE: value_bad = type_bad;
       M_CHROMA_MODE: value_bad = (eg_code > 17'd3);
       M_SUB_TYPE: value_bad = (eg_code > ((slice_type == SLICE_B) ? 17'd12 : 17'd3));
-      M_REF: value_bad = (walk_refs != 6'd2) && (eg_code >= 17'(walk_refs));
+      M_REF: value_bad = (cabac || (walk_refs != 6'd2)) && (eg_code >= 17'(walk_refs));
       M_CBP: value_bad = (eg_code > (mono ? 17'd15 : 17'd47));
       M_QP: value_bad = (eg_signed < -18'sd26) || (eg_signed > 18'sd25);
       default: value_bad = 1'b0;

@@ -1,4 +1,4 @@
-// CAVLC macroblock layer
+// Macroblock layer
 module ntv_mbsyn_mbctl
   import ntv_pkg::*;
   import ntv_mbsyn_pkg::*;
@@ -37,7 +37,10 @@ module ntv_mbsyn_mbctl
     output beat_t stage_data,
     output logic commit,
     output logic commit_bank,
-    output logic [STAGE_WORD_W-1:0] commit_words
+    output logic [STAGE_WORD_W-1:0] commit_words,
+
+    // CABAC engine requests
+    ntv_cabac_if.mbsyn cabac
 );
 
   m_state_e state;
@@ -55,6 +58,12 @@ module ntv_mbsyn_mbctl
   logic [MB_ADDR_W:0] pic_size;
   mb_addr_t first_mb;
   logic bad_slice;
+  logic cabac_mode;
+  logic [1:0] cabac_init_idc;
+  qp_t slice_qp;
+  logic pcm_reinit;
+  logic dqp_prev;
+  logic dqp_own;
 
   // Position
   mb_addr_t mb_addr;
@@ -151,6 +160,31 @@ module ntv_mbsyn_mbctl
   logic step_fire;
   logic bank_ready;
 
+  // CABAC element sequencer
+  logic el_req;
+  el_kind_e el_kind;
+  logic el_done;
+  logic [16:0] el_code;
+  logic [3:0] el_bits;
+  logic el_error;
+  logic el_state;
+  logic [16:0] code;
+  logic [3:0] mode_bits;
+  logic flag_bit;
+  cabac_nbr_t cabac_nbr;
+  logic [3:0] block_cat;
+  logic [1:0] cbf_inc;
+  logic block_req;
+  logic block_done;
+  logic cabac_coef_we;
+  logic [5:0] cabac_coef_scan;
+  logic signed [15:0] cabac_coef_level;
+  logic [2:0] dc_cbf;
+  logic [5:0] cbp_new;
+  logic [1:0][15:0][1:0][MVD_SUM_W-1:0] mvd_abs;  // raster order
+  logic [1:0] ref_inc;
+  logic [1:0] mvd_inc;
+
   // Residual blocks
 
   ntv_mbsyn_rsdctl u_rsdctl (
@@ -162,7 +196,7 @@ module ntv_mbsyn_mbctl
       .ended(ended),
       .consume(resid_consume),
       .clear(coef_clear),
-      .pcm_fill((state == M_MB_TYPE) && step_fire && type_intra && (intra_code == 5'd25)),
+      .pcm_fill((state == M_MB_TYPE) && step_fire && !value_bad && type_intra && (intra_code == 5'd25)),
       .start(rs_start),
       .done(rs_done),
       .error(rs_error),
@@ -174,6 +208,14 @@ module ntv_mbsyn_mbctl
       .cbp(cbp),
       .transform_8x8(transform_8x8),
       .field_pic(field_pic),
+      .cabac(cabac_mode),
+      .block_req(block_req),
+      .block_done(block_done),
+      .block_total(el_code[6:0]),
+      .cabac_coef_we(cabac_coef_we),
+      .cabac_coef_scan(cabac_coef_scan),
+      .cabac_coef_level(cabac_coef_level),
+      .dc_cbf(dc_cbf),
       .seq_step(seq_step),
       .seq_present(seq_present),
       .seq_block(seq_block),
@@ -219,7 +261,14 @@ module ntv_mbsyn_mbctl
       .total_cr(total_cr),
       .mode_step(step[3:0]),
       .seq_step(seq_step),
-      .mode_bits(window[WIN_BITS-1-:4]),
+      .chroma_mode(chroma_mode),
+      .dc_cbf(dc_cbf),
+      .ref_idx(ref_idx),
+      .mvd_abs(mvd_abs),
+      .cabac_nbr(cabac_nbr),
+      .block_cat(block_cat),
+      .cbf_inc(cbf_inc),
+      .mode_bits(mode_bits),
       .mode_raster(mode_raster),
       .mode_final(mode_final),
       .seq_present(seq_present),
@@ -241,7 +290,7 @@ module ntv_mbsyn_mbctl
       .direct_8x8_inference(direct_8x8_inference),
       .field_pic(field_pic),
       .ref_flags(ref_flags),
-      .eg_code(eg_code),
+      .eg_code(code),
       .type_intra(type_intra),
       .intra_code(intra_code),
       .inter_code(inter_code),
@@ -295,6 +344,9 @@ module ntv_mbsyn_mbctl
       .ended(ended),
       .byte_phase(byte_phase),
       .bits_ok(bits_ok),
+      .cabac(cabac_mode && el_state),
+      .cabac_code(el_code),
+      .cabac_error(el_error),
       .eg_code(eg_code),
       .mvd_value(mvd_value),
       .slice_type(slice_type),
@@ -318,7 +370,136 @@ module ntv_mbsyn_mbctl
       .qp_next(qp_next)
   );
 
-  assign step_fire  = bits_ok && !fail;
+  // Elements of a CABAC slice come from the engine, the rest from the window
+  assign el_state = (state == M_CABAC_INIT) || (state == M_MB_TYPE) || (state == M_T8_INTRA) ||
+      (state == M_PRED_MODE) || (state == M_CHROMA_MODE) || (state == M_CBP) || (state == M_QP) ||
+      (state == M_NEXT) || (state == M_RESID) || (state == M_SKIP_RUN) || (state == M_SUB_TYPE) ||
+      (state == M_REF) || (state == M_MVD) || (state == M_T8_INTER);
+  assign step_fire = (cabac_mode && el_state) ? (el_done && !fail) : (bits_ok && !fail);
+  assign code = (cabac_mode && el_state) ? el_code : eg_code;
+  assign mode_bits = cabac_mode ? el_bits : window[WIN_BITS-1-:4];
+  assign flag_bit = cabac_mode ? el_code[0] : window[WIN_BITS-1];
+
+  always_comb begin
+    el_req  = 1'b0;
+    el_kind = EL_END;
+    case (state)
+      M_CABAC_INIT: begin
+        el_req  = 1'b1;
+        el_kind = pcm_reinit ? EL_REINIT : EL_INIT;
+      end
+      M_MB_TYPE: begin
+        el_req = 1'b1;
+        case (slice_type)
+          SLICE_I: el_kind = EL_MB_TYPE_I;
+          SLICE_P: el_kind = EL_MB_TYPE_P;
+          default: el_kind = EL_MB_TYPE_B;
+        endcase
+      end
+      M_SKIP_RUN: begin
+        el_req  = 1'b1;
+        el_kind = EL_SKIP;
+      end
+      M_SUB_TYPE: begin
+        el_req  = 1'b1;
+        el_kind = (slice_type == SLICE_B) ? EL_SUB_B : EL_SUB_P;
+      end
+      M_REF: begin
+        el_req  = (step < 5'(part_count)) && walk_ref_present;
+        el_kind = EL_REF;
+      end
+      M_MVD: begin
+        el_req  = (step < 5'(part_count)) && walk_uses;
+        el_kind = EL_MVD;
+      end
+      M_T8_INTER, M_T8_INTRA: begin
+        el_req  = 1'b1;
+        el_kind = EL_T8;
+      end
+      M_PRED_MODE: begin
+        el_req  = 1'b1;
+        el_kind = EL_PRED_MODE;
+      end
+      M_CHROMA_MODE: begin
+        el_req  = 1'b1;
+        el_kind = EL_CHROMA_MODE;
+      end
+      M_CBP: begin
+        el_req  = 1'b1;
+        el_kind = EL_CBP;
+      end
+      M_QP: begin
+        el_req  = 1'b1;
+        el_kind = EL_QP;
+      end
+      M_NEXT: begin
+        el_req  = 1'b1;
+        el_kind = EL_END;
+      end
+      default: begin
+      end
+    endcase
+    el_req = el_req && cabac_mode;
+    if (block_req) begin
+      el_req  = 1'b1;
+      el_kind = EL_BLOCK;
+    end
+  end
+
+  assign block_done = el_done && (state == M_RESID);
+
+  ntv_mbsyn_cabac u_cabac (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(cancel || (state == M_IDLE) || (state == M_ERROR)),
+      .slice_type(slice_type),
+      .init_idc(cabac_init_idc),
+      .slice_qp(slice_qp),
+      .mono(mono),
+      .field_pic(field_pic),
+      .mb_start(cabac_mode && (state == M_MB_TOP)),
+      .el_req(el_req),
+      .el_kind(el_kind),
+      .nbr(cabac_nbr),
+      .dqp_prev(dqp_prev),
+      .block_cat(block_cat),
+      .cbf_inc(cbf_inc),
+      .ref_inc(ref_inc),
+      .mvd_inc(mvd_inc),
+      .mvd_vertical(component),
+      .el_done(el_done),
+      .el_code(el_code),
+      .el_bits(el_bits),
+      .el_error(el_error),
+      .coef_we(cabac_coef_we),
+      .coef_scan(cabac_coef_scan),
+      .coef_level(cabac_coef_level),
+      .cabac(cabac)
+  );
+
+  // ref_idx and mvd context increments
+  ntv_mbsyn_mvdctx u_mvdctx (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(state == M_MB_TOP),
+      .update((state == M_MVD) && step_fire && walk_uses && (step < 5'(part_count))),
+      .list_index(list_index),
+      .component(component),
+      .walk_block(walk_block),
+      .part(part),
+      .sub_part(sub_part[step[1:0]]),
+      .mvd_value(mvd_value),
+      .ref_idx(ref_idx),
+      .cabac_nbr(cabac_nbr),
+      .ref_inc(ref_inc),
+      .mvd_inc(mvd_inc),
+      .mvd_abs(mvd_abs)
+  );
+
+  // coded_block_pattern as decoded; CAVLC maps its codeNum
+  assign cbp_new = cabac_mode ? el_code[5:0] : cbp_map(
+      eg_code[5:0], (mb_class == MB_I4X4) || (mb_class == MB_I8X8), mono
+  );
 
   // Block a macroblock start until its staging bank is free
   assign bank_ready = !bank_busy[bank];
@@ -383,12 +564,12 @@ module ntv_mbsyn_mbctl
         commit   = 1'b1;
         nbr_we   = 1'b1;
       end
-      M_ERROR: begin
+      M_ERROR, M_DRAIN: begin
         rd_flush = (avail != '0) || ended;
         finish   = rd_flush;
       end
       M_NEXT: begin
-        if (bits_ok && ended && (avail == '0)) begin
+        if (!cabac_mode && bits_ok && ended && (avail == '0)) begin
           rd_flush = 1'b1;
           finish   = 1'b1;
         end
@@ -423,6 +604,12 @@ module ntv_mbsyn_mbctl
       pic_size <= '0;
       first_mb <= '0;
       bad_slice <= 1'b0;
+      cabac_mode <= 1'b0;
+      cabac_init_idc <= '0;
+      slice_qp <= '0;
+      pcm_reinit <= 1'b0;
+      dqp_prev <= 1'b0;
+      dqp_own <= 1'b0;
       mb_addr <= '0;
       mb_x <= '0;
       mb_y <= '0;
@@ -486,8 +673,13 @@ module ntv_mbsyn_mbctl
               mb_y <= '0;
               qp <= slice.slice_qp;
               mb_count <= '0;
-              bad_slice <= slice.cabac || slice.mbaff || (pic.width_mbs == '0);
-              state <= (slice.cabac || slice.mbaff || (pic.width_mbs == '0)) ? M_ERROR : M_LOCATE;
+              cabac_mode <= slice.cabac;
+              cabac_init_idc <= slice.cabac_init_idc;
+              slice_qp <= slice.slice_qp;
+              pcm_reinit <= 1'b0;
+              dqp_prev <= 1'b0;
+              bad_slice <= slice.mbaff || (pic.width_mbs == '0);
+              state <= (slice.mbaff || (pic.width_mbs == '0)) ? M_ERROR : M_LOCATE;
             end
           end
 
@@ -499,8 +691,26 @@ module ntv_mbsyn_mbctl
               locate_rest <= locate_rest - (MB_ADDR_W + 1)'(width_mbs);
               mb_y <= mb_y + 1'b1;
             end else begin
-              mb_x  <= MB_POS_W'(locate_rest);
-              state <= (slice_type == SLICE_I) ? M_MB_START : M_SKIP_RUN;
+              mb_x <= MB_POS_W'(locate_rest);
+              if (cabac_mode) begin
+                state <= M_CABAC_ALIGN;
+              end else begin
+                state <= (slice_type == SLICE_I) ? M_MB_START : M_SKIP_RUN;
+              end
+            end
+          end
+
+          // cabac_alignment_one_bit, then the engine loads its contexts
+          M_CABAC_ALIGN: begin
+            if (step_fire) begin
+              state <= M_CABAC_INIT;
+            end
+          end
+
+          M_CABAC_INIT: begin
+            if (step_fire) begin
+              pcm_reinit <= 1'b0;
+              state <= pcm_reinit ? M_COMMIT_HDR : M_MB_START;
             end
           end
 
@@ -510,7 +720,11 @@ module ntv_mbsyn_mbctl
                 state <= M_ERROR;
               end else begin
                 skip_count <= eg_code;
-                state <= (eg_code == '0) ? M_MB_START : M_SKIP_MB;
+                if (eg_code == '0) begin
+                  state <= cabac_mode ? M_MB_TYPE : M_MB_START;
+                end else begin
+                  state <= M_SKIP_MB;
+                end
               end
             end
           end
@@ -518,6 +732,7 @@ module ntv_mbsyn_mbctl
           // Write one skipped macroblock per free bank
           M_SKIP_MB: begin
             if (bank_ready) begin
+              dqp_prev <= 1'b0;
               bank <= !bank;
               mb_count <= mb_count + 17'd1;
               skip_count <= skip_count - 17'd1;
@@ -556,11 +771,12 @@ module ntv_mbsyn_mbctl
             transform_8x8 <= 1'b0;
             ref0_only <= 1'b0;
             direct16 <= 1'b0;
+            dqp_own <= 1'b0;
             step <= '0;
             sub_index <= '0;
             list_index <= 1'b0;
             component <= 1'b0;
-            state <= M_MB_TYPE;
+            state <= (cabac_mode && (slice_type != SLICE_I)) ? M_SKIP_RUN : M_MB_TYPE;
           end
 
           M_MB_TYPE: begin
@@ -637,15 +853,16 @@ module ntv_mbsyn_mbctl
               pcm_word  <= (pcm_count[2:0] == 3'd7) ? '0 : (stage_data >> 32);
               pcm_count <= pcm_count + 7'd1;
               if (pcm_count == 7'd95) begin
-                state <= M_COMMIT_HDR;
+                pcm_reinit <= cabac_mode;
+                state <= cabac_mode ? M_CABAC_INIT : M_COMMIT_HDR;
               end
             end
           end
 
           M_T8_INTRA: begin
             if (step_fire) begin
-              transform_8x8 <= window[WIN_BITS-1];
-              mb_class <= window[WIN_BITS-1] ? MB_I8X8 : MB_I4X4;
+              transform_8x8 <= flag_bit;
+              mb_class <= flag_bit ? MB_I8X8 : MB_I4X4;
               state <= M_PRED_MODE;
             end
           end
@@ -674,7 +891,7 @@ module ntv_mbsyn_mbctl
               if (value_bad) begin
                 state <= M_ERROR;
               end else begin
-                chroma_mode <= eg_code[1:0];
+                chroma_mode <= code[1:0];
                 state <= (mb_class == MB_I16X16) ? M_QP : M_CBP;
               end
             end
@@ -721,7 +938,7 @@ module ntv_mbsyn_mbctl
               end else begin
                 for (int index = 0; index < 4; index++) begin
                   if (walk_mask[index]) begin
-                    ref_idx[list_index][index] <= (walk_refs == 6'd2) ?
+                    ref_idx[list_index][index] <= ((walk_refs == 6'd2) && !cabac_mode) ?
                         REF_IDX_W'(!window[WIN_BITS-1]) : eg_code[REF_IDX_W-1:0];
                   end
                 end
@@ -767,16 +984,12 @@ module ntv_mbsyn_mbctl
               if (value_bad) begin
                 state <= M_ERROR;
               end else begin
-                cbp <= cbp_map(eg_code[5:0], (mb_class == MB_I4X4) || (mb_class == MB_I8X8), mono);
-                if ((cbp_map(
-                        eg_code[5:0], 1'b0, mono
-                    ) & 6'h0F) != '0 && transform_8x8_mode &&
-                        !((mb_class == MB_I4X4) || (mb_class == MB_I8X8)) && sub_whole &&
-                        (!direct16 || direct_8x8_inference)) begin
+                cbp <= cbp_new;
+                if ((cbp_new[3:0] != '0) && transform_8x8_mode &&
+                    !((mb_class == MB_I4X4) || (mb_class == MB_I8X8)) && sub_whole &&
+                    (!direct16 || direct_8x8_inference)) begin
                   state <= M_T8_INTER;
-                end else if (cbp_map(
-                        eg_code[5:0], (mb_class == MB_I4X4) || (mb_class == MB_I8X8), mono
-                    ) != '0) begin
+                end else if (cbp_new != '0) begin
                   state <= M_QP;
                 end else begin
                   step  <= '0;
@@ -788,7 +1001,7 @@ module ntv_mbsyn_mbctl
 
           M_T8_INTER: begin
             if (step_fire) begin
-              transform_8x8 <= window[WIN_BITS-1];
+              transform_8x8 <= flag_bit;
               state <= M_QP;
             end
           end
@@ -799,6 +1012,7 @@ module ntv_mbsyn_mbctl
                 state <= M_ERROR;
               end else begin
                 qp <= qp_next;
+                dqp_own <= (code != '0);
                 state <= M_RESID;
               end
             end
@@ -827,6 +1041,7 @@ module ntv_mbsyn_mbctl
           end
 
           M_COMMIT_HDR: begin
+            dqp_prev <= dqp_own;
             bank <= !bank;
             mb_count <= mb_count + 17'd1;
             mb_addr <= mb_addr + 1'b1;
@@ -840,9 +1055,13 @@ module ntv_mbsyn_mbctl
             state <= M_NEXT;
           end
 
-          // End the slice when the data runs out, else go on
+          // End the slice when the data runs out, else go on; CABAC reads end_of_slice_flag
           M_NEXT: begin
-            if (bits_ok) begin
+            if (cabac_mode) begin
+              if (step_fire) begin
+                state <= code[0] ? M_DRAIN : M_MB_START;
+              end
+            end else if (bits_ok) begin
               if (ended && (avail == '0)) begin
                 state <= M_IDLE;
               end else if ((slice_type == SLICE_I) || (mb_class == MB_P_SKIP) ||
@@ -854,7 +1073,7 @@ module ntv_mbsyn_mbctl
             end
           end
 
-          M_ERROR: begin
+          M_ERROR, M_DRAIN: begin
             if (rd_flush) begin
               state <= M_IDLE;
             end

@@ -31,6 +31,15 @@ module ntv_mbsyn_nbr
     input logic [3:0][4:0] total_cr,
     input logic [3:0] mode_step,
     input logic [4:0] seq_step,
+    input logic [1:0] chroma_mode,
+    input logic [2:0] dc_cbf,
+    input logic [1:0][3:0][REF_IDX_W-1:0] ref_idx,
+    input logic [1:0][15:0][1:0][MVD_SUM_W-1:0] mvd_abs,  // raster order
+
+    // CABAC neighbor facts and coded_block_flag context of the block at step
+    output cabac_nbr_t cabac_nbr,
+    output logic [3:0] block_cat,
+    output logic [1:0] cbf_inc,
 
     // Intra mode of the block at step from prev_intra_pred_mode_flag and rem_intra_pred_mode
     input  logic [3:0] mode_bits,
@@ -82,6 +91,25 @@ module ntv_mbsyn_nbr
     own_bottom.inter = !((mb_class == MB_I4X4) || (mb_class == MB_I8X8) ||
                          (mb_class == MB_I16X16) || (mb_class == MB_IPCM));
     own_right.inter = own_bottom.inter;
+    own_bottom.cabac.i_nxn = (mb_class == MB_I4X4) || (mb_class == MB_I8X8);
+    own_bottom.cabac.t8 = transform_8x8;
+    own_bottom.cabac.chroma_nz = !own_bottom.inter && (mb_class != MB_IPCM) && (chroma_mode != 2'd0);
+    own_bottom.cabac.cbp = (mb_class == MB_IPCM) ? 6'b10_1111 : cbp;
+    own_bottom.cabac.dc_cbf = dc_cbf;
+    own_bottom.cabac.skip = (mb_class == MB_P_SKIP) || (mb_class == MB_B_SKIP);
+    own_bottom.cabac.direct16 = (mb_class == MB_B_SKIP) || (mb_class == MB_B_DIRECT);
+    for (int list = 0; list < 2; list++) begin
+      for (int index = 0; index < 4; index++) begin
+        own_bottom.cabac.ref_gt0[list][index] = (mb_class == MB_INTER) && (ref_idx[list][index] != '0);
+      end
+    end
+    own_right.cabac = own_bottom.cabac;
+    for (int list = 0; list < 2; list++) begin
+      for (int index = 0; index < 4; index++) begin
+        own_bottom.cabac.mvd_edge[list][index] = mvd_abs[list][12+index];
+        own_right.cabac.mvd_edge[list][index]  = mvd_abs[list][index*4+3];
+      end
+    end
     for (int index = 0; index < 4; index++) begin
       own_bottom.total_luma[index] = total_luma[12+index];
       own_right.total_luma[index] = total_luma[index*4+3];
@@ -124,6 +152,13 @@ module ntv_mbsyn_nbr
     mode_rem = {1'b0, mode_bits[2:0]};
     mode_final = mode_bits[3] ? mode_pred : ((mode_rem < mode_pred) ? mode_rem : (mode_rem + 4'd1));
   end
+
+  assign cabac_nbr = '{
+          left_avail: left_avail,
+          top_avail: top_avail,
+          left: left.cabac,
+          top: top.cabac
+      };
 
   // Residual block at each sequence step
   logic [3:0] seq_raster;
@@ -213,6 +248,35 @@ module ntv_mbsyn_nbr
       end
       resid_req.eight = transform_8x8 && !seq_chroma && (seq_step != SEQ_LUMA_DC);
       resid_req.interleave = seq_block[1:0];
+    end
+
+    // ctxBlockCat, and coded_block_flag of the neighbors; a missing neighbor counts as coded
+    // for an intra macroblock
+    cbf_inc = '0;
+    if (seq_step == SEQ_LUMA_DC) begin
+      block_cat = 4'd0;
+      cbf_inc = {
+        top_avail ? top.cabac.dc_cbf[0] : !own_bottom.inter,
+        left_avail ? left.cabac.dc_cbf[0] : !own_bottom.inter
+      };
+    end else if ((seq_step == SEQ_CB_DC) || (seq_step == SEQ_CR_DC)) begin
+      block_cat = 4'd3;
+      cbf_inc = {
+        top_avail ? top.cabac.dc_cbf[(seq_step==SEQ_CR_DC)?2 : 1] : !own_bottom.inter,
+        left_avail ? left.cabac.dc_cbf[(seq_step==SEQ_CR_DC)?2 : 1] : !own_bottom.inter
+      };
+    end else begin
+      if (seq_chroma) begin
+        block_cat = 4'd4;
+      end else if (mb_class == MB_I16X16) begin
+        block_cat = 4'd1;
+      end else begin
+        block_cat = transform_8x8 ? 4'd5 : 4'd2;
+      end
+      cbf_inc = {
+        seq_avail_b ? (seq_nb != '0) : !own_bottom.inter,
+        seq_avail_a ? (seq_na != '0) : !own_bottom.inter
+      };
     end
 
     if (seq_step == SEQ_LUMA_DC) begin

@@ -45,8 +45,54 @@ package ntv_mbsyn_pkg;
     M_COMMIT_MVD,
     M_COMMIT_HDR,
     M_NEXT,
-    M_ERROR
+    M_ERROR,
+    M_CABAC_ALIGN,
+    M_CABAC_INIT,
+    M_DRAIN
   } m_state_e;
+
+  // CABAC syntax elements
+  typedef enum logic [4:0] {
+    EL_INIT,
+    EL_REINIT,
+    EL_MB_TYPE_I,
+    EL_T8,
+    EL_PRED_MODE,
+    EL_CHROMA_MODE,
+    EL_CBP,
+    EL_QP,
+    EL_END,
+    EL_BLOCK,
+    EL_SKIP,
+    EL_MB_TYPE_P,
+    EL_SUB_P,
+    EL_REF,
+    EL_MVD,
+    EL_MB_TYPE_B,
+    EL_SUB_B
+  } el_kind_e;
+
+  localparam int unsigned MVD_SUM_W = 6;  // absMvdComp saturated at 33
+
+  // Neighbor facts for CABAC context increments
+  typedef struct packed {
+    logic skip;
+    logic direct16;  // B_Skip or B_Direct_16x16
+    logic [1:0][3:0] ref_gt0;  // refIdx above 0 per list and 8x8 block
+    logic [1:0][3:0][1:0][MVD_SUM_W-1:0] mvd_edge;  // absMvdComp per list, edge block, component
+    logic i_nxn;
+    logic t8;
+    logic chroma_nz;
+    logic [5:0] cbp;  // I_PCM as luma 15 and chroma 2
+    logic [2:0] dc_cbf;  // luma, Cb, Cr DC
+  } cabac_fact_t;
+
+  typedef struct packed {
+    logic left_avail;
+    logic top_avail;
+    cabac_fact_t left;
+    cabac_fact_t top;
+  } cabac_nbr_t;
 
   // Residual block kinds
   typedef enum logic [1:0] {
@@ -66,6 +112,7 @@ package ntv_mbsyn_pkg;
 
   // Neighbor line buffer entry, bottom row of a macroblock
   typedef struct packed {
+    cabac_fact_t cabac;
     logic inter;
     logic [3:0][3:0] modes;
     logic [1:0][4:0] total_cr;

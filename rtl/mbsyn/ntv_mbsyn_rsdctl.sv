@@ -28,6 +28,16 @@ module ntv_mbsyn_rsdctl
     input logic transform_8x8,
     input logic field_pic,
 
+    // CABAC residual blocks through the element sequencer
+    input logic cabac,
+    output logic block_req,
+    input logic block_done,
+    input logic [6:0] block_total,
+    input logic cabac_coef_we,
+    input logic [5:0] cabac_coef_scan,
+    input logic signed [15:0] cabac_coef_level,
+    output logic [2:0] dc_cbf,
+
     // Block at each sequence step, from the neighbor context
     output logic [4:0] seq_step,
     input logic seq_present,
@@ -75,6 +85,31 @@ module ntv_mbsyn_rsdctl
   logic [15:0] coef_we;
   logic [15:0][5:0] coef_scan;
   logic signed [15:0][15:0] coef_level;
+  logic vlc_done;
+  logic [4:0] vlc_total;
+  logic [15:0] vlc_we;
+  logic [15:0][5:0] vlc_scan;
+  logic signed [15:0][15:0] vlc_level;
+  logic present;
+
+  // A CABAC 8x8 block is one request at its first part
+  assign present   = seq_present && !(cabac && resid_req.eight && (seq_block[1:0] != 2'd0));
+  assign block_req = cabac && (state == Q_NEXT) && present && can_start;
+
+  // Block results from the CAVLC decoder or the CABAC engine
+  always_comb begin
+    resid_done  = cabac ? block_done : vlc_done;
+    resid_total = cabac ? ((block_total > 7'd16) ? 5'd16 : 5'(block_total)) : vlc_total;
+    coef_we     = vlc_we;
+    coef_scan   = vlc_scan;
+    coef_level  = vlc_level;
+    if (cabac) begin
+      coef_we = '0;
+      coef_we[0] = cabac_coef_we;
+      coef_scan[0] = cabac_coef_scan;
+      coef_level[0] = cabac_coef_level;
+    end
+  end
   logic handoff_ready;
   logic [STAGE_WORD_W-1:0] coef_base;
 
@@ -83,19 +118,19 @@ module ntv_mbsyn_rsdctl
   ntv_mbsyn_resid u_resid (
       .clk(clk),
       .rst_n(rst_n),
-      .start((state == Q_NEXT) && seq_present && can_start),
+      .start((state == Q_NEXT) && present && can_start && !cabac),
       .req(resid_req),
       .cancel(cancel),
       .window(window),
       .avail(avail),
       .ended(ended),
       .consume(consume),
-      .done(resid_done),
+      .done(vlc_done),
       .error(error),
-      .total_coeff(resid_total),
-      .coef_we(coef_we),
-      .coef_scan(coef_scan),
-      .coef_level(coef_level)
+      .total_coeff(vlc_total),
+      .coef_we(vlc_we),
+      .coef_scan(vlc_scan),
+      .coef_level(vlc_level)
   );
 
   ntv_mbsyn_coef u_coef (
@@ -130,7 +165,7 @@ module ntv_mbsyn_rsdctl
     coded = '0;
     coded[SEQ_LUMA_DC] = intra16;
     for (int block = 0; block < 16; block++) begin
-      coded[1+block] = cbp[block/4];
+      coded[1+block] = cbp[block/4] && !(cabac && transform_8x8 && ((block % 4) != 0));
     end
     coded[SEQ_CB_DC] = !mono && (cbp[5:4] != 2'd0);
     coded[SEQ_CR_DC] = coded[SEQ_CB_DC];
@@ -150,8 +185,8 @@ module ntv_mbsyn_rsdctl
 
   // Start a block once the previous one leaves the collect buffer; an empty 4x4 block needs no handoff
   assign can_start = !pend || handoff_ready;
-  assign complete = !resid_req.eight || (seq_block[1:0] == 2'd3);
-  assign done = (((state == Q_NEXT) && !seq_present && !next_found) || (state == Q_FINISH)) && can_start;
+  assign complete = !resid_req.eight || (seq_block[1:0] == 2'd3) || cabac;
+  assign done = (((state == Q_NEXT) && !present && !next_found) || (state == Q_FINISH)) && can_start;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -164,6 +199,7 @@ module ntv_mbsyn_rsdctl
       total_cb <= '0;
       total_cr <= '0;
       nonzero <= '0;
+      dc_cbf <= '0;
     end else if (cancel || error) begin
       state <= Q_IDLE;
       pend  <= 1'b0;
@@ -176,10 +212,12 @@ module ntv_mbsyn_rsdctl
         total_cb <= '0;
         total_cr <= '0;
         nonzero <= '0;
+        dc_cbf <= '0;
       end else if (pcm_fill) begin
         total_luma <= {16{5'd16}};
         total_cb   <= {4{5'd16}};
         total_cr   <= {4{5'd16}};
+        dc_cbf     <= 3'b111;
       end
       case (state)
         Q_IDLE: begin
@@ -191,7 +229,7 @@ module ntv_mbsyn_rsdctl
 
         // Start each coded block, jump over the others
         Q_NEXT: begin
-          if (seq_present) begin
+          if (present) begin
             if (can_start) begin
               state <= Q_WAIT;
             end
@@ -209,6 +247,11 @@ module ntv_mbsyn_rsdctl
           if (resid_done) begin
             if ((seq_step != SEQ_LUMA_DC) && (seq_step <= 5'd16)) begin
               total_luma[blk_to_raster(seq_block)] <= resid_total;
+              if (cabac && transform_8x8) begin
+                total_luma[blk_to_raster(seq_block)+4'd1] <= resid_total;
+                total_luma[blk_to_raster(seq_block)+4'd4] <= resid_total;
+                total_luma[blk_to_raster(seq_block)+4'd5] <= resid_total;
+              end
               if (transform_8x8) begin
                 if (resid_total != '0) begin
                   nonzero[{seq_block[3:2], 2'b00}+:4] <= 4'hF;
@@ -216,6 +259,12 @@ module ntv_mbsyn_rsdctl
               end else begin
                 nonzero[seq_block] <= (resid_total != '0);
               end
+            end else if (seq_step == SEQ_LUMA_DC) begin
+              dc_cbf[0] <= (resid_total != '0);
+            end else if (seq_step == SEQ_CB_DC) begin
+              dc_cbf[1] <= (resid_total != '0);
+            end else if (seq_step == SEQ_CR_DC) begin
+              dc_cbf[2] <= (resid_total != '0);
             end else if (seq_chroma) begin
               if (seq_cr) begin
                 total_cr[seq_chroma_index] <= resid_total;
