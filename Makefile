@@ -29,6 +29,7 @@ help:
 	@echo "make test     unit and top-level tests"
 	@echo "make elab     Yosys elaboration checks"
 	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
+	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 
 # Lint every shipped build with both tools
 lint:
@@ -46,6 +47,7 @@ elab:
 	@scripts/check_elab.sh $(BUILD)/elab/yosys.log
 
 include $(sort $(wildcard dv/*/test.mk))
+include syn/synth.mk
 
 test: $(TESTS)
 	@echo "test: all tests finished"

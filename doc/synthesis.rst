@@ -1,0 +1,179 @@
+Synthesis and timing
+====================
+
+The decoder is implemented on ASAP7 with the OpenROAD flow at one clock of
+320 MHz (3.125 ns). Every unit and the top level go through the same flow
+configuration (``syn/config.mk``) and the same constraints
+(``syn/constraint.sdc``). A unit has SystemVerilog interface ports, so the
+slang frontend is run with ``--allow-toplevel-iface-ports``, which turns each
+modport signal into a plain port named after the interface instance (for
+example ``sync.pulse``). No wrapper module is needed.
+
+Running the flow
+----------------
+
+You need the OpenROAD flow at ``$FLOW_HOME`` (default ``/opt/orfs/flow``).
+The flow writes several gigabytes, so it runs in ``$SYN_WORK/<design>``
+(default ``/tmp/syn_work``), outside the repository.
+
+=================================  ===========================================
+Command                            Result
+=================================  ===========================================
+``make synth-<unit>``              synthesis, floorplan and timing of one unit
+``make synth-unit UNIT=<unit>``    the same, with the unit named by a variable
+``make synth``                     the same for ``ntv_top``
+=================================  ===========================================
+
+A unit's sources are ``rtl/ntv_pkg.f``, ``rtl/ntv_if.f``, ``rtl/ntv_lib.f``
+and ``rtl/<unit>/ntv_<unit>.f``. The flow runs synthesis and the floorplan
+stage, then ``syn/timing.tcl`` writes ``reports/asap7/<design>/base/ntv_timing.rpt``
+in the work folder and the make target prints its first lines. ``SYN_CORES``
+sets the flow's thread count (default ``$(JOBS)``).
+
+Constraints
+-----------
+
+=======================  ===========  =============================================
+Constraint               Value        Applies to
+=======================  ===========  =============================================
+clock period             3125 ps      ``clk``
+input delay, max         937.5 ps     every input except ``clk``
+input delay, min         156.3 ps     every input except ``clk``
+output delay, max        937.5 ps     every output
+output delay, min        156.3 ps     every output
+output load              2 fF         every output
+input drive              BUFx2        every input except ``clk``
+=======================  ===========  =============================================
+
+Timing is read at the slow corner (``WC``, SS libraries) for setup and at the
+fast corner (``BC``) for hold. Before placement the reset net has no buffer
+tree, so ``syn/timing.tcl`` removes paths from ``rst_n`` from its report. The
+SDC itself keeps ``rst_n`` constrained, so the later flow stages time it.
+
+Port delays of 30 % of the period on both sides leave 1.25 ns for a path from
+an input port to an output port. On a unit such a path is a combinational
+feedthrough of a handshake (a ``ready`` that depends on a ``valid``), and it
+only matters where two units chain such paths at the top level.
+
+Memories
+--------
+
+The flow refuses an inferred memory of more than 4,096 bits. The platform
+offers two kinds of macro:
+
+==========================  =======================  ========================
+Macro                       Ports                    Used for
+==========================  =======================  ========================
+``fakeram7_64x256``         one read or write        ``ntv_ram_sp``, depth 64
+``fakeram7_256x32``         one read or write        ``ntv_ram_sp``, deeper
+``fakeregfile_32x46``       one read and one write   ``ntv_ram_1r1w``, depth 32
+``fakeregfile_64x64``       one read and one write   ``ntv_ram_1r1w``, depth 64
+``fakeregfile_128x64``      one read and one write   ``ntv_ram_1r1w``, deeper
+==========================  =======================  ========================
+
+All five are listed in ``NTV_MACROS`` in ``syn/config.mk``, which adds their
+LEF and Liberty views to the flow.
+
+The RAM wrappers in ``rtl/lib`` are behavioral, so every array above the
+limit stops synthesis. The arrays found in the working tree of commit
+``3b6eaac`` are listed below with the macros they would need if the wrappers
+tiled them onto the macros above (columns of the macro width, banks of the
+macro depth).
+
+==========  ===========================  ===========  =====  ==========================
+Unit        Instance                     Width x      Kind   Macros
+                                         depth
+==========  ===========================  ===========  =====  ==========================
+bectl       ``u_fetch.u_buf``            256 x 64     1r1w   4 regfile 64x64
+cabac       ``u_store.u_ram``            56 x 128     1r1w   1 regfile 128x64
+cabac       ``ntv_cabac_init_rom``       128 x 512    ROM    none (logic)
+dbf         ``u_serial_ram``             32 x 256     1r1w   2 regfile 128x64
+dbf         ``u_motion_ram``             1253 x 8     1r1w   28 regfile 32x46
+dbf         ``u_recon_ram``              128 x 64     1r1w   2 regfile 64x64
+dbf         ``u_line_ram``               2452 x 256   1r1w   78 regfile 128x64
+dpb         ``u_table``                  159 x 512    sp     10 SRAM 256x32
+intra       ``u_resid_ram``              256 x 96     1r1w   4 regfile 128x64
+intra       ``u_pred_ram``               128 x 64     1r1w   2 regfile 64x64
+intra       ``u_pcm_ram``                256 x 128    1r1w   4 regfile 128x64
+intra       ``u_line_ram``               264 x 256    1r1w   10 regfile 128x64
+itq         ``u_scaling_ram``            256 x 64     1r1w   4 regfile 64x64
+itq         ``u_coef_even_ram``          256 x 128    1r1w   4 regfile 128x64
+itq         ``u_coef_odd_ram``           256 x 128    1r1w   4 regfile 128x64
+mbsyn       ``u_mbctl.u_nbr.u_nbr_ram``  57 x 256     1r1w   2 regfile 128x64
+mbsyn       ``u_stage.u_ram``            256 x 128    1r1w   4 regfile 128x64
+mvp         ``u_records.u_ref_tab``      20 x 256     1r1w   2 regfile 128x64, twice
+mvp         ``u_line``                   320 x 256    1r1w   10 regfile 128x64
+nal         ``u_store.u_offsets``        256 x 64     1r1w   4 regfile 64x64
+refc        ``u_motion.u_ram``           1281 x 4     1r1w   28 regfile 32x46
+refc        ``u_desc.u_ram``             482 x 128    1r1w   8 regfile 128x64
+refc        ``u_serve.u_bank``           512 x 16     1r1w   12 regfile 32x46, 16 times
+==========  ===========================  ===========  =====  ==========================
+
+``ntv_host``, ``ntv_mem`` and ``ntv_inter`` have no array above the limit.
+
+Results
+-------
+
+The figures below come from synthesis and the floorplan stage at the slow
+corner with a 3.125 ns clock. Before placement there are no wire parasitics,
+so the slack is optimistic and only shows which logic depth is already too
+long. Cells are standard cells without well taps. Area is the cell area with
+the macros included. "Register path" is the worst path between two registers and "all paths"
+includes the port paths.
+
+All runs used commit ``3b6eaac`` with the uncommitted working tree of
+2026-12-20 between 12:14 and 12:20 UTC.
+
+==========  =====================  ========  ==========  =============  ==========  ======
+Unit        Target                 Cells     Area        Register path  All paths   Macros
+                                             (um2)       slack (ps)     slack (ps)
+==========  =====================  ========  ==========  =============  ==========  ======
+ntv_mem     ``make synth-mem``     49,529    6,435       +1960          +795        0
+ntv_host    ``make synth-host``    67,067    9,009       +1756          +1055       0
+ntv_inter   ``make synth-inter``   300,088   35,604      +1361          +1234       0
+ntv_bectl   ``make synth-bectl``   28,867    4,988       +1412          +743        4
+ntv_cabac   ``make synth-cabac``   74,724    8,297       +763           -122        1
+ntv_itq     ``make synth-itq``     427,488   52,059      +1259          +795        12
+==========  =====================  ========  ==========  =============  ==========  ======
+
+The ``ntv_bectl``, ``ntv_cabac`` and ``ntv_itq`` rows were produced on a copy of the tree
+with the RAM wrappers mapped to macros as described under Memories. For
+``ntv_cabac`` the run also had
+``SYNTH_MEMORY_MAX_BITS=65536`` on the command line so that the 65,536-bit
+context initialization table is accepted and built as logic. Their areas
+include the macros (``fakeregfile_64x64`` and ``fakeregfile_128x64``).
+
+Worst paths:
+
+==========  ================================================  ==========================================
+Unit        Register path (start to end)                      All paths (start to end)
+==========  ================================================  ==========================================
+ntv_mem     ``u_wr.check_entry`` to ``u_wr.limit_size``       ``memstat.hold`` to ``bectl_rd.req_ready``
+ntv_host    ``u_stream.beats_total`` to                       ``s_axil_awvalid`` to ``s_axil_wready``
+            ``u_stream.u_prefetch.store``
+ntv_inter   ``u_luma.horizontal_q`` to ``u_luma.pred``        ``dirty`` to ``pred.wr_data``
+ntv_bectl   ``u_fetch.fetch_ptr`` to ``u_fetch.fetch_ptr``       ``ctxrst.ctx`` to ``sync.pulse``
+ntv_cabac   ``u_core.range_q`` to ``u_store.line_data``       ``cabac.window_count`` to ``cabac.consume``
+ntv_itq     ``u_core8.column_pair`` to ``u_core8.out_res``    ``sync.step_ctrl`` to ``coef_other``
+==========  ================================================  ==========================================
+
+``ntv_cabac`` fails setup at 1,009 endpoints, and every one of them starts at
+the input ``cabac.window_count``. The path runs through the bin decision to
+the output ``cabac.consume`` (1,372 ps of logic against 1,250 ps) and to
+registers in ``u_store`` and ``u_core.u_suffix`` (worst -75 ps). Its register
+paths meet timing. No other unit has a negative setup slack, and no unit has
+a negative hold slack. ``ntv_host``, ``ntv_inter``, ``ntv_cabac`` and
+``ntv_itq`` are
+above the 40,000 cells that one layout run can take, so they must go through
+layout at reduced size.
+
+Units not yet run
+-----------------
+
+``ntv_dbf``, ``ntv_dpb``, ``ntv_intra``, ``ntv_mbsyn``, ``ntv_mvp``, ``ntv_nal``,
+``ntv_refc`` and ``ntv_top`` have no figures for lack of time. The run of
+``ntv_dpb`` on the macro-mapped copy passed the memory check and was stopped
+during synthesis. With the RAM
+wrappers of the current tree, every one of them stops at the memory check of
+the flow. Runs of ``ntv_inter`` and ``ntv_itq`` take 35 to 65 minutes on two cores,
+most of it in ABC.

@@ -1,0 +1,13 @@
+#!/bin/bash
+# Print the headline figures of one floorplan timing report
+set -euo pipefail
+work=$1
+design=$2
+rpt=$work/reports/asap7/$design/base/ntv_timing.rpt
+if [ ! -s "$rpt" ]; then
+  echo "summary: $rpt missing"
+  exit 1
+fi
+head -7 "$rpt"
+awk '/^Startpoint/ { print; getline; print; getline; print; n++ } n == 2 { exit }' "$rpt"
+grep -m2 "slack" "$rpt"

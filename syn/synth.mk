@@ -1,0 +1,47 @@
+# Synthesis and floorplan timing on ASAP7 through the OpenROAD flow
+
+FLOW_HOME ?= /opt/orfs/flow
+SYN_WORK ?= /tmp/syn_work
+SYN_CORES ?= $(JOBS)
+SYN_MOCK ?= 0
+SYN_UNITS := $(UNITS)
+
+# Extra sources a unit needs beyond the shared lists and its own
+SYN_EXTRA_dbf := rtl/itq/ntv_itq_pkg.sv
+
+syn_sources = rtl/ntv_pkg.f rtl/ntv_if.f rtl/ntv_lib.f rtl/$(1)/ntv_$(1).f $(SYN_EXTRA_$(1))
+
+syn_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	NTV_ROOT=$(CURDIR) \
+	WORK_HOME=$(SYN_WORK)/$(1) \
+	DESIGN_NAME=$(1) \
+	NTV_SOURCES="$(2)" \
+	NUM_CORES=$(SYN_CORES) \
+	SYNTH_MOCK_LARGE_MEMORIES=$(SYN_MOCK)
+
+syn_run = \
+	test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }; \
+	mkdir -p $(SYN_WORK)/$(1); \
+	echo "synth: $(1) synthesis and floorplan in $(SYN_WORK)/$(1)"; \
+	cd $(SYN_WORK)/$(1) && $(call syn_flow,$(1),$(2)) floorplan; \
+	echo "synth: $(1) timing report"; \
+	cd $(SYN_WORK)/$(1) && $(call syn_flow,$(1),$(2)) run \
+		RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=ntv_timing; \
+	echo "synth: $(1) summary"; \
+	$(CURDIR)/syn/summary.sh $(SYN_WORK)/$(1) $(1)
+
+.PHONY: synth synth-unit $(addprefix synth-,$(SYN_UNITS))
+
+synth:
+	@set -eo pipefail; $(call syn_run,ntv_top,rtl/ntv_top.f)
+
+$(addprefix synth-,$(SYN_UNITS)): synth-%:
+	@set -eo pipefail; $(call syn_run,ntv_$*,$(call syn_sources,$*))
+
+ifneq ($(UNIT),)
+synth-unit: synth-$(patsubst ntv_%,%,$(UNIT))
+else
+synth-unit:
+	@echo "synth: set UNIT to one of $(SYN_UNITS)"; exit 1
+endif
