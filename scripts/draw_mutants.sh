@@ -16,6 +16,11 @@ fi
 seed=$(cat "$seed_file" 2>/dev/null || echo 1)
 next_id=$(($(wc -l < "$table")))
 
+# Seeded byte stream for shuf, as the coreutils manual suggests
+random_bytes() {
+  openssl enc -aes-256-ctr -pass pass:"ntv-mutants-$seed" -nosalt -pbkdf2 </dev/zero 2>/dev/null
+}
+
 # List candidate lines: statements with an operator the fault list can change
 candidates=$(mktemp)
 for unit in "$@"; do
@@ -49,7 +54,7 @@ for kind in control data; do
       "$(echo "$old" | sed 's/^[[:space:]]*//')" "$(echo "$new" | sed 's/^[[:space:]]*//')" "test-$unit" >> "$table"
     next_id=$((next_id + 1))
     taken=$((taken + 1))
-  done < <(grep -P "\t$kind\$" "$candidates.new" | shuf --random-source=<(yes "$seed"))
+  done < <(grep -P "\t$kind\$" "$candidates.new" | shuf --random-source=<(random_bytes))
 done
 rm -f "$candidates" "$candidates.new"
 echo "draw: $(($(wc -l < "$table") - 1)) rows in $table"
