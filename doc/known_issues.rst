@@ -12,8 +12,6 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - CABAC macroblock layer in ``ntv_mbsyn``
-     - The engine ``ntv_cabac`` is finished, but the macroblock syntax that drives it is not. CABAC slices end as bad slices with no macroblocks, so their pictures are concealed. Test case ``mbsyn-cabac-streams`` fails and is listed in ``dv/xfail.txt``.
    * - B direct prediction (B_Skip, B_Direct_16x16, direct 8x8) and the co-located read
      - ``ntv_mvp`` gives such macroblocks no motion, so ``ntv_inter`` waits for windows that never come until the back end watchdog abandons the picture. A B stream with direct macroblocks therefore ends TIMEOUT. This is a hang that the watchdog bounds.
    * - Explicit and implicit weighted prediction in ``ntv_inter``
@@ -36,8 +34,14 @@ Failing test cases
 
    * - Case
      - Reason
-   * - ``mbsyn-cabac-streams``
-     - The CABAC macroblock layer is not built.
+   * - ``mbsyn-damaged_qcif_high_cabac_slices_cut``
+     - ``ntv_mbsyn`` ends a CABAC slice that is cut short one macroblock earlier than the reference model, which checks for a read past the end only after each residual block and at end_of_slice_flag. The specification must say which macroblock fails when end_of_slice_flag itself reads past the end.
+   * - ``dpb.damaged.s1``, ``dpb.damaged.s2``
+     - The reference model counts macroblocks with error map values 2 and 3 in errmb and reports CONCEALED for them. ``interface.rst`` counts only concealed macroblocks, so the model is to change.
+   * - ``dpb.damaged_sps.s1``, ``dpb.damaged_sps.s2``
+     - As above, and the model applies a changed SPS before the next IDR picture, which H.264 7.4.1.2.1 forbids. The model also counts a data partition NAL unit as a bad slice where ``ntv_nal`` skips it; the specification does not say yet which is right.
+   * - ``make test-top-long`` cases with weighted prediction, B direct macroblocks or field pictures
+     - These features are not built (see above). The long set runs outside CI; its latest result is in the README.
 
 Targets
 -------
@@ -51,13 +55,17 @@ Targets
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
      - Not measured. It needs the CABAC macroblock layer and B direct modes at the top level. Unit figures are in ``doc/backend.rst`` and ``doc/pixel.rst``.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Measured at the unit level only, 1.92 bins per cycle on residual blocks typical of QP 16 (``make test-cabac``, case ``cabac_qp16_s1``). The stream-level figure needs the CABAC macroblock layer.
+     - The engine alone reaches 1.92 bins per cycle (``make test-cabac``, case ``cabac_qp16_s1``). No make target measures the stream-level figure yet. A hand run of the ``ntv_mbsyn`` testbench on four all-intra x264 pictures at QP 16 gave 1.73 (``mbsyn.rst``).
+   * - Front end time per macroblock
+     - In the same hand run, ``ntv_mbsyn`` needed 547 cycles per macroblock on the intra QP 16 stream, far over the 163-cycle budget. Residual decoding takes about 413 of them, and the other syntax elements are requested one bin at a time (about three cycles per bin) because the two-bin requests are not used yet.
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Measured at the unit level only (``make test-refc``): 1.12 (frame order) and 1.37 (field order) on a 1080p motion pattern.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not run. It needs concealment and the CABAC path at the top level.
    * - 320 MHz in ASAP7
-     - See ``doc/synthesis.rst`` for the units synthesized so far. Layout has not been run.
+     - First attempt, at the floorplan stage: ``ntv_mem``, ``ntv_host``, ``ntv_inter``, ``ntv_bectl`` and ``ntv_itq`` meet 3.125 ns; ``ntv_cabac`` misses by 122 ps on paths from its input ``window_count`` (``make synth-cabac``, see ``synthesis.rst``). The other units and the top have not been synthesized, and layout has not been run.
+   * - RAM wrappers for synthesis
+     - ``ntv_ram_sp`` and ``ntv_ram_1r1w`` are behavioural only, so the flow refuses every array over 4,096 bits and most units cannot be synthesized as they are. The mapping onto the platform's macros is not built. The shallow motion arrays of ``ntv_refc`` and ``ntv_dbf`` would need 28 macros each and should be flops, and the 65,536-bit CABAC context-init ROM needs splitting or a written exception.
 
 Weaknesses
 ----------
@@ -75,7 +83,15 @@ Weaknesses
    * - Flop arrays over 4,096 bits
      - The tags, pins and ages of ``ntv_refc`` (about 11 kbit) and the working DPB table of ``ntv_dpb`` (5,088 bits) are flops, because every lookup compares all entries at once. The saved per-context DPB tables are in ``ntv_ram_sp``.
    * - Modules over about 600 lines of logic
-     - ``ntv_mbsyn_mbctl`` (about 800), ``ntv_dpb`` (about 1,070), ``ntv_nal_ps``, ``ntv_nal_slice`` and ``ntv_nal_store`` (755 to 816).
+     - ``ntv_mbsyn_mbctl`` (1,103 lines), ``ntv_dpb`` (about 1,070), ``ntv_nal_ps``, ``ntv_nal_slice`` and ``ntv_nal_store`` (755 to 816).
+   * - errmb of ``ntv_dbf``
+     - ``ntv_dbf`` counts every macroblock whose error map value is not decoded in the errmb of ``ntv_picdone_if``, while the specification counts only concealed ones. ``ntv_dpb`` writes the descriptor and the PIC entry from its own count, so nothing visible is wrong yet.
+   * - Unpaired field
+     - A field whose second field never arrives writes only its own parity's lines and error-map rows; the other parity keeps what the slot held before.
+   * - Rows of the error map in field pairs
+     - A frame macroblock row maps to one field's row only, so the map cannot show that the other field's macroblock over the same area was concealed.
+   * - Mutant timeouts
+     - ``scripts/run_mutants.sh`` counts a test case that reports a failure as a kill. A case that a test script ends by its own wall-clock limit and reports as failed would also count; ``dv/host/run.sh`` has such a 300-second limit per case.
    * - Unusable parameter sets on ``ntv_fe_evt_if``
      - An unsupported tool is encoded as ``seq.usable`` 0 with a nonzero ``profile_idc``, not by a bit of its own.
    * - One pending SPS per context

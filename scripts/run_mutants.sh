@@ -23,6 +23,7 @@ if [ ! -f "$table" ] || [ ! -f "$units_file" ]; then
   exit 1
 fi
 mkdir -p "$work"
+work=$(cd "$work" && pwd)
 root=$(pwd)
 
 run_one() {
@@ -67,7 +68,9 @@ PY
     wait "$runner"
     status=$?
   fi
-  if [ $status -eq 124 ]; then
+  if [ ! -s "$copy.log" ]; then
+    echo "$id NORUN $file:$line ($test produced no output)"
+  elif [ $status -eq 124 ]; then
     echo "$id TIMEOUT $file:$line ($test)"
   elif [ $status -ne 0 ]; then
     echo "$id KILLED $file:$line ($test)"
