@@ -40,8 +40,14 @@ Failing test cases
      - The reference model counts macroblocks with error map values 2 and 3 in errmb and reports CONCEALED for them. ``interface.rst`` counts only concealed macroblocks, so the model is to change.
    * - ``dpb.damaged_sps.s1``, ``dpb.damaged_sps.s2``
      - As above, and the model applies a changed SPS before the next IDR picture, which H.264 7.4.1.2.1 forbids. The model also counts a data partition NAL unit as a bad slice where ``ntv_nal`` skips it; the specification does not say yet which is right.
-   * - ``make test-top-long`` cases with weighted prediction, B direct macroblocks or field pictures
-     - These features are not built (see above). The long set runs outside CI; its latest result is in the README.
+   * - ``make test-top-long``: ``gray_crop_high``, ``qcif_high_8x8_cqm``, ``qcif_high_8x8_jvt``, ``qcif_high_cavlc_qp6``, ``qcif_main_slices``, ``qcif_main_wp_pyramid``
+     - Explicit weighted prediction is not built in ``ntv_inter``.
+   * - ``make test-top-long``: ``qcif_main_refs_b``, ``qcif_high_cabac_b_wp``, ``qcif_high_cabac_slices``
+     - B direct macroblocks and implicit weights are not built.
+   * - ``make test-top-long``: ``written_fields``, ``written_b_fields``, ``written_field_marking``
+     - Field pictures are not built in ``ntv_dpb`` (the picture records say frame and the fields go to separate slots).
+   * - Mutants M12, M14, M21 and M22 survive
+     - Each needs a new test, listed with its reason in ``dv/mutants/known_survivors.txt``.
 
 Targets
 -------

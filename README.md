@@ -34,14 +34,19 @@ The block is under construction. The status below says what is built and measure
 
 | feature | status |
 |---|---|
-| Profiles | Constrained Baseline, Main and High, 8-bit 4:2:0 and 4:0:0 (planned) |
-| Entropy coding | CAVLC and CABAC (planned) |
-| Picture structures | frame, PAFF and MBAFF (planned) |
-| Contexts | 16 |
-| Throughput target | 1,958,400 macroblocks per second at 320 MHz (not yet measured) |
+| Command and completion rings, 16 contexts, AXI4-Lite registers, interrupt | built |
+| AXI4 master: 64 reads and 32 writes outstanding, write guard, error attribution | built |
+| NAL parsing, SPS and PPS store, slice headers with range checks | built |
+| CAVLC and CABAC macroblock layers, I, P and B slices, 8x8 transform, scaling matrices, I_PCM | built for frame pictures |
+| POC types 0 to 2, sliding window and MMCO, list initialization and modification, bumping | built for frame pictures |
+| Intra prediction, dequantization and inverse transforms, deblocking, tiled write-back, error map | built for frame and field pictures (not MBAFF) |
+| P motion vector prediction, reference cache, luma and chroma interpolation | built |
+| B direct modes, explicit and implicit weighted prediction | not built |
+| Field pictures (PAFF) and MBAFF in the front end and motion path | not built |
+| Concealment records and the back end concealment path | built, not yet tested at the top level |
 | Not supported | FMO, ASO, redundant pictures, High 10, 4:2:2, 4:4:4 |
 
-See `doc/known_issues.rst` for what is not built yet and what fails.
+The product is Constrained Baseline, Main and High in 8-bit 4:2:0 and 4:0:0 once the items above are built. See `doc/known_issues.rst` for what is not built yet and what fails.
 
 ## Repository
 
@@ -66,4 +71,17 @@ It runs `make lint` (Verilator `-Wall` and slang on the whole design), `make tes
 
 ## Measured results
 
-No target has been measured yet. Figures appear here with the make target that measured them.
+Every figure below names the make target that measured it. The targets of the requirements are in `doc/known_issues.rst` with their status.
+
+| what | result | measured by |
+|---|---|---|
+| QCIF CAVLC I and P stream (15 pictures) from the command ring to deblocked, tiled write-back | every ring word, every reconstructed macroblock, all motion and every output picture match the reference model and ffmpeg, also with write responses delayed per AXI ID | `make test-top` |
+| Every clean stream of `dv/tests/cases` through the whole decoder | 10 of 22 streams match; the others need weighted prediction, B direct modes or field pictures | `make test-top-long` |
+| Reference model against ffmpeg | bit-exact on every clean stream tried | `make test-model`, `make test-recon` |
+| CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.92 bins per cycle | `make test-cabac` (case `cabac_qp16_s1`) |
+| Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 1.12 (frame order), 1.37 (field order) | `make test-refc` |
+| Inter prediction, sixteen bi-predicted 4x4 partitions | 82 cycles per macroblock | `make test-inter` |
+| Planted faults | 26 of 30 killed; the 4 survivors are listed in `dv/mutants/known_survivors.txt` | `make mutants` |
+| Synthesis at 320 MHz, floorplan stage, slow corner | five units meet timing, `ntv_cabac` misses by 122 ps; see `doc/synthesis.rst` | `make synth-<unit>` |
+
+Per-stage cycle counts are in `doc/backend.rst`, `doc/pixel.rst`, `doc/mbsyn.rst` and `doc/cabac.rst`, each with the test that measured it.
