@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before design work by reviewers who had no part in it and who were given only the requirements and the plan. They worked concrete cases through it and reported faults they could show. A second reading of the plan added four more cases. Each case below changed the plan, except where the last column says otherwise. The last column names the test or run that covers the case, or says that it is not yet covered and why.
+The plan was reviewed before design work, with only the requirements and the plan as input. Concrete cases were worked through it, and only faults that could be shown with a failing case were kept. A second reading of the plan added four more cases. Each case below changed the plan, except where the last column says otherwise. The last column names the test or run that covers the case, or says that it is not yet covered and why.
 
 Findings
 --------

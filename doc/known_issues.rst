@@ -104,5 +104,7 @@ Weaknesses
      - A second SPS id received with other content while one is already pending replaces it.
    * - ``cabac_zero_word`` padding
      - Padding longer than 64 zero bits can reach ``ntv_mbsyn`` with the zeros still attached.
+   * - Repeated tables
+     - The 8x8 zig-zag scan is written out in both ``ntv_nal_pkg`` and ``ntv_mbsyn_pkg``; it should move to ``ntv_pkg``.
    * - Testbench C++ at -O0
      - ``dv/intra``, ``dv/itq`` and ``dv/dbf`` compile the generated C++ at -O0 because -O1 took minutes to build. Each case still runs in about a second.
