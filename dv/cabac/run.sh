@@ -62,6 +62,32 @@ for entry in "${cases[@]}"; do
   fi
 done
 
+# Run the two-bin step properties of the formal proof as concurrent SVA
+echo "cabac: building the step properties in $build/step"
+if verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
+  -f rtl/ntv_pkg.f rtl/cabac/ntv_cabac_pkg.sv rtl/cabac/ntv_cabac_step.sv \
+  rtl/cabac/ntv_cabac_bypass.sv formal/cabac/ntv_cabac_bin_ref.sv \
+  formal/cabac/ntv_cabac_step_formal.sv dv/cabac/tb_cabac_step.sv \
+  --top-module tb_cabac_step --Mdir "$build/step" -o tb_cabac_step >"$build/step_build.log" 2>&1; then
+  for seed in 1 2; do
+    name="cabac_step_sva_s$seed"
+    echo "cabac: running $name"
+    if timeout 300 "$build/step/tb_cabac_step" "+seed=$seed" >"$build/$name.log" 2>&1 &&
+      grep -q "tb_cabac_step: PASS" "$build/$name.log"; then
+      echo "cabac: $name passed"
+      passed=$((passed + 1))
+    else
+      grep -E "Assertion|%Error" "$build/$name.log" | head -n 5
+      echo "cabac: $name failed"
+      failed=$((failed + 1))
+    fi
+  done
+else
+  tail -n 20 "$build/step_build.log"
+  echo "cabac: step properties build failed"
+  failed=$((failed + 1))
+fi
+
 if [ "${known:-0}" -gt 0 ]; then echo "${known} known issues failed as listed"; fi
 
 echo "$passed passed, $failed failed"

@@ -2,6 +2,7 @@
 module ntv_cabac_step_formal
   import ntv_cabac_pkg::*;
 (
+    input logic clk,
     input range_t range,
     input range_t offset,
     input logic [15:0] bits,
@@ -132,21 +133,32 @@ module ntv_cabac_step_formal
   assign legal = (range >= 9'd256) && (range <= 9'd510) && (offset < range) &&
       (ctx0.state <= 6'd62) && (ctx1_if0.state <= 6'd62) && (ctx1_if1.state <= 6'd62);
 
-  always_comb begin
-    assume (legal);
-    assert (bin0 == ref_bin0);
-    assert (two == ref_two);
-    assert (!two || (bin1 == ref_bin1));
-    assert (byp == ref_byp);
-    assert (!byp || (byp_bin == ref_byp_bin));
-    assert (range_next == ref_range);
-    assert (offset_next == ref_offset);
-    assert (used == ref_used);
-    assert (range_next >= 9'd256);
-    assert (offset_next < range_next);
-    for (int lane = 0; lane < 4; lane++) begin
-      assert (byp_offsets[lane] < range);
-    end
-  end
+  // Same outcome as two single-bin steps, and legal state after the step
+  a_legal :
+  assume property (@(posedge clk) legal);
+  a_bin0 :
+  assert property (@(posedge clk) bin0 == ref_bin0);
+  a_two :
+  assert property (@(posedge clk) two == ref_two);
+  a_bin1 :
+  assert property (@(posedge clk) !two || (bin1 == ref_bin1));
+  a_byp :
+  assert property (@(posedge clk) byp == ref_byp);
+  a_byp_bin :
+  assert property (@(posedge clk) !byp || (byp_bin == ref_byp_bin));
+  a_range :
+  assert property (@(posedge clk) range_next == ref_range);
+  a_offset :
+  assert property (@(posedge clk) offset_next == ref_offset);
+  a_used :
+  assert property (@(posedge clk) used == ref_used);
+  a_range_floor :
+  assert property (@(posedge clk) range_next >= 9'd256);
+  a_offset_below :
+  assert property (@(posedge clk) offset_next < range_next);
+  a_bypass_offsets :
+  assert property (@(posedge clk)
+    (byp_offsets[0] < range) && (byp_offsets[1] < range) &&
+    (byp_offsets[2] < range) && (byp_offsets[3] < range));
 
 endmodule
