@@ -695,6 +695,82 @@ module ntv_top_tb;
     end
   end
 
+  // Measure the cycles each back end stage holds a macroblock, from the pulse to its ready
+  localparam int STAGES = 5;
+  localparam string STAGE_NAMES[STAGES] = '{"mvp", "itq", "inter", "intra", "dbf"};
+  localparam int STAGE_STEPS[STAGES] = '{1, 3, 4, 5, 6};
+  longint stage_cycles[STAGES];
+  longint stage_mbs[STAGES];
+  int stage_count[STAGES];
+  bit stage_busy[STAGES];
+  longint pulse_cycles = 0;
+  longint pulse_mbs = 0;
+  longint last_pulse = -1;
+
+  function automatic bit stage_ready(int stage);
+    case (stage)
+      0: return u_dut.sync.mvp_ready;
+      1: return u_dut.sync.itq_ready;
+      2: return u_dut.sync.inter_ready;
+      3: return u_dut.sync.intra_ready;
+      default: return u_dut.sync.dbf_ready;
+    endcase
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < STAGES; stage++) stage_busy[stage] <= 0;
+      last_pulse <= -1;
+    end else begin
+      // Count the cycles of a held macroblock until the stage is ready again
+      for (int stage = 0; stage < STAGES; stage++) begin
+        if (stage_busy[stage]) begin
+          if (stage_ready(stage)) begin
+            stage_cycles[stage] += stage_count[stage];
+            stage_mbs[stage]++;
+            stage_busy[stage] <= 0;
+          end else begin
+            stage_count[stage]++;
+          end
+        end
+      end
+      if (pulse_seen) begin
+        for (int stage = 0; stage < STAGES; stage++) begin
+          if (u_dut.sync.step_valid[STAGE_STEPS[stage]]) begin
+            stage_busy[stage] <= 1;
+            stage_count[stage] = 1;
+          end
+        end
+      end
+      // Pulse spacing while the first step holds a macroblock
+      if (u_dut.sync.pulse) begin
+        if (last_pulse >= 0 && u_dut.sync.step_valid[0]) begin
+          pulse_cycles += longint'(cycle) - last_pulse;
+          pulse_mbs++;
+        end
+        last_pulse <= longint'(cycle);
+      end
+    end
+  end
+
+  function automatic void report_stage_cycles();
+    string line;
+    line = $sformatf(
+        "tb_top: back end cycles per macroblock: pulse spacing %0.1f",
+        pulse_mbs ? real'(pulse_cycles) / pulse_mbs : 0.0
+    );
+    for (int stage = 0; stage < STAGES; stage++)
+    line = {
+      line,
+      $sformatf(
+          ", %s %0.1f",
+          STAGE_NAMES[stage],
+          stage_mbs[stage] ? real'(stage_cycles[stage]) / stage_mbs[stage] : 0.0
+      )
+    };
+    $display("%s", line);
+  endfunction
+
   // Motion from ntv_mvp against the model's motion, keyed by picture serial and address
   typedef int motion_line_t[];
   motion_line_t model_motion[longint];
@@ -822,6 +898,7 @@ module ntv_top_tb;
       $display(
           "tb_top: %0d motion records compared, %0d differences", motion_compared, motion_mismatches
       );
+    report_stage_cycles();
     if (u_axi_mem.protocol_errors != 0)
       fail($sformatf("%0d AXI protocol errors", u_axi_mem.protocol_errors));
     if (drv_errors != 0) fail($sformatf("%0d completion ring errors", drv_errors));

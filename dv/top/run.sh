@@ -152,7 +152,7 @@ for entry in "${cases[@]}"; do
     "+verilator+seed+$seed" $args "${extra[@]}" "+stream=dv/tests/cases/$stream.264" \
     "+ffmpeg=$work/ffmpeg.yuv" "+width=$width" "+height=$height" "+model=$work/output_ctx2.yuv" \
     "${hooks[@]}" "+ring=$work/records_ctx2.bin" >"$log" 2>&1
-  grep -E "^tb_top: (ring|[0-9])" "$log" | sed "s/^/top: $name: /"
+  grep -E "^tb_top: (ring|[0-9]|back end)" "$log" | sed "s/^/top: $name: /"
   if grep -q "RESULT: PASS" "$log"; then
     result "$name" 1
   else
