@@ -59,7 +59,7 @@ Targets
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
-     - Not measured. It needs the CABAC macroblock layer and B direct modes at the top level. Unit figures are in ``doc/backend.rst`` and ``doc/pixel.rst``.
+     - Not measured on the target streams, which need B direct modes and weighted prediction. Every top-level test prints the cycles per macroblock of each stage. On the QCIF CAVLC I and P stream (``make test-top``) the pulses come 94.5 cycles apart, and 139.4 with write responses delayed per AXI ID, with ``ntv_dbf`` the slowest stage (99.5 and 149.3), so ``ntv_dbf`` is the first stage to speed up.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
      - The engine alone reaches 1.92 bins per cycle (``make test-cabac``, case ``cabac_qp16_s1``). No make target measures the stream-level figure yet. A hand run of the ``ntv_mbsyn`` testbench on four all-intra x264 pictures at QP 16 gave 1.73 (``mbsyn.rst``).
    * - Front end time per macroblock

@@ -77,6 +77,7 @@ Every figure below names the make target that measured it. The targets of the re
 |---|---|---|
 | QCIF CAVLC I and P stream (15 pictures) from the command ring to deblocked, tiled write-back | every ring word, every reconstructed macroblock, all motion and every output picture match the reference model and ffmpeg, also with write responses delayed per AXI ID | `make test-top` |
 | Every clean stream of `dv/tests/cases` through the whole decoder | 10 of 22 streams match; the others need weighted prediction, B direct modes or field pictures | `make test-top-long` |
+| Back end cycles per macroblock on the QCIF CAVLC I and P stream | 94.5 between pulses, slowest stage `ntv_dbf` at 99.5 (`top.qcif_ip`); 139.4 and 149.3 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried | `make test-model`, `make test-recon` |
 | CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.92 bins per cycle | `make test-cabac` (case `cabac_qp16_s1`) |
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 1.12 (frame order), 1.37 (field order) | `make test-refc` |
