@@ -111,7 +111,9 @@ while read -r id verdict rest; do
       ;;
   esac
 done < "$results"
-echo "mutants: $killed passed, $((total - killed)) failed"
+listed=$((total - killed - bad))
+if [ "$listed" -gt 0 ]; then echo "mutants: $listed survivors listed as known issues or waived"; fi
+echo "mutants: $killed passed, $bad failed"
 if [ "$total" -eq 0 ]; then
   echo "mutants: no mutant ran" >&2
   exit 1
