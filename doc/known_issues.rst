@@ -104,6 +104,8 @@ Weaknesses
      - A second SPS id received with other content while one is already pending replaces it.
    * - ``cabac_zero_word`` padding
      - Padding longer than 64 zero bits can reach ``ntv_mbsyn`` with the zeros still attached.
+   * - CI time
+     - ``.ci/run`` took 16 minutes on 8 cores, over the ten-minute aim: about 4 minutes of tests run in parallel, 6 minutes of mutants and the package installation. On 2 cores it will take several times longer.
    * - Repeated tables
      - The 8x8 zig-zag scan is written out in both ``ntv_nal_pkg`` and ``ntv_mbsyn_pkg``; it should move to ``ntv_pkg``.
    * - Testbench C++ at -O0
