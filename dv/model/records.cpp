@@ -153,6 +153,8 @@ Record pack_slice(const SliceRec& r) {
   p.put(3, r.chroma_log2_denom);
   p.put(6, r.num_ref_l0);
   p.put(6, r.num_ref_l1);
+  p.put(16, r.end_mb);
+  p.put(1, r.end_mb_valid);
 
   // Scaling words 1 to 7
   for (unsigned list = 0; list < 6; list++)
@@ -210,6 +212,8 @@ bool unpack_slice(const Record& rec, SliceRec& r) {
   r.chroma_log2_denom = uint8_t(u.get(3));
   r.num_ref_l0 = uint8_t(u.get(6));
   r.num_ref_l1 = uint8_t(u.get(6));
+  r.end_mb = uint16_t(u.get(16));
+  r.end_mb_valid = u.get(1);
 
   // Scaling words 1 to 7
   for (unsigned list = 0; list < 6; list++)

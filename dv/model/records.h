@@ -209,6 +209,8 @@ struct SliceRec {
   uint8_t chroma_log2_denom = 0;
   uint8_t num_ref_l0 = 0;
   uint8_t num_ref_l1 = 0;
+  uint16_t end_mb = 0;
+  bool end_mb_valid = false;
 
   // Lists 0-5 are 4x4 (Intra Y, Cb, Cr, Inter Y, Cb, Cr), raster order
   std::array<std::array<uint8_t, 16>, 6> scaling4{};

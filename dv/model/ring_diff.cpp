@@ -81,6 +81,8 @@ Fields fields(const Record& rec) {
       add(f, "chroma_log2_denom", r.chroma_log2_denom);
       add(f, "num_ref_l0", r.num_ref_l0);
       add(f, "num_ref_l1", r.num_ref_l1);
+      add(f, "end_mb", r.end_mb);
+      add(f, "end_mb_valid", r.end_mb_valid);
       for (unsigned l = 0; l < 6; l++)
         for (unsigned i = 0; i < 16; i++) add(f, "scaling4[" + std::to_string(l) + "][" + std::to_string(i) + "]", r.scaling4[l][i]);
       for (unsigned l = 0; l < 2; l++)

@@ -317,7 +317,9 @@ package ntv_pkg;
 
   // Slice record word 0
   typedef struct packed {
-    logic [116:0] reserved;
+    logic [99:0] reserved;
+    logic end_mb_valid;  // next slice of the same picture found ahead
+    mb_addr_t end_mb;  // its first macroblock address, in CurrMbAddr units
     logic [5:0] num_ref_l1;  // active entries, 0 to 32
     logic [5:0] num_ref_l0;
     logic [2:0] chroma_log2_denom;
