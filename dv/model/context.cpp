@@ -860,7 +860,8 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
 
   // Field slices with memory_management_control_operation 5 are not modelled
   bool field_limit = sh.field_pic && sh.has_mmco5();
-  if (field_limit || sh.first_mb < pic_.covered_end || &store_.sps[pps.sps_id] != pic_.sps) {
+  unsigned first_addr = sh.first_mb * (sh.mbaff(sps) ? 2 : 1);
+  if (field_limit || first_addr < pic_.covered_end || &store_.sps[pps.sps_id] != pic_.sps) {
     log(field_limit ? "slice: this field slice is not supported by the model" : "slice: overlaps an earlier slice");
     if (field_limit) job_unsupported_slices_++;
     job_bad_slices_++;
@@ -868,7 +869,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
     job_concealed_ = true;
     return;
   }
-  if (sh.first_mb > pic_.covered_end) conceal_run(pic_.covered_end, sh.first_mb);
+  if (first_addr > pic_.covered_end) conceal_run(pic_.covered_end, first_addr);
 
   // Reference lists
   SliceRec rec;
@@ -918,7 +919,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
 
   // Slice record
   rec.slice_num = uint16_t(pic_.slices - 1);
-  rec.first_mb = uint16_t(sh.first_mb);
+  rec.first_mb = uint16_t(first_addr);
   rec.slice_type = uint8_t(sh.slice_type);
   rec.structure = sh.field_pic ? (sh.bottom_field ? FIELD_BOTTOM : FIELD_TOP) : FIELD_FRAME;
   rec.mbaff = sh.mbaff(sps);
@@ -987,7 +988,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
     full << "ctx=" << ctx_ << " pic=" << pic_.serial << " " << line;
     if (sink_.mb_line) sink_.mb_line(full.str());
   });
-  pic_.covered_end = sh.first_mb + outcome.mb_count;
+  pic_.covered_end = first_addr + outcome.mb_count;
   if (sink_.bins && pps.entropy_coding_mode)
     sink_.bins("end bins=" + std::to_string(outcome.bins) + " residual_bins=" + std::to_string(outcome.residual_bins));
   if (outcome.bad) {

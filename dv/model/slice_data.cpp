@@ -99,6 +99,13 @@ struct BlockRef {
   unsigned blk;
 };
 
+// Neighbouring location, 6.4.12; addr is -1 when not available
+struct Location {
+  int addr;
+  int x;
+  int y;
+};
+
 bool uses_list(unsigned pred, unsigned list) {
   if (pred == PRED_BI) return true;
   return pred == (list ? PRED_L1 : PRED_L0);
@@ -136,6 +143,17 @@ class MacroblockDecoder {
   unsigned coded_block_condition(unsigned cat, unsigned plane, unsigned blk, bool left) const;
   BlockRef luma_neighbor(unsigned blk, bool left) const;
   BlockRef chroma_neighbor(unsigned blk, bool left) const;
+  Location locate(int x, int y, int max_w, int max_h) const;
+  int pair_neighbor(int dx, int dy) const;
+  bool infer_field() const;
+  bool read_field_flag();
+  void set_field(bool field);
+  // Field macroblocks of an MBAFF frame address each field of a list entry, 7.4.5.1
+  unsigned field_refs(unsigned list) const { return header_.num_ref_idx_active[list] * (mb_field_ ? 2 : 1); }
+  const MbInfo& mb_at(int addr) const { return addr == int(addr_) ? info_ : mbs_[addr]; }
+  SliceOutcome run_mbaff(const std::function<void(const MbRec&, const std::string&)>& emit);
+  void hold_or_emit(const std::function<void(const MbRec&, const std::string&)>& emit, const char* type_name);
+  void release_top(const std::function<void(const MbRec&, const std::string&)>& emit);
   void fill_motion(unsigned list, const uint8_t* blocks, unsigned count, int ref, Mv mvd);
   unsigned decision(unsigned ctx) { return unsigned(engine_.decision(ctx)); }
 
@@ -172,10 +190,19 @@ class MacroblockDecoder {
   CabacEngine engine_;
   bool prev_qp_delta_nonzero_ = false;
   uint64_t residual_bins_ = 0;
+  bool mbaff_ = false;
+  bool mb_field_ = false;
+  bool holding_top_ = false;
+  MbRec held_rec_;
+  std::string held_line_;
+  unsigned emitted_ = 0;
   const char* element_ = "";
 };
 
-int MacroblockDecoder::neighbor_mb(int dx, int dy) const { return neighbor_mb_at(addr_, dx, dy); }
+int MacroblockDecoder::neighbor_mb(int dx, int dy) const {
+  if (mbaff_) return locate(dx, dy, 16, 16).addr;
+  return neighbor_mb_at(addr_, dx, dy);
+}
 
 int MacroblockDecoder::neighbor_mb_at(unsigned current, int dx, int dy) const {
   int x = int(current % context_.width_mbs) + dx;
@@ -188,22 +215,161 @@ int MacroblockDecoder::neighbor_mb_at(unsigned current, int dx, int dy) const {
   return addr;
 }
 
+// Top macroblock of a neighbouring pair, 6.4.10, or -1
+int MacroblockDecoder::pair_neighbor(int dx, int dy) const {
+  unsigned pair = addr_ / 2;
+  int x = int(pair % context_.width_mbs) + dx;
+  int y = int(pair / context_.width_mbs) + dy;
+  if (x < 0 || y < 0 || x >= int(context_.width_mbs)) return -1;
+  int top = 2 * (y * int(context_.width_mbs) + x);
+  if (top >= int(addr_) - int(addr_ & 1)) return -1;
+  const MbInfo& n = mbs_[top];
+  if (!n.decoded || n.slice != context_.slice_index) return -1;
+  return top;
+}
+
+// Neighbouring luma or chroma location, 6.4.12.1 and Table 6-4 for MBAFF frames
+Location MacroblockDecoder::locate(int x, int y, int max_w, int max_h) const {
+  Location none{-1, 0, 0};
+  if (x >= 0 && x < max_w && y >= 0 && y < max_h) return Location{int(addr_), x, y};
+  if (y >= max_h || (x >= max_w && y >= 0)) return none;
+  int wrap_x = (x + max_w) % max_w;
+
+  // Frame and field pictures
+  if (!mbaff_) {
+    int dx = x < 0 ? -1 : (x >= max_w ? 1 : 0);
+    int dy = y < 0 ? -1 : 0;
+    int addr = neighbor_mb_at(addr_, dx, dy);
+    if (addr < 0) return none;
+    return Location{addr, wrap_x, (y + max_h) % max_h};
+  }
+
+  // Pairs of an MBAFF frame
+  bool top = (addr_ & 1) == 0;
+  bool frame = !mb_field_;
+  int addr = -1;
+  int ym = y;
+  if (x < 0 && y < 0) {
+    if (frame && top) {
+      int d = pair_neighbor(-1, -1);
+      if (d < 0) return none;
+      addr = d + 1;
+    } else if (frame) {
+      int a = pair_neighbor(-1, 0);
+      if (a < 0) return none;
+      if (mbs_[a].field) {
+        addr = a + 1;
+        ym = (y + max_h) >> 1;
+      } else {
+        addr = a;
+      }
+    } else {
+      int d = pair_neighbor(-1, -1);
+      if (d < 0) return none;
+      if (!top) {
+        addr = d + 1;
+      } else if (!mbs_[d].field) {
+        addr = d + 1;
+        ym = 2 * y;
+      } else {
+        addr = d;
+      }
+    }
+  } else if (x < 0) {
+    int a = pair_neighbor(-1, 0);
+    if (a < 0) return none;
+    bool a_field = mbs_[a].field;
+    if (frame) {
+      if (!a_field) {
+        addr = top ? a : a + 1;
+      } else {
+        addr = a + (y & 1);
+        ym = top ? y >> 1 : (y + max_h) >> 1;
+      }
+    } else if (!a_field) {
+      int row = 2 * y + (top ? 0 : 1);
+      addr = row < max_h ? a : a + 1;
+      ym = row < max_h ? row : row - max_h;
+    } else {
+      addr = top ? a : a + 1;
+    }
+  } else if (x < max_w) {
+    if (frame) {
+      if (top) {
+        int b = pair_neighbor(0, -1);
+        if (b < 0) return none;
+        addr = b + 1;
+      } else {
+        addr = int(addr_) - 1;
+      }
+    } else {
+      int b = pair_neighbor(0, -1);
+      if (b < 0) return none;
+      if (!top) {
+        addr = b + 1;
+      } else if (!mbs_[b].field) {
+        addr = b + 1;
+        ym = 2 * y;
+      } else {
+        addr = b;
+      }
+    }
+  } else {
+    if (frame && !top) return none;
+    int c = pair_neighbor(1, -1);
+    if (c < 0) return none;
+    if (frame || !top) {
+      addr = c + 1;
+    } else if (!mbs_[c].field) {
+      addr = c + 1;
+      ym = 2 * y;
+    } else {
+      addr = c;
+    }
+  }
+  return Location{addr, wrap_x, (ym + max_h) % max_h};
+}
+
 BlockRef MacroblockDecoder::luma_neighbor(unsigned blk, bool left) const {
-  int x = int(block_x(blk)) - (left ? 1 : 0);
-  int y = int(block_y(blk)) - (left ? 0 : 1);
-  if (x >= 0 && y >= 0) return BlockRef{&info_, block_index(unsigned(x), unsigned(y))};
-  int addr = neighbor_mb(left ? -1 : 0, left ? 0 : -1);
-  if (addr < 0) return BlockRef{nullptr, 0};
-  return BlockRef{&mbs_[addr], block_index(unsigned(x + 4) & 3, unsigned(y + 4) & 3)};
+  int x = int(block_x(blk)) * 4 - (left ? 1 : 0);
+  int y = int(block_y(blk)) * 4 - (left ? 0 : 1);
+  Location n = locate(x, y, 16, 16);
+  if (n.addr < 0) return BlockRef{nullptr, 0};
+  return BlockRef{&mb_at(n.addr), block_index(unsigned(n.x) / 4, unsigned(n.y) / 4)};
 }
 
 BlockRef MacroblockDecoder::chroma_neighbor(unsigned blk, bool left) const {
-  int x = int(blk & 1) - (left ? 1 : 0);
-  int y = int(blk >> 1) - (left ? 0 : 1);
-  if (x >= 0 && y >= 0) return BlockRef{&info_, unsigned(y) * 2 + unsigned(x)};
-  int addr = neighbor_mb(left ? -1 : 0, left ? 0 : -1);
-  if (addr < 0) return BlockRef{nullptr, 0};
-  return BlockRef{&mbs_[addr], (unsigned(y + 2) & 1) * 2 + (unsigned(x + 2) & 1)};
+  int x = int(blk & 1) * 4 - (left ? 1 : 0);
+  int y = int(blk >> 1) * 4 - (left ? 0 : 1);
+  Location n = locate(x, y, 8, 8);
+  if (n.addr < 0) return BlockRef{nullptr, 0};
+  return BlockRef{&mb_at(n.addr), unsigned(n.y / 4) * 2 + unsigned(n.x / 4)};
+}
+
+// Inferred mb_field_decoding_flag of a pair without the flag, 7.4.4
+bool MacroblockDecoder::infer_field() const {
+  int a = pair_neighbor(-1, 0);
+  if (a >= 0) return mbs_[a].field;
+  int b = pair_neighbor(0, -1);
+  if (b >= 0) return mbs_[b].field;
+  return false;
+}
+
+bool MacroblockDecoder::read_field_flag() {
+  element_ = "mb_field_decoding_flag";
+  if (!cabac_) return bits_.u(1) != 0;
+  int a = pair_neighbor(-1, 0);
+  int b = pair_neighbor(0, -1);
+  unsigned inc = unsigned(a >= 0 && mbs_[a].field) + unsigned(b >= 0 && mbs_[b].field);
+  return decision(70 + inc) != 0;
+}
+
+// Scans and CABAC context sets follow the macroblock's own field flag
+void MacroblockDecoder::set_field(bool field) {
+  mb_field_ = field;
+  field_ = header_.field_pic || field;
+  scan4_ = field_ ? kField4x4 : kZigzag4x4;
+  scan8_ = field_ ? kField8x8 : kZigzag8x8;
 }
 
 // Motion facts of the 4x4 blocks of one partition, for later CABAC contexts
@@ -287,7 +453,8 @@ unsigned MacroblockDecoder::read_ref_idx(unsigned list, unsigned blk, unsigned r
     v = bits_.te(refs - 1);
   } else {
     auto condition = [&](const BlockRef& n) {
-      return n.mb && !n.mb->skip && !n.mb->intra && !n.mb->direct[n.blk] && n.mb->ref_idx[list][n.blk] > 0;
+      int above = (mbaff_ && !mb_field_ && n.mb && n.mb->field) ? 1 : 0;
+      return n.mb && !n.mb->skip && !n.mb->intra && !n.mb->direct[n.blk] && n.mb->ref_idx[list][n.blk] > above;
     };
     unsigned inc = unsigned(condition(luma_neighbor(blk, true))) + 2 * unsigned(condition(luma_neighbor(blk, false)));
     v = 0;
@@ -311,7 +478,10 @@ int MacroblockDecoder::read_mvd(unsigned list, unsigned component, unsigned blk)
     auto magnitude = [&](const BlockRef& n) {
       if (!n.mb || n.mb->skip || n.mb->intra || n.mb->direct[n.blk]) return 0;
       const Mv& m = n.mb->mvd[list][n.blk];
-      return std::abs(component ? int(m.y) : int(m.x));
+      int value = std::abs(component ? int(m.y) : int(m.x));
+      if (component && mbaff_ && !mb_field_ && n.mb->field) value *= 2;
+      if (component && mbaff_ && mb_field_ && !n.mb->field) value /= 2;
+      return value;
     };
     int sum = magnitude(luma_neighbor(blk, true)) + magnitude(luma_neighbor(blk, false));
     unsigned base = component ? 47 : 40;
@@ -358,8 +528,9 @@ unsigned MacroblockDecoder::read_cbp(bool intra_nxn) {
         condition[k] = ((luma >> n8) & 1) ? 0 : 1;
         continue;
       }
-      int addr = left ? a : b;
-      unsigned n8 = left ? b8 + 1 : b8 + 2;
+      Location at = locate(int(b8 & 1) * 8 - (left ? 1 : 0), int(b8 >> 1) * 8 - (left ? 0 : 1), 16, 16);
+      int addr = at.addr;
+      unsigned n8 = unsigned(at.y / 8) * 2 + unsigned(at.x / 8);
       if (addr < 0 || mbs_[addr].pcm)
         condition[k] = 0;
       else if (!mbs_[addr].skip && ((mbs_[addr].cbp >> n8) & 1))
@@ -547,49 +718,24 @@ unsigned MacroblockDecoder::cabac_residual(unsigned cat, unsigned plane, unsigne
 
 // nC for a luma block, 9.2.1
 int MacroblockDecoder::luma_nc(unsigned blk) const {
-  unsigned x = block_x(blk);
-  unsigned y = block_y(blk);
-  int n[2];
-  bool available[2];
-  for (unsigned k = 0; k < 2; k++) {
-    int nx = int(x) - (k == 0 ? 1 : 0);
-    int ny = int(y) - (k == 1 ? 1 : 0);
-    if (nx >= 0 && ny >= 0) {
-      available[k] = true;
-      n[k] = info_.total_coeff[block_index(unsigned(nx), unsigned(ny))];
-    } else {
-      int addr = neighbor_mb(k == 0 ? -1 : 0, k == 1 ? -1 : 0);
-      available[k] = addr >= 0;
-      n[k] = available[k] ? mbs_[addr].total_coeff[block_index(unsigned(nx + 4) & 3, unsigned(ny + 4) & 3)] : 0;
-    }
-  }
-  if (available[0] && available[1]) return (n[0] + n[1] + 1) >> 1;
-  if (available[0]) return n[0];
-  if (available[1]) return n[1];
+  BlockRef left = luma_neighbor(blk, true);
+  BlockRef up = luma_neighbor(blk, false);
+  int a = left.mb ? left.mb->total_coeff[left.blk] : 0;
+  int b = up.mb ? up.mb->total_coeff[up.blk] : 0;
+  if (left.mb && up.mb) return (a + b + 1) >> 1;
+  if (left.mb) return a;
+  if (up.mb) return b;
   return 0;
 }
 
 int MacroblockDecoder::chroma_nc(unsigned plane, unsigned blk) const {
-  unsigned x = blk & 1;
-  unsigned y = blk >> 1;
-  int n[2];
-  bool available[2];
-  for (unsigned k = 0; k < 2; k++) {
-    int nx = int(x) - (k == 0 ? 1 : 0);
-    int ny = int(y) - (k == 1 ? 1 : 0);
-    if (nx >= 0 && ny >= 0) {
-      available[k] = true;
-      n[k] = info_.chroma_total_coeff[plane][unsigned(ny) * 2 + unsigned(nx)];
-    } else {
-      int addr = neighbor_mb(k == 0 ? -1 : 0, k == 1 ? -1 : 0);
-      available[k] = addr >= 0;
-      n[k] = available[k] ? mbs_[addr].chroma_total_coeff[plane][(unsigned(ny + 2) & 1) * 2 + (unsigned(nx + 2) & 1)]
-                          : 0;
-    }
-  }
-  if (available[0] && available[1]) return (n[0] + n[1] + 1) >> 1;
-  if (available[0]) return n[0];
-  if (available[1]) return n[1];
+  BlockRef left = chroma_neighbor(blk, true);
+  BlockRef up = chroma_neighbor(blk, false);
+  int a = left.mb ? left.mb->chroma_total_coeff[plane][left.blk] : 0;
+  int b = up.mb ? up.mb->chroma_total_coeff[plane][up.blk] : 0;
+  if (left.mb && up.mb) return (a + b + 1) >> 1;
+  if (left.mb) return a;
+  if (up.mb) return b;
   return 0;
 }
 
@@ -801,26 +947,21 @@ void MacroblockDecoder::intra_modes_nxn(const std::array<bool, 16>& prev, const 
                                         bool t8x8) {
   unsigned step = t8x8 ? 4 : 1;
   for (unsigned blk = 0; blk < 16; blk += step) {
-    unsigned x = block_x(blk);
-    unsigned y = block_y(blk);
     int mode[2];
     bool dc_only = false;
     for (unsigned k = 0; k < 2; k++) {
-      int nx = int(x) - (k == 0 ? 1 : 0);
-      int ny = int(y) - (k == 1 ? 1 : 0);
-      if (nx >= 0 && ny >= 0) {
-        mode[k] = info_.intra_modes[block_index(unsigned(nx), unsigned(ny))];
-        continue;
-      }
-      int addr = neighbor_mb(k == 0 ? -1 : 0, k == 1 ? -1 : 0);
-      if (addr < 0) {
+      BlockRef n = luma_neighbor(blk, k == 0);
+      if (!n.mb) {
         dc_only = true;
         mode[k] = 2;
         continue;
       }
-      const MbInfo& n = mbs_[addr];
-      if (!n.intra && pps_.constrained_intra_pred) dc_only = true;
-      mode[k] = n.intra_nxn ? n.intra_modes[block_index(unsigned(nx + 4) & 3, unsigned(ny + 4) & 3)] : 2;
+      if (n.mb == &info_) {
+        mode[k] = info_.intra_modes[n.blk];
+        continue;
+      }
+      if (!n.mb->intra && pps_.constrained_intra_pred) dc_only = true;
+      mode[k] = n.mb->intra_nxn ? n.mb->intra_modes[n.blk] : 2;
     }
     int predicted = dc_only ? 2 : std::min(mode[0], mode[1]);
     unsigned i = t8x8 ? blk / 4 : blk;
@@ -832,7 +973,7 @@ void MacroblockDecoder::intra_modes_nxn(const std::array<bool, 16>& prev, const 
 
 void MacroblockDecoder::inter_pred(const InterType& type) {
   unsigned parts = type.part == PART_16X16 ? 1 : 2;
-  unsigned refs[2] = {header_.num_ref_idx_active[0], header_.num_ref_idx_active[1]};
+  unsigned refs[2] = {field_refs(0), field_refs(1)};
   static const uint8_t first_block[3][2] = {{0, 0}, {0, 8}, {0, 4}};
   static const uint8_t part_blocks[3][2][16] = {
       {{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 13, 14, 15}, {}},
@@ -884,7 +1025,7 @@ void MacroblockDecoder::sub_mb_pred(bool ref0) {
       for (unsigned k = 0; k < 4; k++) info_.direct[i * 4 + k] = true;
   }
   static const uint8_t quarter[4] = {0, 1, 2, 3};
-  unsigned refs[2] = {header_.num_ref_idx_active[0], header_.num_ref_idx_active[1]};
+  unsigned refs[2] = {field_refs(0), field_refs(1)};
   for (unsigned list = 0; list < 2; list++)
     for (unsigned i = 0; i < 4; i++) {
       rec_.ref_idx[list][i] = 0;
@@ -929,6 +1070,11 @@ void MacroblockDecoder::begin_mb(unsigned addr) {
   rec_.mb_addr = uint16_t(addr);
   rec_.mb_x = uint8_t(addr % context_.width_mbs);
   rec_.mb_y = uint8_t(addr / context_.width_mbs);
+  if (mbaff_) {
+    rec_.mb_x = uint8_t((addr / 2) % context_.width_mbs);
+    rec_.mb_y = uint8_t((addr / 2) / context_.width_mbs * 2 + (addr & 1));
+    info_.field = mb_field_;
+  }
   rec_.field = field_;
   rec_.emap = EMAP_DECODED;
   for (auto& list : info_.ref_idx) list.fill(-1);
@@ -948,7 +1094,7 @@ void MacroblockDecoder::finish(const std::function<void(const MbRec&, const std:
                                                                                       : (rec_.part == PART_8X16 ? b8 & 1 : 0)];
         if (rec_.mb_class == MB_P_SKIP) pred = PRED_L0;
         if (pred == PRED_DIRECT || !uses_list(pred, list)) continue;
-        uint8_t e = context_.ref_emap[list][rec_.ref_idx[list][b8]];
+        uint8_t e = context_.ref_emap[list][rec_.ref_idx[list][b8] >> (mb_field_ ? 1 : 0)];
         if (e == EMAP_SUBSTITUTED || (e == EMAP_ERROR_REF && worst == EMAP_DECODED)) worst = e;
       }
     rec_.emap = worst;
@@ -966,6 +1112,7 @@ void MacroblockDecoder::finish(const std::function<void(const MbRec&, const std:
   line << "mb=" << rec_.mb_addr << " x=" << unsigned(rec_.mb_x) << " y=" << unsigned(rec_.mb_y) << " type=" << type_name
        << " class=" << unsigned(rec_.mb_class) << " qp=" << unsigned(rec_.qp) << " cbp=" << unsigned(rec_.cbp)
        << " t8x8=" << rec_.transform_8x8;
+  if (mbaff_) line << " field=" << unsigned(rec_.field);
   char hex[16];
   std::snprintf(hex, sizeof hex, "%04x", rec_.nonzero);
   line << " nz=" << hex;
@@ -987,7 +1134,28 @@ void MacroblockDecoder::finish(const std::function<void(const MbRec&, const std:
   }
   line << " coefs=" << rec_.coefs.size();
   for (const CoefPair& c : rec_.coefs) line << " " << unsigned(c.block) << ":" << unsigned(c.position) << "=" << c.level;
+
+  // Hold a skipped top macroblock until its pair's field flag is known
+  if (mbaff_ && (addr_ & 1) == 0 && info_.skip) {
+    holding_top_ = true;
+    held_rec_ = rec_;
+    held_line_ = line.str();
+    return;
+  }
+  if (holding_top_) release_top(emit);
   emit(rec_, line.str());
+  emitted_++;
+}
+
+// Emit the held top macroblock with the field flag of its bottom macroblock
+void MacroblockDecoder::release_top(const std::function<void(const MbRec&, const std::string&)>& emit) {
+  holding_top_ = false;
+  bool field = mbs_[held_rec_.mb_addr].field;
+  held_rec_.field = field;
+  std::size_t at = held_line_.find(" field=");
+  if (at != std::string::npos) held_line_[at + 7] = field ? '1' : '0';
+  emit(held_rec_, held_line_);
+  emitted_++;
 }
 
 void MacroblockDecoder::skip_mb() {
@@ -1129,7 +1297,6 @@ SliceOutcome MacroblockDecoder::run(const NalUnit& nal,
   unsigned pic_mbs = context_.width_mbs * context_.height_mbs;
   unsigned addr = header_.first_mb;
   try {
-    if (header_.mbaff(sps_)) throw SyntaxError("MBAFF is not supported by the model");
     bits_.seek(header_.data_bit_offset);
     bits_.set_ue_limit(16);
     cabac_ = pps_.entropy_coding_mode;
@@ -1143,6 +1310,10 @@ SliceOutcome MacroblockDecoder::run(const NalUnit& nal,
       engine_.init_contexts(int(header_.slice_type), int(header_.cabac_init_idc), header_.slice_qp);
       engine_.start(bits_.position());
       bits_ = BitReader(nal.rbsp.data(), nal.rbsp.size() * 8);
+    }
+    if (header_.mbaff(sps_)) {
+      mbaff_ = true;
+      return run_mbaff(emit);
     }
     bool more = true;
     while (more) {
@@ -1195,6 +1366,115 @@ SliceOutcome MacroblockDecoder::run(const NalUnit& nal,
     outcome.bad = true;
     outcome.error = e.what();
   }
+  outcome.bins = engine_.bins();
+  outcome.residual_bins = residual_bins_;
+  return outcome;
+}
+
+// Slice data of an MBAFF frame, 7.3.4: pairs in raster order, top macroblock first
+SliceOutcome MacroblockDecoder::run_mbaff(const std::function<void(const MbRec&, const std::string&)>& emit) {
+  SliceOutcome outcome;
+  outcome.first_mb = header_.first_mb * 2;
+  unsigned pic_mbs = context_.width_mbs * context_.height_mbs;
+  unsigned addr = header_.first_mb * 2;
+  bool inter_slice = header_.slice_type != 2;
+  const char* skip_name = header_.slice_type == 1 ? "B_Skip" : "P_Skip";
+  try {
+    bool more = true;
+    bool bottom_skip_known = false;
+    bool bottom_skip = false;
+    while (more) {
+      if (addr >= pic_mbs) throw SyntaxError("macroblock address past the end of the picture");
+      addr_ = addr;
+      bool top = (addr & 1) == 0;
+      if (top) set_field(infer_field());
+
+      // CAVLC skip run, which may end inside a pair
+      bool skipped_before = false;
+      if (!cabac_ && inter_slice) {
+        unsigned run = bits_.ue_max(pic_mbs - addr, "mb_skip_run");
+        skipped_before = run > 0;
+        for (unsigned i = 0; i < run; i++) {
+          addr_ = addr;
+          if ((addr & 1) == 0) set_field(infer_field());
+          begin_mb(addr);
+          skip_mb();
+          finish(emit, skip_name);
+          addr++;
+        }
+        if (run > 0 && !bits_.more_rbsp_data()) {
+          if (holding_top_) throw SyntaxError("slice ends inside a macroblock pair");
+          break;
+        }
+        if (addr >= pic_mbs) throw SyntaxError("macroblock address past the end of the picture");
+        addr_ = addr;
+        top = (addr & 1) == 0;
+        if (top && skipped_before) set_field(infer_field());
+      }
+
+      // CABAC skip flags; a skipped top macroblock reads its bottom's flag, and then the field flag
+      bool skip = false;
+      if (cabac_ && inter_slice) {
+        if (!top && bottom_skip_known) {
+          skip = bottom_skip;
+        } else {
+          int a = neighbor_mb(-1, 0);
+          int b = neighbor_mb(0, -1);
+          unsigned inc = unsigned(a >= 0 && !mbs_[a].skip) + unsigned(b >= 0 && !mbs_[b].skip);
+          element_ = "mb_skip_flag";
+          skip = decision((header_.slice_type == 1 ? 24 : 11) + inc) != 0;
+        }
+      }
+      bottom_skip_known = false;
+      begin_mb(addr);
+      if (skip) {
+        skip_mb();
+        finish(emit, skip_name);
+        if (top) {
+          addr_ = addr + 1;
+          int a = neighbor_mb(-1, 0);
+          int b = neighbor_mb(0, -1);
+          unsigned inc = unsigned(a >= 0 && !mbs_[a].skip) + unsigned(b >= 0 && !mbs_[b].skip);
+          element_ = "mb_skip_flag";
+          bottom_skip = decision((header_.slice_type == 1 ? 24 : 11) + inc) != 0;
+          bottom_skip_known = true;
+          if (!bottom_skip) {
+            set_field(read_field_flag());
+            mbs_[addr].field = mb_field_;
+          }
+        }
+      } else {
+        bool read_flag = top || (!cabac_ && skipped_before);
+        if (read_flag) {
+          set_field(read_field_flag());
+          if (!top) mbs_[addr - 1].field = mb_field_;
+          begin_mb(addr);
+        }
+        macroblock_layer();
+        finish(emit, finish_name_);
+      }
+      addr++;
+
+      // end_of_slice_flag follows the bottom macroblock only
+      if (cabac_) {
+        if (!top) {
+          element_ = "end_of_slice_flag";
+          more = !engine_.terminate();
+          if (engine_.overrun()) throw SyntaxError("read past the end of the slice data");
+        }
+      } else {
+        more = bits_.more_rbsp_data();
+        if (!more && (addr & 1)) throw SyntaxError("slice ends inside a macroblock pair");
+      }
+    }
+  } catch (const SyntaxError& e) {
+    outcome.bad = true;
+    outcome.error = e.what();
+  }
+
+  // A pair that fails in its bottom macroblock loses its held top macroblock as well
+  holding_top_ = false;
+  outcome.mb_count = emitted_;
   outcome.bins = engine_.bins();
   outcome.residual_bins = residual_bins_;
   return outcome;

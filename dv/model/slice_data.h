@@ -19,6 +19,7 @@ struct MbInfo {
   bool transform_8x8 = false;
   bool pcm = false;
   bool skip = false;
+  bool field = false;  // mb_field_decoding_flag of the pair in an MBAFF picture
   std::array<uint8_t, 16> intra_modes{};   // luma4x4BlkIdx order
   std::array<uint8_t, 16> total_coeff{};   // luma4x4BlkIdx order
   std::array<std::array<uint8_t, 4>, 2> chroma_total_coeff{};
