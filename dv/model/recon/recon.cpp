@@ -123,7 +123,8 @@ void Recon::picture(const PicRec& pic) {
   field_views_.clear();
   in_picture_ = true;
   last_qp_ = 0;
-  if (pic.mbaff) current_.errors.push_back("MBAFF pictures are not modeled yet");
+  mbaff_ = pic.mbaff;
+  mb_field_ = false;
 }
 
 void Recon::slice(const SliceRec& slice_rec) {
@@ -157,10 +158,15 @@ void Recon::macroblock(const MbRec& mb) {
 // Macroblock reconstruction
 
 void Recon::reconstruct(const MbRec& mb, int emap) {
+  if (mbaff_) {
+    reconstruct_pair_member(mb, emap);
+    return;
+  }
+  state_index_ = mb.mb_addr;
   int width = current_.pic.width_mbs;
   int mb_x = mb.mb_addr % width;
   int mb_y = mb.mb_addr / width;
-  MbState& state = current_.mbs[mb.mb_addr];
+  MbState& state = current_.mbs[state_index_];
   state = MbState();
   state.slice = slices_.empty() ? -1 : slices_.back().index;
   state.mb_class = mb.mb_class;
@@ -169,6 +175,7 @@ void Recon::reconstruct(const MbRec& mb, int emap) {
   state.intra = mb.mb_class <= MB_IPCM;
   state.pcm = mb.mb_class == MB_IPCM;
   state.qp = state.pcm ? 0 : mb.qp;
+  state.field = mbaff_ && mb_field_;
 
   // Luma coefficients mark their blocks for bS 2
   for (const CoefPair& pair : mb.coefs) {
@@ -204,8 +211,227 @@ void Recon::reconstruct(const MbRec& mb, int emap) {
   }
 
   state.decoded = true;
-  current_.emap[mb.mb_addr] = uint8_t(emap);
+  current_.emap[state_index_] = uint8_t(emap);
   last_qp_ = state.qp;
+}
+
+// Macroblocks of MBAFF frames
+
+// A field macroblock is reconstructed in a half-height view of its parity, where the neighbouring
+// samples of Table 6-4 sit at their geometric places, and its rows are then written back.
+void Recon::reconstruct_pair_member(const MbRec& mb, int emap) {
+  int width = current_.pic.width_mbs;
+  pair_ = mb.mb_addr / 2;
+  int mb_x = pair_ % width;
+  int mb_y = (pair_ / width) * 2 + (mb.mb_addr & 1);
+  bool field = emap != EMAP_CONCEALED && mb.field;
+  MbRec view = mb;
+  view.mb_addr = uint16_t(field ? (pair_ / width) * width + mb_x : mb_y * width + mb_x);
+  mb_field_ = field;
+
+  // Frame macroblocks work on the frame itself
+  int bottom = mb.mb_addr & 1;
+  int saved_height = height_mbs_;
+  bool saved_field = field_;
+  int saved_parity = parity_;
+  Frame frame_view;
+  if (field) {
+    frame_view.resize(width, current_.pic.height_mbs / 2);
+    for (int plane = 0; plane < 3; plane++) {
+      const Plane& source = plane == 0 ? current_.before_deblock.luma
+                                       : (plane == 1 ? current_.before_deblock.cb : current_.before_deblock.cr);
+      Plane& target = plane == 0 ? frame_view.luma : (plane == 1 ? frame_view.cb : frame_view.cr);
+      for (int y = 0; y < target.height; y++)
+        for (int x = 0; x < target.width; x++) target.at(x, y) = source.at(x, 2 * y + bottom);
+    }
+    std::swap(current_.before_deblock, frame_view);
+    height_mbs_ = current_.pic.height_mbs / 2;
+    field_ = true;
+    parity_ = bottom ? FIELD_BOTTOM : FIELD_TOP;
+  }
+
+  // The body below indexes its state by state_index_ and its samples by the view address
+  state_index_ = mb_y * width + mb_x;
+  int view_x = mb_x;
+  int view_y = field ? pair_ / width : mb_y;
+  MbState& state = current_.mbs[state_index_];
+  state = MbState();
+  state.slice = slices_.empty() ? -1 : slices_.back().index;
+  state.mb_class = view.mb_class;
+  state.transform_8x8 = view.mb_class == MB_I8X8 || (view.mb_class >= MB_INTER && view.transform_8x8);
+  state.emap = uint8_t(emap);
+  state.intra = view.mb_class <= MB_IPCM;
+  state.pcm = view.mb_class == MB_IPCM;
+  state.qp = state.pcm ? 0 : view.qp;
+  state.field = field;
+  for (const CoefPair& pair : view.coefs) {
+    if (pair.block >= 16 || pair.level == 0) continue;
+    if (state.transform_8x8) {
+      int first = (pair.block / 4) * 4;
+      for (int k = 0; k < 4; k++) state.nonzero |= uint16_t(1u << raster_of_block(first + k));
+    } else {
+      state.nonzero |= uint16_t(1u << raster_of_block(pair.block));
+    }
+  }
+  Frame& target = current_.before_deblock;
+  bool chroma = current_.pic.chroma_format != 0;
+  if (state.pcm) {
+    for (int i = 0; i < 256; i++) target.luma.at(view_x * 16 + i % 16, view_y * 16 + i / 16) = view.pcm[i];
+    if (chroma) {
+      for (int i = 0; i < 64; i++) {
+        target.cb.at(view_x * 8 + i % 8, view_y * 8 + i / 8) = view.pcm[256 + i];
+        target.cr.at(view_x * 8 + i % 8, view_y * 8 + i / 8) = view.pcm[320 + i];
+      }
+    }
+  } else if (state.intra) {
+    intra_luma(view, state);
+    if (chroma) {
+      intra_chroma(view);
+      chroma_residual(view, true);
+    }
+  } else {
+    inter_prediction(view, state);
+    luma_residual_inter(view);
+    if (chroma) chroma_residual(view, false);
+  }
+  state.decoded = true;
+  current_.emap[state_index_] = uint8_t(emap);
+  last_qp_ = state.qp;
+
+  // Write the field macroblock back into its rows of the frame
+  if (field) {
+    std::swap(current_.before_deblock, frame_view);
+    for (int plane = 0; plane < 3; plane++) {
+      int size = plane == 0 ? 16 : 8;
+      const Plane& source = plane == 0 ? frame_view.luma : (plane == 1 ? frame_view.cb : frame_view.cr);
+      Plane& frame_plane = plane == 0 ? current_.before_deblock.luma
+                                      : (plane == 1 ? current_.before_deblock.cb : current_.before_deblock.cr);
+      for (int y = 0; y < size; y++)
+        for (int x = 0; x < size; x++)
+          frame_plane.at(view_x * size + x, 2 * (view_y * size + y) + bottom) =
+              source.at(view_x * size + x, view_y * size + y);
+    }
+    height_mbs_ = saved_height;
+    field_ = saved_field;
+    parity_ = saved_parity;
+  }
+  mb_field_ = false;
+}
+
+// A pair before the current one in the same slice
+bool Recon::pair_usable(int pair) const {
+  if (pair < 0 || pair > pair_) return false;
+  int width = current_.pic.width_mbs;
+  const MbState& top = current_.mbs[(pair / width) * 2 * width + pair % width];
+  return top.decoded && !slices_.empty() && top.slice == slices_.back().index;
+}
+
+// Availability of a macroblock position of the current view (frame, or the field of the
+// current macroblock)
+bool Recon::mbaff_available(int view_x, int view_y, bool for_intra) const {
+  int width = current_.pic.width_mbs;
+  int rows = mb_field_ ? current_.pic.height_mbs / 2 : current_.pic.height_mbs;
+  if (view_x < 0 || view_y < 0 || view_x >= width || view_y >= rows) return false;
+  int pair_y = mb_field_ ? view_y : view_y / 2;
+  int pair = pair_y * width + view_x;
+  if (pair == pair_) {
+    // Only the top frame macroblock above a bottom frame macroblock
+    if (mb_field_ || (view_y & 1) != 0 || (state_index_ / width) % 2 == 0) return false;
+  } else if (pair > pair_ || !pair_usable(pair)) {
+    return false;
+  }
+  if (!for_intra || slices_.empty() || !slices_.back().rec.constrained_intra) return true;
+
+  // Constrained intra prediction: both macroblocks whose rows are used must be intra
+  const MbState& top = current_.mbs[pair_y * 2 * width + view_x];
+  const MbState& bottom = current_.mbs[(pair_y * 2 + 1) * width + view_x];
+  if (top.field == mb_field_ && !mb_field_) return (view_y & 1 ? bottom : top).intra;
+  if (top.field == mb_field_) return (parity_ == FIELD_BOTTOM ? bottom : top).intra;
+  return top.intra && bottom.intra;
+}
+
+// Neighbouring macroblock of a luma location of the current macroblock, Table 6-4; returns the
+// raster index of the macroblock and the 4x4 block, or -1
+int Recon::mbaff_locate(int x, int y, int& block_x, int& block_y) const {
+  int width = current_.pic.width_mbs;
+  bool top = (state_index_ / width) % 2 == 0;
+  bool frame = !mb_field_;
+  auto raster = [&](int pair, int bottom) { return ((pair / width) * 2 + bottom) * width + pair % width; };
+  auto field_pair = [&](int pair) { return current_.mbs[raster(pair, 0)].field; };
+  int pair_x = pair_ % width;
+  int pair_a = pair_x > 0 ? pair_ - 1 : -1;
+  int pair_b = pair_ - width;
+  int pair_c = pair_x + 1 < width ? pair_ - width + 1 : -1;
+  int pair_d = pair_x > 0 ? pair_ - width - 1 : -1;
+  if (!pair_usable(pair_a)) pair_a = -1;
+  if (!pair_usable(pair_b)) pair_b = -1;
+  if (!pair_usable(pair_c)) pair_c = -1;
+  if (!pair_usable(pair_d)) pair_d = -1;
+  int index = -1;
+  int ym = y;
+  if (x < 0 && y < 0) {
+    if (frame && top) {
+      if (pair_d < 0) return -1;
+      index = raster(pair_d, 1);
+    } else if (frame) {
+      if (pair_a < 0) return -1;
+      if (field_pair(pair_a)) {
+        index = raster(pair_a, 1);
+        ym = (y + 16) >> 1;
+      } else {
+        index = raster(pair_a, 0);
+      }
+    } else {
+      if (pair_d < 0) return -1;
+      if (!top || !field_pair(pair_d)) {
+        index = raster(pair_d, 1);
+        if (top) ym = 2 * y;
+      } else {
+        index = raster(pair_d, 0);
+      }
+    }
+  } else if (x < 0) {
+    if (pair_a < 0 || y >= 16) return -1;
+    bool a_field = field_pair(pair_a);
+    if (frame) {
+      if (!a_field) {
+        index = raster(pair_a, top ? 0 : 1);
+      } else {
+        index = raster(pair_a, y & 1);
+        ym = top ? y >> 1 : (y + 16) >> 1;
+      }
+    } else if (!a_field) {
+      int row = 2 * y + (top ? 0 : 1);
+      index = raster(pair_a, row < 16 ? 0 : 1);
+      ym = row < 16 ? row : row - 16;
+    } else {
+      index = raster(pair_a, top ? 0 : 1);
+    }
+  } else if (x < 16) {
+    if (y >= 0) return -1;
+    if (frame && !top) {
+      index = state_index_ - width;
+    } else {
+      if (pair_b < 0) return -1;
+      if (frame || !top || !field_pair(pair_b)) {
+        index = raster(pair_b, 1);
+        if (!frame && top) ym = 2 * y;
+      } else {
+        index = raster(pair_b, 0);
+      }
+    }
+  } else {
+    if (y >= 0 || (frame && !top) || pair_c < 0) return -1;
+    if (frame || !top || !field_pair(pair_c)) {
+      index = raster(pair_c, 1);
+      if (!frame && top) ym = 2 * y;
+    } else {
+      index = raster(pair_c, 0);
+    }
+  }
+  block_x = ((x + 16) % 16) / 4;
+  block_y = ((ym + 16) % 16) / 4;
+  return index;
 }
 
 void Recon::add_block(Plane& plane, int x0, int y0, int size, const int* pred,
@@ -216,6 +442,7 @@ void Recon::add_block(Plane& plane, int x0, int y0, int size, const int* pred,
 }
 
 bool Recon::mb_available(int mb_x, int mb_y, bool for_intra) const {
+  if (mbaff_) return mbaff_available(mb_x, mb_y, for_intra);
   int width = current_.pic.width_mbs;
   int height = height_mbs_;
   if (mb_x < 0 || mb_y < 0 || mb_x >= width || mb_y >= height) return false;
@@ -410,7 +637,7 @@ void Recon::luma_residual_inter(const MbRec& mb) {
   int base_y = (mb.mb_addr / width) * 16;
   Plane& luma = current_.before_deblock.luma;
   int qp = mb.qp;
-  if (current_.mbs[mb.mb_addr].transform_8x8) {
+  if (current_.mbs[state_index_].transform_8x8) {
     int coef8[4][64] = {};
     for (const CoefPair& pair : mb.coefs)
       if (pair.block < 16 && pair.position < 64) coef8[pair.block / 4][pair.position] = pair.level;
@@ -513,6 +740,27 @@ Recon::Neighbor Recon::neighbor_motion(int list, int x, int y, int mb_x, int mb_
     return neighbor;
   }
   if (x >= 16 && y >= 0) return neighbor;
+  if (mbaff_) {
+    int block_x = 0;
+    int block_y = 0;
+    int index = mbaff_locate(x, y, block_x, block_y);
+    if (index < 0) return neighbor;
+    const MbState& state = current_.mbs[index];
+    neighbor.available = true;
+    if (state.intra) return neighbor;
+    const BlockMotion& block = state.blocks[block_y * 4 + block_x];
+    neighbor.ref_idx = block.ref_idx[list];
+    if (neighbor.ref_idx < 0) return neighbor;
+    neighbor.mv = block.mv[list];
+    if (mb_field_ && !state.field) {
+      neighbor.mv.y = int16_t(neighbor.mv.y / 2);
+      neighbor.ref_idx *= 2;
+    } else if (!mb_field_ && state.field) {
+      neighbor.mv.y = int16_t(neighbor.mv.y * 2);
+      neighbor.ref_idx >>= 1;
+    }
+    return neighbor;
+  }
   int nx = mb_x + (x < 0 ? -1 : (x >= 16 ? 1 : 0));
   int ny = mb_y + (y < 0 ? -1 : 0);
   if (!mb_available(nx, ny, false)) return neighbor;
@@ -669,6 +917,14 @@ const RefEntry* Recon::reference_entry(int list, int ref_idx) const {
   if (concealing_) return (list == 0 && conceal_ref_.valid) ? &conceal_ref_ : nullptr;
   const SliceRec& slice_rec = slices_.back().rec;
   int count = list == 0 ? slice_rec.num_ref_l0 : slice_rec.num_ref_l1;
+  if (mbaff_ && mb_field_) {
+    if (ref_idx < 0 || ref_idx >= 2 * count || !slice_rec.list[list][ref_idx >> 1].valid) return nullptr;
+    RefEntry& entry = field_entry_[list];
+    entry = slice_rec.list[list][ref_idx >> 1];
+    bool same = (ref_idx & 1) == 0;
+    entry.parity = uint8_t((parity_ == FIELD_TOP) == same ? FIELD_TOP : FIELD_BOTTOM);
+    return &entry;
+  }
   if (ref_idx < 0 || ref_idx >= count || !slice_rec.list[list][ref_idx].valid) return nullptr;
   return &slice_rec.list[list][ref_idx];
 }
@@ -678,6 +934,11 @@ void Recon::direct_motion(int mb_x, int mb_y, int mask, std::array<BlockMotion, 
                           std::array<bool, 16>& done) {
   const SliceRec& slice_rec = slices_.back().rec;
   int mb_addr = mb_y * current_.pic.width_mbs + mb_x;
+  if (mbaff_) {
+    current_.errors.push_back("macroblock " + std::to_string(state_index_) +
+                              " uses direct prediction, which the model does not decode in MBAFF frames");
+    return;
+  }
   const RefEntry& col_entry = slice_rec.list[1][0];
   const std::vector<MbState>* col_motion = colocated_motion(col_entry);
   if (slice_rec.num_ref_l1 == 0 || !col_entry.valid || col_motion == nullptr ||
@@ -854,7 +1115,7 @@ void Recon::predict_partition(const Partition& part, int mb_x, int mb_y,
     if (explicit_weights) {
       for (int list = 0; list < 2; list++) {
         if (!used[list]) continue;
-        const WeightEntry& entry = slice_rec.weight[list][motion.ref_idx[list]];
+        const WeightEntry& entry = slice_rec.weight[list][motion.ref_idx[list] >> (mbaff_ && mb_field_ ? 1 : 0)];
         if (plane_index == 0 && entry.luma_flag) {
           weight[list] = entry.luma_weight;
           offset[list] = entry.luma_offset;
@@ -866,8 +1127,8 @@ void Recon::predict_partition(const Partition& part, int mb_x, int mb_y,
     }
     if (used[0] && used[1]) {
       if (implicit_weights) {
-        const RefEntry& ref0 = slice_rec.list[0][motion.ref_idx[0]];
-        const RefEntry& ref1 = slice_rec.list[1][motion.ref_idx[1]];
+        RefEntry ref0 = *reference_entry(0, motion.ref_idx[0]);
+        RefEntry ref1 = *reference_entry(1, motion.ref_idx[1]);
         int poc0 = picture_order(ref0);
         int poc1 = picture_order(ref1);
         int weight0 = 32;

@@ -53,6 +53,7 @@ struct MbState {
   int qp = 0;
   uint8_t mb_class = MB_P_SKIP;
   uint8_t emap = EMAP_DECODED;
+  bool field = false;  // field macroblock of an MBAFF frame
   uint16_t nonzero = 0;  // luma 4x4 blocks with coefficients, raster order
   std::array<BlockMotion, 16> blocks{};  // raster order of 4x4 blocks
 };
@@ -150,6 +151,12 @@ class Recon {
   int boundary_strength(const MbState& p, int p_block, const MbState& q,
                         int q_block, bool mb_edge, bool vertical) const;
 
+  // MBAFF frames
+  void reconstruct_pair_member(const MbRec& mb, int emap);
+  bool mbaff_available(int view_x, int view_y, bool for_intra) const;
+  int mbaff_locate(int x, int y, int& block_x, int& block_y) const;
+  bool pair_usable(int pair) const;
+
   // Field pictures
   const Frame* reference_frame(const RefEntry& entry);
   const std::vector<MbState>* colocated_motion(const RefEntry& entry) const;
@@ -165,6 +172,11 @@ class Recon {
   int height_mbs_ = 0;
   std::map<int, Frame> field_views_;
   std::map<int, std::vector<MbState>> field_motion_;
+  bool mbaff_ = false;
+  bool mb_field_ = false;
+  int state_index_ = 0;  // raster index of the macroblock being reconstructed
+  int pair_ = 0;         // its pair in an MBAFF frame
+  mutable std::array<RefEntry, 2> field_entry_{};
   bool concealing_ = false;
   RefEntry conceal_ref_;
   int last_qp_ = 0;
