@@ -1300,6 +1300,14 @@ const std::vector<MbState>* Recon::slot_motion(int slot) const {
 
 void Recon::deblock() {
   current_.after_deblock = current_.before_deblock;
+  if (mbaff_) {
+    bool saved_field = field_;
+    int pairs = current_.pic.width_mbs * current_.pic.height_mbs / 2;
+    for (int pair = 0; pair < pairs; pair++)
+      for (int bottom = 0; bottom < 2; bottom++) deblock_mbaff_mb(pair, bottom);
+    field_ = saved_field;
+    return;
+  }
   for (int mb_y = 0; mb_y < height_mbs_; mb_y++)
     for (int mb_x = 0; mb_x < current_.pic.width_mbs; mb_x++) deblock_mb(mb_x, mb_y);
 }
@@ -1428,6 +1436,174 @@ void Recon::deblock_mb(int mb_x, int mb_y) {
           }
         }
       }
+    }
+  }
+}
+
+// Deblocking of one macroblock of an MBAFF frame. A field macroblock filters the rows of its
+// parity, and every edge takes its p samples at their geometric places above or to the left, so
+// an edge between pairs of different kinds finds a different p macroblock on alternate lines.
+void Recon::deblock_mbaff_mb(int pair, int bottom) {
+  int width = current_.pic.width_mbs;
+  int pair_x = pair % width;
+  int pair_y = pair / width;
+  auto raster = [&](int p, int b) { return ((p / width) * 2 + b) * width + p % width; };
+  const MbState& q = current_.mbs[raster(pair, bottom)];
+  if (!q.decoded || q.slice < 0 || q.slice >= int(slices_.size())) return;
+  const SliceRec& slice_rec = slices_[q.slice].rec;
+  if (slice_rec.disable_deblocking == 1) return;
+  field_ = q.field;
+  auto usable = [&](int p) {
+    if (p < 0) return false;
+    const MbState& top = current_.mbs[raster(p, 0)];
+    return top.decoded && (slice_rec.disable_deblocking != 2 || top.slice == q.slice);
+  };
+  int offset_a = slice_rec.alpha_offset_div2 * 2;
+  int offset_b = slice_rec.beta_offset_div2 * 2;
+  bool chroma = current_.pic.chroma_format != 0;
+  Frame& frame = current_.after_deblock;
+  int step = q.field ? 2 : 1;
+  int luma_row0 = q.field ? pair_y * 32 + bottom : (pair_y * 2 + bottom) * 16;
+  int chroma_row0 = q.field ? pair_y * 16 + bottom : (pair_y * 2 + bottom) * 8;
+  int luma_col0 = pair_x * 16;
+  int chroma_col0 = pair_x * 8;
+  auto mixed_strength = [](const MbState& p, int p_block, const MbState& q_state, int q_block, bool vertical) {
+    if (p.intra || q_state.intra) return vertical ? 4 : 3;
+    if (((p.nonzero >> p_block) & 1) || ((q_state.nonzero >> q_block) & 1)) return 2;
+    return 1;
+  };
+
+  // Filter one line across an edge; vertical edges run along rows, horizontal ones along columns
+  auto filter_line = [&](Plane& plane, bool is_chroma, bool vertical, int x, int y, int y_step, int bs, int qp_p,
+                         int qp_q) {
+    if (bs == 0) return;
+    int samples[8];
+    for (int i = 0; i < 8; i++) {
+      int sx = vertical ? x - 4 + i : x;
+      int sy = vertical ? y : y + (i - 4) * y_step;
+      bool inside = !is_chroma || (i >= 2 && i < 6);
+      samples[i] = inside ? plane.at(sx, sy) : 0;
+    }
+    int line_bs[16] = {bs};
+    ntv_deblock_edge(is_chroma ? 1 : 0, line_bs, 1, qp_p, qp_q, offset_a, offset_b, samples);
+    for (int i = 0; i < 8; i++) {
+      if (is_chroma && (i < 2 || i >= 6)) continue;
+      int sx = vertical ? x - 4 + i : x;
+      int sy = vertical ? y : y + (i - 4) * y_step;
+      plane.at(sx, sy) = uint8_t(samples[i]);
+    }
+  };
+  auto chroma_qp = [&](int component, int qp) {
+    return ntv_chroma_qp(qp, component == 0 ? slice_rec.chroma_qp_offset : slice_rec.second_chroma_qp_offset);
+  };
+
+  // Left macroblock edge, one p macroblock per line
+  int pair_a = pair_x > 0 ? pair - 1 : -1;
+  if (usable(pair_a)) {
+    bool a_field = current_.mbs[raster(pair_a, 0)].field;
+    bool mixed = a_field != q.field;
+    const MbState* p_line[16];
+    int bs_line[16];
+    for (int line = 0; line < 16; line++) {
+      int row = luma_row0 + step * line - pair_y * 32;
+      int p_bottom = a_field ? (row & 1) : (row >= 16 ? 1 : 0);
+      int p_row = a_field ? row >> 1 : row % 16;
+      p_line[line] = &current_.mbs[raster(pair_a, p_bottom)];
+      int p_block = (p_row / 4) * 4 + 3;
+      int q_block = (line / 4) * 4;
+      bs_line[line] = mixed ? mixed_strength(*p_line[line], p_block, q, q_block, true)
+                            : boundary_strength(*p_line[line], p_block, q, q_block, true, true);
+      filter_line(frame.luma, false, true, luma_col0, luma_row0 + step * line, 1, bs_line[line], p_line[line]->qp,
+                  q.qp);
+    }
+    if (chroma) {
+      for (int component = 0; component < 2; component++) {
+        Plane& plane = component == 0 ? frame.cb : frame.cr;
+        for (int line = 0; line < 8; line++) {
+          int luma_line = mixed && !q.field ? 4 * (line >> 1) + (line & 1) : 2 * line;
+          filter_line(plane, true, true, chroma_col0, chroma_row0 + step * line, 1, bs_line[luma_line],
+                      chroma_qp(component, p_line[luma_line]->qp), chroma_qp(component, q.qp));
+        }
+      }
+    }
+  }
+
+  // Inner vertical edges
+  int strength[4][4] = {};
+  for (int edge = 1; edge < 4; edge++) {
+    if (q.transform_8x8 && (edge & 1)) continue;
+    for (int k = 0; k < 4; k++) strength[edge][k] = boundary_strength(q, k * 4 + edge - 1, q, k * 4 + edge, false, true);
+    for (int line = 0; line < 16; line++)
+      filter_line(frame.luma, false, true, luma_col0 + 4 * edge, luma_row0 + step * line, 1, strength[edge][line / 4],
+                  q.qp, q.qp);
+    if (!chroma || edge != 2) continue;
+    for (int component = 0; component < 2; component++) {
+      Plane& plane = component == 0 ? frame.cb : frame.cr;
+      for (int line = 0; line < 8; line++)
+        filter_line(plane, true, true, chroma_col0 + 4, chroma_row0 + step * line, 1, strength[2][line / 2],
+                    chroma_qp(component, q.qp), chroma_qp(component, q.qp));
+    }
+  }
+
+  // Top macroblock edge
+  int pair_b = pair_y > 0 ? pair - width : -1;
+  bool b_field = usable(pair_b) && current_.mbs[raster(pair_b, 0)].field;
+  if (!q.field && bottom == 0 && usable(pair_b) && b_field) {
+    // A frame macroblock under a field pair filters its top edge once per field
+    for (int parity = 0; parity < 2; parity++) {
+      const MbState& p = current_.mbs[raster(pair_b, parity)];
+      int bs[4];
+      for (int k = 0; k < 4; k++) bs[k] = mixed_strength(p, 12 + k, q, k, false);
+      for (int column = 0; column < 16; column++)
+        filter_line(frame.luma, false, false, luma_col0 + column, luma_row0 + parity, 2, bs[column / 4], p.qp, q.qp);
+      if (!chroma) continue;
+      for (int component = 0; component < 2; component++) {
+        Plane& plane = component == 0 ? frame.cb : frame.cr;
+        for (int column = 0; column < 8; column++)
+          filter_line(plane, true, false, chroma_col0 + column, chroma_row0 + parity, 2, bs[column / 2],
+                      chroma_qp(component, p.qp), chroma_qp(component, q.qp));
+      }
+    }
+  } else {
+    const MbState* p = nullptr;
+    bool mixed = false;
+    if (!q.field && bottom == 1) {
+      p = &current_.mbs[raster(pair, 0)];
+    } else if (usable(pair_b)) {
+      p = &current_.mbs[raster(pair_b, q.field && bottom == 0 && b_field ? 0 : 1)];
+      mixed = b_field != q.field;
+    }
+    if (p != nullptr) {
+      int bs[4];
+      for (int k = 0; k < 4; k++)
+        bs[k] = mixed ? mixed_strength(*p, 12 + k, q, k, false) : boundary_strength(*p, 12 + k, q, k, true, false);
+      for (int column = 0; column < 16; column++)
+        filter_line(frame.luma, false, false, luma_col0 + column, luma_row0, step, bs[column / 4], p->qp, q.qp);
+      if (chroma) {
+        for (int component = 0; component < 2; component++) {
+          Plane& plane = component == 0 ? frame.cb : frame.cr;
+          for (int column = 0; column < 8; column++)
+            filter_line(plane, true, false, chroma_col0 + column, chroma_row0, step, bs[column / 2],
+                        chroma_qp(component, p->qp), chroma_qp(component, q.qp));
+        }
+      }
+    }
+  }
+
+  // Inner horizontal edges
+  for (int edge = 1; edge < 4; edge++) {
+    if (q.transform_8x8 && (edge & 1)) continue;
+    int bs[4];
+    for (int k = 0; k < 4; k++) bs[k] = boundary_strength(q, (edge - 1) * 4 + k, q, edge * 4 + k, false, false);
+    for (int column = 0; column < 16; column++)
+      filter_line(frame.luma, false, false, luma_col0 + column, luma_row0 + step * 4 * edge, step, bs[column / 4],
+                  q.qp, q.qp);
+    if (!chroma || edge != 2) continue;
+    for (int component = 0; component < 2; component++) {
+      Plane& plane = component == 0 ? frame.cb : frame.cr;
+      for (int column = 0; column < 8; column++)
+        filter_line(plane, true, false, chroma_col0 + column, chroma_row0 + step * 4, step, bs[column / 2],
+                    chroma_qp(component, q.qp), chroma_qp(component, q.qp));
     }
   }
 }

@@ -148,6 +148,7 @@ class Recon {
   // Deblocking
   void deblock();
   void deblock_mb(int mb_x, int mb_y);
+  void deblock_mbaff_mb(int pair, int bottom);
   int boundary_strength(const MbState& p, int p_block, const MbState& q,
                         int q_block, bool mb_edge, bool vertical) const;
 
