@@ -318,6 +318,156 @@ void Recon::reconstruct_pair_member(const MbRec& mb, int emap) {
   mb_field_ = false;
 }
 
+// Direct prediction of a macroblock of an MBAFF frame (8.4.1.2). The co-located macroblock and
+// its block rows follow Table 8-6 and the vertical vector is scaled between frame and field
+// macroblocks. Every interlaced stream has direct_8x8_inference_flag set, so the corner blocks
+// of the 8x8 quadrants are used.
+void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMotion, 16>& motion,
+                                std::array<bool, 16>& done) {
+  const SliceRec& slice_rec = slices_.back().rec;
+  int width = current_.pic.width_mbs;
+  const RefEntry& col_entry = slice_rec.list[1][0];
+  const std::vector<MbState>* col_motion = slot_motion(col_entry.slot);
+  if (slice_rec.num_ref_l1 == 0 || !col_entry.valid || col_motion == nullptr ||
+      col_motion->size() != current_.mbs.size()) {
+    current_.errors.push_back("macroblock " + std::to_string(state_index_) +
+                              " has no co-located frame for direct prediction");
+    return;
+  }
+  int raster_y = state_index_ / width;
+  int raster_x = state_index_ % width;
+  bool col_field = (*col_motion)[state_index_].field;
+
+  // Field of a field co-located pair nearest in order to a frame macroblock
+  int cur_poc = current_poc();
+  int col_parity =
+      std::abs(int(col_entry.poc_top) - cur_poc) >= std::abs(int(col_entry.poc_bottom) - cur_poc) ? 1 : 0;
+
+  struct ColBlock {
+    bool intra = true;
+    int ref_idx = -1;
+    Mv mv;
+    int serial = -1;
+    int parity = FIELD_FRAME;
+    bool field = false;
+  };
+  auto col_block = [&](int x8, int y8) {
+    int index = state_index_;
+    int row = y8 * 3;
+    if (col_field && !mb_field_) {
+      index = ((raster_y & ~1) + col_parity) * width + raster_x;
+      row = 2 * (raster_y & 1) + y8;
+    } else if (!col_field && mb_field_) {
+      index = ((raster_y & ~1) + y8) * width + raster_x;
+      row = 2 * y8;
+    }
+    const MbState& col = (*col_motion)[index];
+    ColBlock out;
+    out.field = col.field;
+    if (!col.decoded || col.intra) return out;
+    const BlockMotion& block = col.blocks[row * 4 + x8 * 3];
+    int list = block.ref_idx[0] >= 0 ? 0 : 1;
+    out.intra = false;
+    out.ref_idx = block.ref_idx[list];
+    out.mv = block.mv[list];
+    out.serial = block.ref_serial[list];
+    out.parity = block.ref_pic[list] & 3;
+    return out;
+  };
+
+  // Spatial direct: references and predictors from the macroblock neighbours
+  int spatial_ref[2] = {-1, -1};
+  Mv spatial_mv[2];
+  bool zero_prediction = false;
+  if (slice_rec.direct_spatial) {
+    std::array<bool, 16> outside{};
+    std::array<BlockMotion, 16> none{};
+    Partition whole;
+    for (int list = 0; list < 2; list++) {
+      Neighbor a = neighbor_motion(list, -1, 0, mb_x, mb_y, outside, none);
+      Neighbor b = neighbor_motion(list, 0, -1, mb_x, mb_y, outside, none);
+      Neighbor c = neighbor_motion(list, 16, -1, mb_x, mb_y, outside, none);
+      if (!c.available) c = neighbor_motion(list, -1, -1, mb_x, mb_y, outside, none);
+      auto min_positive = [](int x, int y) { return (x >= 0 && y >= 0) ? std::min(x, y) : std::max(x, y); };
+      spatial_ref[list] = min_positive(a.ref_idx, min_positive(b.ref_idx, c.ref_idx));
+    }
+    if (spatial_ref[0] < 0 && spatial_ref[1] < 0) {
+      spatial_ref[0] = 0;
+      spatial_ref[1] = 0;
+      zero_prediction = true;
+    }
+    for (int list = 0; list < 2; list++) {
+      if (spatial_ref[list] >= 0 && !zero_prediction)
+        spatial_mv[list] = predict_mv(list, spatial_ref[list], whole, mb_x, mb_y, outside, none, SHAPE_MEDIAN);
+    }
+  }
+
+  for (int quadrant = 0; quadrant < 4; quadrant++) {
+    if (!(mask & (1 << quadrant))) continue;
+    ColBlock col = col_block(quadrant & 1, quadrant >> 1);
+    BlockMotion block;
+    if (slice_rec.direct_spatial) {
+      bool col_zero = !col_entry.long_term && !col.intra && col.ref_idx == 0 && col.mv.x >= -1 && col.mv.x <= 1 &&
+                      col.mv.y >= -1 && col.mv.y <= 1;
+      for (int list = 0; list < 2; list++) {
+        if (spatial_ref[list] < 0) continue;
+        block.ref_idx[list] = spatial_ref[list];
+        bool zero = zero_prediction || (spatial_ref[list] == 0 && col_zero);
+        block.mv[list] = zero ? Mv() : spatial_mv[list];
+        resolve_reference(list, state_index_, block);
+      }
+    } else {
+      // Temporal direct: find the co-located reference in list 0, then scale
+      int ref0 = 0;
+      Mv col_mv = col.mv;
+      if (col.field && !mb_field_) col_mv.y = int16_t(col_mv.y * 2);
+      if (!col.field && mb_field_) col_mv.y = int16_t(col_mv.y / 2);
+      if (!col.intra) {
+        ref0 = -1;
+        int count = slice_rec.num_ref_l0 * (mb_field_ ? 2 : 1);
+        int target = col.field ? col.parity : parity_;
+        for (int i = 0; i < count && ref0 < 0; i++) {
+          const RefEntry* entry = reference_entry(0, i);
+          if (entry != nullptr && int(entry->serial) == col.serial && (!mb_field_ || entry->parity == target))
+            ref0 = i;
+        }
+        if (ref0 < 0) {
+          current_.errors.push_back("macroblock " + std::to_string(state_index_) +
+                                    " co-located reference is not in list 0");
+          ref0 = 0;
+        }
+      } else {
+        col_mv = Mv();
+      }
+      RefEntry pic0 = *reference_entry(0, ref0);
+      RefEntry pic1 = *reference_entry(1, 0);
+      int td = std::min(std::max(picture_order(pic1) - picture_order(pic0), -128), 127);
+      Mv mv0 = col_mv;
+      Mv mv1;
+      if (td != 0 && !pic0.long_term) {
+        int tb = std::min(std::max(current_poc() - picture_order(pic0), -128), 127);
+        int tx = (16384 + std::abs(td / 2)) / td;
+        int scale = std::min(std::max((tb * tx + 32) >> 6, -1024), 1023);
+        mv0.x = int16_t((scale * col_mv.x + 128) >> 8);
+        mv0.y = int16_t((scale * col_mv.y + 128) >> 8);
+        mv1.x = int16_t(mv0.x - col_mv.x);
+        mv1.y = int16_t(mv0.y - col_mv.y);
+      }
+      block.ref_idx[0] = ref0;
+      block.ref_idx[1] = 0;
+      block.mv[0] = mv0;
+      block.mv[1] = mv1;
+      resolve_reference(0, state_index_, block);
+      resolve_reference(1, state_index_, block);
+    }
+    for (int k = 0; k < 4; k++) {
+      int raster = ((quadrant >> 1) * 2 + (k >> 1)) * 4 + (quadrant & 1) * 2 + (k & 1);
+      motion[raster] = block;
+      done[raster] = true;
+    }
+  }
+}
+
 // A pair before the current one in the same slice
 bool Recon::pair_usable(int pair) const {
   if (pair < 0 || pair > pair_) return false;
@@ -935,8 +1085,7 @@ void Recon::direct_motion(int mb_x, int mb_y, int mask, std::array<BlockMotion, 
   const SliceRec& slice_rec = slices_.back().rec;
   int mb_addr = mb_y * current_.pic.width_mbs + mb_x;
   if (mbaff_) {
-    current_.errors.push_back("macroblock " + std::to_string(state_index_) +
-                              " uses direct prediction, which the model does not decode in MBAFF frames");
+    direct_motion_mbaff(mb_x, mb_y, mask, motion, done);
     return;
   }
   const RefEntry& col_entry = slice_rec.list[1][0];
