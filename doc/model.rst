@@ -62,13 +62,13 @@ Output files
    * - ``mb_syntax.txt``
      - One line per macroblock record (see below)
    * - ``motion.txt``
-     - One line per decoded macroblock from the reconstruction half: context, picture serial number, ``mb``, ``intra``, and for inter macroblocks each 4x4 block in luma4x4BlkIdx order as ``<blk>=<ref_idx>:<x>,<y>/<ref_idx>:<x>,<y>`` (list 0, then list 1, ``-`` for an unused list), motion vectors in quarter samples
+     - One line per decoded macroblock from the reconstruction half: context, picture serial number, ``mb`` (CurrMbAddr, also in MBAFF frames), ``intra``, and for inter macroblocks each 4x4 block in luma4x4BlkIdx order as ``<blk>=<ref_idx>:<x>,<y>/<ref_idx>:<x>,<y>`` (list 0, then list 1, ``-`` for an unused list), motion vectors in quarter samples
    * - ``output_ctx<N>.yuv``
      - Deblocked pictures in output order, one per PIC entry, cropped, planar 4:2:0 (chroma 128 for 4:0:0). Field pairs are interleaved, and an unpaired field fills the lines of both parities. A context that is opened again appends to its file.
    * - ``predeblock_ctx<N>.yuv``
-     - Pictures before deblocking in decoding order, cropped
+     - Frames (and MBAFF frames) before deblocking in decoding order, cropped. Field pictures are not written.
 
-A line of ``mb_syntax.txt`` names the context, the picture serial number, ``mb`` (the address), ``x`` and ``y``, the syntax ``type`` (for example ``P_L0_16x16`` or ``B_Skip``), ``class`` (``mb_class_e``), ``qp``, ``cbp``, ``t8x8`` and ``nz`` (the nonzero mask in hexadecimal). Intra macroblocks add ``i16``, ``ichroma`` and the sixteen final ``imodes``. ``MB_INTER`` macroblocks add ``part``, ``pred`` (both partitions), ``sub`` (sub-partition and prediction per 8x8 block), ``ref`` (list 0 then list 1, per 8x8 block) and every nonzero ``mvd<list>[<block>]``. The line ends with ``coefs``, the pair count, and every pair as ``block:position=level``, in record order.
+A line of ``mb_syntax.txt`` names the context, the picture serial number, ``mb`` (the address), ``x`` and ``y``, the syntax ``type`` (for example ``P_L0_16x16`` or ``B_Skip``), ``class`` (``mb_class_e``), ``qp``, ``cbp``, ``t8x8`` and ``nz`` (the nonzero mask in hexadecimal). Intra macroblocks add ``i16``, ``ichroma`` and the sixteen final ``imodes``. Macroblocks of MBAFF frames add ``field`` (mb_field_decoding_flag) after ``t8x8``. ``MB_INTER`` macroblocks add ``part``, ``pred`` (both partitions), ``sub`` (sub-partition and prediction per 8x8 block), ``ref`` (list 0 then list 1, per 8x8 block) and every nonzero ``mvd<list>[<block>]``. The line ends with ``coefs``, the pair count, and every pair as ``block:position=level``, in record order.
 
 Record contents
 ---------------
@@ -94,10 +94,53 @@ Records follow the packed structs of ``ntv_pkg`` and the macroblock record rules
      - Written before the slice that follows a gap and before the end record. The reference is the decoded reference frame with the highest serial number, with ``CONCEAL_TEMPORAL``, or none with ``CONCEAL_SPATIAL``. A run longer than 65,535 macroblocks is split.
    * - ``emap`` of a macroblock
      - ``EMAP_SUBSTITUTED`` when an inter partition uses a substituted list entry, ``EMAP_ERROR_REF`` when it uses an entry whose picture had errors, otherwise ``EMAP_DECODED``
+   * - ``slice_rec_t.first_mb``
+     - Address of the slice's first macroblock, first_mb_in_slice times 1 + MbaffFrameFlag
+   * - ``mb_addr`` in an MBAFF frame
+     - CurrMbAddr: twice the pair index, plus 1 for the bottom macroblock
+   * - ``mb_x`` and ``mb_y`` in an MBAFF frame
+     - The pair column, and twice the pair row plus 1 for the bottom macroblock, so that ``mb_y`` is the frame macroblock row whose place the macroblock takes in a frame pair
+   * - ``field``
+     - 1 in field pictures. In an MBAFF frame, mb_field_decoding_flag of the pair, also when it is inferred for a pair of two skipped macroblocks
+   * - ``ref_idx`` of a field macroblock
+     - A field index from 0 to twice the number of list entries minus 1. Index 2i names the field of entry i with the parity of the macroblock, 2i + 1 the other field (H.264 8.4.2.1).
 
 Picture management follows 8.2.1 (POC types 0 to 2), 8.2.4 (list initialization for P and B frames and modification), 8.2.5 (sliding window, MMCO 1 to 6 and frame_num gaps) and the bumping process of C.4.5.3 with a DPB of min(dpb_size, slots - 2) frames. A non-reference picture that comes first in output order is output without being stored, and this is checked again after every bump. A frame_num gap inserts non-existing frames that point at the slot of the decoded reference frame with the highest serial number. A list entry that names a missing picture gets that same frame with ``substitute`` set. A new picture gets the free slot that was output longest ago, a slot never output counting as oldest and the lowest number winning a tie. A slot is free when no DPB frame that is a reference or waits for output points at it.
 
-Field pictures (PAFF) are decoded unless they use MMCO 5. A field is the second field of a frame when it follows that frame's first field with the opposite parity, the same frame_num and the same reference marking, and is not an IDR picture. The sliding window runs at the first field only. The lists of a field take the frames with a reference field, the current frame's first field included, ordered by FrameNumWrap in a P field and by POC in a B field (the smaller POC of the frame's decoded fields, with entries at or before the current field first in list 0), and pick their fields alternately starting with the current parity (8.2.4.2.2, 8.2.4.2.4 and 8.2.4.2.5). List 1 of a B field that equals list 0 gets its first two entries swapped, as for frames. List modification and MMCO in a field count picture numbers in fields, odd for the current parity (8.2.4.1), and MMCO 1, 2 and 3 act on single fields (8.2.5.4). A second field follows the marking of its first field unless it carries its own MMCO. For frame decoding only frames with both fields marked enter the lists. A field pair is output as one picture with ``struct=pair`` and the smaller of its POCs.
+Field pictures (PAFF) are decoded, also when MMCO 5 is in a first field. The frame then takes frame_num 0, its second field must carry frame_num 0, and the first field's POC becomes 0 (8.2.1). A field is the second field of a frame when it follows that frame's first field with the opposite parity, the same frame_num and the same reference marking, and is not an IDR picture. The sliding window runs at the first field only. The lists of a field take the frames with a reference field, the current frame's first field included, ordered by FrameNumWrap in a P field and by POC in a B field (the smaller POC of the frame's decoded fields, with entries at or before the current field first in list 0), and pick their fields alternately starting with the current parity (8.2.4.2.2, 8.2.4.2.4 and 8.2.4.2.5). List 1 of a B field that equals list 0 gets its first two entries swapped, as for frames. List modification and MMCO in a field count picture numbers in fields, odd for the current parity (8.2.4.1), and MMCO 1, 2 and 3 act on single fields (8.2.5.4). A second field follows the marking of its first field unless it carries its own MMCO. For frame decoding only frames with both fields marked enter the lists. A field pair is output as one picture with ``struct=pair`` and the smaller of its POCs.
+
+MBAFF frames
+------------
+
+An MBAFF slice is decoded pair by pair, top macroblock first. A pair without mb_field_decoding_flag takes the flag of the left pair, or of the pair above, when that pair is in the same slice, and is a frame pair otherwise (7.4.4). A skipped top macroblock of a pair whose bottom macroblock is coded takes the flag that the bottom macroblock carries. The model therefore holds a skipped top macroblock's record until the flag of its pair is known, and writes the two records in order. In CABAC the bottom macroblock's mb_skip_flag and its mb_field_decoding_flag follow the skipped top macroblock at once, and end_of_slice_flag follows every bottom macroblock only. A pair that fails in its bottom macroblock loses its held top macroblock as well, so every pair in the ring is whole.
+
+Neighbouring macroblocks, blocks and samples follow 6.4.12.2 and Table 6-4. This covers the CABAC context increments, CAVLC nC, intra mode prediction and the coded_block_pattern contexts across pairs of different kinds. The increment of ref_idx counts a field neighbour of a frame macroblock only when its index is above 1, and the mvd increment doubles the vertical absMvdComp of a field neighbour of a frame macroblock and halves that of a frame neighbour of a field macroblock. QP prediction uses the previous macroblock in decoding order, as in frames.
+
+The reconstruction half reconstructs a field macroblock in a half-height view of its parity and writes its rows back into the frame. In that view the neighbouring samples of Table 6-4 are the geometric neighbours, so intra prediction needs only the pair availability. Under constrained intra prediction, a neighbouring pair of the other kind counts as intra only when both its macroblocks are intra. Motion vector prediction takes neighbours through Table 6-4 and scales them between frame and field macroblocks (8.4.1.3.1). The table lists the other rules the hardware must apply in the same way.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Rule
+   * - References of a field macroblock
+     - The field named by ``ref_idx`` as above, read with the chroma offset of Table 8-10 when its parity differs from the macroblock's. Explicit weights use entry ``ref_idx`` / 2, and implicit weights use field POCs.
+   * - Co-located macroblock of direct prediction
+     - The macroblock of RefPicList1[0] at the same frame position when both are of the same kind. A frame macroblock over a field pair takes the field macroblock of the parity whose POC is closer to the current picture (the bottom one on a tie), and the 4x4 block row 2 × (``mb_y`` % 2) + the quadrant row. A field macroblock over a frame pair takes the top frame macroblock for its upper quadrants and the bottom one for its lower quadrants, each at 4x4 block row 0 and 2.
+   * - Temporal direct
+     - The vertical co-located vector is doubled for a frame macroblock over a field macroblock and halved (rounded towards zero) in the reverse case. refIdxL0 names the frame that holds the co-located reference for a frame macroblock, that field itself when both are field macroblocks, and its field of the current parity for a field macroblock over a frame macroblock.
+   * - Deblocking order and rows
+     - Macroblocks are filtered in decoding order. A field macroblock filters the rows of its parity, and every edge takes its p samples at their geometric places.
+   * - Left macroblock edge between pairs of different kinds
+     - Each line takes the p macroblock that holds its p samples, with bS 4 when either macroblock is intra, else 2 with coefficients and 1 otherwise. Chroma line c takes the bS and p macroblock of luma line 2c, except for a frame macroblock beside a field pair, where it takes luma line 4 × (c / 2) + c % 2 so that it stays in its own field. This is the rule ffmpeg applies, and ``mbaff_cavlc_ip`` and ``mbaff_cabac_ip`` differ from ffmpeg when line 2c is used.
+   * - Top edge of a top frame macroblock under a field pair
+     - Filtered twice, once per field, with the top field macroblock above for the even lines and the bottom one for the odd lines, each in field steps of two lines. bS is 3 when either is intra, else 2 with coefficients and 1 otherwise.
+   * - Other horizontal macroblock edges
+     - An intra edge takes bS 4 only when both macroblocks are frame macroblocks, otherwise 3. Between pairs of different kinds bS is at least 1. Vertical vectors of field macroblocks are compared in field units (a limit of 2).
+   * - QP across an edge
+     - The average of the two macroblocks' QP, per line on a mixed left edge
+
+Conceal runs of an MBAFF picture count macroblock addresses, and concealed macroblocks are reconstructed as frame macroblocks.
 
 Errors
 ------
@@ -155,6 +198,34 @@ Test streams
 
 The streams before the CABAC ones are CAVLC.
 
+The MBAFF streams come from x264's interlaced mode, which chooses field or frame coding for each pair. Most of them show an interlaced, moving 80x80 square over a progressive background, so that both kinds of pairs meet on every kind of edge. All are 176x144 unless given otherwise.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Content
+   * - ``mbaff_cavlc_ip``, ``mbaff_cabac_ip``
+     - Main, I and P, two references, the loop filter on
+   * - ``mbaff_cavlc_b_spatial``, ``mbaff_cavlc_b_temporal``
+     - Main, CAVLC, two B pictures between references, spatial or temporal direct
+   * - ``mbaff_cabac_b_pyramid``
+     - Main, CABAC, B pyramid, three references, spatial direct
+   * - ``mbaff_high_cabac_b_temporal``
+     - High, CABAC, 8x8 transforms, B pyramid, temporal direct, implicit weights
+   * - ``mbaff_high_cavlc_8x8``
+     - High, CAVLC, 8x8 transforms and intra 8x8 in both kinds of pairs
+   * - ``mbaff_constrained_intra``
+     - High, CABAC, constrained intra prediction
+   * - ``mbaff_implicit_fade``
+     - Main, CABAC, a fade with implicit weights, and spatial and temporal direct chosen per slice
+   * - ``mbaff_cabac_slices``, ``mbaff_cavlc_slices``
+     - Three and four slices per picture, so that pairs lose neighbours at slice edges
+   * - ``mbaff_edges``
+     - An interlaced, moving picture with a progressive square in the middle, so that field pairs fill the first and last pair rows and the left and right pair columns
+   * - ``mbaff_one_pair_row``
+     - A 176x32 picture, one pair row high, mostly field pairs, with B pictures
+
 x264 emits little reference marking syntax, so the model carries a small stream writer, ``dv/model/stream_writer.cpp``, which ``make_streams.sh`` also runs. Most of its QCIF streams mix rows of I_PCM macroblocks, whose samples differ from picture to picture, with P_L0_16x16 macroblocks that spread over every list entry, so that a wrong reference shows in the pixels.
 
 .. list-table::
@@ -178,6 +249,14 @@ x264 emits little reference marking syntax, so the model carries a small stream 
      - Field pairs of B fields between and after P field pairs, so that both lists alternate parity, list 1 of the last pair is swapped, and the sliding window drops a frame between the fields of a pair
    * - ``written_field_marking``
      - Field pairs with MMCO 4 and MMCO 3 on both fields of a frame, MMCO 6 on both fields of the current frame, long-term fields in the lists, and the sliding window
+   * - ``written_paff_mixed``
+     - Field pairs with the bottom field first and with the top field first between frame pictures, each predicting from pictures of the other structure, the loop filter on in field pictures, and a non-reference frame at the end
+   * - ``written_field_mmco5``
+     - MMCO 5 in the top field of a pair, whose bottom field then has frame_num 0 and predicts from it, and field pairs before and after
+   * - ``written_mbaff_far``
+     - MBAFF frames of I_PCM pairs of both kinds with P_L0_16x16 pairs at even pair columns and rows, so along every picture edge. Their vectors reach -8,000 and 7,000 quarter samples horizontally and -2,048 and 2,047 quarter field samples vertically, far outside the picture, and the level is 4.
+   * - ``written_paff_mbaff``
+     - MBAFF frames and field pairs in turn, each predicting from pictures of the other kind, with pairs of both parity orders
    * - ``written_cabac_pcm``
      - CABAC I slices mixing I_PCM with Intra16x16 macroblocks, so that the engine restarts after every I_PCM macroblock, and a picture split into two slices
 
@@ -203,7 +282,7 @@ Tests
    * - ``model-headers-<stream>``
      - Every SPS, PPS and slice header element equals ffmpeg's ``trace_headers`` output
    * - ``model-pixels-<stream>``
-     - The model's output pictures equal ffmpeg's decode byte for byte, and the DONE entry is OK. For the three field streams only luma is compared, because the model reconstructs each field as a half-height frame, which leaves out the chroma offset for a reference field of the opposite parity.
+     - The model's output pictures equal ffmpeg's decode byte for byte, and the DONE entry is OK
    * - ``model-writer``
      - The stream writer reproduces the committed ``written_*`` streams byte for byte
    * - ``model-ring-diff``
@@ -221,4 +300,4 @@ Not modelled yet
 Some paths are decoded by the model but reached by no stream yet, among them 8x8 scaling lists from the SPS, intra 8x8 with constrained intra prediction, and MMCO on a picture whose list also uses a substituted entry. When the second field of a frame repeats the MMCO 6 of its first field, ffmpeg keeps only the second field as a long-term reference, while the model keeps both fields long-term as 8.2.5.4.6 asks. A later list that reaches the first field then differs from ffmpeg, so the committed field streams use no such list.
 
 
-MBAFF pictures and field pictures with MMCO 5 are not decoded. Such slices count as bad slices and their macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.
+MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. Direct prediction in an MBAFF frame whose co-located picture was coded as field pictures, and direct prediction in a field picture whose co-located picture is a frame, are reported as model errors. No stream reaches explicit weighted prediction in MBAFF frames (x264 turns it off in interlaced mode), I_PCM with CABAC in an MBAFF frame, or constrained intra prediction beside a pair of the other kind. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.

@@ -436,6 +436,14 @@ void DecoderContext::field_mmco(const SliceHeader& sh, DpbFrame& current) {
         for (DpbFrame& f : dpb_)
           if (f.in_use && f.long_fields && int(f.long_term_frame_idx) > max_long_term_frame_idx_) f.long_fields = 0;
         break;
+      case 5:
+        for (DpbFrame& f : dpb_)
+          if (&f != &current) {
+            f.short_fields = 0;
+            f.long_fields = 0;
+          }
+        max_long_term_frame_idx_ = -1;
+        break;
       case 6: {
         release_index(m.long_term_frame_idx, &current);
         current.long_fields |= bit;
@@ -596,6 +604,12 @@ void DecoderContext::finish_picture() {
       sliding_window(sps);
       current.short_fields = current.fields;
     }
+  }
+
+  // A first field with memory_management_control_operation 5 pairs with a second field of frame_num 0
+  if (pic_.field && sh.nal_ref_idc != 0 && !sh.idr && sh.adaptive_marking && sh.has_mmco5()) {
+    mmco5 = true;
+    open_field_.frame_num = 0;
   }
 
   // A picture with memory_management_control_operation 5 restarts POC and frame_num
@@ -858,8 +872,8 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
   job_slices_++;
   pic_.slices++;
 
-  // Field slices with memory_management_control_operation 5 are not modelled
-  bool field_limit = sh.field_pic && sh.has_mmco5();
+  // A second field with memory_management_control_operation 5 is not modelled
+  bool field_limit = sh.field_pic && sh.has_mmco5() && pic_.second_field;
   unsigned first_addr = sh.first_mb * (sh.mbaff(sps) ? 2 : 1);
   if (field_limit || first_addr < pic_.covered_end || &store_.sps[pps.sps_id] != pic_.sps) {
     log(field_limit ? "slice: this field slice is not supported by the model" : "slice: overlaps an earlier slice");

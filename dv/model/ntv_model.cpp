@@ -31,12 +31,6 @@ struct Window {
 struct Context {
   std::unique_ptr<DecoderContext> decoder;
   Recon recon;
-
-  // Field pictures go to a second reconstruction as half-height frames in slots 2 * slot + parity
-  Recon field_recon;
-  bool field_mode = false;
-  std::map<int, bool> slot_is_field;
-  std::map<int, int> lone_field;  // parity of an unpaired field in a slot, FIELD_FRAME when paired
   std::vector<uint8_t> ring;
   std::map<int, Window> windows;
   std::ofstream yuv;
@@ -60,70 +54,6 @@ bool parse_number(std::string text, uint64_t& value) {
   char* end = nullptr;
   value = std::strtoull(digits.c_str(), &end, 0) * scale;
   return end && *end == '\0';
-}
-
-// Feed a record to the frame reconstruction, or a field picture's record to the field one
-void route_record(Context& c, const Record& rec) {
-  uint8_t kind = record_kind(rec[0]);
-  if (kind == REC_PIC) {
-    PicRec pic;
-    unpack_pic(rec, pic);
-    c.field_mode = pic.structure != FIELD_FRAME;
-    c.slot_is_field[pic.slot] = c.field_mode;
-    if (!c.field_mode) {
-      c.recon.record(rec);
-      return;
-    }
-    pic.slot = uint8_t(pic.slot * 2 + (pic.structure == FIELD_BOTTOM ? 1 : 0));
-    pic.height_mbs = uint8_t(pic.height_mbs / 2);
-    pic.structure = FIELD_FRAME;
-    pic.frame_mbs_only = true;
-    c.field_recon.picture(pic);
-    return;
-  }
-  if (!c.field_mode) {
-    c.recon.record(rec);
-    return;
-  }
-  if (kind == REC_SLICE) {
-    SliceRec slice;
-    unpack_slice(rec, slice);
-    slice.structure = FIELD_FRAME;
-    for (auto& list : slice.list)
-      for (RefEntry& e : list) {
-        if (!e.valid) continue;
-        bool bottom = e.parity == FIELD_BOTTOM;
-        e.slot = uint8_t(e.slot * 2 + (bottom ? 1 : 0));
-        e.poc_top = e.poc_bottom = bottom ? e.poc_bottom : e.poc_top;
-        e.parity = FIELD_FRAME;
-      }
-    c.field_recon.slice(slice);
-  } else if (kind == REC_MB) {
-    MbRec mb;
-    unpack_mb(rec, mb);
-    mb.field = false;
-    c.field_recon.macroblock(mb);
-  } else {
-    c.field_recon.record(rec);
-  }
-}
-
-// A frame of the two fields of a slot, top field on the even lines; a lone field fills both
-const Frame* interleave_fields(Context& c, int slot, Frame& out) {
-  const Frame* top = c.field_recon.slot_frame(slot * 2);
-  const Frame* bottom = c.field_recon.slot_frame(slot * 2 + 1);
-  if (c.lone_field[slot] == FIELD_TOP) bottom = top;
-  if (c.lone_field[slot] == FIELD_BOTTOM) top = bottom;
-  if (!top || !bottom) return nullptr;
-  out.resize(top->width_mbs, top->height_mbs * 2);
-  for (int plane = 0; plane < 3; plane++) {
-    const Plane* fields[2] = {plane == 0 ? &top->luma : (plane == 1 ? &top->cb : &top->cr),
-                              plane == 0 ? &bottom->luma : (plane == 1 ? &bottom->cb : &bottom->cr)};
-    Plane& target = plane == 0 ? out.luma : (plane == 1 ? out.cb : out.cr);
-    for (int y = 0; y < target.height; y++)
-      for (int x = 0; x < target.width; x++) target.at(x, y) = fields[y & 1]->at(x, y >> 1);
-  }
-  return &out;
 }
 
 void usage() {
@@ -205,9 +135,7 @@ int main(int argc, char** argv) {
                   << " poc=" << int32_t(e.word2) << " struct=" << kStructNames[e.code % 5] << " errmb=" << e.word3
                   << "\n";
       Context& c = contexts[ctx];
-      Frame paired;
-      c.lone_field[e.slot] = e.code == PS_TOP ? FIELD_TOP : (e.code == PS_BOTTOM ? FIELD_BOTTOM : FIELD_FRAME);
-      const Frame* frame = c.slot_is_field[e.slot] ? interleave_fields(c, e.slot, paired) : c.recon.slot_frame(e.slot);
+      const Frame* frame = c.recon.slot_frame(e.slot);
       const Window& w = c.windows[e.slot];
       if (!frame) {
         std::fprintf(stderr, "model: no reconstructed picture in slot %u\n", unsigned(e.slot));
@@ -304,9 +232,13 @@ int main(int argc, char** argv) {
       }
       c.recon.on_picture = [&c, &motion, ctx](const PictureResult& result) {
         // Motion of every macroblock, 4x4 blocks in luma4x4BlkIdx order
-        for (std::size_t addr = 0; addr < result.mbs.size(); addr++) {
-          const MbState& mb = result.mbs[addr];
+        // MBAFF frames keep their macroblocks in raster order and name them by CurrMbAddr
+        std::size_t width = result.pic.width_mbs;
+        for (std::size_t index = 0; index < result.mbs.size(); index++) {
+          const MbState& mb = result.mbs[index];
           if (!mb.decoded) continue;
+          std::size_t addr = index;
+          if (result.pic.mbaff) addr = 2 * ((index / width / 2) * width + index % width) + (index / width) % 2;
           motion << "ctx=" << ctx << " pic=" << result.pic.serial << " mb=" << addr << " intra=" << mb.intra;
           if (!mb.intra)
             for (int blk = 0; blk < 16; blk++) {
@@ -324,6 +256,8 @@ int main(int argc, char** argv) {
           motion << "\n";
         }
 
+        // A field picture is reconstructed at half height; only frames go to the file
+        if (result.pic.structure != FIELD_FRAME) return;
         const Window& w = c.windows[result.pic.slot];
         const Frame& frame = result.before_deblock;
         for (unsigned y = 0; y < w.height; y++)
@@ -337,7 +271,7 @@ int main(int argc, char** argv) {
       ContextSink sink;
       sink.record = [&c](const Record& rec) {
         append_record(c.ring, rec);
-        route_record(c, rec);
+        c.recon.record(rec);
       };
       sink.completion = [&complete, ctx](const CplEntry& e) { complete(ctx, e); };
       sink.mb_line = [&mb_syntax](const std::string& text) { mb_syntax << text << "\n"; };

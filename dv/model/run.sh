@@ -90,7 +90,8 @@ if g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o "$build/ntv_stream_writer" \
   -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" \
   dv/model/stream_writer.cpp dv/model/cabac_engine.cpp dv/model/cavlc_tables.cpp >"$build/writer_build.log" 2>&1; then
   ok=0
-  for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking; do
+  for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking \
+    paff_mixed field_mmco5 mbaff_far paff_mbaff; do
     "$build/ntv_stream_writer" "${kind%_poc1}" "$build/written_$kind.264" &&
       cmp "$build/written_$kind.264" "dv/tests/cases/written_$kind.264" || ok=1
   done
@@ -123,24 +124,25 @@ streams=(
   written_fields
   written_b_fields
   written_field_marking
+  mbaff_cavlc_ip
+  mbaff_cabac_ip
+  mbaff_cavlc_b_spatial
+  mbaff_cavlc_b_temporal
+  mbaff_cabac_b_pyramid
+  mbaff_high_cabac_b_temporal
+  mbaff_high_cavlc_8x8
+  mbaff_constrained_intra
+  mbaff_implicit_fade
+  mbaff_cabac_slices
+  mbaff_cavlc_slices
+  mbaff_edges
+  mbaff_one_pair_row
+  written_paff_mixed
+  written_field_mmco5
+  written_mbaff_far
+  written_paff_mbaff
 )
 
-# Field pictures are checked on luma only: the frame reconstruction that the model uses for fields
-# applies no chroma offset for references of the opposite parity
-luma_only=" written_fields written_b_fields written_field_marking "
-
-# Compare two 176x144 4:2:0 files on luma only
-same_luma() {
-  python3 -c "
-import sys
-a = open(sys.argv[1], 'rb').read()
-b = open(sys.argv[2], 'rb').read()
-size = 176 * 144 * 3 // 2
-ok = len(a) == len(b) and len(a) % size == 0 and len(a) > 0
-ok = ok and all(a[i:i + 176 * 144] == b[i:i + 176 * 144] for i in range(0, len(a), size))
-sys.exit(0 if ok else 1)
-" "$1" "$2"
-}
 for stream in "${streams[@]}"; do
   file="dv/tests/cases/$stream.264"
   out="$build/$stream"
@@ -162,13 +164,7 @@ for stream in "${streams[@]}"; do
   ok=1
   if "$model" "$out/commands.txt" "$out" >"$out/model.log" 2>&1 &&
     ffmpeg -v error -i "$file" -f rawvideo -pix_fmt yuv420p -y "$out/ffmpeg.yuv"; then
-    same=1
-    if [[ "$luma_only" == *" $stream "* ]]; then
-      same_luma "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" && same=0
-    else
-      cmp -s "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" && same=0
-    fi
-    if [ "$same" -eq 0 ] && grep -q "status=OK slices=[1-9]" "$out/completions.txt"; then
+    if cmp -s "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" && grep -q "status=OK slices=[1-9]" "$out/completions.txt"; then
       ok=0
     else
       cmp "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" 2>&1 | head -n 1 | sed "s/^/model: $stream: /"

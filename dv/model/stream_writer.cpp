@@ -67,6 +67,9 @@ struct SeqOptions {
   unsigned max_dec_frame_buffering = 4;
   unsigned max_num_reorder_frames = 0;
   bool fields = false;  // field pictures: 176x160 coded, cropped to 144 lines
+  bool mbaff = false;   // with fields: frame pictures are MBAFF frames
+  bool deblock = false;  // with fields: keep the loop filter on
+  unsigned level = 30;
 };
 
 // Macroblock rows of one picture
@@ -76,7 +79,7 @@ std::vector<uint8_t> sps(const SeqOptions& o) {
   BitWriter w;
   w.u(8, 77);  // Main
   w.u(8, 0);   // constraint flags and reserved bits
-  w.u(8, 30);  // level 3
+  w.u(8, o.level);
   w.ue(0);
   w.ue(0);  // log2_max_frame_num_minus4
   w.ue(o.poc_type);
@@ -93,7 +96,7 @@ std::vector<uint8_t> sps(const SeqOptions& o) {
   w.ue(kWidthMbs - 1);
   w.ue(picture_rows(o) - 1);
   w.u(1, o.fields ? 0 : 1);  // frame_mbs_only_flag
-  if (o.fields) w.u(1, 0);   // mb_adaptive_frame_field_flag
+  if (o.fields) w.u(1, o.mbaff ? 1 : 0);  // mb_adaptive_frame_field_flag
   w.u(1, 1);                 // direct_8x8_inference_flag
   w.u(1, o.fields ? 1 : 0);  // frame_cropping_flag
   if (o.fields) {
@@ -220,7 +223,7 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
   w.se(0);  // slice_qp_delta
 
   // Field pictures are written without the loop filter, which differs at field macroblock edges
-  if (o.fields) {
+  if (o.fields && !o.deblock) {
     w.ue(1);
   } else {
     w.ue(0);
@@ -587,6 +590,235 @@ unsigned pcm_sample(unsigned seed, unsigned x, unsigned y, unsigned i) {
   unsigned sx = i < 256 ? i % 16 : (i - 256) % 64 % 8;
   unsigned sy = i < 256 ? i / 16 : (i - 256) % 64 / 8;
   return 20 + (seed * 37 + x * 29 + y * 53 + sx * 5 + sy * 3 + (i >= 256 ? 90 : 0)) % 200;
+}
+
+// PAFF with both parities first: a bottom-first IDR pair, frame pictures between field pairs of
+// either order, the loop filter on, and a non-reference frame at the end
+std::vector<uint8_t> paff_mixed_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.deblock = true;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  // frame_num, structure, references of the frame or of each field, nal_ref_idc. The sliding window
+  // runs after the first field of a pair, so its second field may lose a frame.
+  const struct {
+    unsigned frame_num;
+    unsigned kind;  // 0 frame, 1 top first pair, 2 bottom first pair
+    unsigned refs[2];
+    unsigned ref_idc;
+  } frames[6] = {{0, 2, {1, 1}, 2}, {1, 0, {1, 0}, 2}, {2, 1, {4, 5}, 2},
+                 {3, 0, {3, 0}, 2}, {4, 2, {6, 5}, 2}, {5, 0, {3, 0}, 0}};
+  std::vector<Picture> pics;
+  for (unsigned f = 0; f < 6; f++) {
+    if (frames[f].kind == 0) {
+      Picture p;
+      p.frame_num = frames[f].frame_num;
+      p.poc_lsb = 4 * f;
+      p.num_refs = frames[f].refs[0];
+      p.ref_idc = frames[f].ref_idc;
+      p.pcm_rows = 2;
+      p.seed = 81 + 2 * f;
+      pics.push_back(p);
+      continue;
+    }
+    for (unsigned k = 0; k < 2; k++) {
+      Picture p;
+      p.field = true;
+      p.bottom = (frames[f].kind == 2) == (k == 0);
+      p.frame_num = frames[f].frame_num;
+      p.poc_lsb = 4 * f + (p.bottom ? 1 : 0);
+      p.num_refs = frames[f].refs[k];
+      p.ref_idc = frames[f].ref_idc;
+      p.pcm_rows = 1 + k;
+      p.seed = 81 + 2 * f + k;
+      pics.push_back(p);
+    }
+  }
+  pics[0].idr = true;
+  return stream(o, pics);
+}
+
+// MMCO 5 in the top field of a pair: the second field then has frame_num 0, and POC restarts
+std::vector<uint8_t> field_mmco5_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  const struct {
+    unsigned frame_num;
+    unsigned poc;
+    unsigned refs;
+  } fields[8] = {{0, 0, 1}, {0, 1, 1}, {1, 4, 2}, {1, 5, 3}, {2, 8, 4}, {0, 1, 1}, {1, 4, 2}, {1, 5, 3}};
+  std::vector<Picture> pics(8);
+  for (unsigned i = 0; i < 8; i++) {
+    Picture& p = pics[i];
+    p.field = true;
+    p.bottom = (i & 1) != 0;
+    p.frame_num = fields[i].frame_num;
+    p.poc_lsb = fields[i].poc;
+    p.num_refs = fields[i].refs;
+    p.pcm_rows = 1 + (i & 1);
+    p.seed = 101 + i;
+  }
+  pics[0].idr = true;
+  pics[4].mmcos = {{5, 0, 0}};
+  return stream(o, pics);
+}
+
+// One pair of an MBAFF frame written by the model's writer
+struct PairPlan {
+  bool field = false;
+  bool inter = false;
+  int ref[2] = {0, 0};          // top and bottom macroblock
+  int mv[2][2] = {{0, 0}, {0, 0}};  // [macroblock][component], quarter samples in the macroblock's own units
+};
+
+// Far vectors, in quarter samples, for the inter pairs
+const int kFarVectors[6][2] = {{-8000, -2040}, {7000, 2000}, {-300, 2047}, {6500, -2048}, {0, -1500}, {-6000, 1024}};
+
+// Pairs of a picture: I_PCM everywhere, inter pairs at even pair columns and rows, field and frame in turn
+std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsigned seed, unsigned refs, bool inter) {
+  std::vector<PairPlan> pairs(width * pair_rows);
+  unsigned count = 0;
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    PairPlan& pair = pairs[i];
+    unsigned x = i % width;
+    unsigned y = i / width;
+    pair.field = (x + y + seed) % 2 == 0;
+    pair.inter = inter && x % 2 == 0 && y % 2 == 0;
+    if (!pair.inter) continue;
+    pair.field = (count + seed) % 2 == 0;
+    unsigned field_refs = refs * (pair.field ? 2 : 1);
+    for (unsigned b = 0; b < 2; b++) {
+      pair.ref[b] = int((count + b + seed) % field_refs);
+      const int* v = kFarVectors[(count * 2 + b + seed) % 6];
+      pair.mv[b][0] = v[0];
+      pair.mv[b][1] = pair.field ? v[1] : v[1] / 2;
+    }
+    count++;
+  }
+  return pairs;
+}
+
+// CAVLC slice of an MBAFF frame from a pair plan. Every inter pair is surrounded by I_PCM pairs,
+// so each motion vector predictor is zero, except that a bottom frame macroblock with the
+// reference of its top macroblock takes the top macroblock's vector.
+std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& pairs) {
+  BitWriter w;
+  w.ue(0);
+  w.ue(p.idr ? 7 : 5);
+  w.ue(0);
+  w.u(4, p.frame_num);
+  w.u(1, 0);  // field_pic_flag
+  if (p.idr) w.ue(0);
+  w.u(8, p.poc_lsb);
+  if (!p.idr) {
+    w.u(1, 1);
+    w.ue(p.num_refs - 1);
+    w.u(1, 0);
+  }
+  if (p.ref_idc) {
+    w.u(1, 0);
+    if (p.idr) w.u(1, 0);
+  }
+  w.se(0);
+  w.ue(0);  // loop filter on
+  w.se(0);
+  w.se(0);
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    const PairPlan& pair = pairs[i];
+    unsigned x = i % kWidthMbs;
+    unsigned y = i / kWidthMbs;
+    for (unsigned b = 0; b < 2; b++) {
+      if (!p.idr) w.ue(0);  // mb_skip_run
+      if (b == 0) w.u(1, pair.field);
+      if (!pair.inter) {
+        w.ue(p.idr ? 25 : 30);
+        while (!w.aligned()) w.bit(0);
+        for (unsigned s = 0; s < 384; s++) w.u(8, pcm_sample(p.seed, x, 2 * y + b, s));
+        continue;
+      }
+      w.ue(0);  // P_L0_16x16
+      unsigned range = p.num_refs * (pair.field ? 2 : 1) - 1;
+      if (range == 1) w.u(1, pair.ref[b] ? 0 : 1);
+      if (range > 1) w.ue(unsigned(pair.ref[b]));
+      int predictor[2] = {0, 0};
+      if (b == 1 && !pair.field && pair.ref[1] == pair.ref[0]) {
+        predictor[0] = pair.mv[0][0];
+        predictor[1] = pair.mv[0][1];
+      }
+      w.se(pair.mv[b][0] - predictor[0]);
+      w.se(pair.mv[b][1] - predictor[1]);
+      w.ue(0);  // coded_block_pattern 0
+    }
+  }
+  w.trailing();
+  return w.bytes;
+}
+
+// MBAFF frames with field and frame pairs at every picture edge and vectors far outside the picture
+std::vector<uint8_t> mbaff_far_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  for (unsigned f = 0; f < 4; f++) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = f < 2 ? 1 : 2;
+    p.seed = 121 + f;
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0)));
+  }
+  return out;
+}
+
+// MBAFF frames and field pairs in one stream, each referencing the other kind
+std::vector<uint8_t> paff_mbaff_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  auto frame = [&](unsigned f, unsigned refs) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = refs;
+    p.seed = 141 + f;
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, refs, f > 0)));
+  };
+  auto pair = [&](unsigned f, bool bottom_first, unsigned refs) {
+    for (unsigned k = 0; k < 2; k++) {
+      Picture p;
+      p.field = true;
+      p.bottom = bottom_first == (k == 0);
+      p.frame_num = f;
+      p.poc_lsb = 4 * f + (p.bottom ? 1 : 0);
+      p.num_refs = refs + k;
+      p.pcm_rows = 1;
+      p.seed = 141 + 2 * f + k;
+      put_nal(out, 2, 1, slice(o, p));
+    }
+  };
+  frame(0, 1);
+  pair(1, false, 2);
+  frame(2, 2);
+  pair(3, true, 4);
+  frame(4, 3);
+  return out;
 }
 
 // CABAC I slice of I_PCM and Intra16x16 DC macroblocks without residual
@@ -960,7 +1192,7 @@ std::vector<uint8_t> scaling_stream() {
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -983,6 +1215,14 @@ int main(int argc, char** argv) {
     bytes = b_field_stream();
   else if (kind == "field_marking")
     bytes = field_marking_stream();
+  else if (kind == "paff_mixed")
+    bytes = paff_mixed_stream();
+  else if (kind == "field_mmco5")
+    bytes = field_mmco5_stream();
+  else if (kind == "mbaff_far")
+    bytes = mbaff_far_stream();
+  else if (kind == "paff_mbaff")
+    bytes = paff_mbaff_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

@@ -78,6 +78,39 @@ encode concat_part_b "mandelbrot=size=176x144:rate=25" 6 \
 cat "$out/concat_part_a.264" "$out/concat_part_b.264" >"$out/concat_cqm_chroma.264"
 rm "$out/concat_part_a.264" "$out/concat_part_b.264"
 
+# MBAFF: x264's interlaced mode picks field or frame coding per pair. An interlaced moving
+# square over a progressive background gives both kinds of pairs and every mixed edge.
+mix="testsrc2=s=176x144:r=25[a];testsrc=s=80x80:r=50,scroll=h=0.05:v=0.02,interlace=scan=tff[b];[a][b]overlay=48:32"
+edges="testsrc=s=176x144:r=50,scroll=h=0.04:v=0.03,interlace=scan=bff[a];testsrc2=s=96x64:r=25[b];[a][b]overlay=40:40"
+encode mbaff_cavlc_ip "$mix" 5 \
+  "keyint=30:ref=2:qp=28:interlaced=1:cabac=0:bframes=0:weightp=0" -profile:v main
+encode mbaff_cabac_ip "$mix" 5 \
+  "keyint=30:ref=2:qp=30:interlaced=1:bframes=0:weightp=0" -profile:v main
+encode mbaff_cavlc_b_spatial "$mix" 8 \
+  "keyint=30:ref=2:qp=28:interlaced=1:cabac=0:bframes=2:b-pyramid=none:direct=spatial:weightp=0:weightb=0" -profile:v main
+encode mbaff_cavlc_b_temporal "$mix" 8 \
+  "keyint=30:ref=2:qp=28:interlaced=1:cabac=0:bframes=2:b-pyramid=none:direct=temporal:weightp=0:weightb=0" -profile:v main
+encode mbaff_cabac_b_pyramid "$mix" 8 \
+  "keyint=30:ref=3:qp=28:interlaced=1:bframes=3:b-pyramid=normal:direct=spatial:weightp=0:weightb=0" -profile:v main
+encode mbaff_high_cabac_b_temporal "$mix" 8 \
+  "keyint=30:ref=3:qp=28:interlaced=1:bframes=3:b-pyramid=normal:direct=temporal:weightp=0:weightb=1:8x8dct=1" -profile:v high
+encode mbaff_high_cavlc_8x8 "$mix" 6 \
+  "keyint=30:ref=2:qp=24:interlaced=1:bframes=1:8x8dct=1:cabac=0:weightp=0" -profile:v high
+encode mbaff_constrained_intra "$mix" 6 \
+  "keyint=30:ref=2:qp=26:interlaced=1:bframes=1:constrained-intra=1:weightp=0" -profile:v high
+encode mbaff_implicit_fade "$mix,fade=in:0:8" 8 \
+  "keyint=30:ref=3:qp=27:interlaced=1:bframes=2:weightb=1:direct=auto" -profile:v main
+encode mbaff_cabac_slices "$mix" 6 \
+  "keyint=30:ref=2:qp=27:interlaced=1:bframes=1:slices=3:weightp=0" -profile:v main
+encode mbaff_cavlc_slices "$mix" 6 \
+  "keyint=30:ref=2:qp=27:interlaced=1:bframes=1:slices=4:cabac=0:weightp=0" -profile:v main
+
+# MBAFF corner cases: field pairs along every picture edge, and a picture one pair row high
+encode mbaff_edges "$edges" 6 \
+  "keyint=30:ref=2:qp=28:interlaced=1:bframes=1:weightp=0" -profile:v main
+encode mbaff_one_pair_row "testsrc=s=176x32:r=50,scroll=h=0.05,interlace=scan=tff" 6 \
+  "keyint=30:ref=2:qp=28:interlaced=1:bframes=1:weightp=0" -profile:v main
+
 # Marking, long-term and POC type 1 cases from the model's own stream writer
 echo "streams: building the stream writer"
 mkdir -p build/model/streams
@@ -92,6 +125,10 @@ build/model/streams/ntv_stream_writer gap_mmco5 "$out/written_gap_mmco5.264"
 build/model/streams/ntv_stream_writer fields "$out/written_fields.264"
 build/model/streams/ntv_stream_writer b_fields "$out/written_b_fields.264"
 build/model/streams/ntv_stream_writer field_marking "$out/written_field_marking.264"
+build/model/streams/ntv_stream_writer paff_mixed "$out/written_paff_mixed.264"
+build/model/streams/ntv_stream_writer field_mmco5 "$out/written_field_mmco5.264"
+build/model/streams/ntv_stream_writer mbaff_far "$out/written_mbaff_far.264"
+build/model/streams/ntv_stream_writer paff_mbaff "$out/written_paff_mbaff.264"
 
 ls -l "$out"/*.264
 echo "streams: done"

@@ -281,9 +281,13 @@ int play(const std::string& ring_path, const std::string& out_path, const std::s
 
     // Motion of every decoded macroblock: serial, address, intra flag, then per block in
     // luma4x4BlkIdx order both reference indices and both vectors
-    for (size_t addr = 0; addr < result.mbs.size(); addr++) {
-      const ntv::MbState& mb = result.mbs[addr];
+    // MBAFF frames keep their macroblocks in raster order and name them by CurrMbAddr
+    size_t width = result.pic.width_mbs;
+    for (size_t index = 0; index < result.mbs.size(); index++) {
+      const ntv::MbState& mb = result.mbs[index];
       if (!mb.decoded) continue;
+      size_t addr = index;
+      if (result.pic.mbaff) addr = 2 * ((index / width / 2) * width + index % width) + (index / width) % 2;
       motion << result.pic.serial << " " << addr << " " << (mb.intra ? 1 : 0);
       for (int block = 0; block < 16; block++) {
         int raster = (((block >> 3) & 1) * 2 + ((block >> 1) & 1)) * 4 + ((block >> 2) & 1) * 2 + (block & 1);
