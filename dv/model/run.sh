@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 build="${1:-build/model}"
 jobs="${JOBS:-2}"
 mkdir -p "$build"
+build=$(realpath "$build")
 
 passed=0
 failed=0
@@ -211,7 +212,7 @@ for stream in "${streams[@]}"; do
     mkdir -p "$out"
     python3 dv/streams/damage.py "dv/tests/cases/$stream.264" "$damaged" --seed "$seed" --rate 0.3 >/dev/null || ok=1
     printf 'OPEN ctx=0 dpb=0x8000_0000 slots=8 ibuf=0x9000_0000 ibuf_len=4M\nDECODE ctx=0 file=%s tag=1\nFLUSH ctx=0 tag=2\nCLOSE ctx=0 tag=3\n' \
-      "$PWD/$damaged" >"$out/commands.txt"
+      "$damaged" >"$out/commands.txt"
     runs=$((runs + 1))
     if ! timeout 60 "$model" "$out/commands.txt" "$out" >"$out/model.log" 2>&1 ||
       [ "$(grep -c '^DONE' "$out/completions.txt")" -ne 4 ] ||
@@ -257,7 +258,7 @@ DECODE ctx=7 file=$PWD/dv/tests/cases/qcif_main_refs_b.264 tag=20
 DECODE ctx=3 file=$PWD/dv/tests/cases/qcif_main_slices.264 tag=11
 DECODE ctx=5 file=$PWD/dv/tests/cases/qcif_cbp_ip.264 tag=30
 FLUSH ctx=3 tag=12
-DECODE ctx=7 file=$PWD/$out/empty.264 tag=23
+DECODE ctx=7 file=$out/empty.264 tag=23
 FLUSH ctx=7 tag=21
 CLOSE ctx=3 tag=13
 CLOSE ctx=7 tag=22
