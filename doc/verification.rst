@@ -51,8 +51,10 @@ is reconstructed at half height and written into the even or odd lines of
 its slot's frame, and a reference field is read from the lines of its
 parity, with the chroma vector offset of Table 8-10 between fields of
 opposite parity. Direct prediction in a field picture needs a co-located
-picture that was also coded as fields. MBAFF pictures are reported as model
-errors and are not reconstructed yet. No stream reaches explicit weighted
+picture that was also coded as fields. MBAFF frames are reconstructed with
+field macroblocks in a half-height view of their parity, MBAFF direct
+prediction and mixed-edge deblocking included (``doc/model.rst``, section
+MBAFF frames). No stream reaches explicit weighted
 bi-prediction or concealment yet, so those paths have not been compared with
 ffmpeg.
 
@@ -176,7 +178,9 @@ Tests
        half, and the frames in POC order are compared with ffmpeg's decode by
        ``dv/scripts/compare_ffmpeg.py``. The streams are the clean frame
        streams of ``dv/tests/cases``, its written field streams (P and B
-       field pairs) and I_PCM in CABAC, and ten more that the script encodes with libx264
+       field pairs, field marking, field pairs between frames, MBAFF frames
+       beside field pairs), its MBAFF streams and I_PCM in CABAC, and ten
+       more that the script encodes with libx264
        into the build folder: explicit weighted P, temporal direct, implicit
        bi-prediction, a B pyramid with 8x8 transforms, a 200x120 picture with
        cropping, 4:0:0, constrained intra prediction with filter offsets, a
@@ -186,7 +190,9 @@ Tests
        picture of each stream is intra, so its pixels before deblocking are
        also compared with ffmpeg's decode without the loop filter, except
        when it is a field pair, whose second field predicts from the
-       deblocked first field.
+       deblocked first field. The player orders frames by POC between IDR
+       pictures, so streams with MMCO 5 are compared in ``make test-model``
+       only, where the completion entries give the output order.
    * - ``top.selfcheck``, ``top.selfcheck_field``
      - The testbench untiles a slot image that ``dv/top/tile_frame.py``
        tiled independently, in both layouts, and must find exactly one
@@ -198,6 +204,11 @@ Tests
      - The same stream with write responses delayed by a different amount
        for every AXI ID (up to 600 cycles), so a PIC entry that overtakes the
        writes of its picture shows up as a stale slot.
+   * - ``top.mbaff_cabac_ip``, ``top.paff_mixed``
+     - An MBAFF stream (``mbaff_cabac_ip``) and a stream of field pairs
+       between frames (``written_paff_mixed``) through the real path. Both
+       fail until MBAFF and field pictures are built in the units, and are
+       listed in ``dv/xfail.txt``.
    * - ``top.long_<stream>``
      - Every stream of ``dv/tests/cases`` through the real path, with the
        same checks (``make test-top-long``, not in CI).

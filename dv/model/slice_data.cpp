@@ -152,7 +152,6 @@ class MacroblockDecoder {
   unsigned field_refs(unsigned list) const { return header_.num_ref_idx_active[list] * (mb_field_ ? 2 : 1); }
   const MbInfo& mb_at(int addr) const { return addr == int(addr_) ? info_ : mbs_[addr]; }
   SliceOutcome run_mbaff(const std::function<void(const MbRec&, const std::string&)>& emit);
-  void hold_or_emit(const std::function<void(const MbRec&, const std::string&)>& emit, const char* type_name);
   void release_top(const std::function<void(const MbRec&, const std::string&)>& emit);
   void fill_motion(unsigned list, const uint8_t* blocks, unsigned count, int ref, Mv mvd);
   unsigned decision(unsigned ctx) { return unsigned(engine_.decision(ctx)); }

@@ -89,7 +89,16 @@ for path in dv/tests/cases/qcif_cbp_ip.264 dv/tests/cases/qcif_main_slices.264 \
   dv/tests/cases/qcif_high_8x8_jvt.264 dv/tests/cases/qcif_high_8x8_cqm.264 \
   dv/tests/cases/concat_cqm_chroma.264 dv/tests/cases/qcif_main_refs_b.264 \
   dv/tests/cases/written_fields.264 dv/tests/cases/written_b_fields.264 \
-  dv/tests/cases/written_cabac_pcm.264 \
+  dv/tests/cases/written_cabac_pcm.264 dv/tests/cases/written_field_marking.264 \
+  dv/tests/cases/written_paff_mixed.264 \
+  dv/tests/cases/written_mbaff_far.264 dv/tests/cases/written_paff_mbaff.264 \
+  dv/tests/cases/mbaff_cavlc_ip.264 dv/tests/cases/mbaff_cabac_ip.264 \
+  dv/tests/cases/mbaff_cavlc_b_spatial.264 dv/tests/cases/mbaff_cavlc_b_temporal.264 \
+  dv/tests/cases/mbaff_cabac_b_pyramid.264 dv/tests/cases/mbaff_high_cabac_b_temporal.264 \
+  dv/tests/cases/mbaff_high_cavlc_8x8.264 dv/tests/cases/mbaff_constrained_intra.264 \
+  dv/tests/cases/mbaff_implicit_fade.264 dv/tests/cases/mbaff_cabac_slices.264 \
+  dv/tests/cases/mbaff_cavlc_slices.264 dv/tests/cases/mbaff_edges.264 \
+  dv/tests/cases/mbaff_one_pair_row.264 \
   "$streams"/weighted_p.264 "$streams"/temporal_direct.264 "$streams"/implicit_bipred.264 \
   "$streams"/pyramid_8x8.264 "$streams"/cropped.264 "$streams"/monochrome.264 \
   "$streams"/constrained_intra.264 "$streams"/no_deblock.264 "$streams"/cabac_high_b.264 \
@@ -102,7 +111,7 @@ for path in dv/tests/cases/qcif_cbp_ip.264 dv/tests/cases/qcif_main_slices.264 \
   echo "recon: running $name"
   cat >"$work/commands.txt" <<COMMANDS
 OPEN ctx=2 dpb=0x8000_0000 slots=18 ibuf=0x9000_0000 ibuf_len=48M tag=1
-DECODE ctx=2 file=$PWD/$path tag=77
+DECODE ctx=2 file=$(realpath "$path") tag=77
 FLUSH ctx=2 tag=78
 CLOSE ctx=2 tag=79
 COMMANDS
