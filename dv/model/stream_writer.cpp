@@ -1,4 +1,5 @@
 // Stream writer for marking and POC cases
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <fstream>
@@ -677,8 +678,12 @@ struct PairPlan {
 // Far vectors, in quarter samples, for the inter pairs
 const int kFarVectors[6][2] = {{-8000, -2040}, {7000, 2000}, {-300, 2047}, {6500, -2048}, {0, -1500}, {-6000, 1024}};
 
+// Small vectors, in quarter samples, for the weighted pairs
+const int kNearVectors[6][2] = {{12, -6}, {-20, 10}, {5, 3}, {-7, -9}, {30, 14}, {-2, 22}};
+
 // Pairs of a picture: I_PCM everywhere, inter pairs at even pair columns and rows, field and frame in turn
-std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsigned seed, unsigned refs, bool inter) {
+std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsigned seed, unsigned refs, bool inter,
+                                       const int (*vectors)[2] = kFarVectors) {
   std::vector<PairPlan> pairs(width * pair_rows);
   unsigned count = 0;
   for (unsigned i = 0; i < pairs.size(); i++) {
@@ -692,7 +697,7 @@ std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsig
     unsigned field_refs = refs * (pair.field ? 2 : 1);
     for (unsigned b = 0; b < 2; b++) {
       pair.ref[b] = int((count + b + seed) % field_refs);
-      const int* v = kFarVectors[(count * 2 + b + seed) % 6];
+      const int* v = vectors[(count * 2 + b + seed) % 6];
       pair.mv[b][0] = v[0];
       pair.mv[b][1] = pair.field ? v[1] : v[1] / 2;
     }
@@ -704,7 +709,7 @@ std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsig
 // CAVLC slice of an MBAFF frame from a pair plan. Every inter pair is surrounded by I_PCM pairs,
 // so each motion vector predictor is zero, except that a bottom frame macroblock with the
 // reference of its top macroblock takes the top macroblock's vector.
-std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& pairs) {
+std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& pairs, bool weighted = false) {
   BitWriter w;
   w.ue(0);
   w.ue(p.idr ? 7 : 5);
@@ -717,6 +722,22 @@ std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& 
     w.u(1, 1);
     w.ue(p.num_refs - 1);
     w.u(1, 0);
+  }
+
+  // Explicit weights that differ per entry, so that a field macroblock shows which entry it used
+  if (weighted && !p.idr) {
+    w.ue(5);
+    w.ue(4);
+    for (unsigned i = 0; i < p.num_refs; i++) {
+      w.u(1, 1);
+      w.se(24 + 20 * int(i) - int(p.seed % 7));
+      w.se(-10 + 15 * int(i));
+      w.u(1, 1);
+      w.se(12 - 5 * int(i));
+      w.se(6 * int(i) - 4);
+      w.se(20 + 3 * int(i));
+      w.se(-8 * int(i));
+    }
   }
   if (p.ref_idc) {
     w.u(1, 0);
@@ -777,6 +798,151 @@ std::vector<uint8_t> mbaff_far_stream() {
     p.seed = 121 + f;
     put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0)));
   }
+  return out;
+}
+
+// Picture parameter set with explicit weights for P slices
+std::vector<uint8_t> pps_weighted() {
+  BitWriter w;
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.ue(0);
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 1);  // weighted_pred_flag
+  w.u(2, 0);
+  w.se(0);
+  w.se(0);
+  w.se(0);
+  w.u(1, 1);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.trailing();
+  return w.bytes;
+}
+
+// MBAFF frames with explicit weights: a field macroblock weights with entry ref_idx / 2
+std::vector<uint8_t> mbaff_weighted_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps_weighted());
+  for (unsigned f = 0; f < 5; f++) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = std::min(f, 3u);
+    p.seed = 161 + f;
+    std::vector<PairPlan> pairs = far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0, kNearVectors);
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, pairs, true));
+  }
+  return out;
+}
+
+// CABAC I slice of an MBAFF frame: pairs of both kinds of I_PCM and Intra16x16 DC macroblocks
+// without residual. first_pair and end_pair count pairs.
+std::vector<uint8_t> mbaff_cabac_intra_slice(bool idr, unsigned frame_num, unsigned poc_lsb, unsigned first_pair,
+                                             unsigned end_pair, unsigned seed) {
+  BitWriter w;
+  w.ue(first_pair);
+  w.ue(7);
+  w.ue(0);
+  w.u(4, frame_num);
+  w.u(1, 0);  // field_pic_flag
+  if (idr) w.ue(0);
+  w.u(8, poc_lsb);
+  if (idr) {
+    w.u(1, 0);
+    w.u(1, 0);
+  } else {
+    w.u(1, 0);
+  }
+  w.se(0);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+  while (!w.aligned()) w.bit(1);
+  ntv::CabacEngine contexts;
+  contexts.init_contexts(2, 0, 26);
+  ntv::CabacEncoder enc([&w](unsigned bit) { w.bit(bit); });
+  enc.load_contexts(contexts);
+  enc.start();
+
+  // Per pair: field flag; per macroblock: 1 for I_PCM
+  unsigned pairs = kWidthMbs * 5;
+  std::vector<int> field(pairs, -1);
+  std::vector<int> pcm(2 * pairs, 0);
+  auto available = [&](int pair) { return pair >= int(first_pair) && field[unsigned(pair)] >= 0; };
+  for (unsigned pair = first_pair; pair < end_pair; pair++) {
+    unsigned x = pair % kWidthMbs;
+    unsigned y = pair / kWidthMbs;
+    int left = x > 0 && available(int(pair) - 1) ? int(pair) - 1 : -1;
+    int up = y > 0 && available(int(pair - kWidthMbs)) ? int(pair - kWidthMbs) : -1;
+    bool is_field = (x * 3 + y + seed) % 4 < 2;
+    enc.decision(70 + unsigned(left >= 0 && field[unsigned(left)] == 1) + unsigned(up >= 0 && field[unsigned(up)] == 1),
+                 is_field);
+    field[pair] = is_field;
+    for (unsigned b = 0; b < 2; b++) {
+      unsigned mb = 2 * pair + b;
+      bool is_pcm = (x + 2 * y + b + seed) % 3 == 0;
+
+      // Macroblocks A and B of Table 6-4 for the locations (-1, 0) and (0, -1)
+      int a = -1;
+      if (left >= 0)
+        a = 2 * left + (b == 1 && field[unsigned(left)] == int(is_field) ? 1 : 0);
+      int above = -1;
+      if (b == 1 && !is_field)
+        above = int(mb) - 1;
+      else if (up >= 0)
+        above = 2 * up + (b == 0 && is_field && field[unsigned(up)] == 1 ? 0 : 1);
+
+      enc.decision(3 + unsigned(a >= 0) + unsigned(above >= 0), 1);
+      if (is_pcm) {
+        enc.terminate(1);
+        while (!w.aligned()) w.bit(0);
+        for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(seed, x, 2 * y + b, i));
+        enc.start();
+      } else {
+        enc.terminate(0);
+        enc.decision(3 + 3, 0);
+        enc.decision(3 + 4, 0);
+        enc.decision(3 + 6, 1);
+        enc.decision(3 + 7, 0);
+        enc.decision(64, 0);
+        enc.decision(60, 0);
+        unsigned cond_a = a < 0 ? 1 : unsigned(pcm[unsigned(a)]);
+        unsigned cond_b = above < 0 ? 1 : unsigned(pcm[unsigned(above)]);
+        enc.decision(85 + cond_a + 2 * cond_b, 0);
+      }
+      pcm[mb] = is_pcm;
+      if (b == 1) enc.terminate(pair + 1 == end_pair ? 1 : 0);
+    }
+  }
+  while (!w.aligned()) w.bit(0);
+  return w.bytes;
+}
+
+// I_PCM inside CABAC MBAFF slices, two slices in the second picture with a boundary inside a pair row
+std::vector<uint8_t> mbaff_cabac_pcm_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.max_num_ref_frames = 1;
+  o.max_dec_frame_buffering = 1;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps(true));
+  unsigned pairs = kWidthMbs * picture_rows(o);
+  put_nal(out, 3, 5, mbaff_cabac_intra_slice(true, 0, 0, 0, pairs, 1));
+  put_nal(out, 2, 1, mbaff_cabac_intra_slice(false, 1, 4, 0, 27, 2));
+  put_nal(out, 2, 1, mbaff_cabac_intra_slice(false, 1, 4, 27, pairs, 2));
   return out;
 }
 
@@ -1192,7 +1358,7 @@ std::vector<uint8_t> scaling_stream() {
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -1223,6 +1389,10 @@ int main(int argc, char** argv) {
     bytes = mbaff_far_stream();
   else if (kind == "paff_mbaff")
     bytes = paff_mbaff_stream();
+  else if (kind == "mbaff_weighted")
+    bytes = mbaff_weighted_stream();
+  else if (kind == "mbaff_cabac_pcm")
+    bytes = mbaff_cabac_pcm_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

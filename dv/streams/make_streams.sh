@@ -129,6 +129,8 @@ build/model/streams/ntv_stream_writer paff_mixed "$out/written_paff_mixed.264"
 build/model/streams/ntv_stream_writer field_mmco5 "$out/written_field_mmco5.264"
 build/model/streams/ntv_stream_writer mbaff_far "$out/written_mbaff_far.264"
 build/model/streams/ntv_stream_writer paff_mbaff "$out/written_paff_mbaff.264"
+build/model/streams/ntv_stream_writer mbaff_weighted "$out/written_mbaff_weighted.264"
+build/model/streams/ntv_stream_writer mbaff_cabac_pcm "$out/written_mbaff_cabac_pcm.264"
 
 ls -l "$out"/*.264
 echo "streams: done"

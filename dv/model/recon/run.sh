@@ -92,6 +92,7 @@ for path in dv/tests/cases/qcif_cbp_ip.264 dv/tests/cases/qcif_main_slices.264 \
   dv/tests/cases/written_cabac_pcm.264 dv/tests/cases/written_field_marking.264 \
   dv/tests/cases/written_paff_mixed.264 \
   dv/tests/cases/written_mbaff_far.264 dv/tests/cases/written_paff_mbaff.264 \
+  dv/tests/cases/written_mbaff_weighted.264 dv/tests/cases/written_mbaff_cabac_pcm.264 \
   dv/tests/cases/mbaff_cavlc_ip.264 dv/tests/cases/mbaff_cabac_ip.264 \
   dv/tests/cases/mbaff_cavlc_b_spatial.264 dv/tests/cases/mbaff_cavlc_b_temporal.264 \
   dv/tests/cases/mbaff_cabac_b_pyramid.264 dv/tests/cases/mbaff_high_cabac_b_temporal.264 \
