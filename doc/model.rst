@@ -126,7 +126,7 @@ The reconstruction half reconstructs a field macroblock in a half-height view of
    * - References of a field macroblock
      - The field named by ``ref_idx`` as above, read with the chroma offset of Table 8-10 when its parity differs from the macroblock's. Explicit weights use entry ``ref_idx`` / 2, and implicit weights use field POCs.
    * - Co-located macroblock of direct prediction
-     - The macroblock of RefPicList1[0] at the same frame position when both are of the same kind, with the corner 4x4 blocks of direct_8x8_inference_flag. A frame macroblock over a field pair takes the field macroblock of the parity whose POC is closer to the current picture (the bottom one on a tie) and, for quadrant row r, the 4x4 block row 2 × (``mb_y`` % 2) + r. A field macroblock over a frame pair takes 4x4 block row 0 of the top frame macroblock for its upper quadrants and row 2 of the bottom one for its lower quadrants. The 4x4 block column is 0 or 3 in every case.
+     - The macroblock of RefPicList1[0] at the same frame position when both are of the same kind, with the corner 4x4 blocks of direct_8x8_inference_flag. A co-located field pair counts as a pair of field macroblocks, field macroblock row y of parity p taking frame row 2y + p, and a macroblock of a field picture takes the same frame row when its co-located picture is a frame. A frame macroblock over a field pair takes the field macroblock of the parity whose POC is closer to the current picture (the bottom one on a tie) and, for quadrant row r, the 4x4 block row 2 × (``mb_y`` % 2) + r. A field macroblock over a frame pair takes 4x4 block row 0 of the top frame macroblock for its upper quadrants and row 2 of the bottom one for its lower quadrants. The 4x4 block column is 0 or 3 in every case.
    * - Temporal direct
      - The vertical co-located vector is doubled for a frame macroblock over a field macroblock and halved (rounded towards zero) in the reverse case. refIdxL0 names the frame that holds the co-located reference for a frame macroblock, that field itself when both are field macroblocks, and its field of the current parity for a field macroblock over a frame macroblock.
    * - Deblocking order and rows
@@ -261,6 +261,8 @@ x264 emits little reference marking syntax, so the model carries a small stream 
      - MBAFF frames laid out as in ``written_mbaff_far`` with small vectors and explicit weights that differ for each of up to three list entries, so that a field macroblock must weight with entry ``ref_idx`` / 2
    * - ``written_mbaff_cabac_pcm``
      - CABAC I slices of MBAFF frames that mix I_PCM and Intra16x16 DC macroblocks in pairs of both kinds, and a picture split into two slices in the middle of a pair row
+   * - ``written_paff_mbaff_direct``
+     - B_Direct_16x16 pairs of both kinds in B MBAFF frames whose co-located picture is a field pair, and B_Direct_16x16 macroblocks in B field pairs whose co-located picture is an MBAFF frame, each with spatial and with temporal direct
    * - ``written_cabac_pcm``
      - CABAC I slices mixing I_PCM with Intra16x16 macroblocks, so that the engine restarts after every I_PCM macroblock, and a picture split into two slices
 
@@ -304,4 +306,4 @@ Not modelled yet
 Some paths are decoded by the model but reached by no stream yet, among them 8x8 scaling lists from the SPS, intra 8x8 with constrained intra prediction, and MMCO on a picture whose list also uses a substituted entry. When the second field of a frame repeats the MMCO 6 of its first field, ffmpeg keeps only the second field as a long-term reference, while the model keeps both fields long-term as 8.2.5.4.6 asks. A later list that reaches the first field then differs from ffmpeg, so the committed field streams use no such list.
 
 
-MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. Direct prediction in an MBAFF frame whose co-located picture was coded as field pictures, and direct prediction in a field picture whose co-located picture is a frame, are reported as model errors. No stream reaches constrained intra prediction beside a pair of the other kind in a way that tells the rule above from others, explicit weighted bi-prediction in MBAFF frames, or CABAC P and B slices written by the stream writer in MBAFF frames. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.
+MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. No stream reaches constrained intra prediction beside a pair of the other kind in a way that tells the rule above from others, explicit weighted bi-prediction in MBAFF frames, or CABAC P and B slices written by the stream writer in MBAFF frames. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.

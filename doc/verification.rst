@@ -50,11 +50,10 @@ slice boundaries, filter offsets and both chroma QP offsets. A field picture
 is reconstructed at half height and written into the even or odd lines of
 its slot's frame, and a reference field is read from the lines of its
 parity, with the chroma vector offset of Table 8-10 between fields of
-opposite parity. Direct prediction in a field picture needs a co-located
-picture that was also coded as fields. MBAFF frames are reconstructed with
-field macroblocks in a half-height view of their parity, MBAFF direct
-prediction and mixed-edge deblocking included (``doc/model.rst``, section
-MBAFF frames). No stream reaches explicit weighted
+opposite parity. MBAFF frames are reconstructed with field macroblocks in a
+half-height view of their parity, MBAFF direct prediction and mixed-edge
+deblocking included, and direct prediction works across frames, MBAFF
+frames and field pairs (``doc/model.rst``, section MBAFF frames). No stream reaches explicit weighted
 bi-prediction or concealment yet, so those paths have not been compared with
 ffmpeg.
 

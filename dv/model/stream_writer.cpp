@@ -172,6 +172,8 @@ struct Picture {
   unsigned num_refs_l1 = 1;
   bool field = false;
   bool bottom = false;
+  bool direct = false;    // B slices: B_Direct_16x16 for every macroblock that is not I_PCM
+  bool temporal = false;  // B slices: temporal direct
 };
 
 // One slice per picture: I_PCM rows with a picture-specific pattern, then inter macroblocks
@@ -188,7 +190,7 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
   if (p.idr) w.ue(0);
   if (o.poc_type == 0) w.u(8, p.poc_lsb);
   if (o.poc_type == 1) w.se(p.delta_poc0);
-  if (p.b_slice) w.u(1, 1);  // direct_spatial_mv_pred_flag
+  if (p.b_slice) w.u(1, p.temporal ? 0 : 1);  // direct_spatial_mv_pred_flag
   if (!p.idr) {
     w.u(1, 1);  // num_ref_idx_active_override_flag
     w.ue(p.num_refs - 1);
@@ -248,6 +250,11 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
         unsigned v = (p.seed * 37 + x * 29 + y * 53 + sx * 5 + sy * 3 + (i >= 256 ? 90 : 0)) % 200;
         w.u(8, 20 + v);
       }
+      continue;
+    }
+    if (p.b_slice && p.direct) {
+      w.ue(0);  // B_Direct_16x16
+      w.ue(0);  // coded_block_pattern 0
       continue;
     }
     if (p.b_slice) {
@@ -712,16 +719,19 @@ std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsig
 std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& pairs, bool weighted = false) {
   BitWriter w;
   w.ue(0);
-  w.ue(p.idr ? 7 : 5);
+  w.ue(p.idr ? 7 : (p.b_slice ? 6 : 5));
   w.ue(0);
   w.u(4, p.frame_num);
   w.u(1, 0);  // field_pic_flag
   if (p.idr) w.ue(0);
   w.u(8, p.poc_lsb);
+  if (p.b_slice) w.u(1, p.temporal ? 0 : 1);
   if (!p.idr) {
     w.u(1, 1);
     w.ue(p.num_refs - 1);
+    if (p.b_slice) w.ue(p.num_refs_l1 - 1);
     w.u(1, 0);
+    if (p.b_slice) w.u(1, 0);
   }
 
   // Explicit weights that differ per entry, so that a field macroblock shows which entry it used
@@ -755,9 +765,14 @@ std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& 
       if (!p.idr) w.ue(0);  // mb_skip_run
       if (b == 0) w.u(1, pair.field);
       if (!pair.inter) {
-        w.ue(p.idr ? 25 : 30);
+        w.ue(p.idr ? 25 : (p.b_slice ? 48 : 30));
         while (!w.aligned()) w.bit(0);
         for (unsigned s = 0; s < 384; s++) w.u(8, pcm_sample(p.seed, x, 2 * y + b, s));
+        continue;
+      }
+      if (p.b_slice) {
+        w.ue(0);  // B_Direct_16x16
+        w.ue(0);  // coded_block_pattern 0
         continue;
       }
       w.ue(0);  // P_L0_16x16
@@ -927,6 +942,90 @@ std::vector<uint8_t> mbaff_cabac_intra_slice(bool idr, unsigned frame_num, unsig
   }
   while (!w.aligned()) w.bit(0);
   return w.bytes;
+}
+
+// Pairs of a B picture: B_Direct_16x16 pairs of both kinds around a few I_PCM pairs
+std::vector<PairPlan> direct_pairs(unsigned width, unsigned pair_rows, unsigned seed) {
+  std::vector<PairPlan> pairs(width * pair_rows);
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    unsigned x = i % width;
+    unsigned y = i / width;
+    pairs[i].inter = (x + 2 * y + seed) % 5 != 0;
+    pairs[i].field = (x + y + seed) % 3 != 0;
+  }
+  return pairs;
+}
+
+// Direct prediction across structures: B MBAFF frames whose co-located picture is a field pair, and
+// B field pairs whose co-located picture is an MBAFF frame, in spatial and temporal direct
+std::vector<uint8_t> paff_mbaff_direct_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 4;
+  o.max_num_reorder_frames = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  unsigned rows = picture_rows(o);
+
+  // I frame, P field pair, P frame
+  Picture p0;
+  p0.idr = true;
+  p0.seed = 181;
+  put_nal(out, 2, 5, mbaff_slice(p0, far_vector_pairs(kWidthMbs, rows, 0, 1, false)));
+  for (unsigned k = 0; k < 2; k++) {
+    Picture p;
+    p.field = true;
+    p.bottom = k == 1;
+    p.frame_num = 1;
+    p.poc_lsb = 16 + k;
+    p.num_refs = 2 + k;
+    p.pcm_rows = 1;
+    p.seed = 182 + k;
+    put_nal(out, 2, 1, slice(o, p));
+  }
+  Picture p2;
+  p2.frame_num = 2;
+  p2.poc_lsb = 32;
+  p2.num_refs = 2;
+  p2.seed = 184;
+  put_nal(out, 2, 1, mbaff_slice(p2, far_vector_pairs(kWidthMbs, rows, 2, 2, true, kNearVectors)));
+
+  // Non-reference B frames before the field pair, spatial then temporal
+  for (unsigned k = 0; k < 2; k++) {
+    Picture b;
+    b.b_slice = true;
+    b.temporal = k == 1;
+    b.ref_idc = 0;
+    b.frame_num = 3;
+    b.poc_lsb = 8 + 2 * k;
+    b.num_refs = 2;
+    b.num_refs_l1 = 2;
+    b.seed = 185 + k;
+    put_nal(out, 0, 1, mbaff_slice(b, direct_pairs(kWidthMbs, rows, k)));
+  }
+
+  // Non-reference B field pairs before the P frame, spatial and temporal
+  for (unsigned k = 0; k < 4; k++) {
+    Picture b;
+    b.field = true;
+    b.bottom = (k & 1) != 0;
+    b.b_slice = true;
+    b.direct = true;
+    b.temporal = k >= 2;
+    b.ref_idc = 0;
+    b.frame_num = 3;
+    b.poc_lsb = (k < 2 ? 24 : 28) + (k & 1);
+    b.num_refs = 6;
+    b.num_refs_l1 = 2;
+    b.pcm_rows = 1;
+    b.seed = 187 + k;
+    put_nal(out, 0, 1, slice(o, b));
+  }
+  return out;
 }
 
 // I_PCM inside CABAC MBAFF slices, two slices in the second picture with a boundary inside a pair row
@@ -1358,7 +1457,7 @@ std::vector<uint8_t> scaling_stream() {
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm|paff_mbaff_direct <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -1393,6 +1492,8 @@ int main(int argc, char** argv) {
     bytes = mbaff_weighted_stream();
   else if (kind == "mbaff_cabac_pcm")
     bytes = mbaff_cabac_pcm_stream();
+  else if (kind == "paff_mbaff_direct")
+    bytes = paff_mbaff_direct_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

@@ -131,6 +131,7 @@ build/model/streams/ntv_stream_writer mbaff_far "$out/written_mbaff_far.264"
 build/model/streams/ntv_stream_writer paff_mbaff "$out/written_paff_mbaff.264"
 build/model/streams/ntv_stream_writer mbaff_weighted "$out/written_mbaff_weighted.264"
 build/model/streams/ntv_stream_writer mbaff_cabac_pcm "$out/written_mbaff_cabac_pcm.264"
+build/model/streams/ntv_stream_writer paff_mbaff_direct "$out/written_paff_mbaff_direct.264"
 
 ls -l "$out"/*.264
 echo "streams: done"

@@ -318,25 +318,42 @@ void Recon::reconstruct_pair_member(const MbRec& mb, int emap) {
   mb_field_ = false;
 }
 
-// Direct prediction of a macroblock of an MBAFF frame (8.4.1.2). The co-located macroblock and
-// its block rows follow Table 8-6 and the vertical vector is scaled between frame and field
-// macroblocks. Every interlaced stream has direct_8x8_inference_flag set, so the corner blocks
-// of the 8x8 quadrants are used.
+// Direct prediction of a macroblock of an MBAFF frame, or of a field picture whose co-located
+// picture is a frame (8.4.1.2). The co-located macroblock and its block rows follow Table 8-6, and
+// the vertical vector is scaled between frame and field macroblocks. Every interlaced stream has
+// direct_8x8_inference_flag set, so the corner blocks of the 8x8 quadrants are used. A co-located
+// field pair is addressed as the field macroblocks of its frame rows, row 2y + parity.
 void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMotion, 16>& motion,
                                 std::array<bool, 16>& done) {
   const SliceRec& slice_rec = slices_.back().rec;
   int width = current_.pic.width_mbs;
   const RefEntry& col_entry = slice_rec.list[1][0];
-  const std::vector<MbState>* col_motion = slot_motion(col_entry.slot);
-  if (slice_rec.num_ref_l1 == 0 || !col_entry.valid || col_motion == nullptr ||
-      col_motion->size() != current_.mbs.size()) {
-    current_.errors.push_back("macroblock " + std::to_string(state_index_) +
-                              " has no co-located frame for direct prediction");
+  bool cur_field = mbaff_ ? mb_field_ : true;
+  int raster_x = mbaff_ ? state_index_ % width : mb_x;
+  int raster_y = mbaff_ ? state_index_ / width : 2 * mb_y + (parity_ == FIELD_BOTTOM ? 1 : 0);
+  int report = mbaff_ ? state_index_ : mb_y * width + mb_x;
+
+  // Co-located frame, or the two fields of a co-located field pair
+  std::size_t frame_mbs = std::size_t(width) * current_.pic.height_mbs;
+  const std::vector<MbState>* col_frame = slot_motion(col_entry.slot);
+  const std::vector<MbState>* col_fields[2] = {nullptr, nullptr};
+  for (int parity = 0; parity < 2; parity++) {
+    auto found = field_motion_.find(col_entry.slot * 4 + (parity ? FIELD_BOTTOM : FIELD_TOP));
+    if (found != field_motion_.end() && found->second.size() == frame_mbs / 2) col_fields[parity] = &found->second;
+  }
+  bool use_frame = col_frame != nullptr && col_frame->size() == frame_mbs;
+  bool use_fields = !use_frame && col_fields[0] != nullptr && col_fields[1] != nullptr;
+  if (slice_rec.num_ref_l1 == 0 || !col_entry.valid || (!use_frame && !use_fields)) {
+    current_.errors.push_back("macroblock " + std::to_string(report) +
+                              " has no co-located picture for direct prediction");
     return;
   }
-  int raster_y = state_index_ / width;
-  int raster_x = state_index_ % width;
-  bool col_field = (*col_motion)[state_index_].field;
+  auto col_state = [&](int row) -> const MbState& {
+    if (use_frame) return (*col_frame)[std::size_t(row) * width + raster_x];
+    return (*col_fields[row & 1])[std::size_t(row >> 1) * width + raster_x];
+  };
+  auto col_is_field = [&](int row) { return use_fields || col_state(row).field; };
+  bool col_field = col_is_field(raster_y);
 
   // Field of a field co-located pair nearest in order to a frame macroblock
   int cur_poc = current_poc();
@@ -352,20 +369,20 @@ void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMo
     bool field = false;
   };
   auto col_block = [&](int x8, int y8) {
-    int index = state_index_;
-    int row = y8 * 3;
-    if (col_field && !mb_field_) {
-      index = ((raster_y & ~1) + col_parity) * width + raster_x;
-      row = 2 * (raster_y & 1) + y8;
-    } else if (!col_field && mb_field_) {
-      index = ((raster_y & ~1) + y8) * width + raster_x;
-      row = 2 * y8;
+    int row = raster_y;
+    int block_row = y8 * 3;
+    if (col_field && !cur_field) {
+      row = (raster_y & ~1) + col_parity;
+      block_row = 2 * (raster_y & 1) + y8;
+    } else if (!col_field && cur_field) {
+      row = (raster_y & ~1) + y8;
+      block_row = 2 * y8;
     }
-    const MbState& col = (*col_motion)[index];
+    const MbState& col = col_state(row);
     ColBlock out;
-    out.field = col.field;
+    out.field = col_is_field(row);
     if (!col.decoded || col.intra) return out;
-    const BlockMotion& block = col.blocks[row * 4 + x8 * 3];
+    const BlockMotion& block = col.blocks[block_row * 4 + x8 * 3];
     int list = block.ref_idx[0] >= 0 ? 0 : 1;
     out.intra = false;
     out.ref_idx = block.ref_idx[list];
@@ -414,25 +431,25 @@ void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMo
         block.ref_idx[list] = spatial_ref[list];
         bool zero = zero_prediction || (spatial_ref[list] == 0 && col_zero);
         block.mv[list] = zero ? Mv() : spatial_mv[list];
-        resolve_reference(list, state_index_, block);
+        resolve_reference(list, report, block);
       }
     } else {
       // Temporal direct: find the co-located reference in list 0, then scale
       int ref0 = 0;
       Mv col_mv = col.mv;
-      if (col.field && !mb_field_) col_mv.y = int16_t(col_mv.y * 2);
-      if (!col.field && mb_field_) col_mv.y = int16_t(col_mv.y / 2);
+      if (col.field && !cur_field) col_mv.y = int16_t(col_mv.y * 2);
+      if (!col.field && cur_field) col_mv.y = int16_t(col_mv.y / 2);
       if (!col.intra) {
         ref0 = -1;
-        int count = slice_rec.num_ref_l0 * (mb_field_ ? 2 : 1);
+        int count = slice_rec.num_ref_l0 * (mbaff_ && mb_field_ ? 2 : 1);
         int target = col.field ? col.parity : parity_;
         for (int i = 0; i < count && ref0 < 0; i++) {
           const RefEntry* entry = reference_entry(0, i);
-          if (entry != nullptr && int(entry->serial) == col.serial && (!mb_field_ || entry->parity == target))
+          if (entry != nullptr && int(entry->serial) == col.serial && (!cur_field || entry->parity == target))
             ref0 = i;
         }
         if (ref0 < 0) {
-          current_.errors.push_back("macroblock " + std::to_string(state_index_) +
+          current_.errors.push_back("macroblock " + std::to_string(report) +
                                     " co-located reference is not in list 0");
           ref0 = 0;
         }
@@ -457,8 +474,8 @@ void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMo
       block.ref_idx[1] = 0;
       block.mv[0] = mv0;
       block.mv[1] = mv1;
-      resolve_reference(0, state_index_, block);
-      resolve_reference(1, state_index_, block);
+      resolve_reference(0, report, block);
+      resolve_reference(1, report, block);
     }
     for (int k = 0; k < 4; k++) {
       int raster = ((quadrant >> 1) * 2 + (k >> 1)) * 4 + (quadrant & 1) * 2 + (k & 1);
@@ -1084,7 +1101,7 @@ void Recon::direct_motion(int mb_x, int mb_y, int mask, std::array<BlockMotion, 
                           std::array<bool, 16>& done) {
   const SliceRec& slice_rec = slices_.back().rec;
   int mb_addr = mb_y * current_.pic.width_mbs + mb_x;
-  if (mbaff_) {
+  if (mbaff_ || (field_ && slot_motion(slice_rec.list[1][0].slot) != nullptr)) {
     direct_motion_mbaff(mb_x, mb_y, mask, motion, done);
     return;
   }
@@ -1421,8 +1438,7 @@ const Frame* Recon::reference_frame(const RefEntry& entry) {
   return &view;
 }
 
-// Co-located motion of the same structure only; a frame used as a field or the reverse is
-// reported by the caller as missing
+// Co-located motion of the same structure; other structures go through direct_motion_mbaff
 const std::vector<MbState>* Recon::colocated_motion(const RefEntry& entry) const {
   if (!field_) return slot_motion(entry.slot);
   auto found = field_motion_.find(entry.slot * 4 + entry.parity);

@@ -93,6 +93,7 @@ for path in dv/tests/cases/qcif_cbp_ip.264 dv/tests/cases/qcif_main_slices.264 \
   dv/tests/cases/written_paff_mixed.264 \
   dv/tests/cases/written_mbaff_far.264 dv/tests/cases/written_paff_mbaff.264 \
   dv/tests/cases/written_mbaff_weighted.264 dv/tests/cases/written_mbaff_cabac_pcm.264 \
+  dv/tests/cases/written_paff_mbaff_direct.264 \
   dv/tests/cases/mbaff_cavlc_ip.264 dv/tests/cases/mbaff_cabac_ip.264 \
   dv/tests/cases/mbaff_cavlc_b_spatial.264 dv/tests/cases/mbaff_cavlc_b_temporal.264 \
   dv/tests/cases/mbaff_cabac_b_pyramid.264 dv/tests/cases/mbaff_high_cabac_b_temporal.264 \
