@@ -203,14 +203,11 @@ Tests
      - The same stream with write responses delayed by a different amount
        for every AXI ID (up to 600 cycles), so a PIC entry that overtakes the
        writes of its picture shows up as a stale slot.
-   * - ``top.mbaff_cabac_ip``, ``top.paff_mixed``
-     - An MBAFF stream (``mbaff_cabac_ip``) and a stream of field pairs
-       between frames (``written_paff_mixed``) through the real path. Both
-       fail until MBAFF and field pictures are built in the units, and are
-       listed in ``dv/xfail.txt``.
    * - ``top.long_<stream>``
      - Every stream of ``dv/tests/cases`` through the real path, with the
-       same checks (``make test-top-long``, not in CI).
+       same checks (``make test-top-long``, not in CI). The cases of the
+       MBAFF and PAFF streams fail until MBAFF and field pictures are built
+       in the units, and are listed in ``dv/xfail.txt``.
 
 Run them with ``make test-recon`` and ``make test-top``. A top-level case
 ends with ``RESULT: FAIL`` when 1,500,000 cycles pass, or 200,000 cycles pass

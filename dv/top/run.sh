@@ -49,8 +49,6 @@ else
     "top.selfcheck_field qcif_cbp_ip 4 +test=selfcheck +field_layout"
     "top.qcif_ip qcif_cbp_ip 1 +test=qcif_ip"
     "top.bdelay qcif_cbp_ip 2 +test=bdelay"
-    "top.mbaff_cabac_ip mbaff_cabac_ip 6 +test=stream"
-    "top.paff_mixed written_paff_mixed 7 +test=stream"
   )
 fi
 
