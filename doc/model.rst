@@ -116,7 +116,7 @@ An MBAFF slice is decoded pair by pair, top macroblock first. A pair without mb_
 
 Neighbouring macroblocks, blocks and samples follow 6.4.12.2 and Table 6-4. This covers the CABAC context increments, CAVLC nC, intra mode prediction and the coded_block_pattern contexts across pairs of different kinds. The increment of ref_idx counts a field neighbour of a frame macroblock only when its index is above 1, and the mvd increment doubles the vertical absMvdComp of a field neighbour of a frame macroblock and halves that of a frame neighbour of a field macroblock. QP prediction uses the previous macroblock in decoding order, as in frames.
 
-The reconstruction half reconstructs a field macroblock in a half-height view of its parity and writes its rows back into the frame. In that view the neighbouring samples of Table 6-4 are the geometric neighbours, so intra prediction needs only the pair availability. Under constrained intra prediction, a neighbouring pair of the other kind counts as intra only when both its macroblocks are intra. Motion vector prediction takes neighbours through Table 6-4 and scales them between frame and field macroblocks (8.4.1.3.1). The table lists the other rules the hardware must apply in the same way.
+The reconstruction half reconstructs a field macroblock in a half-height view of its parity and writes its rows back into the frame. In that view the neighbouring samples of Table 6-4 are the geometric neighbours, so intra prediction needs only the pair availability. Under constrained intra prediction, a neighbouring sample is available only when the macroblock that holds it is intra. The row above a top frame macroblock or a field macroblock then comes from the bottom macroblock of the pair above, except that a field macroblock under a field pair uses the macroblock of its own parity, and the row above a bottom frame macroblock comes from the top macroblock of its pair. The left samples of a frame macroblock beside a field pair alternate between both macroblocks, so both must be intra, and those of a field macroblock beside a frame pair come from the top macroblock for its upper eight lines and from the bottom one for the others. Intra 16x16 and chroma prediction need every left sample. Motion vector prediction takes neighbours through Table 6-4 and scales them between frame and field macroblocks (8.4.1.3.1). The table lists the other rules the hardware must apply in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -306,4 +306,4 @@ Not modelled yet
 Some paths are decoded by the model but reached by no stream yet, among them 8x8 scaling lists from the SPS, intra 8x8 with constrained intra prediction, and MMCO on a picture whose list also uses a substituted entry. When the second field of a frame repeats the MMCO 6 of its first field, ffmpeg keeps only the second field as a long-term reference, while the model keeps both fields long-term as 8.2.5.4.6 asks. A later list that reaches the first field then differs from ffmpeg, so the committed field streams use no such list.
 
 
-MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. No stream reaches constrained intra prediction beside a pair of the other kind in a way that tells the rule above from others, explicit weighted bi-prediction in MBAFF frames, or CABAC P and B slices written by the stream writer in MBAFF frames. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.
+MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. No stream reaches constrained intra prediction beside a pair of the other kind in a way that tells the rules above from others, explicit weighted bi-prediction in MBAFF frames, or CABAC P and B slices written by the stream writer in MBAFF frames. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.

@@ -495,7 +495,7 @@ bool Recon::pair_usable(int pair) const {
 
 // Availability of a macroblock position of the current view (frame, or the field of the
 // current macroblock)
-bool Recon::mbaff_available(int view_x, int view_y, bool for_intra) const {
+bool Recon::mbaff_available(int view_x, int view_y, bool for_intra, int left_row) const {
   int width = current_.pic.width_mbs;
   int rows = mb_field_ ? current_.pic.height_mbs / 2 : current_.pic.height_mbs;
   if (view_x < 0 || view_y < 0 || view_x >= width || view_y >= rows) return false;
@@ -509,11 +509,22 @@ bool Recon::mbaff_available(int view_x, int view_y, bool for_intra) const {
   }
   if (!for_intra || slices_.empty() || !slices_.back().rec.constrained_intra) return true;
 
-  // Constrained intra prediction: both macroblocks whose rows are used must be intra
+  // Constrained intra prediction: the macroblock that holds the samples must be intra
   const MbState& top = current_.mbs[pair_y * 2 * width + view_x];
   const MbState& bottom = current_.mbs[(pair_y * 2 + 1) * width + view_x];
-  if (top.field == mb_field_ && !mb_field_) return (view_y & 1 ? bottom : top).intra;
-  if (top.field == mb_field_) return (parity_ == FIELD_BOTTOM ? bottom : top).intra;
+  const MbState& own_parity = parity_ == FIELD_BOTTOM ? bottom : top;
+  const MbState& own_half = view_y & 1 ? bottom : top;
+  int view_row = mb_field_ ? pair_ / width : state_index_ / width;
+
+  // The row above is the last line of the pair above in the current view
+  if (view_y < view_row) {
+    if (top.field) return (mb_field_ ? own_parity : bottom).intra;
+    return (mb_field_ ? bottom : own_half).intra;
+  }
+
+  // Left pair; beside a frame pair, the upper eight field lines come from its top macroblock
+  if (top.field == mb_field_) return (mb_field_ ? own_parity : own_half).intra;
+  if (mb_field_ && left_row >= 0) return (left_row < 8 ? top : bottom).intra;
   return top.intra && bottom.intra;
 }
 
@@ -622,7 +633,7 @@ bool Recon::mb_available(int mb_x, int mb_y, bool for_intra) const {
 bool Recon::luma_sample_available(int mb_x, int mb_y, int x, int y, int current_order,
                                   int block_size) const {
   if (x < 0 && y < 0) return mb_available(mb_x - 1, mb_y - 1, true);
-  if (x < 0 && y < 16) return mb_available(mb_x - 1, mb_y, true);
+  if (x < 0 && y < 16) return mbaff_ ? mbaff_available(mb_x - 1, mb_y, true, y) : mb_available(mb_x - 1, mb_y, true);
   if (y < 0 && x < 16) return mb_available(mb_x, mb_y - 1, true);
   if (y < 0) return mb_available(mb_x + 1, mb_y - 1, true);
   if (x >= 16 || y >= 16) return false;

@@ -156,7 +156,7 @@ class Recon {
   void reconstruct_pair_member(const MbRec& mb, int emap);
   void direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMotion, 16>& motion,
                            std::array<bool, 16>& done);
-  bool mbaff_available(int view_x, int view_y, bool for_intra) const;
+  bool mbaff_available(int view_x, int view_y, bool for_intra, int left_row = -1) const;
   int mbaff_locate(int x, int y, int& block_x, int& block_y) const;
   bool pair_usable(int pair) const;
 
