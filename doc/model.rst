@@ -306,4 +306,6 @@ Not modelled yet
 Some paths are decoded by the model but reached by no stream yet, among them 8x8 scaling lists from the SPS, intra 8x8 with constrained intra prediction, and MMCO on a picture whose list also uses a substituted entry. When the second field of a frame repeats the MMCO 6 of its first field, ffmpeg keeps only the second field as a long-term reference, while the model keeps both fields long-term as 8.2.5.4.6 asks. A later list that reaches the first field then differs from ffmpeg, so the committed field streams use no such list.
 
 
-MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. No stream reaches constrained intra prediction beside a pair of the other kind in a way that tells the rules above from others, explicit weighted bi-prediction in MBAFF frames, or CABAC P and B slices written by the stream writer in MBAFF frames. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.
+MMCO 5 in the second field of a frame is not decoded. Such a slice counts as a bad slice and its macroblocks are concealed, and a job whose slices are all of this kind ends UNSUPPORTED. SP and SI slices and data partitioning are refused in the same way. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.
+
+In MBAFF frames no stream reaches constrained intra prediction beside a pair of the other kind in a way that tells the rules above from others, explicit weighted bi-prediction, or CABAC P and B slices written by the stream writer (x264 writes CABAC P and B slices, but chooses its own pairs).
