@@ -48,7 +48,52 @@ A macroblock goes through these phases. Loading runs from the pulse on, and ever
 #. Rows. Intra 16x16 luma and all intra chroma are predicted a row per cycle from DC and plane parameters computed in one setup cycle.
 #. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the bottom row is written to the line buffer and the right column is kept for the next macroblock.
 
-Neighbor availability follows the current slice. A neighbor is available when it is inside the picture and its address is not below ``first_mb`` of the current macroblock's slice, which is exact because slices arrive in address order. With ``constrained_intra`` set, an inter neighbor is not available. The line buffer keeps an intra flag for this. The corner sample of a macroblock is the last sample of the top entry that the previous macroblock read, so the line buffer can be updated in place.
+Neighbors
+~~~~~~~~~
+
+The neighbor samples are kept in ``ntv_intra_nbr``. Its line buffer has one entry per macroblock column with the last two lines of the macroblock row above, unfiltered, and the intra flag of the macroblock that wrote each line. Lane 0 is the last line and lane 1 the line before it. The left registers hold the right column of the pair to the left, 32 luma and 16 chroma lines in frame order. Outside MBAFF every macroblock is handled as the top frame macroblock of a pair of one, so only lane 0 and the first 16 left lines are used. The corner samples are the last samples of the entry that the previous pair read, so the line buffer can be updated in place.
+
+A neighbor is available when it is inside the picture and its address is not below ``first_mb`` of the current macroblock's slice, which is exact because slices arrive in address order. In an MBAFF frame this is decided per pair, on the pair index (``mb_addr`` / 2), because both macroblocks of a pair are in one slice.
+
+In an MBAFF frame a frame macroblock takes its neighbors in frame lines and a field macroblock in the lines of its own parity, which gives the locations of H.264, 6.4.12.2 (Table 6-4). The lines of the pair to the left (luma numbering, chroma has half as many) and the lines above are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macroblock
+     - Left
+     - Above and above right
+     - Corner
+   * - Top frame
+     - Lines 0 to 15
+     - Lane 0 of the pairs above and above right
+     - Lane 0 of the pair above left
+   * - Bottom frame
+     - Lines 16 to 31
+     - Line 15 of its own top macroblock. Above right is not available.
+     - Line 15 of the pair to the left
+   * - Top field
+     - Even lines
+     - Lane 1 (line 30) of the pairs above and above right
+     - Lane 1 of the pair above left
+   * - Bottom field
+     - Odd lines
+     - Lane 0 (line 31) of the pairs above and above right
+     - Lane 0 of the pair above left
+
+The top macroblock of a pair keeps its right column and its last line until the bottom macroblock finishes. The column of the whole pair then goes into the left registers, and lines 30 and 31 of the pair go into the line buffer entry of its column. Line 30 of a field pair is the last line of the top macroblock. A concealed macroblock is always a frame macroblock, whatever its ``field`` bit.
+
+With ``constrained_intra`` set, a sample is available only when the macroblock that holds it is intra. The flag of that macroblock is kept with every lane of the line buffer and for both macroblocks of the left pair. The left edge has one flag for its upper eight lines (four in chroma) and one for its lower eight:
+
+* Beside a pair of its own kind, both come from the macroblock of the same position.
+* A frame macroblock beside a field pair takes lines of both macroblocks, so both flags need both macroblocks intra.
+* A field macroblock beside a frame pair takes its upper lines from the top macroblock and its lower lines from the bottom one.
+
+Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of a block in the left column. Intra 16x16 and the horizontal and plane chroma modes need both flags. Chroma DC uses the flag of each 4x4 block row on its own, as H.264, 8.3.4.1 to 8.3.4.3 decide per block.
+
+Rows leave for ``ntv_dbf`` in macroblock order. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock, and ``ntv_dbf`` places it. I_PCM samples are placed in the same rows as predicted samples, so an I_PCM field macroblock fills the lines of its parity.
+
+The neighbors are selected while the rows load, so MBAFF costs no cycles. The MBAFF cases of ``make test-intra`` (``intra_mbaff_*``) measure the same figures as frame pictures in the table under Measured cycles.
 
 The residual is saturated to 9 bits when it is loaded. The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
 
@@ -162,6 +207,7 @@ The last macroblock of a picture also waits for the responses of its picture's w
 Limits
 ------
 
-* MBAFF is not built: ``ntv_intra`` has no field macroblock pairs and ``ntv_dbf`` has no mixed edges. The line buffers hold one macroblock row.
+* MBAFF is not built in ``ntv_dbf``, which has no mixed edges and whose line buffer holds one macroblock row.
+* A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. ``ntv_intra`` then gives the concealed bottom macroblock the last line of the field top macroblock as its line above, and the lines of the pair that no macroblock wrote keep what the left registers held before.
 * A field that never gets its second field writes only the lines and error map rows of its own parity. The other parity keeps what the slot held before.
 * ``ntv_dbf`` takes the chroma QP table from ``ntv_itq_pkg``, so its file list needs ``rtl/itq/ntv_itq.f`` first, as ``rtl/ntv_top.f`` has it.

@@ -30,6 +30,11 @@ cases=(
   "intra_mixed_s4 4 +pics=6 +mono=30"
   "intra_flush_s5 5 +pics=4 +flush_pic=1"
   "intra_reset_s6 6 +pics=4 +reset_pic=2"
+  "intra_mbaff_s7 7 +pics=8 +mbaff=100"
+  "intra_mbaff_constrained_s8 8 +pics=8 +mbaff=100 +constrained=100"
+  "intra_mbaff_mixed_s9 9 +pics=10 +mbaff=50 +mono=20 +constrained=50"
+  "intra_mbaff_field_s10 10 +pics=6 +mbaff=100 +field=80 +constrained=60"
+  "intra_mbaff_flush_s11 11 +pics=4 +mbaff=100 +flush_pic=2"
 )
 
 passed=0

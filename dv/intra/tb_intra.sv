@@ -47,6 +47,8 @@ module tb_intra;
   int num_pics;
   int monochrome_percent;
   int constrained_percent;
+  int mbaff_percent;
+  int field_percent;
   int reset_pic;
   int flush_pic;
   bit no_write_window;
@@ -86,9 +88,11 @@ module tb_intra;
   int width;
   int height;
   bit monochrome;
+  bit mbaff;
   int pic_luma[MAX_H*16][MAX_W*16];
   int pic_chroma[2][MAX_H*8][MAX_W*8];
-  bit mb_is_intra[MAX_H*MAX_W];
+  bit luma_intra[MAX_H*16][MAX_W];
+  bit chroma_intra[MAX_H*8][MAX_W];
   int slice_first;
   bit slice_constrained;
 
@@ -103,6 +107,7 @@ module tb_intra;
   // Results
   int errors;
   int checked;
+  int field_checked;
   int cycle;
   int got[24][16];
   int got_count[24];
@@ -141,29 +146,92 @@ module tb_intra;
     end
   end
 
-  // Availability of the neighbor macroblock at an offset, per the slice and constrained intra
-  function automatic bit mb_available(input int addr, input int dx, input int dy, input bit intra);
+
+  // Geometry of the macroblock being built
+  int cur_addr;
+  int cur_mx;
+  int cur_my;
+  int cur_pair_y;
+  bit cur_bottom;
+  bit cur_field;
+
+  // Frame line of macroblock row y (luma) or chroma row y; row -1 is the line above
+  function automatic int luma_row(input int y);
+    if (!mbaff) return cur_my * 16 + y;
+    if (cur_field) return cur_pair_y * 32 + 2 * y + int'(cur_bottom);
+    return cur_pair_y * 32 + int'(cur_bottom) * 16 + y;
+  endfunction
+
+  function automatic int chroma_row(input int y);
+    if (!mbaff) return cur_my * 8 + y;
+    if (cur_field) return cur_pair_y * 16 + 2 * y + int'(cur_bottom);
+    return cur_pair_y * 16 + int'(cur_bottom) * 8 + y;
+  endfunction
+
+  // Availability of the macroblock, or in MBAFF the pair, at an offset by slice and decoding order
+  function automatic bit unit_available(input int dx, input int dy);
     int x;
     int y;
     int n;
-    x = addr % width + dx;
-    y = addr / width + dy;
+    int current;
+    int first;
+    x = cur_mx + dx;
+    y = (mbaff ? cur_pair_y : cur_my) + dy;
+    current = mbaff ? cur_addr / 2 : cur_addr;
+    first = mbaff ? slice_first / 2 : slice_first;
     if (x < 0 || x >= width || y < 0) return 0;
     n = y * width + x;
-    if (n >= addr || n < slice_first) return 0;
-    if (intra && slice_constrained && !mb_is_intra[n]) return 0;
+    return n < current && n >= first;
+  endfunction
+
+  // Availability of one sample outside the current macroblock (H.264 6.4.12), with
+  // constrained intra prediction asking the macroblock that wrote the sample
+  function automatic bit sample_available(input bit chroma, input int x, input int y, input bit intra);
+    int size;
+    bit frame_bottom;
+    bit unit;
+    int column;
+    int row;
+    size = chroma ? 8 : 16;
+    frame_bottom = mbaff && !cur_field && cur_bottom;
+    if (y >= size || (y >= 0 && x >= size)) return 0;
+    if (x < 0 && y >= 0) unit = unit_available(-1, 0);
+    else if (x < 0) unit = frame_bottom ? unit_available(-1, 0) : unit_available(-1, -1);
+    else if (x < size) unit = frame_bottom ? 1'b1 : unit_available(0, -1);
+    else unit = frame_bottom ? 1'b0 : unit_available(1, -1);
+    if (!unit) return 0;
+    if (!(intra && slice_constrained)) return 1;
+    column = cur_mx + (x < 0 ? -1 : (x >= size ? 1 : 0));
+    row = chroma ? chroma_row(y) : luma_row(y);
+    return chroma ? chroma_intra[row][column] : luma_intra[row][column];
+  endfunction
+
+  // Every sample of a run of n from (x, y), along x or along y
+  function automatic bit run_available(input bit chroma, input int x, input int y, input int n,
+                                       input bit along_x, input bit intra);
+    for (int k = 0; k < n; k++) begin
+      if (!sample_available(chroma, along_x ? x + k : x, along_x ? y : y + k, intra)) return 0;
+    end
     return 1;
   endfunction
 
-  // Sample of the picture, or 0 outside it
-  function automatic int luma_at(input int x, input int y);
-    if (x < 0 || y < 0 || x >= width * 16 || y >= height * 16) return 0;
-    return pic_luma[y][x];
+  // Sample at a position relative to the current macroblock, or 0 outside the picture
+  function automatic int luma_nb(input int x, input int y);
+    int fx;
+    int fy;
+    fx = cur_mx * 16 + x;
+    fy = luma_row(y);
+    if (fx < 0 || fy < 0 || fx >= width * 16 || fy >= height * 16) return 0;
+    return pic_luma[fy][fx];
   endfunction
 
-  function automatic int chroma_at(input int c, input int x, input int y);
-    if (x < 0 || y < 0 || x >= width * 8 || y >= height * 8) return 0;
-    return pic_chroma[c][y][x];
+  function automatic int chroma_nb(input int c, input int x, input int y);
+    int fx;
+    int fy;
+    fx = cur_mx * 8 + x;
+    fy = chroma_row(y);
+    if (fx < 0 || fy < 0 || fx >= width * 8 || fy >= height * 8) return 0;
+    return pic_chroma[c][fy][fx];
   endfunction
 
   function automatic int clip(input int value);
@@ -188,7 +256,8 @@ module tb_intra;
   endfunction
 
   // Build one macroblock and its expected reconstruction
-  task automatic make_mb(input int id, input int addr, input int slot);
+  task automatic make_mb(input int id, input int addr, input int slot, input bit pair_field,
+                         input bit pair_conceal);
     mb_rec_t rec;
     mb_ctrl_t ctrl;
     rows_t pred_rows;
@@ -196,21 +265,30 @@ module tb_intra;
     rows_t expected;
     bit intra;
     bit left;
+    bit left_upper;
+    bit left_lower;
     bit top;
     bit corner;
-    bit right;
-    int mx;
-    int my;
     int pick;
     bit conceal;
 
-    mx = addr % width;
-    my = addr / width;
+    cur_addr = addr;
+    if (mbaff) begin
+      cur_mx = (addr / 2) % width;
+      cur_pair_y = (addr / 2) / width;
+      cur_bottom = addr % 2 == 1;
+      cur_my = cur_pair_y * 2 + int'(cur_bottom);
+    end else begin
+      cur_mx = addr % width;
+      cur_my = addr / width;
+      cur_pair_y = 0;
+      cur_bottom = 1'b0;
+    end
     rec = mb_rec_t'({8{$urandom()}});
     rec.kind = REC_MB;
     rec.mb_addr = 16'(addr);
-    rec.mb_x = 8'(mx);
-    rec.mb_y = 8'(my);
+    rec.mb_x = 8'(cur_mx);
+    rec.mb_y = 8'(cur_my);
     pick = $urandom_range(0, 99);
     if (pick < 25) rec.mb_class = MB_I4X4;
     else if (pick < 40) rec.mb_class = MB_I8X8;
@@ -218,13 +296,25 @@ module tb_intra;
     else if (pick < 85) rec.mb_class = MB_INTER;
     else if (pick < 92) rec.mb_class = MB_P_SKIP;
     else rec.mb_class = MB_IPCM;
-    intra = rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM};
     conceal = rec.mb_class == MB_I16X16 && $urandom_range(0, 4) == 0;
 
-    left = mb_available(addr, -1, 0, intra);
-    top = mb_available(addr, 0, -1, intra);
-    corner = mb_available(addr, -1, -1, intra);
-    right = mb_available(addr, 1, -1, intra);
+    // Pairs are concealed whole and as frame macroblocks; rec.field is then left random
+    if (mbaff) begin
+      conceal = pair_conceal;
+      if (conceal) begin
+        rec.mb_class = MB_I16X16;
+      end else begin
+        rec.field = pair_field;
+        rec.emap = EMAP_DECODED;
+      end
+    end
+    cur_field = mbaff && !conceal && rec.field;
+    if (cur_field) field_checked++;
+    intra = rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM};
+
+    left = run_available(1'b0, -1, 0, 16, 1'b0, intra);
+    top = run_available(1'b0, 0, -1, 16, 1'b1, intra);
+    corner = sample_available(1'b0, -1, -1, intra);
 
     // Residual, zero for skipped and PCM macroblocks
     foreach (resid_rows[r, c]) begin
@@ -249,19 +339,18 @@ module tb_intra;
         int modes[$];
         bx = block_x(b);
         by = block_y(b);
-        x0 = mx * 16 + bx * 4;
-        y0 = my * 16 + by * 4;
-        bl = bx > 0 || left;
-        bt = by > 0 || top;
-        bc = (bx > 0 && by > 0) || (bx == 0 && by > 0 && left) || (bx > 0 && by == 0 && top) ||
-            (bx == 0 && by == 0 && corner);
-        if (by == 0) br = bx < 3 ? top : right;
+        x0 = bx * 4;
+        y0 = by * 4;
+        bl = bx > 0 || run_available(1'b0, -1, y0, 4, 1'b0, intra);
+        bt = by > 0 || run_available(1'b0, x0, -1, 4, 1'b1, intra);
+        bc = (bx > 0 && by > 0) || sample_available(1'b0, x0 - 1, y0 - 1, intra);
+        if (by == 0) br = run_available(1'b0, x0 + 4, -1, 4, 1'b1, intra);
         else br = bx < 3 && ((by - 1) / 2 * 8 + (bx + 1) / 2 * 4 + (by - 1) % 2 * 2 + (bx + 1) % 2) < b;
         avail = (bl ? AVAIL_LEFT : 0) | (bt ? AVAIL_TOP : 0) | (br ? AVAIL_TOP_RIGHT : 0) |
             (bc ? AVAIL_TOP_LEFT : 0);
-        nb[0] = luma_at(x0 - 1, y0 - 1);
-        for (int k = 0; k < 8; k++) nb[1+k] = luma_at(x0 + k, y0 - 1);
-        for (int k = 0; k < 4; k++) nb[9+k] = luma_at(x0 - 1, y0 + k);
+        nb[0] = luma_nb(x0 - 1, y0 - 1);
+        for (int k = 0; k < 8; k++) nb[1+k] = luma_nb(x0 + k, y0 - 1);
+        for (int k = 0; k < 4; k++) nb[9+k] = luma_nb(x0 - 1, y0 + k);
         if (!br) for (int k = 4; k < 8; k++) nb[1+k] = nb[4];
         modes.push_back(2);
         if (bt) begin
@@ -282,9 +371,9 @@ module tb_intra;
         ntv_intra_4x4(int'(rec.intra_modes[b]), nb, avail, out);
         for (int k = 0; k < 16; k++) begin
           int value;
-          value = clip(out[k] + resid_rows[by*4+k/4][bx*4+k%4]);
-          pic_luma[y0+k/4][x0+k%4] = value;
-          expected[by*4+k/4][bx*4+k%4] = value;
+          value = clip(out[k] + resid_rows[y0+k/4][x0+k%4]);
+          pic_luma[luma_row(y0+k/4)][cur_mx*16+x0+k%4] = value;
+          expected[y0+k/4][x0+k%4] = value;
         end
       end
     end else if (rec.mb_class == MB_I8X8) begin
@@ -303,19 +392,18 @@ module tb_intra;
         int modes[$];
         bx = b % 2;
         by = b / 2;
-        x0 = mx * 16 + bx * 8;
-        y0 = my * 16 + by * 8;
-        bl = bx > 0 || left;
-        bt = by > 0 || top;
-        bc = (bx > 0 && by > 0) || (bx == 0 && by > 0 && left) || (bx > 0 && by == 0 && top) ||
-            (bx == 0 && by == 0 && corner);
-        if (by == 0) br = bx == 0 ? top : right;
+        x0 = bx * 8;
+        y0 = by * 8;
+        bl = bx > 0 || run_available(1'b0, -1, y0, 8, 1'b0, intra);
+        bt = by > 0 || run_available(1'b0, x0, -1, 8, 1'b1, intra);
+        bc = (bx > 0 && by > 0) || sample_available(1'b0, x0 - 1, y0 - 1, intra);
+        if (by == 0) br = run_available(1'b0, x0 + 8, -1, 8, 1'b1, intra);
         else br = bx == 0;
         avail = (bl ? AVAIL_LEFT : 0) | (bt ? AVAIL_TOP : 0) | (br ? AVAIL_TOP_RIGHT : 0) |
             (bc ? AVAIL_TOP_LEFT : 0);
-        nb[0] = luma_at(x0 - 1, y0 - 1);
-        for (int k = 0; k < 16; k++) nb[1+k] = luma_at(x0 + k, y0 - 1);
-        for (int k = 0; k < 8; k++) nb[17+k] = luma_at(x0 - 1, y0 + k);
+        nb[0] = luma_nb(x0 - 1, y0 - 1);
+        for (int k = 0; k < 16; k++) nb[1+k] = luma_nb(x0 + k, y0 - 1);
+        for (int k = 0; k < 8; k++) nb[17+k] = luma_nb(x0 - 1, y0 + k);
         modes.push_back(2);
         if (bt) begin
           modes.push_back(0);
@@ -336,9 +424,9 @@ module tb_intra;
         ntv_intra_8x8(pick, nb, avail, out);
         for (int k = 0; k < 64; k++) begin
           int value;
-          value = clip(out[k] + resid_rows[by*8+k/8][bx*8+k%8]);
-          pic_luma[y0+k/8][x0+k%8] = value;
-          expected[by*8+k/8][bx*8+k%8] = value;
+          value = clip(out[k] + resid_rows[y0+k/8][x0+k%8]);
+          pic_luma[luma_row(y0+k/8)][cur_mx*16+x0+k%8] = value;
+          expected[y0+k/8][x0+k%8] = value;
         end
       end
     end else if (rec.mb_class == MB_I16X16) begin
@@ -347,15 +435,15 @@ module tb_intra;
       int out[256];
       int modes[$];
       for (int k = 0; k < 16; k++) begin
-        topv[k] = luma_at(mx * 16 + k, my * 16 - 1);
-        leftv[k] = luma_at(mx * 16 - 1, my * 16 + k);
+        topv[k] = luma_nb(k, -1);
+        leftv[k] = luma_nb(-1, k);
       end
       modes.push_back(2);
       if (top) modes.push_back(0);
       if (left) modes.push_back(1);
       if (top && left && corner) modes.push_back(3);
       rec.intra16_mode = conceal ? 2'd2 : 2'(modes[$urandom_range(0, modes.size() - 1)]);
-      ntv_intra_16x16(int'(rec.intra16_mode), topv, leftv, luma_at(mx * 16 - 1, my * 16 - 1),
+      ntv_intra_16x16(int'(rec.intra16_mode), topv, leftv, luma_nb(-1, -1),
                       (left ? AVAIL_LEFT : 0) | (top ? AVAIL_TOP : 0) | (corner ? AVAIL_TOP_LEFT : 0),
                       out);
       for (int k = 0; k < 256; k++) expected[k/16][k%16] = clip(out[k] + resid_rows[k/16][k%16]);
@@ -365,13 +453,17 @@ module tb_intra;
       for (int r = 0; r < 16; r++) for (int c = 0; c < 16; c++) expected[r][c] = clip(pred_rows[r][c] + resid_rows[r][c]);
     end
 
-    // Chroma
+    // Chroma: DC takes the left samples of each block row on their own (H.264 8.3.4.1)
+    left_upper = run_available(1'b1, -1, 0, 4, 1'b0, intra);
+    left_lower = run_available(1'b1, -1, 4, 4, 1'b0, intra);
+    top = run_available(1'b1, 0, -1, 8, 1'b1, intra);
+    corner = sample_available(1'b1, -1, -1, intra);
     if (intra && rec.mb_class != MB_IPCM) begin
       int modes[$];
       modes.push_back(0);
-      if (left) modes.push_back(1);
+      if (left_upper && left_lower) modes.push_back(1);
       if (top) modes.push_back(2);
-      if (top && left && corner) modes.push_back(3);
+      if (top && left_upper && left_lower && corner) modes.push_back(3);
       rec.intra_chroma_mode = conceal ? 2'd0 : 2'(modes[$urandom_range(0, modes.size() - 1)]);
     end
     for (int c = 0; c < 2; c++) begin
@@ -380,15 +472,21 @@ module tb_intra;
       end else if (intra && rec.mb_class != MB_IPCM) begin
         int topv[8];
         int leftv[8];
-        int out[64];
+        int upper[64];
+        int lower[64];
+        int avail;
         for (int k = 0; k < 8; k++) begin
-          topv[k] = chroma_at(c, mx * 8 + k, my * 8 - 1);
-          leftv[k] = chroma_at(c, mx * 8 - 1, my * 8 + k);
+          topv[k] = chroma_nb(c, k, -1);
+          leftv[k] = chroma_nb(c, -1, k);
         end
-        ntv_intra_chroma(int'(rec.intra_chroma_mode), topv, leftv, chroma_at(c, mx * 8 - 1, my * 8 - 1),
-                         (left ? AVAIL_LEFT : 0) | (top ? AVAIL_TOP : 0) | (corner ? AVAIL_TOP_LEFT : 0),
-                         out);
-        for (int k = 0; k < 64; k++) expected[16+k/8][c*8+k%8] = clip(out[k] + resid_rows[16+k/8][c*8+k%8]);
+        avail = (top ? AVAIL_TOP : 0) | (corner ? AVAIL_TOP_LEFT : 0);
+        ntv_intra_chroma(int'(rec.intra_chroma_mode), topv, leftv, chroma_nb(c, -1, -1),
+                         avail | (left_upper ? AVAIL_LEFT : 0), upper);
+        ntv_intra_chroma(int'(rec.intra_chroma_mode), topv, leftv, chroma_nb(c, -1, -1),
+                         avail | (left_lower ? AVAIL_LEFT : 0), lower);
+        for (int k = 0; k < 64; k++) begin
+          expected[16+k/8][c*8+k%8] = clip((k < 32 ? upper[k] : lower[k]) + resid_rows[16+k/8][c*8+k%8]);
+        end
       end else if (!intra) begin
         for (int r = 0; r < 8; r++) for (int x = 0; x < 8; x++) expected[16+r][c*8+x] = clip(pred_rows[16+r][c*8+x] + resid_rows[16+r][c*8+x]);
       end
@@ -412,15 +510,18 @@ module tb_intra;
       if (monochrome) for (int r = 16; r < 24; r++) for (int c = 0; c < 16; c++) expected[r][c] = 128;
     end
 
-    // Keep the picture for later neighbors
-    for (int r = 0; r < 16; r++) for (int c = 0; c < 16; c++) pic_luma[my*16+r][mx*16+c] = expected[r][c];
+    // Keep the picture and the writer of every line for later neighbors
+    for (int r = 0; r < 16; r++) begin
+      for (int c = 0; c < 16; c++) pic_luma[luma_row(r)][cur_mx*16+c] = expected[r][c];
+      luma_intra[luma_row(r)][cur_mx] = intra;
+    end
     for (int r = 0; r < 8; r++) begin
       for (int c = 0; c < 8; c++) begin
-        pic_chroma[0][my*8+r][mx*8+c] = expected[16+r][c];
-        pic_chroma[1][my*8+r][mx*8+c] = expected[16+r][8+c];
+        pic_chroma[0][chroma_row(r)][cur_mx*8+c] = expected[16+r][c];
+        pic_chroma[1][chroma_row(r)][cur_mx*8+c] = expected[16+r][8+c];
       end
+      chroma_intra[chroma_row(r)][cur_mx] = intra;
     end
-    mb_is_intra[addr] = intra;
 
     ctrl = '0;
     ctrl.slice_slot = 3'(slot);
@@ -496,9 +597,8 @@ module tb_intra;
       end
     end
     if (bad != 0) begin
-      $display("ERROR: mb %0d modes %h, left %0d top %0d", id, mb_ctrl[id].rec.intra_modes,
-               mb_available(int'(mb_ctrl[id].rec.mb_addr), -1, 0, 1'b1),
-               mb_available(int'(mb_ctrl[id].rec.mb_addr), 0, -1, 1'b1));
+      $display("ERROR: mb %0d addr %0d modes %h field %0d", id, mb_ctrl[id].rec.mb_addr,
+               mb_ctrl[id].rec.intra_modes, mb_ctrl[id].rec.field);
       for (int r = 0; r < 16; r++) begin
         string line;
         line = $sformatf("row %2d:", r);
@@ -542,6 +642,8 @@ module tb_intra;
     if (!$value$plusargs("pics=%d", num_pics)) num_pics = 4;
     if (!$value$plusargs("mono=%d", monochrome_percent)) monochrome_percent = 0;
     if (!$value$plusargs("constrained=%d", constrained_percent)) constrained_percent = 30;
+    if (!$value$plusargs("mbaff=%d", mbaff_percent)) mbaff_percent = 0;
+    if (!$value$plusargs("field=%d", field_percent)) field_percent = 50;
     if (!$value$plusargs("reset_pic=%d", reset_pic)) reset_pic = -1;
     if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
     no_write_window = 1'b0;
@@ -550,6 +652,7 @@ module tb_intra;
 
     errors = 0;
     checked = 0;
+    field_checked = 0;
     cycle = 0;
     expect_bank = 0;
     foreach (cycles_max[k]) begin
@@ -593,16 +696,22 @@ module tb_intra;
       pic_rec_t pic;
       int slice_left;
       int abandon_at;
+      bit pair_field;
+      bit pair_conceal;
       width = $urandom_range(2, MAX_W);
       height = $urandom_range(2, MAX_H);
       monochrome = $urandom_range(0, 99) < monochrome_percent;
+      mbaff = mbaff_percent > 0 && $urandom_range(0, 99) < mbaff_percent;
+      if (mbaff) height = 2 * $urandom_range(1, MAX_H / 2);
       pic = '0;
       pic.kind = REC_PIC;
       pic.width_mbs = 9'(width);
       pic.height_mbs = 8'(height);
       pic.chroma_format = monochrome ? 2'd0 : 2'd1;
-      pic.frame_mbs_only = 1'b1;
-      $display("tb_intra: picture %0d, %0dx%0d macroblocks%s", p, width, height, monochrome ? ", monochrome" : "");
+      pic.frame_mbs_only = !mbaff;
+      pic.mbaff = mbaff;
+      $display("tb_intra: picture %0d, %0dx%0d macroblocks%s%s", p, width, height,
+               mbaff ? ", MBAFF" : "", monochrome ? ", monochrome" : "");
 
       // Picture start
       sync.pic = pic;
@@ -649,7 +758,7 @@ module tb_intra;
           no_write_window = 1'b0;
           break;
         end
-        if (slice_left == 0) begin
+        if (slice_left <= 0 && (!mbaff || addr % 2 == 0)) begin
           slice_rec_t slice;
           slot = (slot + 1) % SLICE_SLOTS;
           slice_first = addr;
@@ -663,8 +772,12 @@ module tb_intra;
           send_word(BC_SLICE, 0, slot, 256'(slice), 1'b0);
           pulse(-1);
         end
+        if (mbaff && addr % 2 == 0) begin
+          pair_field = $urandom_range(0, 99) < field_percent;
+          pair_conceal = $urandom_range(0, 9) == 0;
+        end
         id = next_id++;
-        make_mb(id, addr, slot);
+        make_mb(id, addr, slot, pair_field, pair_conceal);
         slice_left--;
 
         // Step traffic, then the staged macroblock's words
@@ -694,6 +807,7 @@ module tb_intra;
                  cycles_sum[k] / cycles_count[k], cycles_max[k], cycles_count[k]);
       end
     end
+    $display("tb_intra: %0d field macroblocks of MBAFF pairs among them", field_checked);
     $display("tb_intra: %0d macroblocks checked, %0d with errors", checked, errors);
     if (errors == 0 && checked > 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");

@@ -18,7 +18,6 @@ module ntv_intra
   localparam int unsigned PCM_DEPTH = 128;
   localparam int unsigned PCM_PTR_W = $clog2(PCM_DEPTH);
   localparam int unsigned PCM_COUNT_W = 4;
-  localparam int unsigned LINE_W = 264;
 
   typedef enum logic [2:0] {
     S_IDLE,
@@ -48,6 +47,7 @@ module ntv_intra
   mb_ctrl_t ctrl;
   mb_rec_t rec;
   logic mb_intra;
+  logic field_mb;
   logic monochrome;
   logic [MB_COLS_W-1:0] width_mbs;
 
@@ -75,15 +75,6 @@ module ntv_intra
   logic [3:0] pcm_index_q;
   logic [255:0] pcm_rd_data;
 
-  // Top line buffer
-  logic line_rd_en;
-  logic [MB_POS_W-1:0] line_rd_addr;
-  logic [LINE_W-1:0] line_rd_data;
-  logic line_wr_en;
-  logic [LINE_W-1:0] line_wr_data;
-  logic line_top_valid;
-  logic line_right_valid;
-
   // Load sequencing
   logic [4:0] load_step;
   logic loading;
@@ -95,16 +86,14 @@ module ntv_intra
   // Neighbors
   logic [15:0][7:0] top_luma;
   logic [1:0][7:0][7:0] top_chroma;
-  logic top_intra;
   logic [7:0][7:0] right_luma;
-  logic right_intra;
   logic [15:0][7:0] left_luma;
   logic [1:0][7:0][7:0] left_chroma;
-  logic left_intra;
   pixel_t corner_luma;
   logic [1:0][7:0] corner_chroma;
-  logic corner_intra;
-  logic left_ok;
+  logic [15:0][7:0] right_luma_column;
+  logic [1:0][7:0][7:0] right_chroma_column;
+  logic [1:0] left_ok;
   logic top_ok;
   logic corner_ok;
   logic right_ok;
@@ -246,20 +235,6 @@ module ntv_intra
       .rd_data(pcm_rd_data)
   );
 
-  // Top line buffer: bottom row, unfiltered, and the intra flag per macroblock column
-  ntv_ram_1r1w #(
-      .WIDTH(LINE_W),
-      .DEPTH(MAX_MB_COLS)
-  ) u_line_ram (
-      .clk(clk),
-      .wr_en(line_wr_en),
-      .wr_addr(rec.mb_x),
-      .wr_data(line_wr_data),
-      .rd_en(line_rd_en),
-      .rd_addr(line_rd_addr),
-      .rd_data(line_rd_data)
-  );
-
   // Sequence one macroblock
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush) begin
@@ -383,39 +358,20 @@ module ntv_intra
   assign row_index = load_step;
   assign pcm_rd_en = loading && load_step < 5'(pcm_count);
   assign pcm_index = load_step[3:0];
-  assign line_rd_en = loading && load_step < 5'd2;
-  assign line_rd_addr = load_step[0] ? rec.mb_x + 1'b1 : rec.mb_x;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       row_valid <= 1'b0;
       pcm_valid <= 1'b0;
-      line_top_valid <= 1'b0;
-      line_right_valid <= 1'b0;
     end else begin
       row_valid <= row_rd_en;
       pcm_valid <= pcm_rd_en;
-      line_top_valid <= line_rd_en && !load_step[0];
-      line_right_valid <= line_rd_en && load_step[0];
     end
   end
 
   always_ff @(posedge clk) begin
     row_index_q <= row_index;
     pcm_index_q <= pcm_index;
-  end
-
-  // Capture the top neighbors
-  always_ff @(posedge clk) begin
-    if (line_top_valid) begin
-      top_luma   <= line_rd_data[127:0];
-      top_chroma <= line_rd_data[255:128];
-      top_intra  <= line_rd_data[256];
-    end
-    if (line_right_valid) begin
-      right_luma  <= line_rd_data[63:0];
-      right_intra <= line_rd_data[256];
-    end
   end
 
   // Derive macroblock facts
@@ -426,23 +382,42 @@ module ntv_intra
     end
   end
 
-  // Neighbor availability by slice and constrained intra prediction
-  always_comb begin
-    mb_addr_t first_mb;
-    logic constrained;
-    logic [MB_ADDR_W:0] addr;
-    logic [MB_ADDR_W:0] width;
-    first_mb = slice_first_mb[ctrl.slice_slot];
-    constrained = slice_constrained[ctrl.slice_slot];
-    addr = {1'b0, rec.mb_addr};
-    width = (MB_ADDR_W + 1)'(width_mbs);
-    left_ok = rec.mb_x != '0 && addr - 1'b1 >= {1'b0, first_mb} && (!constrained || left_intra);
-    top_ok = rec.mb_y != '0 && addr - width >= {1'b0, first_mb} && (!constrained || top_intra);
-    corner_ok = rec.mb_x != '0 && rec.mb_y != '0 && addr - width - 1'b1 >= {1'b0, first_mb} &&
-        (!constrained || corner_intra);
-    right_ok = (MB_COLS_W)'(rec.mb_x) + 1'b1 < width_mbs && rec.mb_y != '0 &&
-        addr - width + 1'b1 >= {1'b0, first_mb} && (!constrained || right_intra);
-  end
+  // A concealed macroblock is always a frame macroblock
+  assign field_mb = sync.pic.mbaff && rec.field && ctrl.conceal == CONCEAL_NONE &&
+      rec.emap != EMAP_CONCEALED;
+
+  // Neighbors of frame and field macroblocks
+  ntv_intra_nbr u_nbr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .mbaff(sync.pic.mbaff),
+      .width_mbs(width_mbs),
+      .mb_addr(rec.mb_addr),
+      .mb_x(rec.mb_x),
+      .mb_y(rec.mb_y),
+      .field_mb(field_mb),
+      .mb_intra(mb_intra),
+      .first_mb(slice_first_mb[ctrl.slice_slot]),
+      .constrained(slice_constrained[ctrl.slice_slot]),
+      .read_above(loading && load_step == 5'd0),
+      .read_right(loading && load_step == 5'd1),
+      .finish(state == S_FINISH),
+      .last_luma_rows(recon_luma[15:14]),
+      .last_chroma_rows(recon_chroma[7:6]),
+      .right_luma_column(right_luma_column),
+      .right_chroma_column(right_chroma_column),
+      .top_luma(top_luma),
+      .top_chroma(top_chroma),
+      .top_right_luma(right_luma),
+      .left_luma(left_luma),
+      .left_chroma(left_chroma),
+      .corner_luma(corner_luma),
+      .corner_chroma(corner_chroma),
+      .left_ok(left_ok),
+      .top_ok(top_ok),
+      .right_ok(right_ok),
+      .corner_ok(corner_ok)
+  );
 
   // Take residual rows, reconstruct inter rows and place PCM samples
   always_ff @(posedge clk) begin
@@ -571,7 +546,7 @@ module ntv_intra
       end
     end
 
-    gather_left = bx != 2'd0 || left_ok;
+    gather_left = bx != 2'd0 || left_ok[by[1]];
     gather_top  = by != 2'd0 || top_ok;
     gather_mode = rec.intra_modes[block];
     for (int y = 0; y < 4; y++) begin
@@ -636,9 +611,9 @@ module ntv_intra
         raw8[17+x] = raw8[16];
       end
     end
-    raw8_left = bx || left_ok;
+    raw8_left = bx || left_ok[by];
     raw8_top = by || top_ok;
-    raw8_corner = (bx && by) || (by && !bx && left_ok) || (bx && !by && top_ok) ||
+    raw8_corner = (bx && by) || (by && !bx && left_ok[0]) || (bx && !by && top_ok) ||
         (!bx && !by && corner_ok);
   end
 
@@ -732,29 +707,19 @@ module ntv_intra
     recon.wr_data <= write_row[4] ? recon_chroma[write_row[2:0]] : recon_luma[write_row[3:0]];
   end
 
-  // Keep the bottom row, right column and corner for the next macroblocks
-  assign line_wr_en   = state == S_FINISH;
-  assign line_wr_data = {7'd0, mb_intra, recon_chroma[7], recon_luma[15]};
-
-  always_ff @(posedge clk) begin
-    if (state == S_FINISH) begin
-      for (int y = 0; y < 16; y++) begin
-        left_luma[y] <= recon_luma[y][15];
-      end
-      for (int y = 0; y < 8; y++) begin
-        left_chroma[0][y] <= recon_chroma[y][7];
-        left_chroma[1][y] <= recon_chroma[y][15];
-      end
-      left_intra <= mb_intra;
-      corner_luma <= top_luma[15];
-      corner_chroma[0] <= top_chroma[0][7];
-      corner_chroma[1] <= top_chroma[1][7];
-      corner_intra <= top_intra;
+  // Right column for the neighbors
+  always_comb begin
+    for (int y = 0; y < 16; y++) begin
+      right_luma_column[y] = recon_luma[y][15];
+    end
+    for (int y = 0; y < 8; y++) begin
+      right_chroma_column[0][y] = recon_chroma[y][7];
+      right_chroma_column[1][y] = recon_chroma[y][15];
     end
   end
 
   // Fields this stage does not use
   logic unused;
-  assign unused = ^{ctrl, rec, slice_word, resid.wr_bank, sync.pic_start, line_rd_data[LINE_W-1:257]};
+  assign unused = ^{ctrl, rec, slice_word, resid.wr_bank, sync.pic_start};
 
 endmodule

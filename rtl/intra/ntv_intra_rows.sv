@@ -6,7 +6,7 @@ module ntv_intra_rows
     input logic setup,
     input logic [1:0] luma_mode,
     input logic [1:0] chroma_mode,
-    input logic left_valid,
+    input logic [1:0] left_valid,
     input logic top_valid,
     input logic [15:0][7:0] top_luma,
     input logic [15:0][7:0] left_luma,
@@ -30,6 +30,10 @@ module ntv_intra_rows
   plane_t [1:0] chroma_a;
   plane_t [1:0] chroma_b;
   plane_t [1:0] chroma_c;
+  logic left_whole;
+
+  // Intra 16x16 needs every left sample, chroma DC only those of its block row
+  assign left_whole = &left_valid;
 
   // Luma DC and plane parameters
   always_ff @(posedge clk) begin
@@ -44,9 +48,9 @@ module ntv_intra_rows
         top_sum  = top_sum + 13'(top_luma[k]);
         left_sum = left_sum + 13'(left_luma[k]);
       end
-      if (left_valid && top_valid) begin
+      if (left_whole && top_valid) begin
         luma_dc <= pixel_t'((top_sum + left_sum + 13'd16) >> 5);
-      end else if (left_valid) begin
+      end else if (left_whole) begin
         luma_dc <= pixel_t'((left_sum + 13'd8) >> 4);
       end else if (top_valid) begin
         luma_dc <= pixel_t'((top_sum + 13'd8) >> 4);
@@ -89,29 +93,34 @@ module ntv_intra_rows
         left1 = 11'(left_chroma[c][4]) + 11'(left_chroma[c][5]) + 11'(left_chroma[c][6]) + 11'(left_chroma[c][7]);
 
         // Blocks on the diagonal use both edges
-        if (left_valid && top_valid) begin
+        if (left_valid[0] && top_valid) begin
           chroma_dc[c][0] <= pixel_t'((top0 + left0 + 11'd4) >> 3);
-          chroma_dc[c][3] <= pixel_t'((top1 + left1 + 11'd4) >> 3);
         end else if (top_valid) begin
           chroma_dc[c][0] <= pixel_t'((top0 + 11'd2) >> 2);
-          chroma_dc[c][3] <= pixel_t'((top1 + 11'd2) >> 2);
-        end else if (left_valid) begin
+        end else if (left_valid[0]) begin
           chroma_dc[c][0] <= pixel_t'((left0 + 11'd2) >> 2);
-          chroma_dc[c][3] <= pixel_t'((left1 + 11'd2) >> 2);
         end else begin
           chroma_dc[c][0] <= 8'd128;
+        end
+        if (left_valid[1] && top_valid) begin
+          chroma_dc[c][3] <= pixel_t'((top1 + left1 + 11'd4) >> 3);
+        end else if (top_valid) begin
+          chroma_dc[c][3] <= pixel_t'((top1 + 11'd2) >> 2);
+        end else if (left_valid[1]) begin
+          chroma_dc[c][3] <= pixel_t'((left1 + 11'd2) >> 2);
+        end else begin
           chroma_dc[c][3] <= 8'd128;
         end
 
         // Top right block prefers the top edge, bottom left the left edge
         if (top_valid) begin
           chroma_dc[c][1] <= pixel_t'((top1 + 11'd2) >> 2);
-        end else if (left_valid) begin
+        end else if (left_valid[0]) begin
           chroma_dc[c][1] <= pixel_t'((left0 + 11'd2) >> 2);
         end else begin
           chroma_dc[c][1] <= 8'd128;
         end
-        if (left_valid) begin
+        if (left_valid[1]) begin
           chroma_dc[c][2] <= pixel_t'((left1 + 11'd2) >> 2);
         end else if (top_valid) begin
           chroma_dc[c][2] <= pixel_t'((top0 + 11'd2) >> 2);
