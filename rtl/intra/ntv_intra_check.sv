@@ -1,7 +1,10 @@
 // ntv_intra assertions
-module ntv_intra_check (
+module ntv_intra_check
+  import ntv_pkg::*;
+(
     input logic clk,
     input logic rst_n,
+    input logic flush,
     input logic pulse,
     input logic ready,
     input logic recon_wr_en,
@@ -10,8 +13,26 @@ module ntv_intra_check (
     input logic [4:0] resid_wr_addr,
     input logic pcm_word,
     input logic [6:0] pcm_wr_ptr,
-    input logic [6:0] pcm_rd_ptr
+    input logic [6:0] pcm_rd_ptr,
+    input logic mbaff,
+    input logic finish,
+    input mb_addr_t mb_addr,
+    input logic read_above,
+    input logic read_right
 );
+
+  logic top_done;
+  mb_addr_t top_addr;
+
+  // Track the top macroblock of the open MBAFF pair
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      top_done <= 1'b0;
+    end else if (finish && mbaff) begin
+      top_done <= !mb_addr[0];
+      top_addr <= mb_addr;
+    end
+  end
 
   // Pulses only come while the stage is ready
   a_pulse_ready :
@@ -36,11 +57,25 @@ module ntv_intra_check (
   a_pcm_room :
   assert property (@(posedge clk) disable iff (!rst_n) pcm_word |-> 7'(pcm_wr_ptr + 7'd1) != pcm_rd_ptr);
 
+  // Pairs arrive whole, top macroblock first
+  a_pair_bottom :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      finish && mbaff && mb_addr[0] |-> top_done && mb_addr == top_addr + 1'b1);
+
+  a_pair_top :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      finish && mbaff && !mb_addr[0] |-> !top_done);
+
+  // One line buffer read per cycle
+  a_line_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(read_above && read_right));
+
 endmodule
 
 bind ntv_intra ntv_intra_check u_intra_check (
     .clk(clk),
     .rst_n(rst_n),
+    .flush(sync.flush),
     .pulse(sync.pulse),
     .ready(sync.intra_ready),
     .recon_wr_en(recon.wr_en),
@@ -49,5 +84,10 @@ bind ntv_intra ntv_intra_check u_intra_check (
     .resid_wr_addr(resid.wr_addr),
     .pcm_word(pcm_word),
     .pcm_wr_ptr(pcm_wr_ptr),
-    .pcm_rd_ptr(pcm_rd_ptr)
+    .pcm_rd_ptr(pcm_rd_ptr),
+    .mbaff(sync.pic.mbaff),
+    .finish(state == S_FINISH),
+    .mb_addr(rec.mb_addr),
+    .read_above(loading && load_step == 5'd0),
+    .read_right(loading && load_step == 5'd1)
 );
