@@ -44,7 +44,7 @@ for entry in "${cases[@]}"; do
   log="$build/$name.log"
   echo "intra: running $name"
   timeout 300 "$build/obj/tb_intra" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" $args >"$log" 2>&1
-  grep -E "^tb_intra: MB_" "$log" | sed "s/^/intra: $name: /"
+  grep -E "^tb_intra: (MB_|modes seen)" "$log" | sed "s/^/intra: $name: /"
   if grep -q "RESULT: PASS" "$log"; then
     echo "intra: $name passed"
     passed=$((passed + 1))

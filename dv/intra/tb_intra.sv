@@ -108,6 +108,9 @@ module tb_intra;
   int errors;
   int checked;
   int field_checked;
+
+  // Intra modes seen in field macroblocks: 4x4, 8x8, 16x16, chroma
+  bit field_modes[4][9];
   int cycle;
   int got[24][16];
   int got_count[24];
@@ -523,6 +526,12 @@ module tb_intra;
       chroma_intra[chroma_row(r)][cur_mx] = intra;
     end
 
+    // Count the modes of field macroblocks
+    if (cur_field && rec.mb_class == MB_I4X4) for (int b = 0; b < 16; b++) field_modes[0][rec.intra_modes[b]] = 1'b1;
+    if (cur_field && rec.mb_class == MB_I8X8) for (int b = 0; b < 16; b++) field_modes[1][rec.intra_modes[b]] = 1'b1;
+    if (cur_field && rec.mb_class == MB_I16X16) field_modes[2][rec.intra16_mode] = 1'b1;
+    if (cur_field && intra && rec.mb_class != MB_IPCM && !monochrome) field_modes[3][rec.intra_chroma_mode] = 1'b1;
+
     ctrl = '0;
     ctrl.slice_slot = 3'(slot);
     ctrl.conceal = conceal ? CONCEAL_SPATIAL : CONCEAL_NONE;
@@ -808,6 +817,12 @@ module tb_intra;
       end
     end
     $display("tb_intra: %0d field macroblocks of MBAFF pairs among them", field_checked);
+    if (field_checked > 0) begin
+      int seen[4];
+      foreach (field_modes[k, m]) seen[k] += int'(field_modes[k][m]);
+      $display("tb_intra: modes seen in field macroblocks: 4x4 %0d of 9, 8x8 %0d of 9, 16x16 %0d of 4, chroma %0d of 4",
+               seen[0], seen[1], seen[2], seen[3]);
+    end
     $display("tb_intra: %0d macroblocks checked, %0d with errors", checked, errors);
     if (errors == 0 && checked > 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
