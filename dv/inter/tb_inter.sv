@@ -5,8 +5,50 @@ module tb_inter;
   import "DPI-C" function void tb_seed(input int seed);
   import "DPI-C" function int tb_new_mb(
     input int shape,
-    input int bi_all
+    input int bi_all,
+    input int slot,
+    input int conceal
   );
+  import "DPI-C" function void tb_pic(
+    output int structure,
+    output int poc_top,
+    output int poc_bottom
+  );
+  import "DPI-C" function void tb_new_slice(
+    input int slot,
+    input int kind
+  );
+  import "DPI-C" function void tb_slice(
+    input  int slot,
+    output int slice_type,
+    output int weighted_pred,
+    output int bipred_idc,
+    output int luma_denom,
+    output int chroma_denom
+  );
+  import "DPI-C" function void tb_ref(
+    input  int slot,
+    input  int list,
+    input  int i,
+    output int poc_top,
+    output int poc_bottom,
+    output int parity,
+    output int long_term
+  );
+  import "DPI-C" function void tb_weight(
+    input  int slot,
+    input  int list,
+    input  int i,
+    output int luma_weight,
+    output int luma_offset,
+    output int cb_weight,
+    output int cb_offset,
+    output int cr_weight,
+    output int cr_offset,
+    output int luma_flag,
+    output int chroma_flag
+  );
+  import "DPI-C" function int tb_count(input int i);
   import "DPI-C" function int tb_win_beats(input int i);
   import "DPI-C" function void tb_win_info(
     input  int i,
@@ -16,7 +58,10 @@ module tb_inter;
     output int width4,
     output int height4,
     output int mvx,
-    output int mvy
+    output int mvy,
+    output int pred_flags,
+    output int ref_idx0,
+    output int ref_idx1
   );
   import "DPI-C" function void tb_win_beat(
     input int i,
@@ -86,6 +131,8 @@ module tb_inter;
     win.block = '0;
     win.width4 = '0;
     win.height4 = '0;
+    win.pred_flags = '0;
+    win.ref_idx = '0;
     win.mv = '0;
     win.row = '0;
     win.last = 1'b0;
@@ -94,24 +141,95 @@ module tb_inter;
   end
 
   // Pulse one macroblock into step 4; the testbench drives on falling edges
-  task automatic pulse_mb(input bit inter_mb);
+  task automatic pulse_mb(input bit inter_mb, input int slot, input bit conceal);
     @(negedge clk);
     while (!sync.inter_ready) @(negedge clk);
     sync.pulse = 1'b1;
     @(negedge clk);
     sync.pulse = 1'b0;
     sync.step_valid[4] = 1'b1;
-    sync.step_ctrl[4].rec.mb_class = inter_mb ? MB_INTER : MB_I4X4;
+    sync.step_ctrl[4].rec.mb_class = !inter_mb ? MB_I4X4 : (conceal ? MB_P_SKIP : MB_INTER);
+    sync.step_ctrl[4].slice_slot = 3'(slot);
+    sync.step_ctrl[4].conceal = conceal ? CONCEAL_TEMPORAL : CONCEAL_NONE;
     bank = !bank;
+  endtask
+
+  // Broadcast one record word
+  task automatic send_word(input int slot, input int index, input beat_t data);
+    @(negedge clk);
+    recbc.valid = 1'b1;
+    recbc.kind = BC_SLICE;
+    recbc.slice_slot = 3'(slot);
+    recbc.index = 6'(index);
+    recbc.data = data;
+    recbc.last = (index == SLICE_REC_WORDS - 1);
+    @(negedge clk);
+    recbc.valid = 1'b0;
+  endtask
+
+  // New slice parameters for a slot, sent as the 56 words of a slice record
+  task automatic send_slice(input int slot, input int kind);
+    slice_rec_t head;
+    int slice_type, weighted_pred, bipred_idc, luma_denom, chroma_denom;
+    tb_new_slice(slot, kind);
+    tb_slice(slot, slice_type, weighted_pred, bipred_idc, luma_denom, chroma_denom);
+    head = '0;
+    head.kind = REC_SLICE;
+    head.words = 8'(SLICE_REC_WORDS);
+    head.slice_type = slice_type_e'(slice_type);
+    head.weighted_pred = weighted_pred[0];
+    head.weighted_bipred_idc = 2'(bipred_idc);
+    head.luma_log2_denom = 3'(luma_denom);
+    head.chroma_log2_denom = 3'(chroma_denom);
+    head.num_ref_l0 = 6'd32;
+    head.num_ref_l1 = 6'd32;
+    send_word(slot, 0, beat_t'(head));
+    for (int w = 1; w < SLICE_LIST0_WORD; w++) send_word(slot, w, '0);
+    for (int w = SLICE_LIST0_WORD; w < SLICE_WEIGHT0_WORD; w++) begin
+      ref_entry_t [1:0] pair;
+      pair = '0;
+      for (int e = 0; e < 2; e++) begin
+        int poc_top, poc_bottom, parity, long_term;
+        tb_ref(slot, (w - SLICE_LIST0_WORD) / 16, 2 * ((w - SLICE_LIST0_WORD) % 16) + e, poc_top,
+               poc_bottom, parity, long_term);
+        pair[e].valid = 1'b1;
+        pair[e].slot = 5'($urandom_range(0, 31));
+        pair[e].serial = 16'($urandom);
+        pair[e].poc_top = poc_top;
+        pair[e].poc_bottom = poc_bottom;
+        pair[e].parity = parity_e'(parity);
+        pair[e].long_term = long_term[0];
+      end
+      send_word(slot, w, beat_t'(pair));
+    end
+    for (int w = SLICE_WEIGHT0_WORD; w < SLICE_REC_WORDS; w++) begin
+      weight_entry_t [3:0] quad;
+      quad = '0;
+      for (int e = 0; e < 4; e++) begin
+        int lw, lo, cbw, cbo, crw, cro, lf, cf;
+        tb_weight(slot, (w - SLICE_WEIGHT0_WORD) / 8, 4 * ((w - SLICE_WEIGHT0_WORD) % 8) + e, lw,
+                  lo, cbw, cbo, crw, cro, lf, cf);
+        quad[e].luma_weight = 9'(lw);
+        quad[e].luma_offset = 8'(lo);
+        quad[e].cb_weight = 9'(cbw);
+        quad[e].cb_offset = 8'(cbo);
+        quad[e].cr_weight = 9'(crw);
+        quad[e].cr_offset = 8'(cro);
+        quad[e].luma_flag = lf[0];
+        quad[e].chroma_flag = cf[0];
+        quad[e].reserved = 11'($urandom);
+      end
+      send_word(slot, w, beat_t'(quad));
+    end
   endtask
 
   // Send every window of the macroblock, optionally with idle cycles
   task automatic send_windows(input int count);
-    int chroma, list, block, width4, height4, mvx, mvy;
+    int chroma, list, block, width4, height4, mvx, mvy, pred_flags, ref_idx0, ref_idx1;
     bit [1727:0] samples;
     bit taken;
     for (int i = 0; i < count; i++) begin
-      tb_win_info(i, chroma, list, block, width4, height4, mvx, mvy);
+      tb_win_info(i, chroma, list, block, width4, height4, mvx, mvy, pred_flags, ref_idx0, ref_idx1);
       for (int b = 0; b < tb_win_beats(i); b++) begin
         while (gaps && ($urandom % 3) == 0) @(negedge clk);
         tb_win_beat(i, b, samples);
@@ -121,6 +239,9 @@ module tb_inter;
         win.block = 4'(block);
         win.width4 = 2'(width4);
         win.height4 = 2'(height4);
+        win.pred_flags = 2'(pred_flags);
+        win.ref_idx[0] = 5'(ref_idx0);
+        win.ref_idx[1] = 5'(ref_idx1);
         win.mv.x = 16'(mvx);
         win.mv.y = 16'(mvy);
         win.row = 5'(9 * b);
@@ -137,12 +258,18 @@ module tb_inter;
   endtask
 
   initial begin
-    int shape, count, start, cycles, mbs, worst;
+    int shape, count, start, cycles, mbs, worst, slot, kind, structure, poc_top, poc_bottom;
+    bit conceal;
     int total[6];
     int runs [6];
     if (!$value$plusargs("case=%d", case_id)) case_id = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
+    void'($urandom(seed));
+    tb_pic(structure, poc_top, poc_bottom);
+    sync.pic.structure = parity_e'(structure);
+    sync.pic.poc_top = poc_top;
+    sync.pic.poc_bottom = poc_bottom;
     gaps = (case_id == 0);
     for (int s = 0; s < 6; s++) begin
       total[s] = 0;
@@ -151,12 +278,15 @@ module tb_inter;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     repeat (2) @(posedge clk);
+    $display("inter: case %0d seed %0d: picture structure %0d, POC %0d and %0d", case_id, seed,
+             structure, poc_top, poc_bottom);
+    for (int s = 0; s < SLICE_SLOTS; s++) send_slice(s, $urandom_range(0, 4));
     mbs   = 0;
     worst = 0;
     for (int n = 0; n < 60; n++) begin
       // An intra macroblock needs no window
       if (n % 7 == 3) begin
-        pulse_mb(1'b0);
+        pulse_mb(1'b0, 0, 1'b0);
         repeat (2) @(negedge clk);
         if (!sync.inter_ready) begin
           $display("inter: not ready for an intra macroblock");
@@ -164,9 +294,17 @@ module tb_inter;
         end
         continue;
       end
+      // Case 1 alternates explicit and implicit B slices, case 0 draws every kind of slice
+      slot = $urandom_range(0, SLICE_SLOTS - 1);
+      if (case_id == 1) begin
+        send_slice(slot, (n % 2 == 0) ? 3 : 4);
+      end else if ($urandom_range(0, 2) == 0) begin
+        send_slice(slot, $urandom_range(0, 4));
+      end
+      conceal = (case_id == 0) && ($urandom_range(0, 8) == 0);
       shape = (case_id == 1) ? 4 : n % 6;
-      count = tb_new_mb(shape, (case_id == 1) || (n % 5 == 0));
-      pulse_mb(1'b1);
+      count = tb_new_mb(shape, (case_id == 1) || (n % 5 == 0), slot, conceal);
+      pulse_mb(1'b1, slot, conceal);
       start = $time / 10;
       send_windows(count);
       while (!sync.inter_ready) @(negedge clk);
@@ -184,6 +322,8 @@ module tb_inter;
         $display("inter: shape %0d: %0d cycles per macroblock on average", s, total[s] / runs[s]);
       end
     end
+    $display("inter: windows with default %0d, explicit %0d, implicit %0d weights, %0d implicit fallbacks",
+             tb_count(0), tb_count(1), tb_count(2), tb_count(3));
     $display("inter: case %0d seed %0d: %0d macroblocks, worst %0d cycles, %s", case_id, seed, mbs,
              worst, (errors == 0) ? "passed" : "FAILED");
     $finish;

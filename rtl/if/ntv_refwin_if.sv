@@ -13,6 +13,8 @@ interface ntv_refwin_if;
   logic [3:0] block;  // luma4x4BlkIdx of the partition's first 4x4 block
   logic [1:0] width4;  // partition width in 4-sample units, minus 1
   logic [1:0] height4;
+  logic [1:0] pred_flags;  // lists the partition uses, bit 1 list 1
+  logic [1:0][REF_IDX_W-1:0] ref_idx;  // the partition's reference index in each list
   mv_t mv;
   logic [4:0] row;  // first window row of the beat
   logic last;  // last beat of the window
@@ -26,6 +28,8 @@ interface ntv_refwin_if;
       output block,
       output width4,
       output height4,
+      output pred_flags,
+      output ref_idx,
       output mv,
       output row,
       output last,
@@ -41,6 +45,8 @@ interface ntv_refwin_if;
       input block,
       input width4,
       input height4,
+      input pred_flags,
+      input ref_idx,
       input mv,
       input row,
       input last,

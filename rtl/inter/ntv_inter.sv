@@ -1,6 +1,7 @@
 // Inter prediction
 module ntv_inter
   import ntv_pkg::*;
+  import ntv_inter_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,7 +15,8 @@ module ntv_inter
   localparam int unsigned WIN_COLS = 24;
   localparam int unsigned BEAT_ROWS = 9;
   localparam int unsigned MB_ROWS = 24;
-  localparam int unsigned LATENCY = 3;
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned PREDICTED = 2;
   localparam int unsigned INTER_STEP = 4;
 
   typedef logic [WIN_ROWS-1:0][WIN_COLS-1:0][7:0] window_t;
@@ -25,6 +27,8 @@ module ntv_inter
     logic [3:0] block;
     logic [1:0] width4;
     logic [1:0] height4;
+    logic bi;
+    logic [PARAM_INDEX_W-1:0] param_index;
     mv_t mv;
     logic last_of_mb;
   } win_info_t;
@@ -33,6 +37,9 @@ module ntv_inter
   typedef struct packed {
     logic chroma;
     logic list;
+    logic bi;
+    logic [PARAM_INDEX_W-1:0] param_index;
+    logic window_last;
     logic [3:0] x;  // top left sample of the block within the macroblock
     logic [3:0] y;
     logic [2:0] width;
@@ -44,6 +51,7 @@ module ntv_inter
   win_info_t [1:0] info;
   logic [1:0] full;
   logic fill_sel;
+  logic [PARAM_INDEX_W-1:0] window_count;
   logic work_sel;
 
   // Block walk over the working window
@@ -74,8 +82,6 @@ module ntv_inter
   // Macroblock prediction and list 0 copy for averaging
   logic [MB_ROWS-1:0][15:0][7:0] mirror;
   logic [MB_ROWS-1:0][15:0][7:0] list0;
-  logic [15:0] has_list0_luma;
-  logic [15:0] has_list0_chroma;
   logic [MB_ROWS-1:0] dirty;
   logic [MB_ROWS-1:0] dirty_set;
   logic write_any;
@@ -110,6 +116,10 @@ module ntv_inter
       info[fill_sel].block <= win.block;
       info[fill_sel].width4 <= win.width4;
       info[fill_sel].height4 <= win.height4;
+      info[fill_sel].bi <= win.list && (win.pred_flags == 2'b11);
+      if (win.row == '0) begin
+        info[fill_sel].param_index <= window_count;
+      end
       info[fill_sel].mv <= win.mv;
       info[fill_sel].last_of_mb <= win.last_of_mb;
     end
@@ -155,7 +165,10 @@ module ntv_inter
 
   always_comb begin
     issue_info.chroma = info[work_sel].chroma;
-    issue_info.list   = info[work_sel].list;
+    issue_info.list = info[work_sel].list;
+    issue_info.bi = info[work_sel].bi;
+    issue_info.param_index = info[work_sel].param_index;
+    issue_info.window_last = issue_last;
     if (info[work_sel].chroma) begin
       issue_info.x = 4'(2 * part_x4) + 4'(4 * block_x);
       issue_info.y = 4'(2 * part_y4) + 4'(4 * block_y);
@@ -221,45 +234,111 @@ module ntv_inter
       .pred(chroma_pred)
   );
 
-  // Default weighted prediction: list 0 is kept, list 1 averages with it
-  block_info_t done_info;
-  logic done_valid;
-  logic done_bi;
+  // Window weights, prepared from the first beat while the window fills
+  logic weight_valid;
+  logic [PARAM_INDEX_W-1:0] weight_index;
+  window_weight_t weight_new;
+  window_weight_t [PARAM_SLOTS-1:0] weight_ring;
+  logic first_beat;
 
-  assign done_valid = pipe_valid[LATENCY-1];
-  assign done_info = pipe_info[LATENCY-1];
-  assign done_bi = done_info.chroma ? has_list0_chroma[{done_info.y[2:1], done_info.x[2:1]}]
-                                    : has_list0_luma[{done_info.y[3:2], done_info.x[3:2]}];
-
-  function automatic logic [7:0] average(input logic [7:0] a, input logic [7:0] b);
-    return 8'(({1'b0, a} + {1'b0, b} + 9'd1) >> 1);
-  endfunction
+  assign first_beat = beat_take && (win.row == '0);
 
   always_ff @(posedge clk) begin
-    if (done_valid) begin
+    if (!rst_n || sync.flush) begin
+      window_count <= '0;
+    end else if (first_beat) begin
+      window_count <= window_count + 1'b1;
+    end
+  end
+
+  ntv_inter_wprep u_wprep (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(sync.flush),
+      .pic(sync.pic),
+      .recbc(recbc),
+      .req_valid(first_beat),
+      .req_slot(sync.step_ctrl[INTER_STEP].slice_slot),
+      .req_conceal(sync.step_ctrl[INTER_STEP].conceal != CONCEAL_NONE),
+      .req_chroma(win.chroma),
+      .req_list(win.list),
+      .req_pred_flags(win.pred_flags),
+      .req_ref_idx(win.ref_idx),
+      .req_index(window_count),
+      .out_valid(weight_valid),
+      .out_index(weight_index),
+      .out_weight(weight_new)
+  );
+
+  // Blocks of the predicted stage
+  block_info_t done_info;
+  logic done_valid;
+  block_info_t write_info;
+  logic write_valid;
+
+  assign done_valid  = pipe_valid[PREDICTED];
+  assign done_info   = pipe_info[PREDICTED];
+  assign write_valid = pipe_valid[LATENCY-1];
+  assign write_info  = pipe_info[LATENCY-1];
+
+  always_ff @(posedge clk) begin
+    if (weight_valid) begin
+      weight_ring[weight_index] <= weight_new;
+    end
+  end
+
+  // Read the list 0 copy; lanes outside a small chroma block read a clamped sample
+  function automatic logic [7:0] list0_at(input logic [MB_ROWS-1:0][15:0][7:0] image, input int row,
+                                          input int column);
+    return image[(row<MB_ROWS)?row : MB_ROWS-1][(column<16)?column : 15];
+  endfunction
+
+  // Lanes: luma or Cb in 0 to 15, Cr in 16 to 31; the list 0 copy joins bi-predicted blocks
+  logic [LANES-1:0][7:0] own_lane;
+  logic [LANES-1:0][7:0] other_lane;
+  logic [LANES-1:0][7:0] weighted;
+
+  always_comb begin
+    for (int y = 0; y < 4; y++) begin
+      for (int x = 0; x < 4; x++) begin
+        if (!done_info.chroma) begin
+          own_lane[4*y+x] = luma_pred[y][x];
+          own_lane[16+4*y+x] = luma_pred[y][x];
+          other_lane[4*y+x] = list0_at(list0, 32'(done_info.y) + y, 32'(done_info.x) + x);
+          other_lane[16+4*y+x] = other_lane[4*y+x];
+        end else begin
+          for (int c = 0; c < 2; c++) begin
+            own_lane[16*c+4*y+x] = chroma_pred[c][y][x];
+            other_lane[16*c+4*y+x] =
+                list0_at(list0, 16 + 32'(done_info.y) + y, 8 * c + 32'(done_info.x) + x);
+          end
+        end
+        if (!done_info.bi) begin
+          other_lane[4*y+x] = '0;
+          other_lane[16+4*y+x] = '0;
+        end
+      end
+    end
+  end
+
+  ntv_inter_weight u_weight (
+      .clk(clk),
+      .own(own_lane),
+      .other(other_lane),
+      .weight(weight_ring[done_info.param_index]),
+      .result(weighted)
+  );
+
+  // Keep the list 0 prediction unweighted for a list 1 block that follows
+  always_ff @(posedge clk) begin
+    if (done_valid && !done_info.list) begin
       for (int y = 0; y < 4; y++) begin
         for (int x = 0; x < 4; x++) begin
           if (!done_info.chroma) begin
-            if (!done_info.list) begin
-              list0[32'(done_info.y)+y][32'(done_info.x)+x]  <= luma_pred[y][x];
-              mirror[32'(done_info.y)+y][32'(done_info.x)+x] <= luma_pred[y][x];
-            end else if (done_bi) begin
-              mirror[32'(done_info.y)+y][32'(done_info.x)+x] <=
-                  average(list0[32'(done_info.y)+y][32'(done_info.x)+x], luma_pred[y][x]);
-            end else begin
-              mirror[32'(done_info.y)+y][32'(done_info.x)+x] <= luma_pred[y][x];
-            end
+            list0[32'(done_info.y)+y][32'(done_info.x)+x] <= luma_pred[y][x];
           end else if (3'(y) < done_info.height && 3'(x) < done_info.width) begin
             for (int c = 0; c < 2; c++) begin
-              if (!done_info.list) begin
-                list0[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x]  <= chroma_pred[c][y][x];
-                mirror[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= chroma_pred[c][y][x];
-              end else if (done_bi) begin
-                mirror[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= average(
-                    list0[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x], chroma_pred[c][y][x]);
-              end else begin
-                mirror[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= chroma_pred[c][y][x];
-              end
+              list0[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= chroma_pred[c][y][x];
             end
           end
         end
@@ -267,19 +346,16 @@ module ntv_inter
     end
   end
 
-  // Mark list 0 coverage per 4x4 luma block and per 2x2 chroma block
+  // Weighted samples into the macroblock image
   always_ff @(posedge clk) begin
-    if (!rst_n || sync.pulse) begin
-      has_list0_luma   <= '0;
-      has_list0_chroma <= '0;
-    end else if (done_valid && !done_info.list) begin
-      if (!done_info.chroma) begin
-        has_list0_luma[{done_info.y[3:2], done_info.x[3:2]}] <= 1'b1;
-      end else begin
-        for (int y = 0; y < 2; y++) begin
-          for (int x = 0; x < 2; x++) begin
-            if (3'(2 * y) < done_info.height && 3'(2 * x) < done_info.width) begin
-              has_list0_chroma[{2'(done_info.y[2:1]+2'(y)), 2'(done_info.x[2:1]+2'(x))}] <= 1'b1;
+    if (write_valid) begin
+      for (int y = 0; y < 4; y++) begin
+        for (int x = 0; x < 4; x++) begin
+          if (!write_info.chroma) begin
+            mirror[32'(write_info.y)+y][32'(write_info.x)+x] <= weighted[4*y+x];
+          end else if (3'(y) < write_info.height && 3'(x) < write_info.width) begin
+            for (int c = 0; c < 2; c++) begin
+              mirror[16+32'(write_info.y)+y][8*c+32'(write_info.x)+x] <= weighted[16*c+4*y+x];
             end
           end
         end
@@ -295,19 +371,19 @@ module ntv_inter
 
   always_comb begin
     block_rows = '0;
-    if (done_valid) begin
+    if (write_valid) begin
       for (int y = 0; y < 4; y++) begin
-        if (!done_info.chroma) begin
-          block_rows[32'(done_info.y)+y] = 1'b1;
-        end else if (3'(y) < done_info.height) begin
-          block_rows[16+32'(done_info.y)+y] = 1'b1;
+        if (!write_info.chroma) begin
+          block_rows[32'(write_info.y)+y] = 1'b1;
+        end else if (3'(y) < write_info.height) begin
+          block_rows[16+32'(write_info.y)+y] = 1'b1;
         end
       end
     end
   end
 
   assign drained   = windows_done && (full == '0) && (pipe_valid == '0);
-  assign dirty_set = (done_info.list ? block_rows : '0) | (drained ? held : '0);
+  assign dirty_set = (write_info.list ? block_rows : '0) | (drained ? held : '0);
 
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush || sync.pulse) begin
@@ -316,7 +392,7 @@ module ntv_inter
       held <= '0;
     end else begin
       held <= (held & ~(write_any ? (MB_ROWS'(1) << write_row) : '0))
-          | (done_info.list ? '0 : block_rows);
+          | (write_info.list ? '0 : block_rows);
     end
   end
 
@@ -382,9 +458,9 @@ module ntv_inter
 
   assign sync.inter_ready = rst_n && ready;
 
-  // Record words are not needed until weighted prediction uses the slice tables
+  // The window's reference indices reach the weights through the table read only
   logic unused;
-  assign unused = ^{recbc.valid, recbc.kind, recbc.index, recbc.slice_slot, recbc.data, recbc.last,
-                    sync.pic_start, sync.pic, win.row[4:3]};
+  assign unused = ^{sync.pic_start, win.row[4:3], write_info.bi, write_info.param_index,
+                    write_info.window_last};
 
 endmodule

@@ -1,6 +1,7 @@
 // Inter prediction assertions
 module ntv_inter_check
   import ntv_pkg::*;
+  import ntv_inter_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -14,8 +15,39 @@ module ntv_inter_check
     input logic inter_ready,
     input logic wr_en,
     input logic wr_bank,
-    input logic bank
+    input logic bank,
+    input logic flush,
+    input logic weight_valid,
+    input logic [PARAM_INDEX_W-1:0] weight_index,
+    input logic done_valid,
+    input logic done_window_last,
+    input logic [PARAM_INDEX_W-1:0] done_index
 );
+
+  // Windows whose weights are in the ring and not yet used up
+  logic [PARAM_SLOTS-1:0] weight_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || flush) begin
+      weight_ready <= '0;
+    end else begin
+      for (int i = 0; i < PARAM_SLOTS; i++) begin
+        if (weight_valid && weight_index == PARAM_INDEX_W'(i)) begin
+          weight_ready[i] <= 1'b1;
+        end else if (done_valid && done_window_last && done_index == PARAM_INDEX_W'(i)) begin
+          weight_ready[i] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Weights are ready when a block reaches the weighting stage, and never overwritten early
+  a_weight_ready :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) done_valid |-> weight_ready[done_index]);
+
+  a_weight_free :
+  assert property (@(posedge clk) disable iff (!rst_n || flush)
+      weight_valid |-> !weight_ready[weight_index]);
 
   // A window beat holds until taken
   a_win_stable :
@@ -56,5 +88,11 @@ bind ntv_inter ntv_inter_check u_inter_check (
     .inter_ready(sync.inter_ready),
     .wr_en(pred.wr_en),
     .wr_bank(pred.wr_bank),
-    .bank(bank)
+    .bank(bank),
+    .flush(sync.flush),
+    .weight_valid(weight_valid),
+    .weight_index(weight_index),
+    .done_valid(done_valid),
+    .done_window_last(done_info.window_last),
+    .done_index(done_info.param_index)
 );

@@ -40,6 +40,8 @@ module ntv_refc
     logic [3:0] block;
     logic [1:0] width4;
     logic [1:0] height4;
+    logic [1:0] pred_flags;
+    logic [1:0][REF_IDX_W-1:0] ref_idx;
     mv_t mv;
     logic last_of_mb;
     slot_t slot;
@@ -320,6 +322,8 @@ module ntv_refc
       a.block <= found_index[5:2];
       a.width4 <= size[3:2];
       a.height4 <= size[1:0];
+      a.pred_flags <= cur.blocks[found_index[5:2]].pred_flags;
+      a.ref_idx <= cur.blocks[found_index[5:2]].ref_idx;
       a.mv <= mv;
       a.last_of_mb <= (found_index == last_index);
       if (found_index[1]) begin
@@ -388,6 +392,8 @@ module ntv_refc
       b.block <= a.block;
       b.width4 <= a.width4;
       b.height4 <= a.height4;
+      b.pred_flags <= a.pred_flags;
+      b.ref_idx <= a.ref_idx;
       b.mv <= a.mv;
       b.last_of_mb <= a.last_of_mb;
       b.frame_order <= sync.pic.frame_mbs_only;

@@ -22,6 +22,8 @@ package ntv_refc_pkg;
     logic [3:0] block;
     logic [1:0] width4;
     logic [1:0] height4;
+    logic [1:0] pred_flags;
+    logic [1:0][REF_IDX_W-1:0] ref_idx;
     mv_t mv;
     logic last_of_mb;
     logic frame_order;

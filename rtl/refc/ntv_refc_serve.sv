@@ -36,6 +36,8 @@ module ntv_refc_serve
     logic [3:0] block;
     logic [1:0] width4;
     logic [1:0] height4;
+    logic [1:0] pred_flags;
+    logic [1:0][REF_IDX_W-1:0] ref_idx;
     mv_t mv;
     logic [4:0] row;
     logic last;
@@ -168,6 +170,8 @@ module ntv_refc_serve
           block: head.block,
           width4: head.width4,
           height4: head.height4,
+          pred_flags: head.pred_flags,
+          ref_idx: head.ref_idx,
           mv: head.mv,
           row: 5'(BEAT_ROWS * beat),
           last: (beat == beats),
@@ -270,6 +274,8 @@ module ntv_refc_serve
   assign win.block = out_info.block;
   assign win.width4 = out_info.width4;
   assign win.height4 = out_info.height4;
+  assign win.pred_flags = out_info.pred_flags;
+  assign win.ref_idx = out_info.ref_idx;
   assign win.mv = out_info.mv;
   assign win.row = out_info.row;
   assign win.last = out_info.last;
