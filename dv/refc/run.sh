@@ -23,21 +23,27 @@ fi
 
 passed=0
 failed=0
-# case: name, seed, line order (1 frame, 0 field), mode, macroblocks, percent of cycles inter is
-# ready, and a flush (1) or reset (2) after a third and two thirds of the macroblocks
+# case: name, seed, line order (1 frame, 0 parity-split), mode, macroblocks, percent of cycles
+# inter is ready, a flush (1) or reset (2) after a third and two thirds of the macroblocks, and
+# a field picture (1) that reads fields
 # mode 0 random shapes and far vectors in a small picture, 1 a 1080p stream with coherent
 # motion, 2 sixteen bi-predicted 4x4 partitions per macroblock with random references and
-# vectors, 3 the same partitions with coherent motion in a 1080p stream
+# vectors, 3 the same partitions with coherent motion in a 1080p stream, 4 the same partitions
+# with every luma window on the same lines of one cache set in up to eight references
 for run in "random-frame 1 1 0 60 67" "random-field 2 0 0 60 67" "random-frame 3 1 0 60 67" \
            "random-field 4 0 0 60 67" "stream-frame 5 1 1 240 100" "stream-field 6 0 1 240 100" \
            "worst-frame 7 1 2 30 100" "worst-field 8 0 2 30 100" \
            "coherent4x4-frame 9 1 3 60 100" "coherent4x4-field 10 0 3 60 100" \
            "flush-frame 11 1 0 60 67 1" "flush-field 12 0 0 60 67 1" \
-           "reset-frame 13 1 0 60 67 2" "reset-field 14 0 0 60 67 2"; do
+           "reset-frame 13 1 0 60 67 2" "reset-field 14 0 0 60 67 2" \
+           "oneset-frame 15 1 4 30 100" "oneset-frame 16 1 4 30 67" \
+           "fieldpic-random 17 0 0 60 67 0 1" "fieldpic-random 18 0 0 60 67 0 1" \
+           "fieldpic-stream 19 0 1 240 100 0 1" "fieldpic-worst 20 0 2 30 100 0 1" \
+           "fieldpic-flush 21 0 0 60 67 1 1"; do
   set -- $run
   id="refc-$1-seed$2"
   log="$build/$id.log"
-  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} \
+  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} +field_pic=${8:-0} \
     +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "refc: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, .* times)' "$log"))"

@@ -30,6 +30,9 @@ module tb_refc;
   int seed = 1;
   int mbs = 60;
   int frame_order = 1;
+  int field_pic = 0;  // the predicted picture is a field that reads fields
+  int bottom_pic = 0;
+  int gate = 0;  // cycles left before the next macroblock's windows are taken
   int mode = 0;
   int ready_pct = 67;
   int start_addr = 0;
@@ -45,6 +48,7 @@ module tb_refc;
   int slot_bytes;
   int pages;
   slot_t list_slot[2][32];
+  bit list_bottom[2][32];
   longint cycle = 0;
   longint read_bytes = 0;
   longint used_samples = 0;
@@ -52,6 +56,7 @@ module tb_refc;
   int mbs_done = 0;
   mb_motion_t served[$];
   int served_conceal[$];  // slot of a concealed macroblock's reference, or -1
+  int served_bottom[$];  // parity of a concealed macroblock's reference
   longint served_at[$];
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -85,8 +90,10 @@ module tb_refc;
     brow = frame_order ? yl / 4 : (yl % 2) * 4 + (yl / 2) / 4;
     line = frame_order ? yl % 4 : (yl / 2) % 4;
     block = brow * 2 + (x / 16) % 2;
-    return mem_byte(dpb_base + addr_t'(slot) * addr_t'(slot_bytes)
-                    + addr_t'(page * 2048 + block * 64 + line * 16 + x % 16));
+    return mem_byte(
+        dpb_base + addr_t'(slot) * addr_t'(slot_bytes)
+                    + addr_t'(page * 2048 + block * 64 + line * 16 + x % 16)
+    );
   endfunction
 
   function automatic logic [7:0] chroma(input int slot, input int x, input int y, input int comp);
@@ -99,8 +106,30 @@ module tb_refc;
     brow = frame_order ? yl / 4 : (yl % 2) * 2 + (yl / 2) / 4;
     line = frame_order ? yl % 4 : (yl / 2) % 4;
     block = brow * 2 + (x / 8) % 2;
-    return mem_byte(dpb_base + addr_t'(slot) * addr_t'(slot_bytes)
-                    + addr_t'(page * 2048 + 1024 + block * 64 + line * 16 + (x % 8) * 2 + comp));
+    return mem_byte(
+        dpb_base + addr_t'(slot) * addr_t'(slot_bytes)
+                    + addr_t'(page * 2048 + 1024 + block * 64 + line * 16 + (x % 8) * 2 + comp)
+    );
+  endfunction
+
+  // Samples of one field: field lines are clamped to the field, then taken from the frame
+  function automatic logic [7:0] luma_field(input int slot, input int x, input int y,
+                                            input int bottom);
+    return luma(slot, x, 2 * clampi(y, 8 * height_mbs - 1) + bottom);
+  endfunction
+
+  function automatic logic [7:0] chroma_field(input int slot, input int x, input int y,
+                                              input int comp, input int bottom);
+    return chroma(slot, x, 2 * clampi(y, 4 * height_mbs - 1) + bottom, comp);
+  endfunction
+
+  // Chroma vector of a field that reads the other parity (Table 8-10)
+  function automatic mv_t chroma_mv(input mv_t mv, input int ref_bottom);
+    mv_t adjusted;
+    adjusted = mv;
+    if (field_pic != 0 && ref_bottom != bottom_pic)
+      adjusted.y = mv.y + (bottom_pic ? 16'sd2 : -16'sd2);
+    return adjusted;
   endfunction
 
   // Memory: random acceptance and latency, responses in order
@@ -143,8 +172,8 @@ module tb_refc;
   end
 
   // Windows: check every sample and the coverage of each block
-  logic [26:0][23:0][7:0] got;
-  logic [1:0][1:0][15:0] covered;
+  logic [26:0][23:0][ 7:0] got;
+  logic [ 1:0][ 1:0][15:0] covered;
 
   function automatic int blk_x(input int b);
     return ((b >> 2) & 1) * 8 + (b & 1) * 4;
@@ -153,8 +182,13 @@ module tb_refc;
     return ((b >> 3) & 1) * 8 + ((b >> 1) & 1) * 4;
   endfunction
 
+  // The next macroblock's windows wait for a pulse after the last window of a macroblock
   always @(posedge clk) begin
-    win.ready <= rst_n && ($urandom_range(1, 100) <= ready_pct);
+    if (gate > 0) gate <= gate - 1;
+    win.ready <= rst_n && (gate == 0) && !(win.valid && win.ready && win.last_of_mb)
+        && ($urandom_range(
+        1, 100
+    ) <= ready_pct);
   end
 
   always @(posedge clk) begin
@@ -163,7 +197,8 @@ module tb_refc;
       for (int r = 0; r < 9; r++) got[32'(win.row)+r] = win.samples[r];
       if (win.last) begin
         mb_motion_t m;
-        int lines, bytes, w4, h4, slot, x0, y0, bad;
+        int lines, bytes, w4, h4, slot, x0, y0, bad, ref_bottom;
+        mv_t mv;
         if (served.size() == 0) begin
           fail("window with no macroblock in service");
         end else begin
@@ -172,33 +207,73 @@ module tb_refc;
           h4 = int'(win.height4) + 1;
           slot = (served_conceal[0] >= 0) ? served_conceal[0]
               : int'(list_slot[win.list][m.blocks[win.block].ref_idx[win.list]]);
+          ref_bottom = (served_conceal[0] >= 0) ? served_bottom[0]
+              : int'(list_bottom[win.list][m.blocks[win.block].ref_idx[win.list]]);
+          mv = win.chroma ? chroma_mv(m.blocks[win.block].mv[win.list], ref_bottom) :
+              m.blocks[win.block].mv[win.list];
           bad = 0;
-          if (m.blocks[win.block].mv[win.list] != win.mv || !m.blocks[win.block].pred_flags[win.list])
-            fail($sformatf("window of block %0d list %0d has the wrong motion", win.block, win.list));
+          if (mv != win.mv || !m.blocks[win.block].pred_flags[win.list])
+            fail($sformatf("window of block %0d list %0d has the wrong motion", win.block, win.list
+                 ));
+          if (win.pred_flags != m.blocks[win.block].pred_flags
+              || win.ref_idx != m.blocks[win.block].ref_idx)
+            fail($sformatf(
+                 "window of block %0d list %0d has the wrong references", win.block, win.list));
           if (!win.chroma) begin
             lines = 4 * h4 + 5;
             bytes = 4 * w4 + 5;
             x0 = 16 * int'(m.mb_x) + blk_x(int'(win.block)) + (int'(win.mv.x) >>> 2) - 2;
             y0 = 16 * int'(m.mb_y) + blk_y(int'(win.block)) + (int'(win.mv.y) >>> 2) - 2;
             for (int r = 0; r < lines; r++)
-              for (int c = 0; c < bytes; c++)
-                if (got[r][c] != luma(slot, x0 + c, y0 + r)) bad++;
+            for (int c = 0; c < bytes; c++)
+            if (got[r][c] != (field_pic ? luma_field(
+                    slot, x0 + c, y0 + r, ref_bottom
+                ) : luma(
+                    slot, x0 + c, y0 + r
+                )))
+              bad++;
           end else begin
             lines = 2 * h4 + 1;
             bytes = 2 * (2 * w4 + 1);
             x0 = 8 * int'(m.mb_x) + blk_x(int'(win.block)) / 2 + (int'(win.mv.x) >>> 3);
-            y0 = 8 * int'(m.mb_y) + blk_y(int'(win.block)) / 2 + (int'(win.mv.y) >>> 3);
+            y0 = 8 * int'(m.mb_y) + blk_y(int'(win.block)) / 2 + (int'(mv.y) >>> 3);
             for (int r = 0; r < lines; r++)
-              for (int c = 0; c < bytes; c++)
-                if (got[r][c] != chroma(slot, x0 + c / 2, y0 + r, c % 2)) bad++;
+            for (int c = 0; c < bytes; c++)
+            if (got[r][c] != (field_pic ? chroma_field(
+                    slot, x0 + c / 2, y0 + r, c % 2, ref_bottom
+                ) : chroma(
+                    slot, x0 + c / 2, y0 + r, c % 2
+                )))
+              bad++;
           end
           used_samples += longint'(lines * bytes);
           if (bad != 0)
-            fail($sformatf("macroblock %0d window block %0d list %0d chroma %0d: %0d samples differ",
-                           m.mb_addr, win.block, win.list, win.chroma, bad));
+            fail($sformatf(
+                 "macroblock %0d window block %0d list %0d chroma %0d: %0d samples differ",
+                 m.mb_addr,
+                 win.block,
+                 win.list,
+                 win.chroma,
+                 bad
+                 ));
           for (int b = 0; b < 16; b++) begin
-            if (blk_x(b) >= blk_x(int'(win.block)) && blk_x(b) < blk_x(int'(win.block)) + 4 * w4
-                && blk_y(b) >= blk_y(int'(win.block)) && blk_y(b) < blk_y(int'(win.block)) + 4 * h4) begin
+            if (blk_x(
+                    b
+                ) >= blk_x(
+                    int'(win.block)
+                ) && blk_x(
+                    b
+                ) < blk_x(
+                    int'(win.block)
+                ) + 4 * w4 && blk_y(
+                    b
+                ) >= blk_y(
+                    int'(win.block)
+                ) && blk_y(
+                    b
+                ) < blk_y(
+                    int'(win.block)
+                ) + 4 * h4) begin
               if (covered[win.chroma][win.list][b]) fail($sformatf("block %0d served twice", b));
               covered[win.chroma][win.list][b] = 1'b1;
               if (m.blocks[b].mv[win.list] != win.mv)
@@ -206,17 +281,20 @@ module tb_refc;
             end
           end
           if (win.last_of_mb) begin
+            gate = $urandom_range(0, 30);
             for (int b = 0; b < 16; b++)
-              for (int l = 0; l < 2; l++)
-                for (int ch = 0; ch < 2; ch++)
-                  if (covered[ch][l][b] != m.blocks[b].pred_flags[l])
-                    fail($sformatf("macroblock %0d block %0d list %0d chroma %0d coverage", m.mb_addr, b, l, ch));
+            for (int l = 0; l < 2; l++)
+            for (int ch = 0; ch < 2; ch++)
+            if (covered[ch][l][b] != m.blocks[b].pred_flags[l])
+              fail($sformatf(
+                   "macroblock %0d block %0d list %0d chroma %0d coverage", m.mb_addr, b, l, ch));
             covered = '0;
             mb_cycles += cycle - served_at[0];
             mbs_done++;
             last_cycle = cycle;
             void'(served.pop_front());
             void'(served_conceal.pop_front());
+            void'(served_bottom.pop_front());
             void'(served_at.pop_front());
           end
         end
@@ -257,8 +335,10 @@ module tb_refc;
         list = (w - 8) / 16;
         idx = 2 * ((w - 8) % 16) + e;
         list_slot[list][idx] = slot_t'($urandom_range(0, SLOTS - 1));
+        list_bottom[list][idx] = field_pic ? 1'($urandom_range(0, 1)) : 1'b0;
         pair[e].valid = 1'b1;
         pair[e].slot = list_slot[list][idx];
+        pair[e].parity = !field_pic ? FIELD_FRAME : (list_bottom[list][idx] ? FIELD_BOTTOM : FIELD_TOP);
       end
       send_word(BC_SLICE, w, beat_t'(pair));
     end
@@ -289,10 +369,13 @@ module tb_refc;
     dropped += served.size();
     served.delete();
     served_conceal.delete();
+    served_bottom.delete();
     served_at.delete();
     covered = '0;
     epoch++;
-    repeat ($urandom_range(0, 10)) begin
+    repeat ($urandom_range(
+        0, 10
+    )) begin
       @(posedge clk);
       if (win.valid) fail("window offered after the picture was abandoned");
     end
@@ -321,19 +404,26 @@ module tb_refc;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("mbs=%d", mbs));
     void'($value$plusargs("frame=%d", frame_order));
+    void'($value$plusargs("field_pic=%d", field_pic));
     void'($value$plusargs("mode=%d", mode));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("disrupt=%d", disrupt));
     void'($urandom(seed));
-    width_mbs = $urandom_range(2, 9);
+    width_mbs  = $urandom_range(2, 9);
     height_mbs = $urandom_range(2, 6);
     // Streams: 1920x1088 in raster order from a random row, with motion around a global vector
     if (mode != 0) begin
-      width_mbs = 120;
-      height_mbs = 68;
-      start_addr = width_mbs * $urandom_range(0, 60);
+      width_mbs   = 120;
+      height_mbs  = 68;
+      start_addr  = width_mbs * $urandom_range(0, 60);
       global_mv.x = 16'($urandom_range(0, 256)) - 16'sd128;
       global_mv.y = 16'($urandom_range(0, 128)) - 16'sd64;
+    end
+    // A field picture has an even frame height and reads parity-split references
+    if (field_pic != 0) begin
+      height_mbs  = 2 * ((height_mbs + 1) / 2);
+      frame_order = 0;
+      bottom_pic  = $urandom_range(0, 1);
     end
     pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
     slot_bytes = pages * 2048 + 4096;
@@ -352,6 +442,7 @@ module tb_refc;
     sync.pic.height_mbs = 8'(height_mbs);
     sync.pic.frame_mbs_only = frame_order[0];
     sync.pic.chroma_format = 2'd1;
+    sync.pic.structure = field_pic == 0 ? FIELD_FRAME : (bottom_pic ? FIELD_BOTTOM : FIELD_TOP);
     ctxtab.entry = '0;
     ctxtab.entry[CTX].open = 1'b1;
     ctxtab.entry[CTX].dpb_base = dpb_base;
@@ -362,8 +453,9 @@ module tb_refc;
       @(posedge clk);
       if (motion.ready || ref_rd.req_valid || win.valid) fail("a port is active in reset");
     end
-    $display("refc: %0dx%0d macroblocks, %s line order", width_mbs, height_mbs,
-             frame_order ? "frame" : "field");
+    $display("refc: %0dx%0d macroblocks, %s line order%s", width_mbs, height_mbs,
+             frame_order ? "frame" : "field",
+             field_pic == 0 ? "" : (bottom_pic ? ", bottom field" : ", top field"));
     start_picture();
 
     for (int i = 0; i < mbs; i++) begin
@@ -372,7 +464,7 @@ module tb_refc;
       int addr;
       bit conceal;
       if (disrupt != 0 && (i == mbs / 3 || i == 2 * mbs / 3)) disrupt_picture();
-      addr = (start_addr + i) % (width_mbs * height_mbs);
+      addr = (start_addr + i) % (width_mbs * height_mbs / (field_pic ? 2 : 1));
       rec = '0;
       rec.kind = REC_MB;
       rec.mb_addr = 16'(addr);
@@ -410,7 +502,7 @@ module tb_refc;
           int flags;
           flags = (rec.mb_class == MB_P_SKIP) ? 1 : (mode >= 2 ? 3 : $urandom_range(1, 3));
           if (rec.part == PART_8X8 && rec.mb_class == MB_INTER && b != 4 * q) begin
-            flags = m.blocks[4 * q].pred_flags;
+            flags = m.blocks[4*q].pred_flags;
           end
           m.blocks[b].pred_flags = 2'(flags);
           for (int l = 0; l < 2; l++) begin
@@ -420,10 +512,28 @@ module tb_refc;
             end
           end
           if (rec.part == PART_8X8 && rec.mb_class == MB_INTER && b != 4 * q) begin
-            m.blocks[b].ref_idx = m.blocks[4 * q].ref_idx;
+            m.blocks[b].ref_idx = m.blocks[4*q].ref_idx;
           end
         end else begin
           m.blocks[b] = m.blocks[first];
+        end
+      end
+      // Mode 4 points every luma window of the macroblock at the same three lines of one set
+      if (mode == 4) begin
+        int target_set;
+        target_set = $urandom_range(0, 15);
+        for (int b = 0; b < 16; b++) begin
+          for (int l = 0; l < 2; l++) begin
+            int slot, spread, col, row;
+            slot = int'(list_slot[l][m.blocks[b].ref_idx[l]]);
+            spread = target_set ^ ((slot & 7) << 1) ^ (((slot >> 3) & 3) << 2);
+            col = 8 * (int'(m.mb_x) / 8) + 2 * ((spread >> 2) & 3);
+            row = 16 * ((4 * int'(m.mb_y)) / 16) + 4 * (spread & 3);
+            m.blocks[b].mv[l].x =
+                16'(4 * (16 * col + 2 - 16 * int'(m.mb_x) - blk_x(b)) + $urandom_range(0, 3));
+            m.blocks[b].mv[l].y =
+                16'(4 * (4 * row + 2 - 16 * int'(m.mb_y) - blk_y(b)) + $urandom_range(0, 3));
+          end
         end
       end
       if (conceal) begin
@@ -436,7 +546,10 @@ module tb_refc;
         word.mode = CONCEAL_TEMPORAL;
         word.ref_pic.valid = 1'b1;
         word.ref_pic.slot = slot_t'($urandom_range(0, SLOTS - 1));
+        word.ref_pic.parity = !field_pic ?
+            FIELD_FRAME : ($urandom_range(0, 1) ? FIELD_BOTTOM : FIELD_TOP);
         served_conceal.push_back(int'(word.ref_pic.slot));
+        served_bottom.push_back(word.ref_pic.parity == FIELD_BOTTOM);
         for (int b = 0; b < 16; b++) begin
           m.blocks[b].pred_flags = 2'b01;
           m.blocks[b].ref_idx = '0;
@@ -446,10 +559,11 @@ module tb_refc;
         send_word(BC_CONCEAL, 0, beat_t'(word));
       end else begin
         served_conceal.push_back(-1);
+        served_bottom.push_back(0);
         send_word(BC_MB_HEADER, 0, beat_t'(rec));
       end
-      recbc.valid <= 1'b0;
-      motion.valid <= 1'b1;
+      recbc.valid   <= 1'b0;
+      motion.valid  <= 1'b1;
       motion.motion <= m;
       @(posedge clk);
       while (!motion.ready) @(posedge clk);
@@ -460,11 +574,12 @@ module tb_refc;
       if (mbs_done + dropped == mbs) break;
     end
     if (mbs_done + dropped != mbs) fail($sformatf("%0d of %0d macroblocks served", mbs_done, mbs));
-    $display("refc: %0d macroblocks, %0d cycles per macroblock, average latency %0d cycles, read bytes %0d for %0d window samples (%0d.%02d times)",
-             mbs_done, mbs_done ? (last_cycle - first_cycle) / mbs_done : 0,
-             mbs_done ? mb_cycles / mbs_done : 0, read_bytes, used_samples,
-             used_samples ? read_bytes / used_samples : 0,
-             used_samples ? (read_bytes * 100 / used_samples) % 100 : 0);
+    $display(
+        "refc: %0d macroblocks, %0d cycles per macroblock, average latency %0d cycles, read bytes %0d for %0d window samples (%0d.%02d times)",
+        mbs_done, mbs_done ? (last_cycle - first_cycle) / mbs_done : 0,
+        mbs_done ? mb_cycles / mbs_done : 0, read_bytes, used_samples,
+        used_samples ? read_bytes / used_samples : 0,
+        used_samples ? (read_bytes * 100 / used_samples) % 100 : 0);
     if (errors == 0) $display("refc: seed %0d passed", seed);
     else $display("refc: seed %0d failed with %0d errors", seed, errors);
     $finish;

@@ -21,12 +21,14 @@ module ntv_refc
   typedef struct packed {
     logic  valid;
     slot_t slot;
+    logic  bottom;
   } ref_loc_t;
 
   // Partition facts of a macroblock in flight
   typedef struct packed {
     logic conceal;
     slot_t conceal_slot;
+    logic conceal_bottom;
     mb_class_e mb_class;
     part_e part;
     logic [3:0][1:0] sub_part;
@@ -44,6 +46,7 @@ module ntv_refc
     logic [1:0][REF_IDX_W-1:0] ref_idx;
     mv_t mv;
     logic last_of_mb;
+    logic parity;
     slot_t slot;
     scoord_t origin_x;
     scoord_t origin_y;
@@ -100,13 +103,18 @@ module ntv_refc
         ref_loc[recbc.slice_slot][list_word[4]][{
           list_word[3:0], 1'(e)
         }] <=
-        '{valid: list_pair[e].valid, slot: list_pair[e].slot};
+        '{
+            valid: list_pair[e].valid,
+            slot: list_pair[e].slot,
+            bottom: list_pair[e].parity == FIELD_BOTTOM
+        };
       end
     end
     if (recbc.valid && recbc.kind == BC_MB_HEADER) begin
       shape_tab[bc_mb.mb_addr[2:0]] <= '{
           conceal: 1'b0,
           conceal_slot: '0,
+          conceal_bottom: 1'b0,
           mb_class: bc_mb.mb_class,
           part: bc_mb.part,
           sub_part: bc_mb.sub_part,
@@ -117,6 +125,7 @@ module ntv_refc
       shape_tab[bc_conceal.first_mb[2:0]] <= '{
           conceal: 1'b1,
           conceal_slot: bc_conceal.ref_pic.slot,
+          conceal_bottom: bc_conceal.ref_pic.parity == FIELD_BOTTOM,
           mb_class: (bc_conceal.mode == CONCEAL_TEMPORAL) ? MB_P_SKIP : MB_I16X16,
           part: PART_16X16,
           sub_part: '0,
@@ -145,19 +154,25 @@ module ntv_refc
   mb_motion_t queued;
   mb_shape_t queued_shape;
 
-  ntv_refc_queue #(
+  logic [$clog2(MOTION_DEPTH+1)-1:0] queue_count;
+  logic queue_room;
+
+  ntv_fifo #(
       .WIDTH($bits(mb_shape_t) + $bits(mb_motion_t)),
       .DEPTH(MOTION_DEPTH)
   ) u_motion (
       .clk(clk),
       .rst_n(rst_n && !clear),
       .in_valid(motion.valid),
-      .in_ready(motion.ready),
+      .in_ready(queue_room),
       .in_data({shape_tab[motion.motion.mb_addr[2:0]], motion.motion}),
       .out_valid(queue_valid),
       .out_ready(load),
-      .out_data({queued_shape, queued})
+      .out_data({queued_shape, queued}),
+      .count(queue_count)
   );
+
+  assign motion.ready = rst_n && queue_room;
 
   assign load = queue_valid && !busy && base_ready && !clear;
 
@@ -309,14 +324,40 @@ module ntv_refc
     end
   end
 
+  // Picture being predicted: a field reads fields and has half the frame's lines
+  logic   field_pic;
+  logic   bottom_pic;
+  order_e order;
+  coord_t luma_max_y;
+  coord_t chroma_max_y;
+
+  assign field_pic = (sync.pic.structure != FIELD_FRAME);
+  assign bottom_pic = (sync.pic.structure == FIELD_BOTTOM);
+  assign order = field_pic ? ORDER_FIELD : (sync.pic.frame_mbs_only ? ORDER_FRAME : ORDER_SPLIT);
+  assign luma_max_y = field_pic ? COORD_W'(8 * sync.pic.height_mbs - 1)
+      : COORD_W'(16 * sync.pic.height_mbs - 1);
+  assign chroma_max_y = field_pic ? COORD_W'(4 * sync.pic.height_mbs - 1)
+      : COORD_W'(8 * sync.pic.height_mbs - 1);
+
   always_ff @(posedge clk) begin
     if (walk_step) begin
       logic [3:0] raster;
       logic [3:0] size;
+      logic ref_bottom;
+      logic signed [16:0] chroma_y;
       mv_t mv;
       raster = {found_index[5], found_index[3], found_index[4], found_index[2]};
       size = partition_size(shape, found_index[5:2]);
       mv = cur.blocks[found_index[5:2]].mv[found_index[0]];
+      ref_bottom = shape.conceal ? shape.conceal_bottom : ref_loc[cur.slice_slot][found_index[0]]
+          [cur.blocks[found_index[5:2]].ref_idx[found_index[0]]].bottom;
+
+      // A field of the other parity sits a quarter chroma line away (Table 8-10)
+      chroma_y = 17'(mv.y);
+      if (field_pic && ref_bottom != bottom_pic) begin
+        chroma_y = bottom_pic ? chroma_y + 17'sd2 : chroma_y - 17'sd2;
+      end
+
       a.chroma <= found_index[1];
       a.list <= found_index[0];
       a.block <= found_index[5:2];
@@ -324,24 +365,26 @@ module ntv_refc
       a.height4 <= size[1:0];
       a.pred_flags <= cur.blocks[found_index[5:2]].pred_flags;
       a.ref_idx <= cur.blocks[found_index[5:2]].ref_idx;
-      a.mv <= mv;
       a.last_of_mb <= (found_index == last_index);
+      a.parity <= ref_bottom;
       if (found_index[1]) begin
+        a.mv <= '{x: mv.x, y: chroma_y[15:0]};
         a.lines <= 5'(2 * size[1:0] + 3);
         a.columns <= 5'(2 * size[3:2] + 3);
         a.max_x <= COORD_W'(8 * sync.pic.width_mbs - 1);
-        a.max_y <= COORD_W'(8 * sync.pic.height_mbs - 1);
+        a.max_y <= chroma_max_y;
         a.origin_x <= $signed(
             {1'b0, COORD_W'(8 * cur.mb_x) + COORD_W'(2 * raster[1:0])}
         ) + scoord_t'(mv.x >>> 3);
         a.origin_y <= $signed(
             {1'b0, COORD_W'(8 * cur.mb_y) + COORD_W'(2 * raster[3:2])}
-        ) + scoord_t'(mv.y >>> 3);
+        ) + scoord_t'(chroma_y >>> 3);
       end else begin
+        a.mv <= mv;
         a.lines <= 5'(4 * size[1:0] + 9);
         a.columns <= 5'(4 * size[3:2] + 9);
         a.max_x <= COORD_W'(16 * sync.pic.width_mbs - 1);
-        a.max_y <= COORD_W'(16 * sync.pic.height_mbs - 1);
+        a.max_y <= luma_max_y;
         a.origin_x <= $signed(
             {1'b0, COORD_W'(16 * cur.mb_x) + COORD_W'(4 * raster[1:0])}
         ) + scoord_t'(mv.x >>> 2) - scoord_t'(2);
@@ -396,14 +439,12 @@ module ntv_refc
       b.ref_idx <= a.ref_idx;
       b.mv <= a.mv;
       b.last_of_mb <= a.last_of_mb;
-      b.frame_order <= sync.pic.frame_mbs_only;
+      b.order <= order;
+      b.parity <= a.parity;
       b.slot <= a.slot;
       b.base <= slot_base[a.slot];
       b.origin_x <= a.origin_x;
       b.origin_y <= a.origin_y;
-      b.max_x <= a.max_x;
-      b.max_y <= a.max_y;
-      b.lines <= a.lines;
       b.col_first <= a.chroma ? (x_first >> 3) : (x_first >> 4);
       b.col_last <= a.chroma ? (x_last >> 3) : (x_last >> 4);
       b.row_first <= y_first >> 2;
@@ -430,11 +471,10 @@ module ntv_refc
   logic serve_desc_ready;
   desc_t serve_desc;
   logic release_valid;
-  entry_map_t release_map;
-  logic [BANKS-1:0][WAYS-1:0] line_ready;
+  logic [BANKS-1:0][LINES-1:0] line_ready;
   logic fill_valid;
   logic [BANK_W-1:0] fill_bank;
-  logic [WAY_W-1:0] fill_way;
+  logic [LINE_W-1:0] fill_line;
   logic [2*AXI_DATA_W-1:0] fill_data;
 
   ntv_refc_tags u_tags (
@@ -451,11 +491,10 @@ module ntv_refc
       .desc_ready(tag_desc_ready),
       .desc(tag_desc),
       .release_valid(release_valid),
-      .release_map(release_map),
       .line_ready(line_ready),
       .fill_valid(fill_valid),
       .fill_bank(fill_bank),
-      .fill_way(fill_way),
+      .fill_line(fill_line),
       .fill_data(fill_data),
       .rd_valid(ref_rd.req_valid),
       .rd_ready(ref_rd.req_ready),
@@ -485,22 +524,23 @@ module ntv_refc
       .clk(clk),
       .rst_n(rst_n),
       .clear(clear),
+      .width_mbs(sync.pic.width_mbs),
+      .height_mbs(field_pic ? (sync.pic.height_mbs >> 1) : sync.pic.height_mbs),
       .desc_valid(serve_desc_valid),
       .desc_ready(serve_desc_ready),
       .desc(serve_desc),
       .line_ready(line_ready),
       .fill_valid(fill_valid),
       .fill_bank(fill_bank),
-      .fill_way(fill_way),
+      .fill_line(fill_line),
       .fill_data(fill_data),
       .release_valid(release_valid),
-      .release_map(release_map),
       .win(win)
   );
 
-  // Fields that weighted prediction and field references will use
+  // Record and picture fields the cache does not use
   logic unused;
-  assign unused = ^{list_word[5], recbc.last, sync.pulse, sync.step_valid, sync.step_ctrl,
+  assign unused = ^{queue_count, list_word[5], recbc.last, sync.pulse, sync.step_valid, sync.step_ctrl,
                     sync.pic, ref_rd.rsp_err, ctxtab.cpl_base, ctxtab.cpl_bytes, cur,
                     list_pair, bc_mb, bc_conceal};
 

@@ -7,8 +7,8 @@ module ntv_refc_check
     input logic rd_valid,
     input logic rd_ready,
     input addr_t rd_addr,
-    input logic [8:0] miss_new,
-    input addr_t [8:0] miss_addr,
+    input logic [7:0] miss_new,
+    input addr_t [7:0] miss_addr,
     input addr_t window_base,
     input logic [MB_COLS_W-1:0] width_mbs,
     input logic [MB_POS_W-1:0] height_mbs,
@@ -25,7 +25,7 @@ module ntv_refc_check
   assign picture_bytes = 32'(PAGE_BYTES) * ((32'(width_mbs) + 1) >> 1) * ((32'(height_mbs) + 1) >> 1);
 
   // Every block read falls inside the pages of the reference picture
-  for (genvar j = 0; j < 9; j++) begin : g_miss
+  for (genvar j = 0; j < 8; j++) begin : g_miss
     a_read_in_slot :
     assert property (@(posedge clk) disable iff (!rst_n)
       miss_new[j] |-> (miss_addr[j] >= window_base)
@@ -61,7 +61,7 @@ bind ntv_refc ntv_refc_check u_refc_check (
     .rd_ready(ref_rd.req_ready),
     .rd_addr(ref_rd.req_addr),
     .miss_new(u_tags.miss_new),
-    .miss_addr(u_tags.col_addr),
+    .miss_addr(u_tags.cmp_addr),
     .window_base(u_tags.cmp_req.base),
     .width_mbs(sync.pic.width_mbs),
     .height_mbs(sync.pic.height_mbs),

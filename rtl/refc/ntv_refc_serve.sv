@@ -6,22 +6,23 @@ module ntv_refc_serve
     input logic clk,
     input logic rst_n,
     input logic clear,
+    input logic [MB_COLS_W-1:0] width_mbs,
+    input logic [MB_POS_W-1:0] height_mbs,  // of the picture being predicted, in its own lines
 
-    // Windows with their lines, in window order
+    // Windows with their ways, in window order
     input logic desc_valid,
     output logic desc_ready,
     input desc_t desc,
-    input logic [BANKS-1:0][WAYS-1:0] line_ready,
+    input logic [BANKS-1:0][LINES-1:0] line_ready,
 
     // Block fills
     input logic fill_valid,
     input logic [BANK_W-1:0] fill_bank,
-    input logic [WAY_W-1:0] fill_way,
+    input logic [LINE_W-1:0] fill_line,
     input logic [2*AXI_DATA_W-1:0] fill_data,
 
-    // Lines of a window that has been sent
+    // A window has been sent
     output logic release_valid,
-    output entry_map_t release_map,
 
     ntv_refwin_if.source win
 );
@@ -42,7 +43,6 @@ module ntv_refc_serve
     logic [4:0] row;
     logic last;
     logic last_of_mb;
-    entry_map_t entries;
   } beat_info_t;
 
   // Clamp one coordinate into 0 to max
@@ -56,33 +56,43 @@ module ntv_refc_serve
   endfunction
 
   // ------------------------------------------------------------------
-  // Banks: one line per bank per cycle, so a beat reads every line it needs at once
+  // Banks: one line per bank per cycle; a fill takes the bank's port for its cycle
   // ------------------------------------------------------------------
   logic [BANKS-1:0] bank_rd;
-  logic [BANKS-1:0][WAY_W-1:0] bank_rd_way;
+  logic [BANKS-1:0][LINE_W-1:0] bank_rd_line;
   logic [BANKS-1:0][LINE_BITS-1:0] bank_data;
 
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    ntv_ram_1r1w #(
+    logic fill_here;
+
+    assign fill_here = fill_valid && (fill_bank == BANK_W'(b));
+
+    ntv_ram_sp #(
         .WIDTH(LINE_BITS),
-        .DEPTH(WAYS)
+        .DEPTH(LINES)
     ) u_bank (
         .clk(clk),
-        .wr_en(fill_valid && (fill_bank == BANK_W'(b))),
-        .wr_addr(fill_way),
+        .en(fill_here || bank_rd[b]),
+        .wr(fill_here),
+        .addr(fill_here ? fill_line : bank_rd_line[b]),
         .wr_data(fill_data),
-        .rd_en(bank_rd[b]),
-        .rd_addr(bank_rd_way[b]),
         .rd_data(bank_data[b])
     );
   end
 
   // ------------------------------------------------------------------
-  // Prepare: map the head window's next beat to banks, lines and bytes
+  // Prepare: map the head window's next beat to banks, lines and bytes. A beat of a window
+  // that spans three block columns takes two passes, the outer columns sharing a bank.
   // ------------------------------------------------------------------
-  win_req_t head;
+  serve_req_t head;
   logic [1:0] beat;
   logic [1:0] beats;
+  logic pass;
+  logic last_pass;
+  logic [4:0] lines;
+  logic [4:0] bytes;
+  coord_t max_x;
+  coord_t max_y;
   logic prep_load;
   logic prep_valid;
   logic issue;
@@ -91,76 +101,100 @@ module ntv_refc_serve
   logic out_valid;
 
   assign head = desc.req;
-  assign beats = (head.lines > 5'd18) ? 2'd2 : ((head.lines > 5'd9) ? 2'd1 : 2'd0);
+  assign lines = head.chroma ? 5'(2 * head.height4 + 3) : 5'(4 * head.height4 + 9);
+  assign bytes = head.chroma ? 5'(4 * head.width4 + 6) : 5'(4 * head.width4 + 9);
+  assign max_x = head.chroma ? COORD_W'(8 * width_mbs - 1) : COORD_W'(16 * width_mbs - 1);
+  assign max_y = head.chroma ? COORD_W'(8 * height_mbs - 1) : COORD_W'(16 * height_mbs - 1);
+  assign beats = (lines > 5'd18) ? 2'd2 : ((lines > 5'd9) ? 2'd1 : 2'd0);
+  assign last_pass = pass || (head.columns != 2'd2);
 
   // The head leaves the queue when its last beat is prepared
   assign prep_load = desc_valid && (!prep_valid || issue) && !clear;
-  assign desc_ready = prep_load && (beat == beats);
+  assign desc_ready = prep_load && (beat == beats) && last_pass;
 
   // Row and byte positions of the beat
   logic [BEAT_ROWS-1:0][2:0] row_slot;
   logic [BEAT_ROWS-1:0][1:0] row_line;
   logic [BEAT_ROWS-1:0][1:0] row_phase_of;
+  logic [BEAT_ROWS-1:0][1:0] row_high_of;
   logic [BEAT_ROWS-1:0] row_in;
   logic [WIN_BYTES-1:0][3:0] byte_offset;
-  logic [WIN_BYTES-1:0][1:0] byte_phase;
-  coord_t [WIN_BYTES-1:0] byte_x;
+  logic [WIN_BYTES-1:0][1:0] byte_slot;
+  logic [WIN_BYTES-1:0] byte_col_low;
+  logic [WIN_BYTES-1:0] byte_in;
+  logic [COL_SLOTS-1:0][2:0] col_low;
   logic [BANKS-1:0] bank_en;
-  logic [BANKS-1:0][WAY_W-1:0] bank_way;
+  logic [BANKS-1:0][LINE_W-1:0] bank_line;
 
   always_comb begin
     for (int r = 0; r < BEAT_ROWS; r++) begin
       coord_t y;
       coord_t row_index;
       logic   parity;
-      y = clamp(head.origin_y + scoord_t'(BEAT_ROWS * beat + r), head.max_y);
+      y = clamp(head.origin_y + scoord_t'(BEAT_ROWS * beat + r), max_y);
       parity = y[0];
-      row_in[r] = (5'(BEAT_ROWS * beat + r) < head.lines);
-      if (head.frame_order) begin
-        row_index   = y >> 2;
-        row_slot[r] = 3'(row_index - head.row_first);
-        row_line[r] = y[1:0];
-      end else begin
+      row_in[r] = (5'(BEAT_ROWS * beat + r) < lines);
+      if (head.order == ORDER_SPLIT) begin
         row_index   = y >> 3;
-        row_slot[r] = {parity, 2'(row_index - head.field_first[parity])};
+        row_slot[r] = {parity, 2'(row_index - COORD_W'(head.field_first[parity]))};
         row_line[r] = y[2:1];
+      end else begin
+        row_index   = y >> 2;
+        row_slot[r] = 3'(row_index - COORD_W'(head.row_first));
+        row_line[r] = y[1:0];
       end
-      row_phase_of[r] = row_phase(head.frame_order, row_index, parity);
+      row_phase_of[r] = row_phase(head.order, row_index, parity);
+      row_high_of[r]  = row_high(head.order, row_index);
+    end
+    for (int j = 0; j < COL_SLOTS; j++) begin
+      col_low[j] = 3'(head.col_first) + 3'(j);
     end
     for (int b = 0; b < WIN_BYTES; b++) begin
+      coord_t x;
+      coord_t col;
       if (head.chroma) begin
-        byte_x[b] = clamp(head.origin_x + scoord_t'(b / 2), head.max_x);
-        byte_phase[b] = byte_x[b][4:3];
-        byte_offset[b] = {byte_x[b][2:0], 1'(b % 2)};
+        x = clamp(head.origin_x + scoord_t'(b / 2), max_x);
+        col = x >> 3;
+        byte_offset[b] = {x[2:0], 1'(b % 2)};
       end else begin
-        byte_x[b] = clamp(head.origin_x + scoord_t'(b), head.max_x);
-        byte_phase[b] = byte_x[b][5:4];
-        byte_offset[b] = byte_x[b][3:0];
+        x = clamp(head.origin_x + scoord_t'(b), max_x);
+        col = x >> 4;
+        byte_offset[b] = x[3:0];
       end
+      byte_slot[b] = 2'(col - COORD_W'(head.col_first));
+      byte_col_low[b] = col[0];
+      byte_in[b] = (5'(b) < bytes) && ((byte_slot[b] == 2'd2) == pass);
     end
   end
 
-  // Bank reads of the beat
+  // Bank reads of the pass: every line of a pass sits in its own bank
   always_comb begin
-    bank_en  = '0;
-    bank_way = '0;
+    bank_en   = '0;
+    bank_line = '0;
     for (int r = 0; r < BEAT_ROWS; r++) begin
       for (int j = 0; j < COL_SLOTS; j++) begin
-        if (row_in[r] && desc.entries[row_slot[r]][j].used) begin
-          bank_en[desc.entries[row_slot[r]][j].bank]  = 1'b1;
-          bank_way[desc.entries[row_slot[r]][j].bank] = desc.entries[row_slot[r]][j].way;
+        if (row_in[r] && ((j == 2) == pass) && (2'(j) <= head.columns)) begin
+          bank_en[{col_low[j][0], row_phase_of[r]}] = 1'b1;
+          bank_line[{
+            col_low[j][0], row_phase_of[r]
+          }] = {
+            set_of(col_low[j][2:1], row_high_of[r], head.slot, head.chroma),
+            desc.ways[row_slot[r]][j]
+          };
         end
       end
     end
   end
 
   beat_info_t prep_info;
+  logic prep_last_pass;
   logic [BEAT_ROWS-1:0][1:0] prep_row_line;
   logic [BEAT_ROWS-1:0][1:0] prep_row_phase;
   logic [WIN_BYTES-1:0][3:0] prep_byte_offset;
-  logic [WIN_BYTES-1:0][1:0] prep_byte_phase;
+  logic [WIN_BYTES-1:0] prep_byte_col_low;
+  logic [WIN_BYTES-1:0] prep_byte_in;
   logic [BANKS-1:0] prep_bank_en;
-  logic [BANKS-1:0][WAY_W-1:0] prep_bank_way;
+  logic [BANKS-1:0][LINE_W-1:0] prep_bank_line;
 
   always_ff @(posedge clk) begin
     if (prep_load) begin
@@ -175,67 +209,76 @@ module ntv_refc_serve
           mv: head.mv,
           row: 5'(BEAT_ROWS * beat),
           last: (beat == beats),
-          last_of_mb: head.last_of_mb && (beat == beats),
-          entries: desc.entries
+          last_of_mb: head.last_of_mb && (beat == beats)
       };
+      prep_last_pass <= last_pass;
       prep_row_line <= row_line;
       prep_row_phase <= row_phase_of;
       prep_byte_offset <= byte_offset;
-      prep_byte_phase <= byte_phase;
+      prep_byte_col_low <= byte_col_low;
+      prep_byte_in <= byte_in;
       prep_bank_en <= bank_en;
-      prep_bank_way <= bank_way;
+      prep_bank_line <= bank_line;
     end
   end
 
   // ------------------------------------------------------------------
-  // Issue: read the banks once every line of the window has its data
+  // Issue: read the banks once every line of the pass has its data and no fill holds a bank
   // ------------------------------------------------------------------
   logic lines_ok;
 
   always_comb begin
     lines_ok = 1'b1;
-    for (int i = 0; i < ROW_SLOTS; i++) begin
-      for (int j = 0; j < COL_SLOTS; j++) begin
-        if (prep_info.entries[i][j].used
-            && !line_ready[prep_info.entries[i][j].bank][prep_info.entries[i][j].way]) begin
-          lines_ok = 1'b0;
-        end
+    for (int b = 0; b < BANKS; b++) begin
+      if (prep_bank_en[b] && !line_ready[b][prep_bank_line[b]]) begin
+        lines_ok = 1'b0;
       end
+    end
+    if (fill_valid && prep_bank_en[fill_bank]) begin
+      lines_ok = 1'b0;
     end
   end
 
   assign pend_advance = !out_valid || win.ready;
   assign issue = prep_valid && lines_ok && (!pend_valid || pend_advance) && !clear;
   assign bank_rd = issue ? prep_bank_en : '0;
-  assign bank_rd_way = prep_bank_way;
+  assign bank_rd_line = prep_bank_line;
 
   // ------------------------------------------------------------------
-  // Pending beat: bank data arrives, then the beat is assembled
+  // Pending pass: bank data arrives, then its bytes join the beat
   // ------------------------------------------------------------------
   beat_info_t pend_info;
+  logic pend_last_pass;
   logic [BEAT_ROWS-1:0][1:0] pend_row_line;
   logic [BEAT_ROWS-1:0][1:0] pend_row_phase;
   logic [WIN_BYTES-1:0][3:0] pend_byte_offset;
-  logic [WIN_BYTES-1:0][1:0] pend_byte_phase;
+  logic [WIN_BYTES-1:0] pend_byte_col_low;
+  logic [WIN_BYTES-1:0] pend_byte_in;
   beat_info_t out_info;
   logic [BEAT_ROWS-1:0][WIN_BYTES-1:0][7:0] out_samples;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       beat <= '0;
+      pass <= 1'b0;
       prep_valid <= 1'b0;
       pend_valid <= 1'b0;
       out_valid <= 1'b0;
     end else begin
       if (prep_load) begin
-        beat <= (beat == beats) ? '0 : beat + 1'b1;
+        if (!last_pass) begin
+          pass <= 1'b1;
+        end else begin
+          pass <= 1'b0;
+          beat <= (beat == beats) ? '0 : beat + 1'b1;
+        end
       end
       if (prep_load) begin
         prep_valid <= 1'b1;
       end else if (issue) begin
         prep_valid <= 1'b0;
       end
-      if (pend_valid && pend_advance) begin
+      if (pend_valid && pend_advance && pend_last_pass) begin
         out_valid <= 1'b1;
       end else if (win.ready) begin
         out_valid <= 1'b0;
@@ -251,18 +294,22 @@ module ntv_refc_serve
   always_ff @(posedge clk) begin
     if (issue) begin
       pend_info <= prep_info;
+      pend_last_pass <= prep_last_pass;
       pend_row_line <= prep_row_line;
       pend_row_phase <= prep_row_phase;
       pend_byte_offset <= prep_byte_offset;
-      pend_byte_phase <= prep_byte_phase;
+      pend_byte_col_low <= prep_byte_col_low;
+      pend_byte_in <= prep_byte_in;
     end
     if (pend_valid && pend_advance) begin
       out_info <= pend_info;
       for (int r = 0; r < BEAT_ROWS; r++) begin
         for (int b = 0; b < WIN_BYTES; b++) begin
-          out_samples[r][b] <= bank_data[{
-            pend_byte_phase[b], pend_row_phase[r]
-          }][128*pend_row_line[r]+8*pend_byte_offset[b]+:8];
+          if (pend_byte_in[b]) begin
+            out_samples[r][b] <= bank_data[{
+              pend_byte_col_low[b], pend_row_phase[r]
+            }][128*pend_row_line[r]+8*pend_byte_offset[b]+:8];
+          end
         end
       end
     end
@@ -282,13 +329,7 @@ module ntv_refc_serve
   assign win.last_of_mb = out_info.last_of_mb;
   assign win.samples = out_samples;
 
-  // Walk fields the serve stage does not need
-  logic unused;
-  assign unused = ^{head.slot, head.base, head.col_last, head.row_last, head.parity_used,
-                    head.field_last, head.col_first, byte_x};
-
-  // Lines are released in window order once the window's last beat is taken
+  // Windows are released in window order once their last beat is taken
   assign release_valid = win.valid && win.ready && out_info.last;
-  assign release_map = out_info.entries;
 
 endmodule

@@ -8,12 +8,17 @@ module ntv_refc_serve_check
     input logic clk,
     input logic rst_n,
     input logic prep_load,
+    input logic pass,
+    input logic [1:0] columns,
     input logic [BEAT_ROWS-1:0] row_in,
+    input logic [BEAT_ROWS-1:0][1:0] phase,
+    input logic [BEAT_ROWS-1:0][1:0] high,
     input logic [BEAT_ROWS-1:0][2:0] row_slot,
-    input entry_map_t entries
+    input logic [COL_SLOTS-1:0][2:0] col_low,
+    input way_map_t ways
 );
 
-  // Every line of a beat sits in its own bank, so one read per bank serves the beat
+  // Every line of a pass sits in its own bank, so one read per bank serves the pass
   logic conflict;
 
   always_comb begin
@@ -22,10 +27,11 @@ module ntv_refc_serve_check
       for (int j1 = 0; j1 < COL_SLOTS; j1++) begin
         for (int r2 = 0; r2 < BEAT_ROWS; r2++) begin
           for (int j2 = 0; j2 < COL_SLOTS; j2++) begin
-            if (row_in[r1] && row_in[r2] && entries[row_slot[r1]][j1].used
-                && entries[row_slot[r2]][j2].used
-                && entries[row_slot[r1]][j1].bank == entries[row_slot[r2]][j2].bank
-                && entries[row_slot[r1]][j1].way != entries[row_slot[r2]][j2].way) begin
+            if (row_in[r1] && row_in[r2] && ((j1 == 2) == pass) && ((j2 == 2) == pass)
+                && 2'(j1) <= columns && 2'(j2) <= columns
+                && {col_low[j1][0], phase[r1]} == {col_low[j2][0], phase[r2]}
+                && {col_low[j1][2:1], high[r1], ways[row_slot[r1]][j1]}
+                   != {col_low[j2][2:1], high[r2], ways[row_slot[r2]][j2]}) begin
               conflict = 1'b1;
             end
           end
@@ -45,7 +51,12 @@ bind ntv_refc_serve ntv_refc_serve_check #(
     .clk(clk),
     .rst_n(rst_n),
     .prep_load(prep_load),
+    .pass(pass),
+    .columns(head.columns),
     .row_in(row_in),
+    .phase(row_phase_of),
+    .high(row_high_of),
     .row_slot(row_slot),
-    .entries(desc.entries)
+    .col_low(col_low),
+    .ways(desc.ways)
 );

@@ -15,20 +15,19 @@ module ntv_refc_tags
     output logic req_ready,
     input win_req_t req,
 
-    // Windows with their lines to the serve stage
+    // Windows with the ways of their lines to the serve stage
     output logic  desc_valid,
     input  logic  desc_ready,
     output desc_t desc,
 
-    // Lines released after their window was sent
+    // A window has been sent, in window order
     input logic release_valid,
-    input entry_map_t release_map,
 
-    // Line state for the serve stage
-    output logic [BANKS-1:0][WAYS-1:0] line_ready,
+    // Line state and fills for the serve stage
+    output logic [BANKS-1:0][LINES-1:0] line_ready,
     output logic fill_valid,
     output logic [BANK_W-1:0] fill_bank,
-    output logic [WAY_W-1:0] fill_way,
+    output logic [LINE_W-1:0] fill_line,
     output logic [2*AXI_DATA_W-1:0] fill_data,
 
     // Block reads
@@ -42,32 +41,31 @@ module ntv_refc_tags
     input  beat_t rsp_data
 );
 
-  localparam int unsigned TAG_W = SLOT_W + 1 + 8 + KEY_W;
-  // Every window in flight can pin a line: the queue of 128 and the stages around it
-  localparam int unsigned PIN_W = 8;
-  localparam int unsigned STAMP_W = 16;
+  localparam int unsigned ROW_GROUP = 4;
+  localparam int unsigned LOOKUPS = ROW_GROUP * 2;
   localparam int unsigned RSP_DEPTH = 64;
 
-  typedef logic [TAG_W-1:0] tag_t;
+  typedef logic [WAY_W-1:0] way_t;
+  typedef logic [SET_W-1:0] set_t;
 
-  localparam int unsigned ROW_GROUP = 3;
-  localparam int unsigned LOOKUPS = ROW_GROUP * COL_SLOTS;
-
-  // Line state
-  logic [BANKS-1:0][WAYS-1:0] valid;
-  logic [BANKS-1:0][WAYS-1:0][PIN_W-1:0] pins;
-  logic [BANKS-1:0][WAYS-1:0][STAMP_W-1:0] stamp;
-  tag_t [BANKS-1:0][WAYS-1:0] tags;
-  logic [STAMP_W-1:0] now;
+  // Line state, by bank, set and way
+  logic [BANKS-1:0][SETS-1:0][WAYS-1:0] valid;
+  line_tag_t [BANKS-1:0][SETS-1:0][WAYS-1:0] tags;
+  window_number_t [BANKS-1:0][SETS-1:0][WAYS-1:0] last_use;
+  logic [BANKS-1:0][SETS-1:0][WAYS-1:0] held;
+  logic [SET_W-1:0] scrub_set;
+  way_t [BANKS-1:0][SETS-1:0][WAYS-1:0] rank;
+  window_number_t alloc_serial;
+  window_number_t release_serial;
   logic draining;
 
-  // Rows of the window: frame rows in order, or each parity's field rows in slots 0-3 and 4-7
+  // Rows of the window: frame and field rows in order, or each parity's rows in slots 0-3 and 4-7
   /* verilator lint_off UNUSEDSIGNAL */  // the row fields of the window are all it needs
   function automatic logic [ROW_SLOTS-1:0] rows_of(input win_req_t w);
     logic [ROW_SLOTS-1:0] mask;
     mask = '0;
     for (int i = 0; i < ROW_SLOTS; i++) begin
-      if (w.frame_order) begin
+      if (w.order != ORDER_SPLIT) begin
         mask[i] = (w.row_first + COORD_W'(i) <= w.row_last);
       end else if (i < 4) begin
         mask[i] = w.parity_used[0] && (w.field_first[0] + COORD_W'(i) <= w.field_last[0]);
@@ -91,99 +89,136 @@ module ntv_refc_tags
     return index;
   endfunction
 
+  // Slots above a row slot
+  function automatic logic [ROW_SLOTS-1:0] above(input logic [ROW_SLOTS-1:0] mask,
+                                                 input logic [2:0] slot);
+    return mask & ~((ROW_SLOTS'(2) << slot) - 1'b1);
+  endfunction
+
   // ------------------------------------------------------------------
-  // Row walk: up to three rows per cycle, the current one and the next two of the window.
-  // The third joins only when its row phase differs from the other two, so that every
-  // lookup of the group has its own bank.
+  // Row walk: up to four rows of distinct phase per group, and two column passes when the
+  // window spans three block columns, because the outer two share a bank
   // ------------------------------------------------------------------
   logic active;
   logic first_group;
+  logic pass;
   win_req_t cur;
   logic [ROW_SLOTS-1:0] row_mask;
   logic [2:0] row;
-  logic [ROW_SLOTS-1:0] req_rows;
-  logic [ROW_SLOTS-1:0] rows_after;
-  logic [ROW_SLOTS-1:0] rows_after_second;
-  logic [ROW_SLOTS-1:0] rows_after_last;
+  logic three_columns;
   logic [ROW_GROUP-1:0][2:0] group_row;
   logic [ROW_GROUP-1:0] group_used;
   logic [ROW_GROUP-1:0] group_parity;
   coord_t [ROW_GROUP-1:0] group_index;
   logic [ROW_GROUP-1:0][1:0] group_phase;
   logic [2:0] last_row;
+  logic [ROW_SLOTS-1:0] rows_after_last;
   logic more_rows;
+  logic last_group;
   logic advance;
   logic geo_free;
 
-  assign req_rows = rows_of(req);
-  assign rows_after = row_mask & ~((ROW_SLOTS'(2) << row) - 1'b1);
-  assign rows_after_second = row_mask & ~((ROW_SLOTS'(2) << group_row[1]) - 1'b1);
-  assign group_row[0] = row;
-  assign group_row[1] = lowest(rows_after);
-  assign group_row[2] = lowest(rows_after_second);
+  assign three_columns = (cur.col_last == cur.col_first + COORD_W'(2));
 
   always_comb begin
+    logic [ROW_SLOTS-1:0] after;
+    logic [ROW_GROUP-1:0] present;
+    logic distinct;
+    logic chain;
+    after = above(row_mask, row);
+    group_row[0] = row;
+    present[0] = 1'b1;
+    for (int k = 1; k < ROW_GROUP; k++) begin
+      group_row[k] = lowest(after);
+      present[k] = (after != '0);
+      after = above(row_mask, group_row[k]);
+    end
     for (int k = 0; k < ROW_GROUP; k++) begin
-      group_parity[k] = group_row[k][2];
-      group_index[k] = cur.frame_order ? cur.row_first + COORD_W'(group_row[k])
-                                       : cur.field_first[group_parity[k]]
-                                         + COORD_W'(group_row[k][1:0]);
-      group_phase[k] = row_phase(cur.frame_order, group_index[k], group_parity[k]);
+      group_parity[k] = (cur.order == ORDER_SPLIT) ? group_row[k][2] : cur.parity;
+      group_index[k] = (cur.order != ORDER_SPLIT) ? cur.row_first + COORD_W'(group_row[k])
+          : cur.field_first[group_row[k][2]] + COORD_W'(group_row[k][1:0]);
+      group_phase[k] = row_phase(cur.order, group_index[k], group_parity[k]);
+    end
+    chain = 1'b1;
+    for (int k = 0; k < ROW_GROUP; k++) begin
+      distinct = 1'b1;
+      for (int i = 0; i < k; i++) begin
+        if (group_phase[k] == group_phase[i]) begin
+          distinct = 1'b0;
+        end
+      end
+      chain = chain && present[k] && distinct;
+      group_used[k] = chain;
+    end
+    last_row = group_row[0];
+    for (int k = 1; k < ROW_GROUP; k++) begin
+      if (group_used[k]) begin
+        last_row = group_row[k];
+      end
     end
   end
 
-  assign group_used[0] = 1'b1;
-  assign group_used[1] = (rows_after != '0);
-  assign group_used[2] = group_used[1] && (rows_after_second != '0)
-      && (group_phase[2] != group_phase[0]) && (group_phase[2] != group_phase[1]);
-  assign last_row = group_used[2] ? group_row[2] : (group_used[1] ? group_row[1] : group_row[0]);
-  assign rows_after_last = row_mask & ~((ROW_SLOTS'(2) << last_row) - 1'b1);
+  assign rows_after_last = above(row_mask, last_row);
   assign more_rows = (rows_after_last != '0);
+  assign last_group = !more_rows && (pass || !three_columns);
   assign advance = active && geo_free && !clear;
-  assign req_ready = rst_n && !draining && !clear && (!active || (advance && !more_rows));
+  assign req_ready = rst_n && !draining && !clear && (!active || (advance && last_group));
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       active <= 1'b0;
+      pass <= 1'b0;
+      first_group <= 1'b0;
+      row <= '0;
     end else begin
       if (advance) begin
-        row <= lowest(rows_after_last);
         first_group <= 1'b0;
-        if (!more_rows) begin
-          active <= 1'b0;
+        if (!pass && three_columns) begin
+          pass <= 1'b1;
+        end else begin
+          pass <= 1'b0;
+          row  <= lowest(rows_after_last);
+          if (!more_rows) begin
+            active <= 1'b0;
+          end
         end
       end
       if (req_valid && req_ready) begin
         active <= 1'b1;
         first_group <= 1'b1;
+        pass <= 1'b0;
         cur <= req;
-        row_mask <= req_rows;
-        row <= lowest(req_rows);
+        row_mask <= rows_of(req);
+        row <= lowest(rows_of(req));
       end
     end
   end
 
   // ------------------------------------------------------------------
-  // Geometry stage: bank, tag and address of each lookup of the group
+  // Geometry stage: bank, set, tag and address of each lookup of the group
   // ------------------------------------------------------------------
   logic geo_valid;
   win_req_t geo_req;
   logic geo_first;
   logic geo_last;
-  logic [ROW_GROUP-1:0][2:0] geo_row;
   logic [LOOKUPS-1:0] geo_used;
+  logic [LOOKUPS-1:0][2:0] geo_slot;
+  logic [LOOKUPS-1:0][1:0] geo_col_slot;
   logic [LOOKUPS-1:0][BANK_W-1:0] geo_bank;
-  tag_t [LOOKUPS-1:0] geo_tag;
+  set_t [LOOKUPS-1:0] geo_set;
+  line_tag_t [LOOKUPS-1:0] geo_tag;
   addr_t [LOOKUPS-1:0] geo_addr;
   logic [LOOKUPS-1:0] look_used;
+  logic [LOOKUPS-1:0][1:0] look_col_slot;
   logic [LOOKUPS-1:0][BANK_W-1:0] look_bank;
-  tag_t [LOOKUPS-1:0] look_tag;
+  set_t [LOOKUPS-1:0] look_set;
+  line_tag_t [LOOKUPS-1:0] look_tag;
   addr_t [LOOKUPS-1:0] look_addr;
+  logic [LOOKUPS-1:0][2:0] look_slot;
   logic cmp_load;
 
   always_comb begin
     for (int u = 0; u < LOOKUPS; u++) begin
-      logic [KEY_W-1:0] key;
       coord_t page_row;
       logic [2:0] block_row;
       logic [15:0] page;
@@ -192,21 +227,29 @@ module ntv_refc_tags
       coord_t col;
 
       // Block row of the lookup in either plane and line order
-      parity = group_parity[u/COL_SLOTS];
-      row_index = group_index[u/COL_SLOTS];
-      key = cur.frame_order ? KEY_W'(row_index) : KEY_W'({row_index, parity});
+      parity = group_parity[u/2];
+      row_index = group_index[u/2];
       if (!cur.chroma) begin
-        page_row  = cur.frame_order ? (row_index >> 3) : (row_index >> 2);
-        block_row = cur.frame_order ? row_index[2:0] : {parity, row_index[1:0]};
+        page_row  = (cur.order == ORDER_FRAME) ? (row_index >> 3) : (row_index >> 2);
+        block_row = (cur.order == ORDER_FRAME) ? row_index[2:0] : {parity, row_index[1:0]};
       end else begin
-        page_row  = cur.frame_order ? (row_index >> 2) : (row_index >> 1);
-        block_row = cur.frame_order ? {1'b0, row_index[1:0]} : {1'b0, parity, row_index[0]};
+        page_row = (cur.order == ORDER_FRAME) ? (row_index >> 2) : (row_index >> 1);
+        block_row = (cur.order == ORDER_FRAME) ? {1'b0, row_index[1:0]} : {1'b0, parity, row_index[0]};
       end
 
-      col = cur.col_first + COORD_W'(u % COL_SLOTS);
-      look_used[u] = group_used[u/COL_SLOTS] && (col <= cur.col_last);
-      look_bank[u] = {col[1:0], group_phase[u/COL_SLOTS]};
-      look_tag[u] = {cur.slot, cur.chroma, col[7:0], key};
+      look_col_slot[u] = pass ? 2'd2 : 2'(u % 2);
+      col = cur.col_first + COORD_W'(look_col_slot[u]);
+      look_used[u] = group_used[u/2] && (pass ? (u % 2 == 0) : (col <= cur.col_last));
+      look_slot[u] = group_row[u/2];
+      look_bank[u] = {col[0], group_phase[u/2]};
+      look_set[u] = set_of(col[2:1], row_high(cur.order, row_index), cur.slot, cur.chroma);
+      look_tag[u] = {
+        cur.slot,
+        cur.chroma,
+        (cur.order != ORDER_FRAME) && parity,
+        col[7:3],
+        row_key(cur.order, row_index)
+      };
       page = 16'(page_row) * 16'(page_cols) + 16'(col >> 1);
       look_addr[u] = cur.base + (addr_t'(page) << 11)
           + (cur.chroma ? addr_t'(PAGE_CHROMA_OFFSET) : '0) + (addr_t'({block_row, col[0]}) << 6);
@@ -225,37 +268,41 @@ module ntv_refc_tags
 
   always_ff @(posedge clk) begin
     if (advance) begin
-      geo_req   <= cur;
+      geo_req <= cur;
       geo_first <= first_group;
-      geo_last  <= !more_rows;
-      geo_row   <= group_row;
-      geo_used  <= look_used;
-      geo_bank  <= look_bank;
-      geo_tag   <= look_tag;
-      geo_addr  <= look_addr;
+      geo_last <= last_group;
+      geo_used <= look_used;
+      geo_slot <= look_slot;
+      geo_col_slot <= look_col_slot;
+      geo_bank <= look_bank;
+      geo_set <= look_set;
+      geo_tag <= look_tag;
+      geo_addr <= look_addr;
     end
   end
 
   // ------------------------------------------------------------------
-  // Compare stage: hits and victims, then the group commits in one cycle
+  // Compare stage: hits and victims of each set, then the group commits in one cycle
   // ------------------------------------------------------------------
   logic cmp_valid;
   win_req_t cmp_req;
   logic cmp_first;
   logic cmp_last;
-  logic [ROW_GROUP-1:0][2:0] cmp_row;
-  logic [LOOKUPS-1:0] col_used;
-  logic [LOOKUPS-1:0][BANK_W-1:0] col_bank;
-  tag_t [LOOKUPS-1:0] col_tag;
-  addr_t [LOOKUPS-1:0] col_addr;
-  logic [LOOKUPS-1:0] col_hit;
-  logic [LOOKUPS-1:0][WAY_W-1:0] col_hit_way;
-  logic [LOOKUPS-1:0] col_victim;
-  logic [LOOKUPS-1:0][WAY_W-1:0] col_victim_way;
-  logic [BANKS-1:0] victim_ok;
-  logic [BANKS-1:0][WAY_W-1:0] victim_way;
-  entry_map_t map;
-  entry_map_t map_next;
+  logic [LOOKUPS-1:0] cmp_used;
+  logic [LOOKUPS-1:0][2:0] cmp_slot;
+  logic [LOOKUPS-1:0][1:0] cmp_col_slot;
+  logic [LOOKUPS-1:0][BANK_W-1:0] cmp_bank;
+  set_t [LOOKUPS-1:0] cmp_set;
+  line_tag_t [LOOKUPS-1:0] cmp_tag;
+  addr_t [LOOKUPS-1:0] cmp_addr;
+  logic [LOOKUPS-1:0] cmp_hit;
+  way_t [LOOKUPS-1:0] cmp_hit_way;
+  logic [LOOKUPS-1:0] cmp_victim;
+  way_t [LOOKUPS-1:0] cmp_victim_way;
+  way_t [LOOKUPS-1:0] cmp_way;
+  window_number_t in_flight;
+  way_map_t map;
+  way_map_t map_next;
   logic row_ok;
   logic commit;
 
@@ -273,64 +320,67 @@ module ntv_refc_tags
 
   always_ff @(posedge clk) begin
     if (cmp_load) begin
-      cmp_req   <= geo_req;
+      cmp_req <= geo_req;
       cmp_first <= geo_first;
-      cmp_last  <= geo_last;
-      cmp_row   <= geo_row;
-      col_used  <= geo_used;
-      col_bank  <= geo_bank;
-      col_tag   <= geo_tag;
-      col_addr  <= geo_addr;
+      cmp_last <= geo_last;
+      cmp_used <= geo_used;
+      cmp_slot <= geo_slot;
+      cmp_col_slot <= geo_col_slot;
+      cmp_bank <= geo_bank;
+      cmp_set <= geo_set;
+      cmp_tag <= geo_tag;
+      cmp_addr <= geo_addr;
     end
   end
+
+  // A line is pinned while a window in flight, the current one included, last used it
+  assign in_flight = alloc_serial - release_serial;
+
+  function automatic logic pinned(input window_number_t use_serial, input window_number_t released,
+                                  input window_number_t flight);
+    return window_number_t'(use_serial - released) <= flight;
+  endfunction
 
   always_comb begin
     for (int u = 0; u < LOOKUPS; u++) begin
-      // Hit in the bank's ways
-      col_hit[u] = 1'b0;
-      col_hit_way[u] = '0;
+      logic found;
+      way_t oldest;
+      logic [BANK_W-1:0] b;
+      set_t s;
+      b = cmp_bank[u];
+      s = cmp_set[u];
+
+      // Hit in the set's four ways
+      cmp_hit[u] = 1'b0;
+      cmp_hit_way[u] = '0;
       for (int w = 0; w < WAYS; w++) begin
-        if (valid[col_bank[u]][w] && tags[col_bank[u]][w] == col_tag[u]) begin
-          col_hit[u] = 1'b1;
-          col_hit_way[u] = WAY_W'(w);
+        if (valid[b][s][w] && tags[b][s][w] == cmp_tag[u]) begin
+          cmp_hit[u] = 1'b1;
+          cmp_hit_way[u] = way_t'(w);
         end
       end
 
-      // Victim chosen in the previous cycle, still without pins
-      col_victim[u] = victim_ok[col_bank[u]] && (pins[col_bank[u]][victim_way[col_bank[u]]] == '0);
-      col_victim_way[u] = victim_way[col_bank[u]];
-    end
-  end
-
-  // Pick each bank's victim a cycle ahead: an empty way, else the least recently used way
-  // without pins. A victim taken or pinned meanwhile fails the check above and the group waits.
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      victim_ok <= '0;
-    end else begin
-      for (int b = 0; b < BANKS; b++) begin
-        logic found;
-        logic [WAY_W-1:0] way;
-        logic [STAMP_W-1:0] oldest;
-        found  = 1'b0;
-        way    = '0;
-        oldest = '1;
-        for (int w = 0; w < WAYS; w++) begin
-          if (pins[b][w] == '0 && valid[b][w] && (!found || stamp[b][w] < oldest)) begin
-            found  = 1'b1;
-            way    = WAY_W'(w);
-            oldest = stamp[b][w];
-          end
+      // Victim: an empty way, else the least recently used way without pins
+      found = 1'b0;
+      oldest = '0;
+      cmp_victim_way[u] = '0;
+      for (int w = 0; w < WAYS; w++) begin
+        if (valid[b][s][w] && !(held[b][s][w] && pinned(
+                last_use[b][s][w], release_serial, in_flight
+            )) && (!found || rank[b][s][w] > oldest)) begin
+          found = 1'b1;
+          oldest = rank[b][s][w];
+          cmp_victim_way[u] = way_t'(w);
         end
-        for (int w = WAYS - 1; w >= 0; w--) begin
-          if (!valid[b][w] && pins[b][w] == '0) begin
-            found = 1'b1;
-            way   = WAY_W'(w);
-          end
-        end
-        victim_ok[b]  <= found;
-        victim_way[b] <= way;
       end
+      for (int w = WAYS - 1; w >= 0; w--) begin
+        if (!valid[b][s][w]) begin
+          found = 1'b1;
+          cmp_victim_way[u] = way_t'(w);
+        end
+      end
+      cmp_victim[u] = found;
+      cmp_way[u] = cmp_hit[u] ? cmp_hit_way[u] : cmp_victim_way[u];
     end
   end
 
@@ -338,8 +388,8 @@ module ntv_refc_tags
   logic [LOOKUPS-1:0] miss_valid;
   addr_t [LOOKUPS-1:0] miss_addr;
   logic [LOOKUPS-1:0][BANK_W-1:0] miss_bank;
-  logic [LOOKUPS-1:0][WAY_W-1:0] miss_way;
-  logic [3:0] miss_pick;
+  logic [LOOKUPS-1:0][LINE_W-1:0] miss_line;
+  logic [2:0] miss_pick;
   logic rd_take;
   logic rsp_room;
   logic misses_clear;
@@ -348,7 +398,7 @@ module ntv_refc_tags
     miss_pick = '0;
     for (int u = LOOKUPS - 1; u >= 0; u--) begin
       if (miss_valid[u]) begin
-        miss_pick = 4'(u);
+        miss_pick = 3'(u);
       end
     end
   end
@@ -364,7 +414,7 @@ module ntv_refc_tags
   always_comb begin
     row_ok = cmp_valid && misses_clear && (!cmp_last || !desc_valid || desc_ready);
     for (int u = 0; u < LOOKUPS; u++) begin
-      if (col_used[u] && !col_hit[u] && !col_victim[u]) begin
+      if (cmp_used[u] && !cmp_hit[u] && !cmp_victim[u]) begin
         row_ok = 1'b0;
       end
     end
@@ -375,21 +425,43 @@ module ntv_refc_tags
   // New misses of the group, for the address assertion
   logic [LOOKUPS-1:0] miss_new;
 
-  assign miss_new = commit ? (col_used & ~col_hit) : '0;
+  assign miss_new = commit ? (cmp_used & ~cmp_hit) : '0;
 
-  // Entries of the window with the group's lines
+  // Ways of the window's lines
   always_comb begin
     map_next = cmp_first ? '0 : map;
     for (int u = 0; u < LOOKUPS; u++) begin
-      if (col_used[u]) begin
-        map_next[cmp_row[u/COL_SLOTS]][u%COL_SLOTS] = '{
-            used: 1'b1,
-            bank: col_bank[u],
-            way: col_hit[u] ? col_hit_way[u] : col_victim_way[u]
-        };
+      if (cmp_used[u]) begin
+        map_next[cmp_slot[u]][cmp_col_slot[u]] = cmp_way[u];
       end
     end
   end
+
+  // Fields the serve stage needs
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic serve_req_t serve_of(input win_req_t w);
+    serve_req_t s;
+    s.chroma = w.chroma;
+    s.list = w.list;
+    s.block = w.block;
+    s.width4 = w.width4;
+    s.height4 = w.height4;
+    s.pred_flags = w.pred_flags;
+    s.ref_idx = w.ref_idx;
+    s.mv = w.mv;
+    s.last_of_mb = w.last_of_mb;
+    s.order = w.order;
+    s.slot = w.slot;
+    s.origin_x = w.origin_x;
+    s.origin_y = w.origin_y;
+    s.col_first = w.col_first[7:0];
+    s.columns = 2'(w.col_last - w.col_first);
+    s.row_first = w.row_first[9:0];
+    s.field_first[0] = w.field_first[0][8:0];
+    s.field_first[1] = w.field_first[1][8:0];
+    return s;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -409,16 +481,16 @@ module ntv_refc_tags
       end else if (commit) begin
         map <= map_next;
         for (int u = 0; u < LOOKUPS; u++) begin
-          if (col_used[u] && !col_hit[u]) begin
+          if (cmp_used[u] && !cmp_hit[u]) begin
             miss_valid[u] <= 1'b1;
-            miss_addr[u]  <= col_addr[u];
-            miss_bank[u]  <= col_bank[u];
-            miss_way[u]   <= col_victim_way[u];
+            miss_addr[u]  <= cmp_addr[u];
+            miss_bank[u]  <= cmp_bank[u];
+            miss_line[u]  <= {cmp_set[u], cmp_victim_way[u]};
           end
         end
         if (cmp_last) begin
           desc_valid <= 1'b1;
-          desc <= '{req: cmp_req, entries: map_next};
+          desc <= '{req: serve_of(cmp_req), ways: map_next};
         end
       end
     end
@@ -427,80 +499,83 @@ module ntv_refc_tags
   // ------------------------------------------------------------------
   // Line state updates
   // ------------------------------------------------------------------
-  logic [BANKS-1:0][WAYS-1:0][PIN_W-1:0] pin_inc;
-  logic [BANKS-1:0][WAYS-1:0][PIN_W-1:0] pin_dec;
-
-  always_comb begin
-    pin_inc = '0;
-    pin_dec = '0;
-    if (commit) begin
-      for (int u = 0; u < LOOKUPS; u++) begin
-        if (col_used[u]) begin
-          pin_inc[col_bank[u]][col_hit[u]?col_hit_way[u] : col_victim_way[u]] = PIN_W'(1);
-        end
-      end
-    end
-    if (release_valid) begin
-      for (int i = 0; i < ROW_SLOTS; i++) begin
-        for (int j = 0; j < COL_SLOTS; j++) begin
-          if (release_map[i][j].used) begin
-            pin_dec[release_map[i][j].bank][release_map[i][j].way] = PIN_W'(1);
-          end
-        end
-      end
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid <= '0;
-      pins <= '0;
+      held <= '0;
+      scrub_set <= '0;
       line_ready <= '0;
-      now <= '0;
-    end else begin
+      alloc_serial <= '0;
+      release_serial <= '0;
       for (int b = 0; b < BANKS; b++) begin
-        for (int w = 0; w < WAYS; w++) begin
-          pins[b][w] <= pins[b][w] + pin_inc[b][w] - pin_dec[b][w];
+        for (int s = 0; s < SETS; s++) begin
+          for (int w = 0; w < WAYS; w++) begin
+            rank[b][s][w] <= way_t'(w);
+          end
         end
       end
+    end else begin
+      if (release_valid) begin
+        release_serial <= release_serial + 1'b1;
+      end
+
+      // Drop the hold of lines whose windows have all been released, one set of every bank
+      // per cycle, long before their window numbers can wrap into the range in flight
+      scrub_set <= scrub_set + 1'b1;
+      for (int b = 0; b < BANKS; b++) begin
+        for (int w = 0; w < WAYS; w++) begin
+          if (!pinned(last_use[b][scrub_set][w], release_serial, in_flight)) begin
+            held[b][scrub_set][w] <= 1'b0;
+          end
+        end
+      end
+
       if (commit) begin
-        now <= now + 1'b1;
+        if (cmp_last) begin
+          alloc_serial <= alloc_serial + 1'b1;
+        end
         for (int u = 0; u < LOOKUPS; u++) begin
-          if (col_used[u]) begin
-            if (col_hit[u]) begin
-              stamp[col_bank[u]][col_hit_way[u]] <= now;
-            end else begin
-              stamp[col_bank[u]][col_victim_way[u]] <= now;
-              tags[col_bank[u]][col_victim_way[u]] <= col_tag[u];
-              valid[col_bank[u]][col_victim_way[u]] <= 1'b1;
-              line_ready[col_bank[u]][col_victim_way[u]] <= 1'b0;
+          if (cmp_used[u]) begin
+            last_use[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= alloc_serial;
+            held[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= 1'b1;
+            for (int w = 0; w < WAYS; w++) begin
+              if (way_t'(w) == cmp_way[u]) begin
+                rank[cmp_bank[u]][cmp_set[u]][w] <= '0;
+              end else if (rank[cmp_bank[u]][cmp_set[u]][w] < rank[cmp_bank[u]][cmp_set[u]][cmp_way[u]]) begin
+                rank[cmp_bank[u]][cmp_set[u]][w] <= rank[cmp_bank[u]][cmp_set[u]][w] + 1'b1;
+              end
+            end
+            if (!cmp_hit[u]) begin
+              tags[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= cmp_tag[u];
+              valid[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= 1'b1;
+              line_ready[cmp_bank[u]][{cmp_set[u], cmp_way[u]}] <= 1'b0;
             end
           end
         end
       end
       if (fill_valid) begin
-        line_ready[fill_bank][fill_way] <= 1'b1;
+        line_ready[fill_bank][fill_line] <= 1'b1;
       end
     end
   end
 
   // ------------------------------------------------------------------
-  // Responses fill lines in request order
+  // Responses fill lines in request order, a cycle after their last beat
   // ------------------------------------------------------------------
-  logic [BANK_W+WAY_W-1:0] rsp_tag;
+  logic [BANK_W+LINE_W-1:0] rsp_tag;
   logic rsp_tag_valid;
   logic [$clog2(RSP_DEPTH+1)-1:0] rsp_count;
   beat_t first_beat;
 
   ntv_fifo #(
-      .WIDTH(BANK_W + WAY_W),
+      .WIDTH(BANK_W + LINE_W),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_tags (
       .clk(clk),
       .rst_n(rst_n),
       .in_valid(rd_take),
       .in_ready(rsp_room),
-      .in_data({miss_bank[miss_pick], miss_way[miss_pick]}),
+      .in_data({miss_bank[miss_pick], miss_line[miss_pick]}),
       .out_valid(rsp_tag_valid),
       .out_ready(rsp_valid && rsp_last),
       .out_data(rsp_tag),
@@ -513,10 +588,21 @@ module ntv_refc_tags
     end
   end
 
-  assign fill_valid = rsp_valid && rsp_last && rsp_tag_valid;
-  assign fill_bank  = rsp_tag[WAY_W+:BANK_W];
-  assign fill_way   = rsp_tag[WAY_W-1:0];
-  assign fill_data  = {rsp_data, first_beat};
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fill_valid <= 1'b0;
+    end else begin
+      fill_valid <= rsp_valid && rsp_last && rsp_tag_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_valid && rsp_last) begin
+      fill_bank <= rsp_tag[LINE_W+:BANK_W];
+      fill_line <= rsp_tag[LINE_W-1:0];
+      fill_data <= {rsp_data, first_beat};
+    end
+  end
 
   // Reads issued or queued before a clear still return, so no line is handed out until they have
   always_ff @(posedge clk) begin
@@ -524,7 +610,7 @@ module ntv_refc_tags
       draining <= 1'b0;
     end else if (clear) begin
       draining <= 1'b1;
-    end else if (rsp_count == '0 && miss_valid == '0) begin
+    end else if (rsp_count == '0 && miss_valid == '0 && !fill_valid) begin
       draining <= 1'b0;
     end
   end

@@ -2,67 +2,73 @@
 module ntv_refc_tags_check
   import ntv_pkg::*;
   import ntv_refc_pkg::*;
-#(
-    parameter int unsigned PIN_W = 5
-) (
+(
     input logic clk,
     input logic rst_n,
     input logic clear,
-    input logic [BANKS-1:0][WAYS-1:0][PIN_W-1:0] pins,
-    input logic [BANKS-1:0][WAYS-1:0][PIN_W-1:0] pin_inc,
-    input logic [BANKS-1:0][WAYS-1:0][PIN_W-1:0] pin_dec,
-    input logic [8:0] miss_new,
-    input logic [8:0][BANK_W-1:0] miss_bank,
-    input logic [8:0][WAY_W-1:0] miss_way,
+    input logic [7:0] miss_new,
+    input logic [7:0][BANK_W-1:0] miss_bank,
+    input logic [7:0][SET_W-1:0] miss_set,
+    input logic [7:0][WAY_W-1:0] miss_way,
+    input logic [BANKS-1:0][SETS-1:0][WAYS-1:0] valid,
+    input window_number_t [BANKS-1:0][SETS-1:0][WAYS-1:0] last_use,
+    input logic [BANKS-1:0][SETS-1:0][WAYS-1:0] held,
+    input window_number_t alloc_serial,
+    input window_number_t release_serial,
+    input logic release_valid,
     input logic fill_valid,
     input logic [BANK_W-1:0] fill_bank,
-    input logic [WAY_W-1:0] fill_way,
-    input logic [BANKS-1:0][WAYS-1:0] line_ready,
+    input logic [LINE_W-1:0] fill_line,
+    input logic [BANKS-1:0][LINES-1:0] line_ready,
     input logic draining
 );
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    for (genvar w = 0; w < WAYS; w++) begin : g_way
-      // A window releases only lines it pinned
-      a_pin_underflow :
-      assert property (@(posedge clk) disable iff (!rst_n || clear)
-        !(pins[b][w] == '0 && pin_dec[b][w] != '0 && pin_inc[b][w] == '0));
+  localparam int unsigned MAX_IN_FLIGHT = 160;
 
-      // Pins never wrap
-      a_pin_overflow :
-      assert property (@(posedge clk) disable iff (!rst_n || clear) pins[b][w] != '1);
-    end
-  end
+  // Windows in flight stay far below the serial range, so a pin cannot be lost to a wrap
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    window_number_t'(alloc_serial - release_serial) < window_number_t'(MAX_IN_FLIGHT));
 
-  // A miss takes only a line without pins
-  for (genvar u = 0; u < 9; u++) begin : g_miss
+  // A window is released only after it was allocated
+  a_release_order :
+  assert property (@(posedge clk) disable iff (!rst_n || clear)
+    release_valid |-> alloc_serial != release_serial);
+
+  // A miss takes an empty line or one that no window in flight uses
+  for (genvar u = 0; u < 8; u++) begin : g_miss
     a_victim_free :
     assert property (@(posedge clk) disable iff (!rst_n)
-      miss_new[u] |-> (pins[miss_bank[u]][miss_way[u]] == '0));
+      miss_new[u] |-> !valid[miss_bank[u]][miss_set[u]][miss_way[u]]
+        || !held[miss_bank[u]][miss_set[u]][miss_way[u]]
+        || (window_number_t'(last_use[miss_bank[u]][miss_set[u]][miss_way[u]] - release_serial)
+            > window_number_t'(alloc_serial - release_serial)));
   end
 
   // A fill lands on a line still waiting for it, unless the cache was cleared meanwhile
   a_fill_pending :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fill_valid && !draining |-> !line_ready[fill_bank][fill_way]);
+    fill_valid && !draining |-> !line_ready[fill_bank][fill_line]);
 
 endmodule
 
-bind ntv_refc_tags ntv_refc_tags_check #(
-    .PIN_W(PIN_W)
-) u_tags_check (
+bind ntv_refc_tags ntv_refc_tags_check u_tags_check (
     .clk(clk),
     .rst_n(rst_n),
     .clear(clear),
-    .pins(pins),
-    .pin_inc(pin_inc),
-    .pin_dec(pin_dec),
     .miss_new(miss_new),
-    .miss_bank(col_bank),
-    .miss_way(col_victim_way),
+    .miss_bank(cmp_bank),
+    .miss_set(cmp_set),
+    .miss_way(cmp_victim_way),
+    .valid(valid),
+    .last_use(last_use),
+    .held(held),
+    .alloc_serial(alloc_serial),
+    .release_serial(release_serial),
+    .release_valid(release_valid),
     .fill_valid(fill_valid),
     .fill_bank(fill_bank),
-    .fill_way(fill_way),
+    .fill_line(fill_line),
     .line_ready(line_ready),
     .draining(draining)
 );
