@@ -1,7 +1,7 @@
 Back end pipeline
 =================
 
-The back end is a synchronized macroblock pipeline (High-Performance Video Codec Chip Architecture Design, section 3.3.3). ``ntv_bectl`` reads the syntax ring, broadcasts record words to every stage on ``ntv_recbc_if`` and moves every stage to its next macroblock on one sync pulse on ``ntv_sync_if``. ``ntv_refc`` is the memory stage and runs ahead of the pulse. This page gives the cycle-level rules that every stage is built to, then the design of ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc`` and ``ntv_inter``.
+The back end is a synchronized macroblock pipeline (High-Performance Video Codec Chip Architecture Design, section 3.3.3). ``ntv_bectl`` reads the syntax ring, broadcasts record words to every stage on ``ntv_recbc_if`` and moves every stage to its next macroblock on one sync pulse on ``ntv_sync_if``. ``ntv_refc`` is the memory stage and runs ahead of the pulse. This page gives the cycle-level rules that every stage is built to, then the design of ``ntv_bectl``, ``ntv_mvp`` and ``ntv_refc``. ``ntv_inter`` is described with the pixel path.
 
 Steps
 -----
@@ -200,47 +200,86 @@ ntv_refc
 
 ``ntv_refc`` serves the windows of each macroblock from a block cache. Its stages run independently of the pulse and hand on to each other through ready handshakes:
 
-#. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``.
-#. The walk lists the windows in order, with the reference slot from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the picture, before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
-#. The tag stage looks up as many as three block rows of up to three block columns per cycle, pins each line, allocates a line for each miss and queues its read. A third row joins only when its bank differs from those of the other two.
-#. A descriptor queue of 128 windows (in a RAM) holds each window with the bank and way of its lines.
-#. The serve stage sends the window beats once every line of the head window has its data, and releases the window's pins when ``ntv_inter`` takes its last beat.
+#. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``. The queue is four entries of flops.
+#. The walk lists the windows in order, with the reference slot and parity from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the reference picture before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
+#. The tag stage looks up as many as four block rows of two block columns per cycle, pins each line, allocates a line for each miss and queues its read.
+#. A descriptor queue of 128 windows (in a RAM) holds each window with the way of each of its lines.
+#. The serve stage sends the window beats once every line of the beat has its data, and releases the window when ``ntv_inter`` takes its last beat.
 
 Cache
 ~~~~~
 
-A line holds one 64-byte block of one reference picture. The tag is the slot, the plane, the block column and the block row (in field order the field block row and its parity). There are 16 banks of 16 ways, so the cache holds 16 KB. The lines are in 16 RAMs of 16 x 512 bits. The tags, pins and ages are registers, because a lookup compares all 16 ways of its bank in one cycle.
+A line holds one 64-byte block of one reference picture. There are 8 banks of 16 sets of 4 ways, so the cache holds 512 lines (32 KB). Each bank is a single-port RAM of 64 x 512 bits (``ntv_ram_sp``), which maps onto two 64 x 256 macros, so the lines take 16 macros. A fill has the bank's port for one cycle, and a beat that needs that bank waits a cycle.
+
+The bank is the block column's low bit and the row phase. The set is two more column bits and two more row bits, XORed with the low bits of the slot and with the plane (``set = {col[2:1], high} ^ {slot[2:0], chroma} ^ {slot[4:3], 2'b00}``), so the same place in several references or in both planes spreads over the sets. The tag is the slot, the plane, the parity and the column and row bits above the set.
 
 .. list-table::
    :header-rows: 1
 
-   * - Line order
-     - Bank
-   * - frame (``frame_mbs_only``)
-     - block column mod 4, block row mod 4
+   * - Read
+     - Used for
+     - Row phase
+     - Row bits of the set
+   * - frame
+     - frame pictures, ``frame_mbs_only`` set
+     - block row mod 4
+     - block row bits 3:2
    * - parity-split
-     - block column mod 4, parity, field block row mod 2
+     - frame pictures, ``frame_mbs_only`` clear
+     - parity, field block row mod 2
+     - field block row bits 2:1
+   * - field
+     - field pictures
+     - field block row mod 4
+     - field block row bits 3:2
 
-A window is at most 24 bytes wide, so it spans at most three block columns, each with its own column phase. The nine lines of a beat span at most three frame block rows, or at most two field block rows of each parity, so every line that a beat needs sits in a different bank. The serve stage therefore reads a whole beat, any unaligned 16x8 luma window included, in one cycle, and sends one beat per cycle.
+A beat holds nine window rows of 24 bytes. Nine lines span at most three frame block rows, two field block rows of each parity, or three field block rows of one parity, and those rows have distinct phases. A window of up to 17 luma samples or 9 CbCr pairs spans at most two block columns, which differ in their low bit. Every line of such a beat therefore sits in its own bank, and the serve stage reads any unaligned 16x8 luma window, frame or field, in one cycle. Only the 21-byte luma window of a 16-wide partition can span three block columns. Its outer columns share a bank, so each of its beats takes two passes of one cycle, and ``ntv_inter`` still spends more cycles on the window's sixteen 4x4 blocks than the serve stage does.
 
-A line is pinned once for each window that uses it. Windows are served and released in the order in which they were pinned, so the oldest window can always be served and a tag stage that finds no free way only waits. When a macroblock's windows need more ways of a bank than there are, the tag stage waits until ``ntv_inter`` has consumed the earlier windows of the same macroblock, so the overflow is served in passes within its step. The victim of each bank is picked a cycle ahead: an empty way, else the least recently used way without pins. A victim that has been pinned in the meantime makes the rows wait one cycle.
+A window never has two lines in one set of one bank, because rows four block rows apart differ in the set's row bits and columns two apart differ in its column bits. A window therefore needs one way of any set, which is what makes the passes below always finish.
 
-``pic_start`` and ``flush`` clear the tags, pins, queue and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
+Every window gets a number when its last lookup commits, and the serve stage releases windows in the same order. Each line keeps the number of the last window that used it and a hold bit. A line is pinned while its hold bit is set and its number lies between the oldest unreleased window and the current one. A scrubber clears the hold bit of one set of every bank per cycle once the line's windows have all been released, so every line is visited every 16 cycles, long before its 8-bit number could wrap into the range in flight, which an assertion keeps below 160 windows. The victim of a miss is an empty way, else the least recently used way without a pin (2-bit ranks per set). When all four ways of a set are pinned the tag stage waits. The oldest pinned window can always be served, so the wait ends once ``ntv_inter`` consumes earlier windows of the same macroblock, and a macroblock whose windows overflow a set is served in passes within its own step.
+
+The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro.
+
+``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
 
 Addresses
 ~~~~~~~~~
 
-The block holding luma line y (within the picture) at column x is in page (y >> 5) * page_cols + (x >> 5) of the reference slot, where page_cols = (width_mbs + 1) >> 1. Its index in the page is block_row * 2 + ((x >> 4) & 1), with block_row = (y >> 2) & 7 in frame order and (y & 1) * 4 + ((y >> 3) & 3) in parity-split order. Chroma works the same with 16 lines and 16 pairs per page, 8 pairs per block, and 1024 added to the offset. Because every coordinate is clamped first, no motion vector makes a read leave the pages of the reference picture, and an assertion checks every read for this.
+The block holding luma line y (within the picture) at column x is in page (y >> 5) * page_cols + (x >> 5) of the reference slot, where page_cols = (width_mbs + 1) >> 1. Its index in the page is block_row * 2 + ((x >> 4) & 1), with block_row = (y >> 2) & 7 in frame order and (y & 1) * 4 + ((y >> 3) & 3) in parity-split order. Chroma works the same with 16 lines and 16 pairs per page, 8 pairs per block, and 1024 added to the offset.
+
+A field picture reads the field of the parity given by the list entry (or by ``ref_pic`` of a conceal word). Field line y of parity p is frame line 2y + p. Its lines are clamped to the field (8 * height_mbs luma lines and 4 * height_mbs chroma lines, with ``height_mbs`` the frame height of the picture record), so no vector, however far outside, reads a line of the other parity or outside the slot. When the field reads the field of the other parity, the chroma vector is moved a quarter chroma line (H.264, Table 8-10): by -2 in a top field and by +2 in a bottom field, in eighth samples. The chroma window carries that vector in ``mv``, so ``ntv_inter`` takes its fraction from it.
+
+Because every coordinate is clamped first, no motion vector makes a read leave the pages of the reference picture, and an assertion checks every read for this.
+
+Macros
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Macros
+   * - cache lines
+     - 8 x single-port 64 x 512
+     - 16 (64 x 256)
+   * - descriptor queue
+     - one-read one-write 128 x 178
+     - 3 (128 x 64)
+   * - motion queue, tags, line state, list slots, slot bases
+     - flops
+     - none
 
 Not built yet
 ~~~~~~~~~~~~~
 
-References of field pictures and of MBAFF field macroblocks are addressed as frames, and the vertical chroma offset between fields (8.4.1.4) is not applied. A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
+MBAFF field macroblocks are addressed as frame macroblocks. A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
 
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show.
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show.
 
 .. list-table::
    :header-rows: 1
@@ -249,76 +288,36 @@ The ``test-refc`` testbench checks every window sample against the clamped sampl
      - Cycles per macroblock
      - Read bytes per sample used
    * - 1080p, random partitions, motion within 2 samples of a global vector, frame order
-     - 43
+     - 44
      - 1.12
    * - the same in parity-split order
-     - 53
-     - 1.37
+     - 51
+     - 1.39
+   * - the same in a field picture
+     - 50
+     - 1.36
    * - sixteen bi-predicted 4x4 partitions, coherent motion, frame order
-     - 80
+     - 78
      - 0.40
    * - the same in parity-split order
-     - 119
-     - 0.76
+     - 98
+     - 0.75
    * - sixteen bi-predicted 4x4 partitions, random vectors and any of 32 references, frame order
-     - 150
-     - 1.40
+     - 145
+     - 1.38
    * - the same in parity-split order
-     - 172
+     - 165
+     - 1.60
+   * - the same in a field picture
+     - 164
      - 1.59
+   * - sixteen bi-predicted 4x4 partitions, every luma window on the same three lines of one set, in up to eight references (``oneset`` cases)
+     - 264 to 269
+     - 2.54 to 2.56
 
-``ntv_inter`` takes a beat on every cycle in these runs. With random vectors and references most blocks miss, and 69 to 79 reads a macroblock keep the read port busy for 138 to 158 cycles, which is the limit. In parity-split order a 4x4 luma window touches two blocks of each parity in a block column instead of three frame blocks, so it needs more reads.
-
-ntv_inter
----------
-
-``ntv_inter`` takes the windows of the macroblock in step 4 from ``ntv_refc``, interpolates them and writes the prediction into the pred buffer of ``ntv_intra``. It takes windows only while its step holds an inter macroblock (``MB_INTER``, ``MB_P_SKIP``, ``MB_B_SKIP`` or ``MB_B_DIRECT``) and stops after the beat with ``last_of_mb``, so windows of the next macroblock wait in ``ntv_refc`` until the pulse. Its ready is high at once for any other macroblock and for a bubble.
-
-Each window is collected in one of two window buffers (21 rows of 24 bytes). While the next window fills the other buffer, the working window is cut into 4x4 blocks, one per cycle, and each block goes through a three-cycle filter pipeline. The luma filter computes all sixteen quarter-sample positions of a 4x4 block in one cycle (H.264 8.4.2.2.1), and the chroma filter computes a 4x4 block of Cb and of Cr together (8.4.2.2.2). A list 0 block is written to the macroblock image and kept in a list 0 copy. A list 1 block is averaged with the list 0 copy when list 0 covered the same block (8.4.2.3.1), and is written as it is otherwise. Explicit and implicit weights are not built yet, and they will be applied at this point from the slice record's weight words.
-
-The pred buffer takes whole 16-sample rows, so a row is written again from the macroblock image whenever a block changes it. Rows changed by list 1 blocks are written at once. Rows changed by list 0 blocks are written at the end of the macroblock unless a list 1 block has rewritten them, because in a bi-predicted partition the list 1 block follows. Ready rises when every row has been written.
-
-Window format
-~~~~~~~~~~~~~
-
-``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Meaning
-   * - ``block``, ``width4``, ``height4``
-     - first 4x4 block (luma4x4BlkIdx) and partition size in 4-sample units minus 1, the same for the luma and the chroma window
-   * - ``mv``
-     - luma motion vector in quarter samples. The low two bits give the luma fraction and the low three bits the chroma fraction.
-   * - ``row``
-     - first window row of the beat: 0, 9 or 18. A beat carries nine rows.
-   * - luma window
-     - (W + 5) x (H + 5) samples, whose sample (2, 2) is the integer position of the partition's top left sample
-   * - chroma window
-     - (W / 2 + 1) x (H / 2 + 1) CbCr pairs, Cb in the even byte, whose pair (0, 0) is the integer chroma position of the partition's top left sample
-
-Measured cycles
-~~~~~~~~~~~~~~~
-
-The ``test-inter`` testbench measures the cycles from the pulse to ready with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Macroblock
-     - Cycles
-   * - sixteen bi-predicted 4x4 partitions, beats on every cycle
-     - 82
-   * - 16x16, 16x8, 8x16 and 8x8, mixed lists, idle beats
-     - 48 to 62 on average
-   * - sixteen 4x4 partitions, mixed lists, idle beats
-     - 81 to 83 on average
-
-A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats.
+With random vectors and references most blocks miss, and the read port, at two cycles a read, is the limit. The ``oneset`` cases are the failing case of design review finding 4. Each window evicts lines that the next window of another reference needs again, so they decode exactly and never hang, but take almost twice the back end budget.
 
 Measured back end control
-~~~~~~~~~~~~~~~~~~~~~~~~~
+-------------------------
 
 The ``test-bectl`` testbench (case 4) runs small pictures with 19 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.

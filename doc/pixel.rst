@@ -1,7 +1,7 @@
 Pixel path
 ==========
 
-The pixel path is the last three stages of the back end pipeline. ``ntv_itq`` turns the coefficients of a macroblock into a residual in step 3, ``ntv_intra`` predicts and reconstructs it in step 5, and ``ntv_dbf`` deblocks it and writes it into the DPB slot in step 6. Each stage finishes its macroblock between two sync pulses and hands its result to the next stage through the next stage's banked buffer on ``ntv_mbbuf_if``. The cycle rules of ``ntv_sync_if`` and ``ntv_recbc_if`` are those of the back end pipeline page, and this page only adds what the three stages decide for themselves.
+The pixel path is the last four stages of the back end pipeline. ``ntv_inter`` predicts inter macroblocks in step 4, ``ntv_itq`` turns the coefficients of a macroblock into a residual in step 3, ``ntv_intra`` predicts and reconstructs it in step 5, and ``ntv_dbf`` deblocks it and writes it into the DPB slot in step 6. Each stage finishes its macroblock between two sync pulses and hands its result to the next stage through the next stage's banked buffer on ``ntv_mbbuf_if``. The cycle rules of ``ntv_sync_if`` and ``ntv_recbc_if`` are those of the back end pipeline page, and this page only adds what the four stages decide for themselves.
 
 Every stage lowers its ready on the pulse that brings it a valid macroblock and raises it again from a flop when the macroblock is done. Ready is gated with ``rst_n``, so it is low in every reset cycle, including the first one. On ``flush`` every stage drops its macroblock at once and issues no new write.
 
@@ -111,6 +111,132 @@ Each macroblock writes, after its own filtering:
      - The next error map byte falls in another chunk, or last macroblock of the picture
 
 Every write is one 64-byte burst of two beats in the layout of the DPB slot. A field picture writes the lines of its own parity: field macroblock row ``y`` fills page row ``y``, in the block rows of its parity, and its error map byte is that of frame macroblock row 2y + parity, so the two fields of a frame fill the map once. The line buffer keeps, per macroblock column, the eight bottom luma rows and all chroma rows of the row above, after its right neighbor has filtered them, together with the neighbor facts. After the last macroblock of a picture ``ntv_dbf`` waits for every write response and raises ``ntv_picdone_if``. After a flush it issues no new burst, waits for the responses of the bursts already issued and raises ``ntv_picdone_if`` with ``aborted`` set.
+
+ntv_inter
+---------
+
+``ntv_inter`` predicts the macroblock in step 4. It takes the macroblock's windows from ``ntv_refc``, interpolates them, weights them and writes the prediction into the pred buffer of ``ntv_intra``. It takes windows only while its step holds an inter macroblock (``MB_INTER``, ``MB_P_SKIP``, ``MB_B_SKIP`` or ``MB_B_DIRECT``) and stops after the beat with ``last_of_mb``, so windows of the next macroblock wait in ``ntv_refc`` until the pulse. Its ready is high at once for any other macroblock and for a bubble.
+
+Each window is collected in one of two window buffers (21 rows of 24 bytes). While the next window fills the other buffer, the working window is cut into 4x4 blocks, one per cycle. A block then takes five cycles: the cut, two filter stages, the weighting multiply, and the shift, offset and clip. The luma filter computes all sixteen quarter-sample positions of a 4x4 block at once (H.264, 8.4.2.2.1), and the chroma filter computes a 4x4 block of Cb and of Cr together (8.4.2.2.2).
+
+The pred buffer takes whole 16-sample rows, so a row is written again from the macroblock image whenever a block changes it. Rows changed by list 1 blocks are written at once. Rows changed by list 0 blocks are written at the end of the macroblock unless a list 1 block has rewritten them, because in a bi-predicted partition the list 1 block follows. Ready rises when every row has been written.
+
+Weighted prediction
+~~~~~~~~~~~~~~~~~~~
+
+The weighting of a macroblock follows word 0 of its slice record. A concealed macroblock always takes default weighting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Weighting
+   * - P with ``weighted_pred`` set, B with ``weighted_bipred_idc`` 1
+     - explicit (H.264, 8.4.2.3.2), from the weight entries of words 40 to 55
+   * - B with ``weighted_bipred_idc`` 2
+     - implicit for bi-predicted partitions, default for partitions of one list
+   * - any other
+     - default (8.4.2.3.1)
+
+Every block goes through one formula in 32 lanes, which hold the 16 luma samples, or 16 Cb and 16 Cr samples:
+
+``pred = Clip1(((own * w_own + list0 * w_other + round) >> shift) + offset)``, with ``round = 1 << (shift - 1)`` when shift is above 0.
+
+``own`` is the block's own prediction and ``list0`` the unweighted list 0 prediction of the same samples. A list 0 block is written with the weighting of a single list, and its unweighted prediction is kept in a list 0 copy. In a bi-predicted partition the list 1 block then rewrites the samples from both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - shift
+     - w_own
+     - w_other
+     - offset
+   * - default, list 0 or single list 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - default, list 1 of a bi-predicted partition
+     - 1
+     - 1
+     - 1
+     - 0
+   * - explicit, list 0 or single list 1
+     - logWD
+     - w of the list
+     - 0
+     - o of the list
+   * - explicit, list 1 of a bi-predicted partition
+     - logWD + 1
+     - w1
+     - w0
+     - (o0 + o1 + 1) >> 1
+   * - implicit, list 1 of a bi-predicted partition
+     - 6
+     - w1
+     - w0
+     - 0
+
+logWD is ``luma_log2_denom`` or ``chroma_log2_denom``. An entry whose ``luma_flag`` or ``chroma_flag`` is clear has the weight 1 << logWD and the offset 0 for that plane.
+
+The weights of a window are prepared from its first beat, away from the sample lanes. The first beat reads the table word of its slice slot, list and reference index, and three cycles later the window's shift, weights and offsets are in a four-entry ring that the weighting stage reads by window. The list 0 entry of each partition is kept from its list 0 window for the list 1 window that follows. An assertion checks that a block never reaches the weighting stage before its window's weights.
+
+The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits), addressed by slice slot, list and ``ref_idx >> 2``. It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word, and each entry holds the current POC minus the entry's POC, saturated to 16 bits, and the entry's long-term flag. The current POC is the field's own in a field picture and the smaller of the picture record's two POCs in a frame, and an entry's POC is chosen by its parity in the same way. A conforming stream keeps every POC difference within 16 bits (8.2.1).
+
+For a bi-predicted partition of an implicit slice, with d0 and d1 the stored differences of its two entries:
+
+#. tb = Clip3(-128, 127, d0) and td = Clip3(-128, 127, d0 - d1).
+#. tx comes from a 128-entry table of (16384 + |td| / 2) / |td|, which the package computes during elaboration, with the sign of td.
+#. DistScaleFactor = Clip3(-1024, 1023, (tb * tx + 32) >> 6), the only multiply.
+#. w1 = DistScaleFactor >> 2 and w0 = 64 - w1, or 32 and 32 when td is 0, when either entry is long-term, or when w1 is below -64 or above 128.
+
+Window format
+~~~~~~~~~~~~~
+
+``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``block``, ``width4``, ``height4``
+     - first 4x4 block (luma4x4BlkIdx) and partition size in 4-sample units minus 1, the same for the luma and the chroma window
+   * - ``pred_flags``, ``ref_idx``
+     - lists that the partition uses (bit 1 for list 1) and its reference index in each list, the same in all of its windows
+   * - ``mv``
+     - motion vector in quarter luma samples. The low two bits give the luma fraction and the low three bits the chroma fraction. The chroma window of a field that reads the other parity carries the vector with the field offset already added.
+   * - ``row``
+     - first window row of the beat: 0, 9 or 18. A beat carries nine rows.
+   * - luma window
+     - (W + 5) x (H + 5) samples, whose sample (2, 2) is the integer position of the partition's top left sample
+   * - chroma window
+     - (W / 2 + 1) x (H / 2 + 1) CbCr pairs, Cb in the even byte, whose pair (0, 0) is the integer chroma position of the partition's top left sample
+
+Measured cycles
+~~~~~~~~~~~~~~~
+
+The ``test-inter`` testbench compares every row of the pred buffer with the reference model's interpolation and weighting functions. Slices of every kind are broadcast to random slice slots between macroblocks, with weights near 1 << logWD or anywhere in -128 to 127, offsets up to 127, entries without flags, long-term entries, equal POCs and POC distances up to 3,000, so that the implicit weights also fall back. It measures the cycles from the pulse to ready, with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macroblock
+     - Cycles
+   * - sixteen bi-predicted 4x4 partitions, explicit and implicit weights, beats on every cycle (case 1)
+     - 83
+   * - 16x16, 16x8, 8x16 and 8x8, mixed lists and weighting, idle beats (case 0)
+     - 52 to 60 on average
+   * - sixteen 4x4 partitions, mixed lists and weighting, idle beats (case 0)
+     - 80 to 84 on average
+
+A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats. The weighting adds one cycle to the latency of a block and none to its rate.
+
+Not built yet
+~~~~~~~~~~~~~
+
+The field macroblocks of MBAFF frames need ``refIdx >> 1`` for their explicit weights and field POCs for their implicit weights. Neither is built, because MBAFF is not built.
 
 Measured cycles
 ---------------
