@@ -287,13 +287,13 @@ module ntv_inter
     end
   end
 
-  // Read the list 0 copy; lanes outside a small chroma block read a clamped sample
+  // Read the list 0 copy, clamped for lanes outside a small chroma block
   function automatic logic [7:0] list0_at(input logic [MB_ROWS-1:0][15:0][7:0] image, input int row,
                                           input int column);
     return image[(row<MB_ROWS)?row : MB_ROWS-1][(column<16)?column : 15];
   endfunction
 
-  // Lanes: luma or Cb in 0 to 15, Cr in 16 to 31; the list 0 copy joins bi-predicted blocks
+  // Gather the lanes, luma or Cb in 0 to 15 and Cr in 16 to 31, with the list 0 copy for bi-prediction
   logic [LANES-1:0][7:0] own_lane;
   logic [LANES-1:0][7:0] other_lane;
   logic [LANES-1:0][7:0] weighted;
@@ -346,7 +346,7 @@ module ntv_inter
     end
   end
 
-  // Weighted samples into the macroblock image
+  // Write weighted samples into the macroblock image
   always_ff @(posedge clk) begin
     if (write_valid) begin
       for (int y = 0; y < 4; y++) begin

@@ -12,20 +12,20 @@ package ntv_inter_pkg;
 
   typedef logic signed [WEIGHT_W-1:0] weight_t;
 
-  // Weighting of one plane: own list, list 0 copy and the offset after the shift
+  // Weighting of one plane, for the own list, the list 0 copy and after the shift
   typedef struct packed {
     weight_t own;
     weight_t other;
     weight_t offset;
   } plane_weight_t;
 
-  // Weighting of one window; plane 0 is luma or Cb, plane 1 is Cr
+  // Weighting of one window, plane 0 luma or Cb and plane 1 Cr
   typedef struct packed {
     logic [SHIFT_W-1:0]  shift;
     plane_weight_t [1:0] plane;
   } window_weight_t;
 
-  // Weight table entry as kept: the weight_entry_t fields without the reserved bits
+  // Weight table entry, the weight_entry_t fields without the reserved bits
   typedef struct packed {
     logic chroma_flag;
     logic luma_flag;
@@ -53,7 +53,7 @@ package ntv_inter_pkg;
     WP_IMPLICIT = 2'd2
   } wp_mode_e;
 
-  // tx of H.264 8.4.1.2.3 for |td| = index + 1; evaluated during elaboration only
+  // tx of H.264 8.4.1.2.3 for |td| of index + 1, computed during elaboration only
   typedef logic [TX_W-1:0] tx_table_t[128];
 
   function automatic tx_table_t make_tx_table();

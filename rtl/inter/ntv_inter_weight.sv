@@ -13,7 +13,7 @@ module ntv_inter_weight
 
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  // Products and rounding term; lanes 0 to 15 take plane 0, lanes 16 to 31 plane 1
+  // Multiply and add the rounding term. Lanes 0 to 15 take plane 0 and lanes 16 to 31 plane 1.
   sum_t [LANES-1:0] sum;
   logic [SHIFT_W-1:0] shift;
   weight_t [1:0] offset;
@@ -31,7 +31,7 @@ module ntv_inter_weight
     offset[1] <= weight.plane[1].offset;
   end
 
-  // Shift, offset and clip
+  // Shift, add the offset and clip
   always_comb begin
     for (int i = 0; i < LANES; i++) begin
       sum_t value;

@@ -69,7 +69,7 @@ module ntv_inter_wprep
   end
 
   // ------------------------------------------------------------------
-  // Table words: weight entries of explicit slices, picture order of implicit ones
+  // Fill table words with the weight entries of explicit slices or the picture order of implicit ones
   // ------------------------------------------------------------------
   poc_t current_poc;
   logic list_word;
@@ -94,7 +94,7 @@ module ntv_inter_wprep
     return (top < bottom) ? top : bottom;
   endfunction
 
-  // Saturate the distance; a conforming stream never reaches the limits
+  // Saturate the distance, which a conforming stream never needs
   function automatic logic signed [DPOC_W-1:0] saturate(input logic signed [32:0] value);
     if (value > 33'sd32767) begin
       return 16'sh7fff;
@@ -170,7 +170,7 @@ module ntv_inter_wprep
   );
 
   // ------------------------------------------------------------------
-  // Stage 1: the entry of the window's list, and list 0's entry kept for list 1
+  // Stage 1 selects the entry of the window's list and keeps list 0's entry for list 1
   // ------------------------------------------------------------------
   logic s1_valid;
   logic [PARAM_INDEX_W-1:0] s1_index;
@@ -234,7 +234,7 @@ module ntv_inter_wprep
     return result;
   endfunction
 
-  // Stage 1 work: explicit weights at once, implicit tb and tx for the multiply
+  // Derive explicit weights at once, and tb and tx of implicit ones
   order_entry_t order0;
   order_entry_t order1;
   logic signed [DPOC_W:0] td_full;
@@ -307,7 +307,7 @@ module ntv_inter_wprep
   end
 
   // ------------------------------------------------------------------
-  // Stages 2 and 3: DistScaleFactor from one multiply, then the weights
+  // Stages 2 and 3 form DistScaleFactor from one multiply, then the weights
   // ------------------------------------------------------------------
   logic s2_valid;
   logic [PARAM_INDEX_W-1:0] s2_index;

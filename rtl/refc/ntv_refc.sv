@@ -324,7 +324,7 @@ module ntv_refc
     end
   end
 
-  // Picture being predicted: a field reads fields and has half the frame's lines
+  // Read fields in a field picture, which has half the frame's lines
   logic   field_pic;
   logic   bottom_pic;
   order_e order;

@@ -23,7 +23,7 @@ package ntv_refc_pkg;
   typedef logic [TAG_W-1:0] line_tag_t;
   typedef logic [NUMBER_W-1:0] window_number_t;
 
-  // How the reference is read: frame lines in frame order, frame lines from parity-split
+  // How the reference is read, as frame lines in frame order, frame lines from parity-split
   // blocks, or the lines of one field of parity-split blocks
   typedef enum logic [1:0] {
     ORDER_FRAME = 2'd0,
@@ -86,7 +86,7 @@ package ntv_refc_pkg;
     way_map_t   ways;
   } desc_t;
 
-  // Bank phase of a block row: frame and field rows modulo four, parity-split rows by parity
+  // Bank phase of a block row, frame and field rows modulo four and parity-split rows by parity
   // and row
   /* verilator lint_off UNUSEDSIGNAL */  // only the low bits of the row select the phase
   function automatic logic [1:0] row_phase(input order_e order, input coord_t row,

@@ -56,7 +56,7 @@ module ntv_refc_serve
   endfunction
 
   // ------------------------------------------------------------------
-  // Banks: one line per bank per cycle; a fill takes the bank's port for its cycle
+  // Banks read one line per cycle, and a fill takes the bank's port for its cycle
   // ------------------------------------------------------------------
   logic [BANKS-1:0] bank_rd;
   logic [BANKS-1:0][LINE_W-1:0] bank_rd_line;
@@ -81,7 +81,7 @@ module ntv_refc_serve
   end
 
   // ------------------------------------------------------------------
-  // Prepare: map the head window's next beat to banks, lines and bytes. A beat of a window
+  // Map the head window's next beat to banks, lines and bytes. A beat of a window
   // that spans three block columns takes two passes, the outer columns sharing a bank.
   // ------------------------------------------------------------------
   serve_req_t head;
@@ -223,7 +223,7 @@ module ntv_refc_serve
   end
 
   // ------------------------------------------------------------------
-  // Issue: read the banks once every line of the pass has its data and no fill holds a bank
+  // Read the banks once every line of the pass has its data and no fill holds a bank
   // ------------------------------------------------------------------
   logic lines_ok;
 
@@ -245,7 +245,7 @@ module ntv_refc_serve
   assign bank_rd_line = prep_bank_line;
 
   // ------------------------------------------------------------------
-  // Pending pass: bank data arrives, then its bytes join the beat
+  // Collect the bytes of each pass into the beat
   // ------------------------------------------------------------------
   beat_info_t pend_info;
   logic pend_last_pass;

@@ -59,7 +59,7 @@ module ntv_refc_tags
   window_number_t release_serial;
   logic draining;
 
-  // Rows of the window: frame and field rows in order, or each parity's rows in slots 0-3 and 4-7
+  // Rows of the window, in order, or for parity-split reads each parity's rows in slots 0-3 and 4-7
   /* verilator lint_off UNUSEDSIGNAL */  // the row fields of the window are all it needs
   function automatic logic [ROW_SLOTS-1:0] rows_of(input win_req_t w);
     logic [ROW_SLOTS-1:0] mask;
@@ -96,7 +96,7 @@ module ntv_refc_tags
   endfunction
 
   // ------------------------------------------------------------------
-  // Row walk: up to four rows of distinct phase per group, and two column passes when the
+  // Walk the rows, up to four of distinct phase per group, with two column passes when the
   // window spans three block columns, because the outer two share a bank
   // ------------------------------------------------------------------
   logic active;
@@ -195,7 +195,7 @@ module ntv_refc_tags
   end
 
   // ------------------------------------------------------------------
-  // Geometry stage: bank, set, tag and address of each lookup of the group
+  // Find the bank, set, tag and address of each lookup of the group
   // ------------------------------------------------------------------
   logic geo_valid;
   win_req_t geo_req;
@@ -282,7 +282,7 @@ module ntv_refc_tags
   end
 
   // ------------------------------------------------------------------
-  // Compare stage: hits and victims of each set, then the group commits in one cycle
+  // Compare the sets for hits and victims, then commit the group in one cycle
   // ------------------------------------------------------------------
   logic cmp_valid;
   win_req_t cmp_req;
@@ -360,7 +360,7 @@ module ntv_refc_tags
         end
       end
 
-      // Victim: an empty way, else the least recently used way without pins
+      // Pick an empty way, else the least recently used way without pins
       found = 1'b0;
       oldest = '0;
       cmp_victim_way[u] = '0;
@@ -497,7 +497,7 @@ module ntv_refc_tags
   end
 
   // ------------------------------------------------------------------
-  // Line state updates
+  // Update the line state
   // ------------------------------------------------------------------
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
