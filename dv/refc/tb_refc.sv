@@ -276,7 +276,9 @@ module tb_refc;
                 ) + 4 * h4) begin
               if (covered[win.chroma][win.list][b]) fail($sformatf("block %0d served twice", b));
               covered[win.chroma][win.list][b] = 1'b1;
-              if (m.blocks[b].mv[win.list] != win.mv)
+              if ((win.chroma ? chroma_mv(
+                      m.blocks[b].mv[win.list], ref_bottom
+                  ) : m.blocks[b].mv[win.list]) != win.mv)
                 fail($sformatf("block %0d is inside a window of other motion", b));
             end
           end
