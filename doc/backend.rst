@@ -288,34 +288,34 @@ The ``test-refc`` testbench checks every window sample against the clamped sampl
      - Cycles per macroblock
      - Read bytes per sample used
    * - 1080p, random partitions, motion within 2 samples of a global vector, frame order
-     - 44
-     - 1.12
+     - 43
+     - 1.11
    * - the same in parity-split order
-     - 51
-     - 1.39
+     - 49
+     - 1.42
    * - the same in a field picture
-     - 50
-     - 1.36
+     - 49
+     - 1.37
    * - sixteen bi-predicted 4x4 partitions, coherent motion, frame order
-     - 78
-     - 0.40
+     - 88
+     - 0.39
    * - the same in parity-split order
-     - 98
-     - 0.75
+     - 99
+     - 0.76
    * - sixteen bi-predicted 4x4 partitions, random vectors and any of 32 references, frame order
-     - 145
-     - 1.38
+     - 148
+     - 1.41
    * - the same in parity-split order
-     - 165
-     - 1.60
-   * - the same in a field picture
      - 164
-     - 1.59
+     - 1.58
+   * - the same in a field picture
+     - 172
+     - 1.68
    * - sixteen bi-predicted 4x4 partitions, every luma window on the same three lines of one set, in up to eight references (``oneset`` cases)
-     - 264 to 269
-     - 2.54 to 2.56
+     - 251 to 257
+     - 0.42 to 0.43
 
-With random vectors and references most blocks miss, and the read port, at two cycles a read, is the limit. The ``oneset`` cases are the failing case of design review finding 4. Each window evicts lines that the next window of another reference needs again, so they decode exactly and never hang, but take almost twice the back end budget.
+With random vectors and references most blocks miss, and the read port, at two cycles a read, is the limit. The ``oneset`` cases are the failing case of design review finding 4. A set has four ways, so the windows of at most four references hold their lines at once, and each further window waits until ``ntv_inter`` has taken an earlier one and its own block has been read. The macroblock decodes exactly and never hangs, but takes well over the back end budget.
 
 Measured back end control
 -------------------------
