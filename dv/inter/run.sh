@@ -23,14 +23,15 @@ fi
 
 passed=0
 failed=0
-# case 0 every shape with idle beats, 1 bi-predicted 4x4 back to back
+# case 0 every shape and weighting with idle beats and flushes, 1 bi-predicted weighted 4x4
+# partitions back to back
 for run in "0 1" "0 2" "1 1" "1 2"; do
   set -- $run
   id="inter-case$1-seed$2"
   log="$build/$id.log"
   timeout 300 "$build/obj/tb_inter" +case=$1 +seed=$2 +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "passed$" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
-    echo "$id: passed ($(grep -o '[0-9]* macroblocks, worst [0-9]* cycles' "$log"))"
+    echo "$id: passed ($(grep -o '[0-9]* macroblocks, .* cycles' "$log"))"
     passed=$((passed + 1))
   elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
     echo "$id: known issue"

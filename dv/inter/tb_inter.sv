@@ -223,13 +223,14 @@ module tb_inter;
     end
   endtask
 
-  // Send every window of the macroblock, optionally with idle cycles
+  // Send the windows of the macroblock, optionally with idle cycles
   task automatic send_windows(input int count);
     int chroma, list, block, width4, height4, mvx, mvy, pred_flags, ref_idx0, ref_idx1;
     bit [1727:0] samples;
     bit taken;
     for (int i = 0; i < count; i++) begin
-      tb_win_info(i, chroma, list, block, width4, height4, mvx, mvy, pred_flags, ref_idx0, ref_idx1);
+      tb_win_info(i, chroma, list, block, width4, height4, mvx, mvy, pred_flags, ref_idx0,
+                  ref_idx1);
       for (int b = 0; b < tb_win_beats(i); b++) begin
         while (gaps && ($urandom % 3) == 0) @(negedge clk);
         tb_win_beat(i, b, samples);
@@ -258,10 +259,11 @@ module tb_inter;
   endtask
 
   initial begin
-    int shape, count, start, cycles, mbs, worst, slot, kind, structure, poc_top, poc_bottom;
+    int shape, count, start, cycles, mbs, worst, slot, structure, poc_top, poc_bottom;
+    int flushes = 0;
     bit conceal;
     int total[6];
-    int runs [6];
+    int runs[6];
     if (!$value$plusargs("case=%d", case_id)) case_id = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
@@ -302,10 +304,27 @@ module tb_inter;
         send_slice(slot, $urandom_range(0, 4));
       end
       conceal = (case_id == 0) && ($urandom_range(0, 8) == 0);
-      shape = (case_id == 1) ? 4 : n % 6;
-      count = tb_new_mb(shape, (case_id == 1) || (n % 5 == 0), slot, conceal);
+      shape   = (case_id == 1) ? 4 : n % 6;
+      count   = tb_new_mb(shape, (case_id == 1) || (n % 5 == 0), slot, conceal);
       pulse_mb(1'b1, slot, conceal);
       start = $time / 10;
+
+      // Abandon some macroblocks halfway by a flush; the next one must decode exactly
+      if (case_id == 0 && n % 11 == 5) begin
+        send_windows(count / 2);
+        repeat ($urandom_range(0, 6)) @(negedge clk);
+        sync.flush = 1'b1;
+        @(negedge clk);
+        sync.flush = 1'b0;
+        sync.step_valid[4] = 1'b0;
+        repeat (2) @(negedge clk);
+        if (!sync.inter_ready) begin
+          $display("inter: not ready after a flush");
+          errors++;
+        end
+        flushes++;
+        continue;
+      end
       send_windows(count);
       while (!sync.inter_ready) @(negedge clk);
       cycles = $time / 10 - start;
@@ -322,10 +341,11 @@ module tb_inter;
         $display("inter: shape %0d: %0d cycles per macroblock on average", s, total[s] / runs[s]);
       end
     end
-    $display("inter: windows with default %0d, explicit %0d, implicit %0d weights, %0d implicit fallbacks",
-             tb_count(0), tb_count(1), tb_count(2), tb_count(3));
-    $display("inter: case %0d seed %0d: %0d macroblocks, worst %0d cycles, %s", case_id, seed, mbs,
-             worst, (errors == 0) ? "passed" : "FAILED");
+    $display(
+        "inter: windows with default %0d, explicit %0d, implicit %0d weights, %0d implicit fallbacks",
+        tb_count(0), tb_count(1), tb_count(2), tb_count(3));
+    $display("inter: case %0d seed %0d: %0d macroblocks, %0d flushed, worst %0d cycles, %s",
+             case_id, seed, mbs, flushes, worst, (errors == 0) ? "passed" : "FAILED");
     $finish;
   end
 
