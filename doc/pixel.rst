@@ -217,7 +217,7 @@ Window format
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-inter`` testbench compares every row of the pred buffer with the reference model's interpolation and weighting functions. Slices of every kind are broadcast to random slice slots between macroblocks, with weights near 1 << logWD or anywhere in -128 to 127, offsets up to 127, entries without flags, long-term entries, equal POCs and POC distances up to 3,000, so that the implicit weights also fall back. It measures the cycles from the pulse to ready, with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
+The ``test-inter`` testbench compares every row of the pred buffer with the reference model's interpolation and weighting functions, and abandons some macroblocks halfway by a flush. Slices of every kind are broadcast to random slice slots between macroblocks, with weights near 1 << logWD or anywhere in -128 to 127, offsets up to 127, entries without flags, long-term entries, equal POCs and POC distances up to 3,000, so that the implicit weights also fall back. It measures the cycles from the pulse to ready, with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
 
 .. list-table::
    :header-rows: 1
@@ -227,9 +227,9 @@ The ``test-inter`` testbench compares every row of the pred buffer with the refe
    * - sixteen bi-predicted 4x4 partitions, explicit and implicit weights, beats on every cycle (case 1)
      - 83
    * - 16x16, 16x8, 8x16 and 8x8, mixed lists and weighting, idle beats (case 0)
-     - 52 to 60 on average
+     - 52 to 61 on average
    * - sixteen 4x4 partitions, mixed lists and weighting, idle beats (case 0)
-     - 80 to 84 on average
+     - 81 to 86 on average
 
 A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats. The weighting adds one cycle to the latency of a block and none to its rate.
 
