@@ -293,10 +293,15 @@ module ntv_refc_tags
   logic [LOOKUPS-1:0][1:0] cmp_col_slot;
   logic [LOOKUPS-1:0][BANK_W-1:0] cmp_bank;
   set_t [LOOKUPS-1:0] cmp_set;
-  line_tag_t [LOOKUPS-1:0] cmp_tag;
   addr_t [LOOKUPS-1:0] cmp_addr;
+  logic [BANKS-1:0] bank_used;
+  set_t [BANKS-1:0] bank_set;
+  line_tag_t [BANKS-1:0] bank_tag;
+  logic [BANKS-1:0] bank_hit;
+  logic [BANKS-1:0] bank_victim;
+  way_t [BANKS-1:0] bank_victim_way;
+  way_t [BANKS-1:0] bank_way;
   logic [LOOKUPS-1:0] cmp_hit;
-  way_t [LOOKUPS-1:0] cmp_hit_way;
   logic [LOOKUPS-1:0] cmp_victim;
   way_t [LOOKUPS-1:0] cmp_victim_way;
   way_t [LOOKUPS-1:0] cmp_way;
@@ -318,8 +323,29 @@ module ntv_refc_tags
     end
   end
 
+  // Each lookup of a group has its own bank, so the compare stage works bank by bank
+  logic [BANKS-1:0] owner_used;
+  set_t [BANKS-1:0] owner_set;
+  line_tag_t [BANKS-1:0] owner_tag;
+
+  always_comb begin
+    owner_used = '0;
+    owner_set  = '0;
+    owner_tag  = '0;
+    for (int u = 0; u < LOOKUPS; u++) begin
+      if (geo_used[u]) begin
+        owner_used[geo_bank[u]] = 1'b1;
+        owner_set[geo_bank[u]]  = geo_set[u];
+        owner_tag[geo_bank[u]]  = geo_tag[u];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (cmp_load) begin
+      bank_used <= owner_used;
+      bank_set <= owner_set;
+      bank_tag <= owner_tag;
       cmp_req <= geo_req;
       cmp_first <= geo_first;
       cmp_last <= geo_last;
@@ -328,7 +354,6 @@ module ntv_refc_tags
       cmp_col_slot <= geo_col_slot;
       cmp_bank <= geo_bank;
       cmp_set <= geo_set;
-      cmp_tag <= geo_tag;
       cmp_addr <= geo_addr;
     end
   end
@@ -342,45 +367,54 @@ module ntv_refc_tags
   endfunction
 
   always_comb begin
-    for (int u = 0; u < LOOKUPS; u++) begin
+    for (int b = 0; b < BANKS; b++) begin
       logic found;
       way_t oldest;
-      logic [BANK_W-1:0] b;
+      way_t hit_way;
       set_t s;
-      b = cmp_bank[u];
-      s = cmp_set[u];
+      s = bank_set[b];
 
-      // Hit in the set's four ways
-      cmp_hit[u] = 1'b0;
-      cmp_hit_way[u] = '0;
+      // Look for a hit in the set's four ways
+      bank_hit[b] = 1'b0;
+      hit_way = '0;
       for (int w = 0; w < WAYS; w++) begin
-        if (valid[b][s][w] && tags[b][s][w] == cmp_tag[u]) begin
-          cmp_hit[u] = 1'b1;
-          cmp_hit_way[u] = way_t'(w);
+        if (valid[b][s][w] && tags[b][s][w] == bank_tag[b]) begin
+          bank_hit[b] = 1'b1;
+          hit_way = way_t'(w);
         end
       end
 
       // Pick an empty way, else the least recently used way without pins
       found = 1'b0;
       oldest = '0;
-      cmp_victim_way[u] = '0;
+      bank_victim_way[b] = '0;
       for (int w = 0; w < WAYS; w++) begin
         if (valid[b][s][w] && !(held[b][s][w] && pinned(
                 last_use[b][s][w], release_serial, in_flight
             )) && (!found || rank[b][s][w] > oldest)) begin
           found = 1'b1;
           oldest = rank[b][s][w];
-          cmp_victim_way[u] = way_t'(w);
+          bank_victim_way[b] = way_t'(w);
         end
       end
       for (int w = WAYS - 1; w >= 0; w--) begin
         if (!valid[b][s][w]) begin
           found = 1'b1;
-          cmp_victim_way[u] = way_t'(w);
+          bank_victim_way[b] = way_t'(w);
         end
       end
-      cmp_victim[u] = found;
-      cmp_way[u] = cmp_hit[u] ? cmp_hit_way[u] : cmp_victim_way[u];
+      bank_victim[b] = found;
+      bank_way[b] = bank_hit[b] ? hit_way : bank_victim_way[b];
+    end
+  end
+
+  // Return the bank results to the lookups
+  always_comb begin
+    for (int u = 0; u < LOOKUPS; u++) begin
+      cmp_hit[u] = bank_hit[cmp_bank[u]];
+      cmp_victim[u] = bank_victim[cmp_bank[u]];
+      cmp_victim_way[u] = bank_victim_way[cmp_bank[u]];
+      cmp_way[u] = bank_way[cmp_bank[u]];
     end
   end
 
@@ -534,21 +568,21 @@ module ntv_refc_tags
         if (cmp_last) begin
           alloc_serial <= alloc_serial + 1'b1;
         end
-        for (int u = 0; u < LOOKUPS; u++) begin
-          if (cmp_used[u]) begin
-            last_use[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= alloc_serial;
-            held[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= 1'b1;
+        for (int b = 0; b < BANKS; b++) begin
+          if (bank_used[b]) begin
+            last_use[b][bank_set[b]][bank_way[b]] <= alloc_serial;
+            held[b][bank_set[b]][bank_way[b]] <= 1'b1;
             for (int w = 0; w < WAYS; w++) begin
-              if (way_t'(w) == cmp_way[u]) begin
-                rank[cmp_bank[u]][cmp_set[u]][w] <= '0;
-              end else if (rank[cmp_bank[u]][cmp_set[u]][w] < rank[cmp_bank[u]][cmp_set[u]][cmp_way[u]]) begin
-                rank[cmp_bank[u]][cmp_set[u]][w] <= rank[cmp_bank[u]][cmp_set[u]][w] + 1'b1;
+              if (way_t'(w) == bank_way[b]) begin
+                rank[b][bank_set[b]][w] <= '0;
+              end else if (rank[b][bank_set[b]][w] < rank[b][bank_set[b]][bank_way[b]]) begin
+                rank[b][bank_set[b]][w] <= rank[b][bank_set[b]][w] + 1'b1;
               end
             end
-            if (!cmp_hit[u]) begin
-              tags[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= cmp_tag[u];
-              valid[cmp_bank[u]][cmp_set[u]][cmp_way[u]] <= 1'b1;
-              line_ready[cmp_bank[u]][{cmp_set[u], cmp_way[u]}] <= 1'b0;
+            if (!bank_hit[b]) begin
+              tags[b][bank_set[b]][bank_way[b]] <= bank_tag[b];
+              valid[b][bank_set[b]][bank_way[b]] <= 1'b1;
+              line_ready[b][{bank_set[b], bank_way[b]}] <= 1'b0;
             end
           end
         end
