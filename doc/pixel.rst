@@ -182,7 +182,7 @@ logWD is ``luma_log2_denom`` or ``chroma_log2_denom``. An entry whose ``luma_fla
 
 The weights of a window are prepared from its first beat, away from the sample lanes. The first beat reads the table word of its slice slot, list and reference index, and three cycles later the window's shift, weights and offsets are in a four-entry ring that the weighting stage reads by window. The list 0 entry of each partition is kept from its list 0 window for the list 1 window that follows. An assertion checks that a block never reaches the weighting stage before its window's weights.
 
-The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits), addressed by slice slot, list and ``ref_idx >> 2``. It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word, and each entry holds the current POC minus the entry's POC, saturated to 16 bits, and the entry's long-term flag. The current POC is the field's own in a field picture and the smaller of the picture record's two POCs in a frame, and an entry's POC is chosen by its parity in the same way. A conforming stream keeps every POC difference within 16 bits (8.2.1).
+The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits, four 128 x 64 macros), addressed by slice slot, list and ``ref_idx >> 2``. It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word, and each entry holds the current POC minus the entry's POC, saturated to 16 bits, and the entry's long-term flag. The current POC is the field's own in a field picture and the smaller of the picture record's two POCs in a frame, and an entry's POC is chosen by its parity in the same way. A conforming stream keeps every POC difference within 16 bits (8.2.1).
 
 For a bi-predicted partition of an implicit slice, with d0 and d1 the stored differences of its two entries:
 
