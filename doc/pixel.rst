@@ -46,7 +46,9 @@ A macroblock goes through these phases. Loading runs from the pulse on, and ever
 #. Intra 4x4. Blocks are taken in decoding order, two cycles each: one to gather the edge from the reconstructed blocks, the left column, the top line and the top-right entry, and one to predict, add the residual and clip.
 #. Intra 8x8. Three cycles per block: gather, reference sample filtering (H.264, 8.3.2.2.1), and prediction with reconstruction.
 #. Rows. Intra 16x16 luma and all intra chroma are predicted a row per cycle from DC and plane parameters computed in one setup cycle.
-#. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the bottom row is written to the line buffer and the right column is kept for the next macroblock.
+#. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the last two rows and the right column are handed to the neighbor registers.
+
+The residual is saturated to 9 bits when it is loaded. The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
 
 Neighbors
 ~~~~~~~~~
@@ -94,8 +96,6 @@ Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of
 Rows leave for ``ntv_dbf`` in macroblock order. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock, and ``ntv_dbf`` places it. I_PCM samples are placed in the same rows as predicted samples, so an I_PCM field macroblock fills the lines of its parity.
 
 The neighbors are selected while the rows load, so MBAFF costs no cycles. The MBAFF cases of ``make test-intra`` (``intra_mbaff_*``) measure the same figures as frame pictures in the table under Measured cycles.
-
-The residual is saturated to 9 bits when it is loaded. The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
 
 ntv_dbf
 -------
