@@ -232,7 +232,7 @@ The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 b
 For a bi-predicted partition of an implicit slice, with d0 and d1 the stored differences of its two entries:
 
 #. tb = Clip3(-128, 127, d0) and td = Clip3(-128, 127, d0 - d1).
-#. tx comes from a 128-entry table of (16384 + |td| / 2) / |td|, which the package computes during elaboration, with the sign of td.
+#. tx comes from a 128-entry table of (16384 + Abs(td) / 2) / Abs(td), which the package computes during elaboration, with the sign of td.
 #. DistScaleFactor = Clip3(-1024, 1023, (tb * tx + 32) >> 6), the only multiply.
 #. w1 = DistScaleFactor >> 2 and w0 = 64 - w1, or 32 and 32 when td is 0, when either entry is long-term, or when w1 is below -64 or above 128.
 
