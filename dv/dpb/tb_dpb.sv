@@ -159,6 +159,21 @@ module tb_dpb;
   job_rec_t jobs[$];
   int slice_mbs[$];
 
+  // DECODE buffers in memory for the lookahead reads, at varying byte offsets
+  task automatic place_jobs();
+    foreach (jobs[i]) begin
+      addr_t base;
+      base = addr_t'(40'h30_0000_0000 + 40'(i) * 40'h10_0000 + 40'((i * 13) % 64));
+      jobs[i].desc.addr = base;
+      foreach (jobs[i].data[b]) begin
+        addr_t a;
+        a = base + addr_t'(b);
+        if (!mem.exists({a[39:5], 5'd0})) mem[{a[39:5], 5'd0}] = '0;
+        mem[{a[39:5], 5'd0}][8*a[4:0]+:8] = jobs[i].data[b];
+      end
+    end
+  endtask
+
   task automatic read_stimulus();
     int fd;
     fd = $fopen(stim_name, "r");
@@ -193,6 +208,7 @@ module tb_dpb;
       end
     end
     $fclose(fd);
+    place_jobs();
     fd = $fopen(mbs_name, "r");
     if (fd == 0) $fatal(1, "cannot open %s", mbs_name);
     while (!$feof(
@@ -317,6 +333,21 @@ module tb_dpb;
         done_slot.push_back(int'(cur_pic.slot));
         done_serial.push_back(int'(cur_pic.serial));
         done_delay.push_back($urandom_range(20, 400));
+      end
+    end
+  end
+
+  // Slice data must follow a slice record that has no data yet
+  int records_waiting;
+  always @(posedge clk) begin
+    if (rst_n && recw.valid && recw.ready && recw.first && recw.data[7:0] == 8'(REC_SLICE)) begin
+      records_waiting++;
+    end
+    if (rst_n && bits.valid && bits.ready && bits.first) begin
+      if (records_waiting == 0) begin
+        $fdisplay(log_fd, "ORPHAN data without a slice record");
+      end else begin
+        records_waiting--;
       end
     end
   end

@@ -10,6 +10,7 @@ import sys
 
 FIELD_RE = re.compile(r"\]\s+(\d+)\s+(\S+)\s+([01]+) = (-?\d+)\s*$")
 VCL_TYPES = (1, 5)
+MAX_MBS = 36864
 KEPT_TYPES = (1, 5, 7, 8)
 
 ZIGZAG_4X4 = [0, 1, 4, 8, 5, 2, 3, 6, 9, 12, 13, 10, 7, 11, 14, 15]
@@ -381,11 +382,165 @@ def load_stream(path):
     return [Nal(n, b) for n, b in zip(kept_nals, kept_blocks)]
 
 
-def expectations(nal_list, bad_ids=()):
+class BitReader:
+    """Exp-Golomb and fixed-length reads over the RBSP of a NAL unit after its header byte."""
+
+    def __init__(self, raw):
+        self.bits = bits_of(to_rbsp(raw[1:]))
+        self.pos = 0
+
+    def u(self, n):
+        if self.pos + n > len(self.bits):
+            raise EOFError
+        value = int(self.bits[self.pos:self.pos + n], 2) if n else 0
+        self.pos += n
+        return value
+
+    def ue(self):
+        lead = 0
+        while self.pos + lead < len(self.bits) and self.bits[self.pos + lead] == "0":
+            lead += 1
+        if lead >= 32:
+            raise EOFError
+        self.pos += lead
+        return self.u(lead + 1) - 1
+
+    def se(self):
+        v = self.ue()
+        return (v + 1) // 2 if v % 2 else -(v // 2)
+
+
+def sps_facts(raw):
+    """sps_id and the fields the lookahead needs: log2_max_frame_num, frame_mbs_only_flag and
+    mb_adaptive_frame_field_flag."""
+    r = BitReader(raw)
+    profile = r.u(8)
+    r.u(16)
+    sps_id = r.ue()
+    chroma = 1
+    if profile in (100, 110, 122, 244, 44, 83, 86, 118, 128, 138, 139, 134, 135):
+        chroma = r.ue()
+        if chroma == 3:
+            r.u(1)
+        r.ue()
+        r.ue()
+        r.u(1)
+        if r.u(1):
+            for i in range(12 if chroma == 3 else 8):
+                if r.u(1):
+                    last, nxt = 8, 8
+                    for _ in range(16 if i < 6 else 64):
+                        if nxt:
+                            nxt = (last + r.se() + 256) % 256
+                        last = nxt or last
+    log2_fn = r.ue() + 4
+    poc_type = r.ue()
+    if poc_type == 0:
+        r.ue()
+    elif poc_type == 1:
+        r.u(1)
+        r.se()
+        r.se()
+        for _ in range(r.ue()):
+            r.se()
+    r.ue()
+    r.u(1)
+    r.ue()
+    r.ue()
+    frame_mbs_only = r.u(1)
+    mbaff = 0 if frame_mbs_only else r.u(1)
+    return sps_id, {"log2_fn": log2_fn, "frame_mbs_only": frame_mbs_only, "mbaff": mbaff}
+
+
+def slice_header(raw, seq):
+    """The fields the lookahead compares, or None when they run past the end of the NAL unit."""
+    r = BitReader(raw)
+    try:
+        first_mb = r.ue()
+        r.ue()
+        pps_id = r.ue()
+        frame_num = r.u(seq["log2_fn"])
+        field_pic = r.u(1) if not seq["frame_mbs_only"] else 0
+        bottom = r.u(1) if field_pic else 0
+    except EOFError:
+        return None
+    return {"idr": (raw[0] & 31) == 5, "first_mb": first_mb, "pps_id": pps_id, "frame_num": frame_num,
+            "field_pic": field_pic, "bottom": bottom}
+
+
+def lookahead_ends(job_nals, sps_by_id, pps_sps):
+    """end_mb_valid and end_mb of every slice NAL unit of one DECODE job, in order, from the rule in
+    doc/design.rst (Errors and concealment) and doc/nal.rst (Slice end lookahead). sps_by_id and
+    pps_sps carry the parameter sets across jobs."""
+    slices = []
+    for raw in job_nals:
+        if not raw or raw[0] & 0x80:
+            continue
+        kind = raw[0] & 31
+        try:
+            if kind == 7:
+                sid, facts = sps_facts(raw)
+                sps_by_id[sid] = facts
+            elif kind == 8:
+                r = BitReader(raw)
+                pid = r.ue()
+                pps_sps[pid] = r.ue()
+        except EOFError:
+            pass
+        if kind in VCL_TYPES:
+            slices.append(raw)
+    ends = []
+    for k, raw in enumerate(slices):
+        cur = None
+        seq = None
+        try:
+            pid = BitReader(raw)
+            pid.ue()
+            pid.ue()
+            seq = sps_by_id.get(pps_sps.get(pid.ue()))
+        except EOFError:
+            pass
+        if seq is not None:
+            cur = slice_header(raw, seq)
+        nxt = slice_header(slices[k + 1], seq) if cur and k + 1 < len(slices) else None
+        if not nxt or not all(nxt[f] == cur[f] for f in ("idr", "pps_id", "frame_num", "field_pic", "bottom")) \
+                or not cur["first_mb"] < nxt["first_mb"] < MAX_MBS:
+            ends.append((0, 0))
+            continue
+        mbaff = seq["mbaff"] and not cur["field_pic"]
+        ends.append((1, nxt["first_mb"] * (2 if mbaff else 1)))
+    return ends
+
+
+def au_groups(raws):
+    """NAL units grouped into access units, each the content of one DECODE job."""
+    groups = []
+    current = []
+    has_vcl = False
+    for n in raws:
+        t = n[0] & 31
+        first_slice = t in VCL_TYPES and bits_of(n[1:2])[0] == "1"
+        if first_slice and has_vcl:
+            groups.append(current)
+            current = []
+            has_vcl = False
+        current.append(n)
+        has_vcl = has_vcl or t in VCL_TYPES
+    if current:
+        groups.append(current)
+    return groups
+
+
+def expectations(nal_list, bad_ids=(), groups=None):
     """Expected slice events in order; bad_ids marks slices that must come out bad."""
     sps_by_id, pps_by_id = {}, {}
     active = None
     out = []
+    # Slice ends within each DECODE job
+    ends = []
+    facts, pps_sps = {}, {}
+    for group in (groups if groups is not None else au_groups([n.raw for n in nal_list])):
+        ends += lookahead_ends(group, facts, pps_sps)
     for k, nal in enumerate(nal_list):
         if nal.type == 7:
             sid = nal.get("seq_parameter_set_id")
@@ -395,12 +550,14 @@ def expectations(nal_list, bad_ids=()):
         elif nal.type == 8:
             pps_by_id[nal.get("pic_parameter_set_id")] = nal
         elif nal.type in VCL_TYPES:
+            end = ends.pop(0) if ends else (0, 0)
             if k in bad_ids:
                 out.append(({"bad": 1}, {}, None, None))
                 continue
             pps = pps_by_id[nal.get("pic_parameter_set_id")]
             sps = sps_by_id[pps.get("seq_parameter_set_id")]
             exp, words = slice_expect(nal, sps, pps)
+            exp["end_valid"], exp["end_mb"] = end
             rbsp = to_rbsp(nal.raw)
             bits = bits_of(rbsp)
             stop = bits.rstrip("0")
@@ -438,8 +595,10 @@ def parse_log(path):
             continue
         if parts[0] == "SLICE":
             kv = dict(p.split("=", 1) for p in parts[1:])
-            current = {"fields": kv, "words": {}, "data": None, "phase": None}
+            current = {"fields": kv, "words": {}, "data": None, "phase": None, "rejected": False}
             per_ctx.setdefault(int(kv["ctx"]), []).append(current)
+        elif parts[0] == "REJECT" and current is not None:
+            current["rejected"] = True
         elif parts[0] == "WORD" and current is not None:
             current["words"][int(parts[1])] = parts[2]
         elif parts[0] == "PHASE" and current is not None:
@@ -463,9 +622,9 @@ def compare(expected, got, label):
         for key, value in exp.items():
             if str(value) != f.get(key):
                 errors.append(f"{label} slice {n}: {key}={f.get(key)} expected {value}")
-        if exp.get("bad"):
+        if exp.get("bad") or g["rejected"]:
             if g["data"] is not None or g["words"]:
-                errors.append(f"{label} slice {n}: bad slice carried words or data")
+                errors.append(f"{label} slice {n}: bad or rejected slice carried words or data")
             continue
         for idx, text in words.items():
             if g["words"].get(idx) != text:

@@ -129,6 +129,21 @@ module tb_nal;
 
   job_rec_t jobs[$];
 
+  // DECODE buffers in memory for the lookahead reads, at varying byte offsets
+  task automatic place_jobs();
+    foreach (jobs[i]) begin
+      addr_t base;
+      base = addr_t'(40'h30_0000_0000 + 40'(i) * 40'h10_0000 + 40'((i * 13) % 64));
+      jobs[i].desc.addr = base;
+      foreach (jobs[i].data[b]) begin
+        addr_t a;
+        a = base + addr_t'(b);
+        if (!mem.exists({a[39:5], 5'd0})) mem[{a[39:5], 5'd0}] = '0;
+        mem[{a[39:5], 5'd0}][8*a[4:0]+:8] = jobs[i].data[b];
+      end
+    end
+  endtask
+
   task automatic read_stimulus();
     int fd;
     string kind;
@@ -170,6 +185,7 @@ module tb_nal;
       end
     end
     $fclose(fd);
+    place_jobs();
   endtask
 
   // Drive the stream on the falling edge; a beat is taken at a rising edge with ready high
@@ -215,6 +231,34 @@ module tb_nal;
   assign bits.ready = rst_n && bits_lucky;
   assign evt.poc_offset_req = 1'b0;
   assign evt.poc_offset_index = '0;
+
+  // Verdicts on good slices after a random delay; every reject_every-th good slice is rejected
+  int   reject_every;
+  int   good_slices;
+  int   verdict_delay;
+  logic verdict_due;
+  logic verdict_reject;
+  always @(posedge clk) begin
+    evt.verdict_valid  <= 1'b0;
+    evt.verdict_accept <= 1'b0;
+    if (!rst_n) begin
+      verdict_due <= 1'b0;
+    end else if (evt.valid && evt.ready && evt.kind == FE_EVT_SLICE && !evt.bad) begin
+      good_slices++;
+      verdict_due <= 1'b1;
+      verdict_reject <= (reject_every > 0) && (good_slices % reject_every == 0);
+      verdict_delay = $urandom_range(0, 6);
+    end else if (verdict_due) begin
+      if (verdict_delay > 0) begin
+        verdict_delay--;
+      end else begin
+        evt.verdict_valid <= 1'b1;
+        evt.verdict_accept <= !verdict_reject;
+        verdict_due <= 1'b0;
+        if (verdict_reject) $fdisplay(log_fd, "REJECT");
+      end
+    end
+  end
 
   int events;
   int slice_events;
@@ -279,7 +323,7 @@ module tb_nal;
           slice_events++;
           $fdisplay(
               log_fd,
-              "SLICE ctx=%0d bad=%0d usable=%0d first_mb=%0d slice_type=%0d pps_id=%0d sps_id=%0d nal_ref_idc=%0d nal_unit_type=%0d frame_num=%0d field_pic=%0d bottom_field=%0d idr_pic_id=%0d poc_lsb=%0d delta_poc_bottom=%0d delta_poc0=%0d delta_poc1=%0d num_ref_l0=%0d num_ref_l1=%0d mods_l0=%s mods_l1=%s no_output=%0d long_term_ref=%0d mmcos=%s direct_spatial=%0d cabac=%0d cabac_init_idc=%0d slice_qp=%0d disable_deblocking=%0d alpha=%0d beta=%0d luma_denom=%0d chroma_denom=%0d cqp=%0d cqp2=%0d t8x8=%0d cip=%0d wp=%0d bipred=%0d width=%0d height=%0d poc_type=%0d log2_fn=%0d log2_poc=%0d max_refs=%0d fmo=%0d d8x8=%0d profile=%0d level=%0d dpb_frames=%0d reorder=%0d crop=%0d:%0d:%0d:%0d chroma=%0d slot_bytes=%0d gaps=%0d",
+              "SLICE ctx=%0d bad=%0d usable=%0d first_mb=%0d slice_type=%0d pps_id=%0d sps_id=%0d nal_ref_idc=%0d nal_unit_type=%0d frame_num=%0d field_pic=%0d bottom_field=%0d idr_pic_id=%0d poc_lsb=%0d delta_poc_bottom=%0d delta_poc0=%0d delta_poc1=%0d num_ref_l0=%0d num_ref_l1=%0d mods_l0=%s mods_l1=%s no_output=%0d long_term_ref=%0d mmcos=%s direct_spatial=%0d cabac=%0d cabac_init_idc=%0d slice_qp=%0d disable_deblocking=%0d alpha=%0d beta=%0d luma_denom=%0d chroma_denom=%0d cqp=%0d cqp2=%0d t8x8=%0d cip=%0d wp=%0d bipred=%0d width=%0d height=%0d poc_type=%0d log2_fn=%0d log2_poc=%0d max_refs=%0d fmo=%0d d8x8=%0d profile=%0d level=%0d dpb_frames=%0d reorder=%0d crop=%0d:%0d:%0d:%0d chroma=%0d slot_bytes=%0d gaps=%0d end_valid=%0d end_mb=%0d",
               evt.job.ctx, evt.bad, c.seq.usable, r.first_mb, c.slice_type, c.pps_id, c.sps_id,
               c.nal_ref_idc, c.nal_unit_type, c.frame_num, c.field_pic, c.bottom_field,
               c.idr_pic_id, c.poc_lsb, int'(c.delta_poc_bottom), int'(c.delta_poc0),
@@ -295,7 +339,8 @@ module tb_nal;
               c.seq.max_num_ref_frames, c.seq.frame_mbs_only, c.seq.direct_8x8_inference,
               c.seq.profile_idc, c.seq.level_idc, c.seq.dpb_frames, c.seq.num_reorder_frames,
               c.seq.crop_left, c.seq.crop_right, c.seq.crop_top, c.seq.crop_bottom,
-              c.seq.chroma_format, c.seq.slot_bytes_needed, c.seq.gaps_allowed);
+              c.seq.chroma_format, c.seq.slot_bytes_needed, c.seq.gaps_allowed, r.end_mb_valid,
+              r.end_mb);
           if (evt.slice_rec.kind != REC_SLICE && !evt.bad) $error("slice record kind");
         end
       endcase
@@ -343,6 +388,7 @@ module tb_nal;
     void'($urandom(seed));
     log_fd = $fopen(log_name, "w");
     if (!$value$plusargs("reset_at=%d", reset_at)) reset_at = 0;
+    if (!$value$plusargs("reject_every=%d", reject_every)) reject_every = 0;
     read_stimulus();
     expected_ends = (restart_index >= 0) ? jobs.size() - restart_index : jobs.size();
     stream.valid = 1'b0;

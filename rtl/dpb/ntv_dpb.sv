@@ -54,7 +54,7 @@ module ntv_dpb
     M_END_REC,
     M_DESC0,
     M_DESC1,
-    M_DRAIN_WORDS,
+    M_REJECT,
     M_JOB_END
   } state_e;
 
@@ -122,6 +122,7 @@ module ntv_dpb
   logic [15:0] pic_slices;
   logic [15:0] pic_bad;
   logic [15:0] slice_num;
+  mb_addr_t last_first_mb;
   logic [PEND_W-1:0] results_due;
   logic [5:0] mmco_index;
   logic mark_current_long;
@@ -319,7 +320,6 @@ module ntv_dpb
       M_WORDS_SCALING, M_WORDS_WEIGHT: rec_select = REC_SEL_PASS;
       M_WORDS_LIST: rec_select = REC_SEL_LIST;
       M_END_REC: rec_select = REC_SEL_END;
-      M_DRAIN_WORDS: rec_select = REC_SEL_DRAIN;
       default: rec_select = REC_SEL_NONE;
     endcase
   end
@@ -458,6 +458,15 @@ module ntv_dpb
   assign out_entry = bump_current ? pic_entry : bump_entry;
   assign out_push = (bump_now || bump_current || ((state == M_FLUSH) && bump_found)) && out_in_ready;
 
+  // Verdict on every good slice event; it never waits for data of that slice
+  logic overlap;
+  logic fence_own;
+  assign overlap = 17'(srec.first_mb) < expected_mb;
+  assign fence_own = ctxrst.req && (ctxrst.ctx == ctx);
+  assign evt.verdict_valid = (state == M_REJECT) ||
+      ((state == M_WAIT_RES) && (results_due == '0) && !overlap && !fence_own);
+  assign evt.verdict_accept = (state == M_WAIT_RES);
+
   // Slice results come back in slice order
   assign slice_res.ready = rst_n;
 
@@ -528,6 +537,7 @@ module ntv_dpb
       job <= '0;
       word_count <= '0;
       mmco_index <= '0;
+      last_first_mb <= '0;
     end else begin
       case (state)
         M_IDLE: begin
@@ -654,23 +664,25 @@ module ntv_dpb
               pic_bad <= pic_bad + 16'd1;
               pic_slices <= pic_slices + 16'd1;
             end
-            after_accept <= sbad ? M_IDLE : M_DRAIN_WORDS;
+            after_accept <= sbad ? M_IDLE : M_REJECT;
             state <= M_ACCEPT;
-            word_count <= '0;
           end else begin
             state <= M_PIC_CHECK;
           end
         end
-        M_DRAIN_WORDS: begin
-          if (evt.word_valid) begin
-            word_count <= word_count + 6'd1;
-            if (word_count == 6'd22) begin
-              state <= M_IDLE;
-            end
-          end
+        M_REJECT: begin
+          state <= M_IDLE;
         end
         M_PIC_CHECK: begin
-          if (pic_open && new_picture) begin
+          if (pic_open && !new_picture && (srec.first_mb <= last_first_mb)) begin
+            // A first macroblock that repeats or goes back is dropped without waiting for results
+            job_bad[job.job] <= job_bad[job.job] + 32'd1;
+            job_concealed[job.job] <= 1'b1;
+            pic_bad <= pic_bad + 16'd1;
+            pic_slices <= pic_slices + 16'd1;
+            after_accept <= M_REJECT;
+            state <= M_ACCEPT;
+          end else if (pic_open && new_picture) begin
             after_end <= M_PIC_CHECK;
             state <= M_END_WAIT;
           end else if (!pic_open) begin
@@ -833,14 +845,15 @@ module ntv_dpb
         // Earlier slices report before the gap in front of this one is known
         M_WAIT_RES: begin
           if (results_due == '0) begin
-            if (17'(srec.first_mb) < expected_mb) begin
+            if (overlap) begin
               // Overlapping slices are dropped as bad
               job_bad[job.job] <= job_bad[job.job] + 32'd1;
+              job_concealed[job.job] <= 1'b1;
               pic_bad <= pic_bad + 16'd1;
               pic_slices <= pic_slices + 16'd1;
-              word_count <= '0;
-              state <= M_DRAIN_WORDS;
+              state <= M_REJECT;
             end else begin
+              last_first_mb <= srec.first_mb;
               state <= M_CONCEAL;
             end
           end
@@ -1041,13 +1054,11 @@ module ntv_dpb
 
       // Context reset: waits on the reset context's back end or slice results are given up,
       // because the fence drops that work
-      if (ctxrst.req && (ctxrst.ctx == ctx) &&
-          ((state == M_WAIT_RES) || (state == M_END_WAIT) || (state == M_ALLOC))) begin
+      if (fence_own && ((state == M_WAIT_RES) || (state == M_END_WAIT) || (state == M_ALLOC))) begin
         pic_open <= 1'b0;
         results_due <= '0;
-        // The slice already taken still sends its record words
-        word_count <= '0;
-        state <= (state == M_WAIT_RES) ? M_DRAIN_WORDS : M_IDLE;
+        // The slice already taken is rejected, so ntv_nal skips its words and data
+        state <= (state == M_WAIT_RES) ? M_REJECT : M_IDLE;
       end
       if (ctxrst.req && (state == M_IDLE)) begin
         cstate[ctxrst.ctx] <= '0;

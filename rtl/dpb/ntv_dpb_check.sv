@@ -4,7 +4,12 @@ module ntv_dpb_check
 (
     input logic clk,
     input logic rst_n,
+    input logic evt_valid,
     input logic evt_ready,
+    input fe_evt_e evt_kind,
+    input logic evt_bad,
+    input logic verdict_valid,
+    input logic word_ready,
     input logic recw_valid,
     input logic recw_ready,
     input beat_t recw_data,
@@ -32,6 +37,24 @@ module ntv_dpb_check
   // Nothing is accepted in reset
   a_evt_reset :
   assert property (@(posedge clk) !rst_n |-> !evt_ready);
+
+  // Every good slice event gets exactly one verdict before the next event or record word
+  logic verdict_due;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      verdict_due <= 1'b0;
+    end else if (evt_valid && evt_ready && (evt_kind == FE_EVT_SLICE) && !evt_bad) begin
+      verdict_due <= 1'b1;
+    end else if (verdict_valid) begin
+      verdict_due <= 1'b0;
+    end
+  end
+
+  a_verdict_once :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_valid |-> verdict_due);
+
+  a_verdict_first :
+  assert property (@(posedge clk) disable iff (!rst_n) verdict_due |-> !evt_ready && !word_ready);
 
   // Records, PIC entries, job results and descriptor writes hold until taken
   a_recw_hold :
@@ -84,7 +107,12 @@ endmodule
 bind ntv_dpb ntv_dpb_check u_dpb_check (
     .clk(clk),
     .rst_n(rst_n),
+    .evt_valid(evt.valid),
     .evt_ready(evt.ready),
+    .evt_kind(evt.kind),
+    .evt_bad(evt.bad),
+    .verdict_valid(evt.verdict_valid),
+    .word_ready(evt.word_ready),
     .recw_valid(recw.valid),
     .recw_ready(recw.ready),
     .recw_data(recw.data),

@@ -53,8 +53,7 @@ package ntv_dpb_pkg;
     REC_SEL_WORD0,
     REC_SEL_PASS,
     REC_SEL_LIST,
-    REC_SEL_END,
-    REC_SEL_DRAIN
+    REC_SEL_END
   } rec_sel_e;
 
   // Sort key of a list candidate: class then value, smallest first

@@ -126,9 +126,6 @@ module ntv_dpb_rec
         recw.first = 1'b1;
         recw.last  = 1'b1;
       end
-      REC_SEL_DRAIN: begin
-        word_ready = 1'b1;
-      end
       default: begin
       end
     endcase

@@ -11,6 +11,10 @@ interface ntv_fe_evt_if;
   slice_rec_t slice_rec;  // fields ntv_dpb does not fill
   logic bad;  // job or slice ended by an error in ntv_nal
 
+  // Verdict on a good SLICE event, one cycle: accept sends its words and data, reject skips them
+  logic verdict_valid;
+  logic verdict_accept;
+
   // Slice record words 1 to 7 (scaling) and 40 to 55 (weights), only after a good SLICE event
   logic word_valid;
   logic word_ready;
@@ -30,6 +34,8 @@ interface ntv_fe_evt_if;
       output slice_rec,
       output bad,
       input ready,
+      input verdict_valid,
+      input verdict_accept,
       output word_valid,
       output word_index,
       output word_data,
@@ -47,6 +53,8 @@ interface ntv_fe_evt_if;
       input slice_rec,
       input bad,
       output ready,
+      output verdict_valid,
+      output verdict_accept,
       input word_valid,
       input word_index,
       input word_data,

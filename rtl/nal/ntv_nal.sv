@@ -214,6 +214,8 @@ module ntv_nal
       .evt_slice(slice_evt),
       .evt_rec(slice_rec),
       .evt_bad(slice_bad),
+      .verdict_valid(evt.verdict_valid),
+      .verdict_accept(evt.verdict_accept),
       .word_valid(slice_word_valid),
       .word_ready(slice_word_ready),
       .word_index(slice_word_index),
@@ -225,10 +227,12 @@ module ntv_nal
   // Parameter set store
   logic clear_req;
 
+  ntv_mem_rd_if store_rd ();
+
   ntv_nal_store u_store (
       .clk(clk),
       .rst_n(rst_n),
-      .ps_rd(ps_rd),
+      .ps_rd(store_rd.client),
       .ps_wr(ps_wr),
       .ctxtab(ctxtab),
       .build_start(build_start),
@@ -267,6 +271,123 @@ module ntv_nal
       .poc_offset_index(evt.poc_offset_index),
       .poc_offset(evt.poc_offset)
   );
+
+  // Slice header lookahead over the DECODE buffer
+  logic  ahead_start;
+  logic  ahead_flush;
+  logic  ahead_busy;
+  ctx_t  ahead_busy_ctx;
+  logic  ahead_rd_valid;
+  logic  ahead_rd_ready;
+  addr_t ahead_rd_addr;
+  ctx_t  ahead_rd_ctx;
+  job_t  ahead_rd_job;
+  logic  ahead_rsp_valid;
+  logic  head_valid;
+  logic  head_ready;
+  head_t head;
+
+  ntv_nal_ahead u_ahead (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(ahead_start),
+      .start_addr(job_item.job.addr),
+      .start_length(job_item.job.length),
+      .start_ctx(job_item.job.ctx),
+      .start_job(job_item.job.job),
+      .flush(ahead_flush),
+      .busy(ahead_busy),
+      .busy_ctx(ahead_busy_ctx),
+      .rd_req_valid(ahead_rd_valid),
+      .rd_req_ready(ahead_rd_ready),
+      .rd_req_addr(ahead_rd_addr),
+      .rd_req_ctx(ahead_rd_ctx),
+      .rd_req_job(ahead_rd_job),
+      .rd_rsp_valid(ahead_rsp_valid),
+      .rd_rsp_data(ps_rd.rsp_data),
+      .head_valid(head_valid),
+      .head_ready(head_ready),
+      .head(head)
+  );
+
+  logic peek_valid;
+  logic peek_end_valid;
+  mb_addr_t peek_end_mb;
+  logic slice_taken;
+
+  ntv_nal_peek u_peek (
+      .clk(clk),
+      .rst_n(rst_n),
+      .flush(ahead_flush),
+      .head_valid(head_valid),
+      .head_ready(head_ready),
+      .head(head),
+      .slice_begin(slice_start),
+      .fields_ready(slice_evt_valid),
+      .cur_idr(slice_evt.idr),
+      .cur_pps_id(slice_evt.pps_id),
+      .cur_frame_num(slice_evt.frame_num),
+      .cur_field_pic(slice_evt.field_pic),
+      .cur_bottom(slice_evt.bottom_field),
+      .cur_first_mb(slice_rec.first_mb),
+      .log2_max_frame_num(slice_evt.seq.log2_max_frame_num),
+      .frame_mbs_only(slice_evt.seq.frame_mbs_only),
+      .mbaff(slice_evt.seq.mbaff),
+      .result_valid(peek_valid),
+      .end_mb_valid(peek_end_valid),
+      .end_mb(peek_end_mb),
+      .result_taken(slice_taken)
+  );
+
+  // Parameter set reads have priority; a request that waits keeps its client
+  localparam int unsigned ORDER_DEPTH = 32;
+  logic order_in_ready;
+  logic order_out_valid;
+  logic order_to_ahead;
+  logic [$clog2(ORDER_DEPTH+1)-1:0] order_count;
+  logic hold_valid;
+  logic hold_ahead;
+  logic pick_ahead;
+
+  assign pick_ahead = hold_valid ? hold_ahead : !store_rd.req_valid;
+  assign ps_rd.req_valid = order_in_ready && (pick_ahead ? ahead_rd_valid : store_rd.req_valid);
+  assign ps_rd.req_addr = pick_ahead ? ahead_rd_addr : store_rd.req_addr;
+  assign ps_rd.req_ctx = pick_ahead ? ahead_rd_ctx : store_rd.req_ctx;
+  assign ps_rd.req_job = pick_ahead ? ahead_rd_job : store_rd.req_job;
+  assign ahead_rd_ready = order_in_ready && pick_ahead && ps_rd.req_ready;
+  assign store_rd.req_ready = order_in_ready && !pick_ahead && ps_rd.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_valid <= 1'b0;
+      hold_ahead <= 1'b0;
+    end else begin
+      hold_valid <= ps_rd.req_valid && !ps_rd.req_ready;
+      hold_ahead <= pick_ahead;
+    end
+  end
+
+  // Response beats go back in request order
+  ntv_fifo #(
+      .WIDTH(1),
+      .DEPTH(ORDER_DEPTH)
+  ) u_order (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(ps_rd.req_valid && ps_rd.req_ready),
+      .in_ready(order_in_ready),
+      .in_data(pick_ahead),
+      .out_valid(order_out_valid),
+      .out_ready(ps_rd.rsp_valid && ps_rd.rsp_last),
+      .out_data(order_to_ahead),
+      .count(order_count)
+  );
+
+  assign ahead_rsp_valid = ps_rd.rsp_valid && order_to_ahead;
+  assign store_rd.rsp_valid = ps_rd.rsp_valid && !order_to_ahead;
+  assign store_rd.rsp_data = ps_rd.rsp_data;
+  assign store_rd.rsp_last = ps_rd.rsp_last;
+  assign store_rd.rsp_err = ps_rd.rsp_err;
 
   // Field reads go to whichever parser owns the NAL
   always_comb begin
@@ -309,6 +430,8 @@ module ntv_nal
     evt.job = cur_job;
     evt.slice = slice_evt;
     evt.slice_rec = slice_rec;
+    evt.slice_rec.end_mb_valid = peek_end_valid;
+    evt.slice_rec.end_mb = peek_end_mb;
     evt.bad = slice_bad;
     if (job_evt) begin
       evt.valid = !job_evt_drop;
@@ -316,12 +439,14 @@ module ntv_nal
       evt.job   = (job_item.kind == ITEM_JOB) ? job_item.job : cur_job;
       evt.bad   = 1'b0;
     end else begin
-      evt.valid = slice_evt_valid;
+      // A slice event waits until the next slice header is known
+      evt.valid = slice_evt_valid && peek_valid;
     end
   end
 
   // The end of a job dropped by a context reset is not reported
-  assign slice_evt_ready = evt.ready;
+  assign slice_evt_ready = evt.ready && peek_valid;
+  assign slice_taken = slice_evt_valid && slice_evt_ready;
   assign job_ready = job_evt && (evt.ready || job_evt_drop);
   assign evt.word_valid = slice_word_valid;
   assign evt.word_index = slice_word_index;
@@ -330,7 +455,8 @@ module ntv_nal
 
   // Job items carry no data bytes
   logic unused;
-  assign unused = ^{job_item.count, job_item.bytes, job_item.nal_end, job_item.nal_seq};
+  assign unused = ^{job_item.count, job_item.bytes, job_item.nal_end, job_item.nal_seq, order_out_valid,
+                    order_count, ps_rd.rsp_last, ps_rd.rsp_err};
 
   // Slice data to the macroblock decoder
   assign bits.valid = data_bits.valid;
@@ -349,11 +475,17 @@ module ntv_nal
        ((job_item.job.kind == JOB_OPEN) || (job_item.job.kind == JOB_CLOSE)) && evt.ready);
   assign clear_ctx = ctxrst.req ? ctxrst.ctx : job_item.job.ctx;
 
+  // The lookahead restarts with every job and stops at a fence of its context
+  assign ahead_flush = job_ready || fence_here;
+  assign ahead_start = job_ready && (job_item.kind == ITEM_JOB) && (job_item.job.kind == JOB_DECODE) &&
+      (job_item.job.length != '0);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctxrst.nal_done <= 1'b0;
     end else begin
-      ctxrst.nal_done <= ctxrst.req && (!fence_here || dropping);
+      ctxrst.nal_done <= ctxrst.req && (!fence_here || dropping) &&
+          !(ahead_busy && (ahead_busy_ctx == ctxrst.ctx));
     end
   end
 

@@ -40,6 +40,8 @@ module ntv_nal_slice
     output slice_ctl_t evt_slice,
     output slice_rec_t evt_rec,
     output logic evt_bad,
+    input logic verdict_valid,
+    input logic verdict_accept,
     output logic word_valid,
     input logic word_ready,
     output logic [5:0] word_index,
@@ -96,6 +98,7 @@ module ntv_nal_slice
     H_ALIGN,
     H_CHECK,
     H_EVENT,
+    H_VERDICT,
     H_WORDS,
     H_DATA,
     H_DONE
@@ -300,7 +303,13 @@ module ntv_nal_slice
         H_EVENT: begin
           if (evt_ready) begin
             word_number <= 6'd1;
-            state <= bad ? H_DONE : H_WORDS;
+            state <= bad ? H_DONE : H_VERDICT;
+          end
+        end
+        H_VERDICT: begin
+          // A rejected slice sends neither words nor data, so the rest of its NAL is skipped
+          if (verdict_valid) begin
+            state <= verdict_accept ? H_WORDS : H_DONE;
           end
         end
         H_WORDS: begin
