@@ -130,6 +130,7 @@ module ntv_host_disp
     job_desc.job = next_job;
     job_desc.tag = held.tag;
     job_desc.length = (held.opcode == OP_DECODE) ? held.len0 : '0;
+    job_desc.addr = (held.opcode == OP_DECODE) ? held.addr0[AXI_ADDR_W-1:0] : '0;
     job_desc.slots = (held.opcode == OP_OPEN) ? held.len0[SLOT_W:0] : '0;
     job_desc.slot_bytes = (held.opcode == OP_OPEN) ? held.len1 : '0;
   end

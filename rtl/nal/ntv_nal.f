@@ -4,4 +4,6 @@ rtl/nal/ntv_nal_bitrd.sv
 rtl/nal/ntv_nal_ps.sv
 rtl/nal/ntv_nal_slice.sv
 rtl/nal/ntv_nal_store.sv
+rtl/nal/ntv_nal_ahead.sv
+rtl/nal/ntv_nal_peek.sv
 rtl/nal/ntv_nal.sv

@@ -26,6 +26,16 @@ package ntv_nal_pkg;
     job_desc_t job;
   } rbsp_item_t;
 
+  // Slice NAL headers found by the lookahead: the NAL header byte and the raw bytes after it
+  localparam int unsigned HEAD_BYTES = 24;
+  localparam int unsigned HEAD_COUNT_W = 5;
+
+  typedef struct packed {
+    logic job_end;  // no further slice NAL unit in the DECODE buffer
+    logic [HEAD_COUNT_W-1:0] count;  // bytes captured before the end of the buffer
+    logic [HEAD_BYTES-1:0][7:0] bytes;  // byte 0 is the NAL header
+  } head_t;
+
   // Field reads from the parsers
   typedef enum logic [2:0] {
     RD_NONE = 3'd0,

@@ -195,6 +195,7 @@ package ntv_pkg;
     job_t job;
     tag_t tag;
     logic [31:0] length;  // DECODE byte length
+    addr_t addr;  // DECODE bitstream address
     logic [SLOT_W:0] slots;  // OPEN
     logic [31:0] slot_bytes;  // OPEN
   } job_desc_t;
