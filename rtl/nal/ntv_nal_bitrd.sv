@@ -40,6 +40,7 @@ module ntv_nal_bitrd
   localparam int unsigned WIN_W = 128;
   localparam int unsigned AVAIL_W = 8;
   localparam int unsigned ITEM_W = ITEM_BYTES * 8;
+  localparam int unsigned HELD_W = 36;
 
   logic [WIN_W-1:0] win;
   logic [AVAIL_W-1:0] avail;
@@ -50,8 +51,15 @@ module ntv_nal_bitrd
   logic [2:0] phase;
   logic first_word;
 
+  // Zero bits of the slice data behind the window, not yet known to be data
+  logic [HELD_W-1:0] held_zeros;
+
   // Item handling
   logic absorb;
+  logic park;
+  logic data_item;
+  logic zero_item;
+  logic ones_after;
   logic [ITEM_W-1:0] item_bits;
 
   always_comb begin
@@ -60,11 +68,19 @@ module ntv_nal_bitrd
     end
   end
 
+  // Zero items of the slice data are counted instead of stored once zeros are held or the window
+  // is full, so cabac_zero_word padding of any length never reaches the macroblock decoder
+  assign data_item = item_valid && (item.kind == ITEM_DATA);
+  assign zero_item = data_item && (item_bits == '0);
+  assign park = data_mode && nal_active && !tail && !nal_next && zero_item &&
+      ((held_zeros != '0) || (avail > AVAIL_W'(WIN_W - ITEM_W)));
+  assign ones_after = data_mode && data_item && !zero_item;
+
   assign job_valid = item_valid && (item.kind != ITEM_DATA) && !started && !dropping;
   assign job_item = item;
-  assign absorb = item_valid && (item.kind == ITEM_DATA) && !tail &&
-      (avail <= AVAIL_W'(WIN_W - ITEM_W)) && !nal_next;
-  assign item_ready = (job_valid && job_ready) || absorb ||
+  assign absorb = data_item && !tail && (avail <= AVAIL_W'(WIN_W - ITEM_W)) && !nal_next && !park &&
+      (held_zeros == '0);
+  assign item_ready = (job_valid && job_ready) || absorb || park ||
       (dropping && item_valid && (item.kind == ITEM_DATA));
   assign nal_active = started && !dropping;
   assign skip_req = nal_next && !tail;
@@ -173,9 +189,8 @@ module ntv_nal_bitrd
           word_count = (avail == '0) ? 6'd1 : 6'(avail);
         end
       end else begin
-        // A set bit past the one after the word shows that the stop bit is not next to it.
-        // A run of zero bits longer than the window goes out as data.
-        bits.valid = (win[WIN_W-34:0] != '0) || (avail >= AVAIL_W'(96));
+        // A set bit after the word, in the window or in the next item, shows it is all data
+        bits.valid = (win[WIN_W-34:0] != '0) || (ones_after && (avail >= AVAIL_W'(32)));
       end
     end
   end
@@ -190,6 +205,7 @@ module ntv_nal_bitrd
   // Bits taken this cycle
   logic [6:0] take;
   logic [AVAIL_W-1:0] left;
+  logic [AVAIL_W-1:0] release_bits;
 
   always_comb begin
     take = '0;
@@ -199,6 +215,16 @@ module ntv_nal_bitrd
       take = (AVAIL_W'(word_count) > avail) ? 7'(avail) : 7'(word_count);
     end
     left = avail - AVAIL_W'(take);
+
+    // Held zeros are data once a set bit follows; bits past avail are zero, so they only extend it
+    release_bits = '0;
+    if (ones_after && (held_zeros != '0)) begin
+      if (HELD_W'(AVAIL_W'(WIN_W) - left) < held_zeros) begin
+        release_bits = AVAIL_W'(WIN_W) - left;
+      end else begin
+        release_bits = AVAIL_W'(held_zeros);
+      end
+    end
   end
 
   // Window update
@@ -212,8 +238,10 @@ module ntv_nal_bitrd
       seq <= '0;
       phase <= '0;
       first_word <= 1'b1;
+      held_zeros <= '0;
     end else begin
       if (nal_next) begin
+        held_zeros <= '0;
         win <= '0;
         avail <= '0;
         tail <= 1'b0;
@@ -237,7 +265,14 @@ module ntv_nal_bitrd
           tail <= item.nal_end;
         end else begin
           win   <= win << take;
-          avail <= left;
+          avail <= left + release_bits;
+        end
+        if (park) begin
+          // Zeros up to the end of the NAL unit are padding and are dropped
+          held_zeros <= item.nal_end ? '0 : held_zeros + HELD_W'({item.count, 3'b000});
+          tail <= item.nal_end;
+        end else begin
+          held_zeros <= held_zeros - HELD_W'(release_bits);
         end
         phase <= phase + 3'(take);
         if (bits.valid && bits.ready) begin
