@@ -64,10 +64,41 @@ the picture, writes a conceal-run record for any macroblocks between the end of
 the last reported slice and its own first macroblock, builds its lists and
 writes its slice record: word 0 with ``slice_num``, words 1 to 7 passed from
 ``ntv_nal``, list words 8 to 39 and weight words 40 to 55 passed from
-``ntv_nal``. A slice whose first macroblock lies before the end of the
-previous one is dropped as bad. Slice events are accepted only once their
-picture is started, so the POC type 1 table in ``ntv_nal`` still belongs to
-their SPS.
+``ntv_nal``. Slice events are accepted only once their picture is started, so
+the POC type 1 table in ``ntv_nal`` still belongs to their SPS.
+
+Slice verdicts
+--------------
+
+Every good SLICE event gets exactly one verdict on ``ntv_fe_evt_if``, and
+``ntv_nal`` sends the slice record words and the slice data only after an
+accept. A reject makes ``ntv_nal`` skip both, so a slice that is dropped here
+never reaches ``ntv_mbsyn`` as data. A slice is rejected, and counted bad in
+its job and picture, when:
+
+* its SPS needs more than ``slots - 2`` reference frames or more bytes per slot
+  than OPEN gave (the job also ends UNSUPPORTED),
+* it belongs to the open picture and its first_mb_in_slice repeats or goes back
+  from the last accepted slice of that picture (decided when the event is
+  taken),
+* its first macroblock lies before the end of the slices ``ntv_mbsyn`` has
+  reported for the picture,
+* its context is reset while it waits for the results of earlier slices.
+
+An accept is given when the results of every earlier slice of the picture are
+in. A first_mb_in_slice of 0 always starts a new picture, because there is no
+ASO.
+
+The verdict cannot wait on the data of its own slice, so it cannot form a
+cycle with ``ntv_mbsyn``. It depends on the event itself, the DPB table, a free
+slot when the slice starts a picture, and the results of earlier slices. A free
+slot depends only on pictures that are already complete in the ring and on PIC
+entry writes. ``ntv_nal`` has sent the last data word of every earlier slice
+before it parses the next header, so ``ntv_mbsyn`` can finish those slices and
+report them without anything more from ``ntv_nal``. ``ntv_mbsyn`` in turn
+waits only for ring space, which the back end frees from records that are
+already written. The bound checker asserts that no other event is taken and no
+record word moves between a good SLICE event and its verdict.
 
 A picture ends at the first slice of the next picture or at the end of its
 job. The tail of the picture not covered by a good slice gets a conceal-run
@@ -155,14 +186,18 @@ DECODE per access unit with 16 slots of 1 MiB, and the model's results are the
 expected values:
 
 * every picture, slice, conceal-run and end record, word for word, except the
-  job number of the picture record,
+  job number of the picture record and the slice end fields of word 0
+  (``end_mb_valid`` and ``end_mb``), which the model does not write yet and
+  which are taken from the lookahead rule of ``nal.rst`` applied to the stream
+  bytes,
 * the PIC entries of each context in order (tag, slot, POC, errmb),
 * the status and slice counts of every job result,
 * the descriptor written to a slot before its PIC entry, whose POC must equal
   the entry's.
 
-Every case runs on two seeds. ``dv/dpb/run.sh BUILD CASE...`` runs only the
-named cases. All cases pass except the two damaged ones. In those the model
+The stand-in macroblock decoder also checks that slice data never arrives
+without a slice record in front of it. Every case runs on two seeds.
+``dv/dpb/run.sh BUILD CASE...`` runs only the named cases. All cases pass except the two damaged ones. In those the model
 counts macroblocks predicted from a picture with errors in ``errmb`` and in
 the ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
 ``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
@@ -186,6 +221,12 @@ fence                   two_ctx with a context reset of context 1 in mid-stream;
                         context 0 must match the model as without it
 unsupported             a High 10 stream on context 2 between baseline jobs on
                         context 0: UNSUPPORTED results, no pictures
+repeated_slice          baseline with the second slice of every third picture
+                        sent twice: the repeat is rejected and counted bad
+few_slots               baseline (three reference frames) opened with four
+                        slots: every slice rejected, UNSUPPORTED results
+no_vui                  main_b without VUI at level 1.0: the bumping DPB size
+                        (4 frames) comes from the level
 qcif_main_refs_b        stream file: several references and B pictures
 qcif_main_wp_pyramid    stream file: weighted prediction and B pyramid
 qcif_high_cabac_b_wp    stream file: High profile B pictures with weights

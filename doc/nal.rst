@@ -3,7 +3,7 @@ NAL parser (ntv_nal)
 
 ``ntv_nal`` turns the Annex B bytes of a DECODE job into parameter set
 records in memory, slice header events for ``ntv_dpb`` and slice data words
-for ``ntv_mbsyn``. It is built from five modules:
+for ``ntv_mbsyn``. It is built from seven modules:
 
 ========================  ==========================================================
 module                    function
@@ -13,6 +13,8 @@ module                    function
 ``ntv_nal_ps``            SPS and PPS syntax, range checks, derived sequence facts
 ``ntv_nal_slice``         slice header syntax, range checks, events and record words
 ``ntv_nal_store``         parameter set records in memory and their on-chip copies
+``ntv_nal_ahead``         second pass over the DECODE buffer for slice NAL headers
+``ntv_nal_peek``          next slice header of the same picture (slice end)
 ========================  ==========================================================
 
 Byte path
@@ -42,9 +44,11 @@ After a good slice header the bit reader sends the rest of the RBSP to
 ``ntv_mbsyn`` in 32-bit words. The first word has ``first`` set and ``phase``
 gives the bit position of its bit 31 within its byte. The stop bit and
 everything after it are removed, and ``last`` marks the final word, whose
-``count`` is 1 to 32. Note that a run of more than 64 zero bits inside the
-slice data (``cabac_zero_word`` padding) is sent as data, because the window
-cannot wait for the end of the NAL unit.
+``count`` is 1 to 32. A zero byte that arrives while the window is full, or
+while earlier zeros are held, is counted instead of stored. The held zeros are
+sent as data once a set bit follows them and are dropped at the end of the NAL
+unit, so ``cabac_zero_word`` padding of any length never reaches
+``ntv_mbsyn``.
 
 Parameter set records
 ---------------------
@@ -109,10 +113,15 @@ Events
 ------
 
 Every job gives a JOB_START event and a JOB_END event on ``ntv_fe_evt_if``.
-Each slice gives one SLICE event. A good slice is followed on the word channel
-by slice record words 1 to 7 (resolved matrices) and 40 to 55 (weights), then
-by its slice data. A bad slice has ``bad`` set, and no words and no data
-follow it. A slice with ``redundant_pic_cnt`` above 0 gives no event.
+Each slice gives one SLICE event. A bad slice has ``bad`` set, and no words
+and no data follow it. A good slice waits for a verdict from ``ntv_dpb``
+(``verdict_valid`` for one cycle, with ``verdict_accept``). After an accept it
+sends slice record words 1 to 7 (resolved matrices) and 40 to 55 (weights) on
+the word channel, then its slice data. After a reject it sends neither, and
+the rest of its NAL unit is skipped at 32 bytes per cycle, so ``ntv_mbsyn``
+never sees data without a slice record in front of it. No other event is
+offered between a good SLICE event and its verdict. A slice with
+``redundant_pic_cnt`` above 0 gives no event.
 
 ``slice_ctl_t`` carries the parsed header. A slice made bad by an unusable
 parameter set has ``seq.usable`` 0 and a nonzero ``seq.profile_idc``, so that
@@ -128,6 +137,47 @@ the default weight ``1 << denominator`` and offset 0 for entries whose flag is
 ``poc_offset_req`` and ``poc_offset_index``, with data one cycle later. The
 table holds the values of the SLICE event's SPS while that event is valid, so
 it must be read before the event is accepted.
+
+Slice end lookahead
+-------------------
+
+A damaged slice can decode past the first macroblock of the next slice, so
+every slice record carries the first macroblock of the next slice of the same
+picture (``end_mb_valid`` and ``end_mb``, rule in ``design.rst``, Errors and
+concealment). Because the record goes out before the slice data, the next
+header must be found before the slice data is read. ``ntv_nal_ahead`` reads the
+DECODE buffer a second time, from ``job.addr``, through the parameter set read
+port (parameter set reads have priority, and the responses are returned in
+request order). It keeps up to 8 bursts in flight into a 16-beat buffer,
+searches each beat for start codes at 32 bytes per cycle plus one cycle per
+start code, and queues the first 24 bytes of every slice NAL unit (types 1 and
+5, ``forbidden_zero_bit`` 0) in a four-entry header queue, followed by an end
+marker when the buffer is done. Both passes split the buffer at the same
+``00 00 01`` sequences, so the queue holds the slice NAL units the parser will
+meet, in the same order.
+
+``ntv_nal_peek`` drops the queue entry of each slice the parser starts. The
+entry then at the front belongs to the next slice NAL unit. It removes
+emulation prevention bytes one byte per cycle while the parser reads the
+current header, reads first_mb_in_slice, slice_type and pic_parameter_set_id,
+and, once the current header is complete, frame_num, field_pic_flag and
+bottom_field_flag with the current slice's sequence. The SLICE event waits for
+this result, which is ready at most three cycles after the header.
+
+These details complete the rule of ``design.rst``:
+
+* A header whose fields run past the end of its NAL unit, or past the first 24
+  bytes, or with an Exp-Golomb code of 32 or more leading zeros, belongs to
+  another picture.
+* A next first_mb_in_slice of 36,864 or more belongs to another picture.
+* The end marker, and a flush at a job end or a fence, give ``end_mb_valid``
+  0.
+
+The second pass costs one read of the bitstream. A slice waits for its
+record until the lookahead has passed its data, which happens at the read
+rate of the buffer. Within a picture this is hidden behind the decoding of the
+slice before, so only the first slice of each DECODE job waits, for about its
+size divided by the read rate (8 bursts of 64 bytes per memory round trip).
 
 Range checks
 ------------
@@ -175,8 +225,13 @@ Verification
 The cases written here run on two seeds (seed 2 with random beat sizes and 60%
 ready on every output), the stream files once on seed 2. Streams are made with
 ffmpeg and libx264 into the build folder. Expected fields come from ffmpeg's
-``trace_headers`` bitstream filter and the slice data bits from the stream
-bytes.
+``trace_headers`` bitstream filter, the slice data bits from the stream bytes
+(trailing zero bits removed), and ``end_mb_valid`` and ``end_mb`` from the rule
+above applied to the stream bytes. The testbench places every DECODE buffer in
+its memory model at a different byte offset for the lookahead reads. Its
+stand-in picture manager gives each verdict 0 to 6 cycles after the event and
+rejects every third good slice in main_b and every fourth in two_ctx. A
+rejected slice must carry no words and no data.
 
 =============  ===================================================================
 case           content
@@ -188,6 +243,10 @@ high_cqm       High, 8x8 transform, default matrices by fall-back, B pyramid, MM
 two_ctx        baseline and main_b interleaved on contexts 0 and 1 (record reads)
 damaged        truncated slice header, slice QP out of range, damaged SPS repeat,
                a NAL unit with ``forbidden_zero_bit`` set, a data partition NAL
+padding        main_b with 0, 1, 40 and 3,000 ``cabac_zero_word`` after its slices
+no_vui         main_b with its SPS at level 1.0 and without VUI, so ``dpb_frames``
+               comes from H.264 Table A-1 (4 frames)
+l1_default_31  main_b with ``num_ref_idx_l1_default_active_minus1`` 31 in its PPS
 reset          ``rst_n`` asserted in the middle of main_b (reads outstanding), then
                OPEN and baseline offered in the first cycle out of reset
 =============  ===================================================================

@@ -61,14 +61,14 @@ def model_ring(path):
     return records
 
 
-def run_model(build, case, jobs):
+def run_model(build, case, jobs, slots=16):
     """Write the jobs as a command script, run ntv_model and read its results."""
     work = os.path.join(build, "model", case)
     os.makedirs(work, exist_ok=True)
     lines = []
     for n, (kind, ctx, _, tag, data) in enumerate(jobs):
         if kind == JOB_OPEN:
-            lines.append(f"OPEN ctx={ctx} dpb={0x20_0000_0000 + ctx * 0x400_0000:#x} slots=16 "
+            lines.append(f"OPEN ctx={ctx} dpb={0x20_0000_0000 + ctx * 0x400_0000:#x} slots={slots} "
                          f"slot_size={SLOT_BYTES:#x} ibuf={0x10_0000_0000 + ctx * 0x100_0000:#x} "
                          f"ibuf_len=16M tag={tag}")
         elif kind == JOB_DECODE:
@@ -119,7 +119,7 @@ def model_slice_mbs(expected, jobs):
 
 
 def parse(log):
-    out = {"recw": [], "pics": [], "dones": [], "descs": [], "fences": 0, "timeout": False}
+    out = {"recw": [], "pics": [], "dones": [], "descs": [], "fences": 0, "timeout": False, "orphans": 0}
     for line in open(log):
         parts = line.split()
         if not parts:
@@ -137,6 +137,50 @@ def parse(log):
             out["fences"] += 1
         elif parts[0] == "TIMEOUT":
             out["timeout"] = True
+        elif parts[0] == "ORPHAN":
+            out["orphans"] += 1
+    return out
+
+
+END_MB_LOW = 139
+END_VALID_BIT = 155
+
+
+def rule_ends(jobs, ctx):
+    """(first_mb, end_mb_valid, end_mb) of every slice NAL unit of a context, job by job, from the
+    lookahead rule; the reference model does not write these two fields yet."""
+    out = []
+    facts, pps_sps = {}, {}
+    for kind, c, _, _, data in jobs:
+        if kind != JOB_DECODE or c != ctx:
+            continue
+        nals = [n for n in nc.split_annexb(data) if n]
+        ends = nc.lookahead_ends(nals, facts, pps_sps)
+        slices = [n for n in nals if not n[0] & 0x80 and (n[0] & 31) in nc.VCL_TYPES]
+        for raw, (valid, end_mb) in zip(slices, ends):
+            try:
+                first_mb = nc.BitReader(raw).ue()
+            except EOFError:
+                first_mb = -1
+            out.append((first_mb, valid, end_mb))
+    return out
+
+
+def with_rule_ends(ring, ends):
+    """The model's records with the slice end fields of each slice record taken from the rule. A slice
+    record is matched to the next slice NAL unit with its first macroblock; dropped slices have none."""
+    out = []
+    pending = list(ends)
+    mask = ((1 << 17) - 1) << END_MB_LOW
+    for rec in ring:
+        if field(rec[0], 0, 8) == REC_SLICE:
+            first_mb = field(rec[0], 64, 16)
+            while pending and pending[0][0] != first_mb:
+                pending.pop(0)
+            valid, end_mb = pending.pop(0)[1:] if pending else (0, 0)
+            word0 = (rec[0] & ~mask) | (end_mb << END_MB_LOW) | (valid << END_VALID_BIT)
+            rec = [word0] + rec[1:]
+        out.append(rec)
     return out
 
 
@@ -191,7 +235,7 @@ def check_descriptors(got):
     return errors
 
 
-def simulate(build, sim, case, seed, jobs, mbs, fence_at=0, fence_ctx=0):
+def simulate(build, sim, case, seed, jobs, mbs, fence_at=0, fence_ctx=0, slots=16):
     stim = os.path.join(build, f"{case}.s{seed}.stim")
     mbs_path = os.path.join(build, f"{case}.mbs")
     log = os.path.join(build, f"{case}.s{seed}.log")
@@ -199,7 +243,7 @@ def simulate(build, sim, case, seed, jobs, mbs, fence_at=0, fence_ctx=0):
     with open(mbs_path, "w") as f:
         f.write("\n".join(str(c) for c in mbs) + "\n")
     run = subprocess.run([sim, f"+stim={stim}", f"+mbs={mbs_path}", f"+log={log}", f"+seed={seed}",
-                          f"+fence_at={fence_at}", f"+fence_ctx={fence_ctx}",
+                          f"+fence_at={fence_at}", f"+fence_ctx={fence_ctx}", f"+slots={slots}",
                           "+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                          capture_output=True, text=True, timeout=300)
     if run.returncode != 0 or "%Error" in run.stdout + run.stderr:
@@ -226,12 +270,14 @@ def compare(jobs, expected, got, contexts):
     errors = []
     if got["timeout"]:
         errors.append("testbench timed out")
+    if got["orphans"]:
+        errors.append(f"{got['orphans']} slice data runs without a slice record")
 
     # Ring records
     records = split_records(got["recw"])
     for c in contexts:
         mine = [r for ctx, r in records if ctx == c]
-        errors += compare_records(c, expected["rings"][c], mine)
+        errors += compare_records(c, with_rule_ends(expected["rings"][c], rule_ends(jobs, c)), mine)
 
     # PIC entries, in order within each context
     for c in contexts:
@@ -323,7 +369,34 @@ def damaged_jobs(build, sps_repeat):
     return [nal_run.open_job(0, 0)] + nal_run.au_jobs(out, 0, 1, 300)
 
 
+def repeated_slice_jobs(build):
+    """baseline with the second slice of every third picture sent twice, so its first_mb_in_slice repeats."""
+    out = []
+    pictures = 0
+    for n in nal_run.all_nals(nal_run.make_stream(build, "baseline")):
+        out.append(n)
+        if (n[0] & 31) in nc.VCL_TYPES:
+            if nc.bits_of(n[1:2])[0] == "1":
+                pictures += 1
+            elif pictures % 3 == 2:
+                out.append(n)
+    return [nal_run.open_job(0, 0)] + nal_run.au_jobs(out, 0, 1, 500)
+
+
+# Slots given at OPEN where a case needs other than 16
+CASE_SLOTS = {"few_slots": 4}
+
+
 def case_jobs(build, name):
+    if name == "repeated_slice":
+        jobs = repeated_slice_jobs(build)
+        jobs.append((JOB_FLUSH, 0, 0, 0, b""))
+        return numbered(jobs), {0}
+    if name == "few_slots":
+        jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(nal_run.all_nals(nal_run.make_stream(build, "baseline")),
+                                                          0, 1, 600)
+        jobs.append((JOB_FLUSH, 0, 0, 0, b""))
+        return numbered(jobs), {0}
     if name == "two_ctx":
         return two_ctx_jobs(build), {0, 1}
     if name == "unsupported":
@@ -349,9 +422,15 @@ def run_case(build, sim, name, seed):
     if name == "fence":
         return run_fence(build, sim, seed)
     jobs, contexts = case_jobs(build, name)
-    expected = run_model(build, name, jobs)
-    got = simulate(build, sim, name, seed, jobs, model_slice_mbs(expected, jobs))
+    slots = CASE_SLOTS.get(name, 16)
+    expected = run_model(build, name, jobs, slots)
+    got = simulate(build, sim, name, seed, jobs, model_slice_mbs(expected, jobs), slots=slots)
     errors = compare(jobs, expected, got, contexts)
+    if name == "few_slots" and not all(int(d["status"]) == STATUS["UNSUPPORTED"] for d in got["dones"]
+                                       if int(d["slices"]) > 0):
+        errors.append("a job with slices did not end UNSUPPORTED")
+    if name == "repeated_slice" and not any(int(d["bad"]) > 0 for d in got["dones"]):
+        errors.append("no repeated slice was counted bad")
     if name == "unsupported" and not any(int(d["status"]) == STATUS["UNSUPPORTED"] for d in got["dones"]):
         errors.append("no UNSUPPORTED result")
     if name.startswith("damaged") and not any(int(d["status"]) == STATUS["CONCEALED"] for d in got["dones"]):
@@ -360,6 +439,7 @@ def run_case(build, sim, name, seed):
 
 
 CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "two_ctx", "fence", "unsupported",
+         "repeated_slice", "few_slots", "no_vui",
          "qcif_main_refs_b", "qcif_main_wp_pyramid", "qcif_high_cabac_b_wp", "written_b_lists",
          "written_marking", "written_gap_poc1", "written_gap_mmco5")
 

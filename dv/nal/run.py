@@ -23,6 +23,8 @@ STREAMS = {
 
 
 def make_stream(build, name, frames=8):
+    if name in DERIVED:
+        return DERIVED[name](build)
     path = os.path.join(build, f"{name}.264")
     if name == "poc1" and not os.path.exists(path):
         make_poc1(build, path)
@@ -48,26 +50,52 @@ def make_poc1(build, path):
         f.write(nc.annexb(out))
 
 
+def derived_stream(build, name, base, rewrite):
+    """A stream made from another by rewriting its parameter set NAL units."""
+    path = os.path.join(build, f"{name}.264")
+    if not os.path.exists(path):
+        traced = {n.raw: n for n in nc.load_stream(make_stream(build, base)) if n.type in (7, 8)}
+        out = [rewrite(traced[n]) if n in traced else n for n in all_nals(make_stream(build, base))]
+        with open(path, "wb") as f:
+            f.write(nc.annexb(out))
+    return path
+
+
+def field_pos(nal, name):
+    return next((pos, bits) for pos, fname, bits, _ in nal.fields if fname == name)
+
+
+def no_vui(nal):
+    """An SPS at level 1.0 and cut before its VUI, so the DPB size comes from H.264 Table A-1."""
+    if nal.type != 7:
+        return nal.raw
+    text = nc.bits_of(nc.to_rbsp(nal.raw))
+    level, _ = field_pos(nal, "level_idc")
+    vui, _ = field_pos(nal, "vui_parameters_present_flag")
+    body = text[:level] + "00001010" + text[level + 8:vui] + "0" + "1"
+    return nc.add_ep(nc.from_bits(body))
+
+
+def l1_default_31(nal):
+    """A PPS with num_ref_idx_l1_default_active_minus1 at its largest value, 31."""
+    return rewrite_field(nal, "num_ref_idx_l1_default_active_minus1", nc.ue_code(31)) if nal.type == 8 else nal.raw
+
+
+# Streams derived from the ffmpeg ones: main_b without VUI at level 1.0 (MaxDpbFrames 4), and
+# main_b with a PPS whose list 1 default is 32 entries
+DERIVED = {
+    "no_vui": lambda b: derived_stream(b, "no_vui", "main_b", no_vui),
+    "l1_default_31": lambda b: derived_stream(b, "l1_default_31", "main_b", l1_default_31),
+}
+
+
 def all_nals(path):
     return [n for n in nc.split_annexb(open(path, "rb").read()) if n]
 
 
 def au_jobs(nals, ctx, first_job, tag):
     """Group NAL units into DECODE jobs of whole access units."""
-    groups = []
-    current = []
-    has_vcl = False
-    for n in nals:
-        t = n[0] & 31
-        first_slice = t in nc.VCL_TYPES and nc.bits_of(n[1:2])[0] == "1"
-        if first_slice and has_vcl:
-            groups.append(current)
-            current = []
-            has_vcl = False
-        current.append(n)
-        has_vcl = has_vcl or t in nc.VCL_TYPES
-    if current:
-        groups.append(current)
+    groups = nc.au_groups(nals)
     jobs = []
     for k, g in enumerate(groups):
         data = nc.annexb(g) + (b"\x00\x00" if k % 3 == 1 else b"")
@@ -163,7 +191,22 @@ def case_damaged(build):
     bad_kept = {kept.index(out[i]) for i in bad}
     case_damaged.kept = kept
     case_damaged.bad = bad_kept
-    return jobs, {0: nc.expectations(kept, bad_kept)}
+    return jobs, {0: nc.expectations(kept, bad_kept, nc.au_groups(stream))}
+
+
+def case_padding(build):
+    """main_b (CABAC) with cabac_zero_word padding after slices: 1 word, 40 words and 3,000 words."""
+    path = make_stream(build, "main_b")
+    out = []
+    vcl_seen = 0
+    for n in nc.load_stream(path):
+        if n.type in nc.VCL_TYPES:
+            vcl_seen += 1
+            words = (0, 1, 40, 3000)[vcl_seen % 4]
+            n = nc.Nal(n.raw + b"\x00\x00\x03" * words, n.fields)
+        out.append(n)
+    jobs = [open_job(0, 0)] + au_jobs([n.raw for n in out], 0, 1, 700)
+    return jobs, {0: nc.expectations(out)}
 
 
 def case_reset(build):
@@ -182,6 +225,9 @@ CASES = [
     ("high_cqm", lambda b: case_clean(b, "high_cqm")),
     ("two_ctx", case_two_ctx),
     ("damaged", case_damaged),
+    ("padding", case_padding),
+    ("no_vui", lambda b: case_clean(b, "no_vui")),
+    ("l1_default_31", lambda b: case_clean(b, "l1_default_31")),
     ("reset", case_reset),
 ]
 
@@ -193,10 +239,13 @@ if os.path.isdir(CASE_DIR):
             CASES.append((stream_name[:-4], lambda b, p=os.path.join(CASE_DIR, stream_name): case_file(p)))
 
 SEEDS = [1, 2]
+# Cases whose stand-in picture manager rejects every n-th good slice
+REJECT_EVERY = {"main_b": 3, "two_ctx": 4}
 
 
 def main():
     build = sys.argv[1]
+    only = sys.argv[2:]
     sim = os.path.join(build, "obj", "tb_nal")
     passed = failed = 0
     xfail = set()
@@ -206,6 +255,8 @@ def main():
             if line.strip() and not line.startswith("#"):
                 xfail.add(line.split()[0])
     for name, make in CASES:
+        if only and name not in only:
+            continue
         # Stream files run once, with random beat sizes and backpressure
         for seed in (SEEDS if name in OWN_CASES else SEEDS[1:]):
             case_id = f"nal.{name}.s{seed}"
@@ -218,6 +269,7 @@ def main():
                 run = subprocess.run([sim, f"+stim={stim}", f"+log={log}", f"+seed={seed}",
                                       f"+reset_at={1500 * seed}",
                                       f"+ready={ready}", f"+random_beats={seed - 1}",
+                                      f"+reject_every={REJECT_EVERY.get(name, 0)}",
                                       f"+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                                      capture_output=True, text=True, timeout=300)
                 errors = []

@@ -3,6 +3,7 @@
 set -euo pipefail
 cd "$(dirname "$0")/../.."
 BUILD_DIR="${1:-build/nal}"
+shift || true
 JOBS="${JOBS:-2}"
 mkdir -p "$BUILD_DIR/obj"
 
@@ -28,4 +29,4 @@ if ! verilator --binary --timing --assert -Wno-fatal -j "$JOBS" \
 fi
 
 echo "nal: running cases"
-python3 dv/nal/run.py "$BUILD_DIR"
+python3 dv/nal/run.py "$BUILD_DIR" "$@"
