@@ -54,8 +54,11 @@ finished first. A new picture goes through these steps:
    ``max_num_ref_frames`` of them because earlier ones would be unmarked at
    once. A non-existing frame is a short-term reference entry that points at the
    slot, POCs and serial number of the most recent decoded reference picture,
-   so it holds that slot and uses no slot of its own. It is flagged errored
-   when ``gaps_in_frame_num_value_allowed_flag`` is 0.
+   taken before the sliding window of the first gap frame runs, so it holds
+   that slot and uses no slot of its own. With ``max_num_ref_frames`` 1 the
+   sliding window unmarks that picture, and the gap frame then keeps its slot
+   from being allocated until the gap frame is unmarked in turn. A gap frame is
+   flagged errored when ``gaps_in_frame_num_value_allowed_flag`` is 0.
 4. A free table entry and a free slot are allocated (see below) and the
    picture record is written.
 
@@ -122,9 +125,10 @@ LongTermPicNum, B lists by POC before and after the current picture then
 long-term, and list 1 has its first two entries swapped when it equals list 0.
 Each modification (``modification_of_pic_nums_idc`` 0 to 2) takes one cycle.
 A list entry with no picture behind it (a modification names a picture the DPB
-does not hold, the list is shorter than ``num_ref_idx_active``, or the entry is
-a non-existing frame) is replaced by the most recent decoded reference picture
-with ``substitute`` and ``errored`` set.
+does not hold, or the list is shorter than ``num_ref_idx_active``) is replaced
+by the most recent decoded reference picture with ``substitute`` set. A
+non-existing frame keeps the picture it points at and also has ``substitute``
+set. ``errored`` is the error flag of the picture used.
 
 Slots and output
 ----------------
@@ -233,5 +237,11 @@ qcif_high_cabac_b_wp    stream file: High profile B pictures with weights
 written_b_lists         stream file: MMCO 4 and 6, long-term references in B lists
 written_marking         stream file: MMCO 1 to 6 and long-term list modification
 written_gap_poc1        stream file: POC type 1 with a frame_num gap
-written_gap_mmco5       stream file: frame_num gap, then MMCO 5 (descriptor POC 0)
+written_gap_mmco5       stream file: frame_num gap and MMCO 5 in the same picture
+                        (descriptor POC 0)
+written_bad_refs        stream file: three list entries with one picture held,
+                        MMCO 1 on a missing picture number, MMCO 3 with a
+                        long-term index beyond MaxLongTermFrameIdx
+written_gap_one_ref     stream file: ``max_num_ref_frames`` 1 with a frame_num gap,
+                        opened with three slots
 ======================  ==========================================================

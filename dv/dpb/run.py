@@ -384,7 +384,7 @@ def repeated_slice_jobs(build):
 
 
 # Slots given at OPEN where a case needs other than 16
-CASE_SLOTS = {"few_slots": 4}
+CASE_SLOTS = {"few_slots": 4, "written_gap_one_ref": 3}
 
 
 def case_jobs(build, name):
@@ -441,7 +441,7 @@ def run_case(build, sim, name, seed):
 CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "two_ctx", "fence", "unsupported",
          "repeated_slice", "few_slots", "no_vui",
          "qcif_main_refs_b", "qcif_main_wp_pyramid", "qcif_high_cabac_b_wp", "written_b_lists",
-         "written_marking", "written_gap_poc1", "written_gap_mmco5")
+         "written_marking", "written_gap_poc1", "written_gap_mmco5", "written_bad_refs", "written_gap_one_ref")
 
 
 def main():

@@ -90,7 +90,7 @@ if g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o "$build/ntv_stream_writer" \
   -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" \
   dv/model/stream_writer.cpp dv/model/cabac_engine.cpp dv/model/cavlc_tables.cpp >"$build/writer_build.log" 2>&1; then
   ok=0
-  for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking; do
+  for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking bad_refs gap_one_ref; do
     "$build/ntv_stream_writer" "${kind%_poc1}" "$build/written_$kind.264" &&
       cmp "$build/written_$kind.264" "dv/tests/cases/written_$kind.264" || ok=1
   done

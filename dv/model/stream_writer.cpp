@@ -494,6 +494,87 @@ std::vector<uint8_t> gap_mmco5_stream() {
   return stream(o, pics);
 }
 
+// References that are not in the DPB: list entries beyond the pictures held, MMCO 1 on a picture
+// number that is not there, and MMCO 3 with a long-term index beyond MaxLongTermFrameIdx
+std::vector<uint8_t> bad_ref_stream() {
+  SeqOptions o;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  std::vector<Picture> pics(6);
+  pics[0].idr = true;
+  pics[0].seed = 51;
+
+  // Three entries with one picture in the DPB
+  pics[1].frame_num = 1;
+  pics[1].poc_lsb = 2;
+  pics[1].num_refs = 3;
+  pics[1].pcm_rows = 2;
+  pics[1].seed = 52;
+
+  // picNumX = 2 - 6 is not in the DPB
+  pics[2].frame_num = 2;
+  pics[2].poc_lsb = 4;
+  pics[2].num_refs = 2;
+  pics[2].pcm_rows = 2;
+  pics[2].seed = 53;
+  pics[2].mmcos = {{1, 5, 0}};
+
+  // MaxLongTermFrameIdx becomes 0, then frame 2 is given index 1
+  pics[3].frame_num = 3;
+  pics[3].poc_lsb = 6;
+  pics[3].num_refs = 2;
+  pics[3].pcm_rows = 1;
+  pics[3].seed = 54;
+  pics[3].mmcos = {{4, 1, 0}, {3, 0, 1}};
+
+  pics[4].frame_num = 4;
+  pics[4].poc_lsb = 8;
+  pics[4].num_refs = 2;
+  pics[4].pcm_rows = 2;
+  pics[4].seed = 55;
+
+  pics[5].frame_num = 5;
+  pics[5].poc_lsb = 10;
+  pics[5].num_refs = 2;
+  pics[5].pcm_rows = 1;
+  pics[5].seed = 56;
+  return stream(o, pics);
+}
+
+// One reference frame and a frame_num gap: the last non-existing frame holds the slot of the
+// picture it stands for, which must not be reused while that frame is a reference
+std::vector<uint8_t> gap_one_ref_stream() {
+  SeqOptions o;
+  o.gaps_allowed = true;
+  o.max_num_ref_frames = 1;
+  o.max_dec_frame_buffering = 1;
+  std::vector<Picture> pics(5);
+  pics[0].idr = true;
+  pics[0].seed = 61;
+
+  pics[1].frame_num = 1;
+  pics[1].poc_lsb = 2;
+  pics[1].pcm_rows = 2;
+  pics[1].seed = 62;
+
+  // frame_num 2 and 3 are missing
+  pics[2].frame_num = 4;
+  pics[2].poc_lsb = 8;
+  pics[2].pcm_rows = 3;
+  pics[2].seed = 63;
+
+  pics[3].frame_num = 5;
+  pics[3].poc_lsb = 10;
+  pics[3].pcm_rows = 1;
+  pics[3].seed = 64;
+
+  pics[4].frame_num = 6;
+  pics[4].poc_lsb = 12;
+  pics[4].pcm_rows = 2;
+  pics[4].seed = 65;
+  return stream(o, pics);
+}
+
 // B fields between and after P field pairs, lists ordered by POC with alternating parity
 std::vector<uint8_t> b_field_stream() {
   SeqOptions o;
@@ -960,7 +1041,7 @@ std::vector<uint8_t> scaling_stream() {
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|bad_refs|gap_one_ref <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -983,6 +1064,10 @@ int main(int argc, char** argv) {
     bytes = b_field_stream();
   else if (kind == "field_marking")
     bytes = field_marking_stream();
+  else if (kind == "bad_refs")
+    bytes = bad_ref_stream();
+  else if (kind == "gap_one_ref")
+    bytes = gap_one_ref_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

@@ -92,6 +92,8 @@ build/model/streams/ntv_stream_writer gap_mmco5 "$out/written_gap_mmco5.264"
 build/model/streams/ntv_stream_writer fields "$out/written_fields.264"
 build/model/streams/ntv_stream_writer b_fields "$out/written_b_fields.264"
 build/model/streams/ntv_stream_writer field_marking "$out/written_field_marking.264"
+build/model/streams/ntv_stream_writer bad_refs "$out/written_bad_refs.264"
+build/model/streams/ntv_stream_writer gap_one_ref "$out/written_gap_one_ref.264"
 
 ls -l "$out"/*.264
 echo "streams: done"

@@ -293,6 +293,8 @@ module ntv_dpb
 
   // Frame number gap in front of a new picture; only the last max_num_ref_frames frames matter
   logic [15:0] gap_frame_num;
+  logic gap_source_valid;
+  dpb_entry_t gap_source;
   logic [15:0] gap_next;
   logic [16:0] gap_length;
   logic [15:0] gap_start;
@@ -538,6 +540,7 @@ module ntv_dpb
       word_count <= '0;
       mmco_index <= '0;
       last_first_mb <= '0;
+      gap_source_valid <= 1'b0;
     end else begin
       case (state)
         M_IDLE: begin
@@ -704,6 +707,9 @@ module ntv_dpb
             pic_poc_msb <= poc_msb;
             pic_frame_num_offset <= frame_num_offset;
             gap_frame_num <= gap_start;
+            // Take the gap frames' picture before the sliding window can unmark it
+            gap_source_valid <= recent_found;
+            gap_source <= table_q[recent_entry];
             state <= sl.idr ? M_IDR : (gap_present ? M_GAP_SLIDE : M_ALLOC);
           end
         end
@@ -727,17 +733,17 @@ module ntv_dpb
           end
         end
         M_GAP_ADD: begin
-          if (recent_found && (free_entry_found)) begin
+          if (gap_source_valid && free_entry_found) begin
             table_q[free_entry] <= '0;
             table_q[free_entry].used <= 1'b1;
             table_q[free_entry].short_ref <= 1'b1;
             table_q[free_entry].non_existing <= 1'b1;
             table_q[free_entry].errored <= !sl.seq.gaps_allowed;
-            table_q[free_entry].slot <= table_q[recent_entry].slot;
+            table_q[free_entry].slot <= gap_source.slot;
             table_q[free_entry].frame_num <= gap_frame_num;
-            table_q[free_entry].poc_top <= table_q[recent_entry].poc_top;
-            table_q[free_entry].poc_bottom <= table_q[recent_entry].poc_bottom;
-            table_q[free_entry].serial <= table_q[recent_entry].serial;
+            table_q[free_entry].poc_top <= gap_source.poc_top;
+            table_q[free_entry].poc_bottom <= gap_source.poc_bottom;
+            table_q[free_entry].serial <= gap_source.serial;
           end
           gap_frame_num <= 16'((17'(gap_frame_num) + 17'd1) & (max_frame_num - 17'd1));
           state <= M_GAP_SLIDE;

@@ -242,14 +242,15 @@ module ntv_dpb_list
             for (int i = 0; i < MAX_REFS; i++) begin
               logic [SLOT_W:0] item;
               logic missing;
-              // A missing reference is replaced by the nearest decoded picture and flagged
-              missing = !list[l][i][SLOT_W] || table_in[list[l][i][SLOT_W-1:0]].non_existing;
+              // An empty entry takes the nearest decoded picture; a gap frame already points at one
+              missing = !list[l][i][SLOT_W];
               item = missing ? substitute : list[l][i];
               lists[l][i] <= '0;
               if (IDX_W'(i) < IDX_W'(l == 0 ? ctl.num_ref_l0 : ctl.num_ref_l1)) begin
                 lists[l][i].valid <= item[SLOT_W];
-                lists[l][i].substitute <= missing && item[SLOT_W];
-                lists[l][i].errored <= missing || table_in[item[SLOT_W-1:0]].errored;
+                lists[l][i].substitute <= item[SLOT_W] &&
+                    (missing || table_in[item[SLOT_W-1:0]].non_existing);
+                lists[l][i].errored <= item[SLOT_W] && table_in[item[SLOT_W-1:0]].errored;
                 lists[l][i].slot <= table_in[item[SLOT_W-1:0]].slot;
                 lists[l][i].serial <= table_in[item[SLOT_W-1:0]].serial;
                 lists[l][i].poc_top <= table_in[item[SLOT_W-1:0]].poc_top;
