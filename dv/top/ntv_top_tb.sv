@@ -910,6 +910,55 @@ module ntv_top_tb;
     $finish;
   endtask
 
+  // Picture management cases: OPEN with +open_slots, and CLOSE with pictures waiting. The model
+  // ring is written with 16 slots, so the ring is not compared; pictures are.
+  task automatic run_slot_case(input int length);
+    int open_slots;
+    bit ok;
+    ring_path = "";
+    if (!$value$plusargs("open_slots=%d", open_slots)) open_slots = SLOTS;
+    drv_init(CMD_BASE, CMD_ENTRIES, CPL_BASE, CPL_ENTRIES);
+    fork
+      drv_cpl_monitor();
+    join_none
+    cmd_open(CTX, DPB_BASE, open_slots, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
+    if (test_name == "ref_slots") begin
+      // Fewer slots than max_num_ref_frames + 2: the DECODE is unsupported and outputs nothing
+      cmd_decode(CTX, STREAM_BASE, length, 77, ST_UNSUPPORTED);
+      cmd_flush(CTX, 78, ST_OK);
+      cmd_close(CTX, 79, ST_OK);
+    end else if (test_name == "close_waiting") begin
+      // CLOSE drops the pictures still waiting; the context can then be opened again
+      cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
+      cmd_close(CTX, 79, ST_OK);
+      cmd_open(CTX, DPB_BASE, open_slots, slot_bytes, IBUF_BASE, IBUF_BYTES, 80, ST_OK);
+      cmd_close(CTX, 81, ST_OK);
+    end else begin
+      // Fewer slots than the DPB size of the stream: bumping outputs earlier and nothing waits
+      cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
+      cmd_flush(CTX, 78, ST_OK);
+      cmd_close(CTX, 79, ST_OK);
+    end
+    drv_wait_done(timeout_cycles, ok);
+    repeat (2 * drv_poll_cycles) @(posedge clk);
+    checks++;
+    $display("tb_top: %s with %0d slots: %0d pictures output, %0d DONE entries", test_name,
+             open_slots, drv_pics.size(), drv_dones.size());
+    if (test_name == "ref_slots") begin
+      if (drv_pics.size() != 0)
+        fail($sformatf("%0d pictures output by an unsupported DECODE", drv_pics.size()));
+    end else if (test_name == "close_waiting") begin
+      if (pics_checked == 0 || pics_checked >= ffmpeg_frames.size())
+        fail($sformatf(
+             "%0d of %0d pictures output before CLOSE, expected some but not all",
+             pics_checked,
+             ffmpeg_frames.size()
+             ));
+    end else if (pics_checked != ffmpeg_frames.size()) begin
+      fail($sformatf("%0d pictures output, ffmpeg has %0d", pics_checked, ffmpeg_frames.size()));
+    end
+  endtask
+
   // Test sequence
   initial begin
     int length;
@@ -987,6 +1036,11 @@ module ntv_top_tb;
     length = u_axi_mem.mem_load_file(STREAM_BASE, stream_path);
     if (length <= 0) begin
       fail($sformatf("cannot load stream '%s'", stream_path));
+      finish_test();
+    end
+
+    if (test_name == "few_slots" || test_name == "ref_slots" || test_name == "close_waiting") begin
+      run_slot_case(length);
       finish_test();
     end
 
