@@ -194,7 +194,7 @@ field                               limit
 ``frame_num``                       0 in IDR pictures
 ``idr_pic_id``                      0 to 65,535
 ``redundant_pic_cnt``               0 to 127
-``num_ref_idx_active_minus1``       15 for frames, 31 for fields
+``num_ref_idx_active_minus1``       15 for frames, 31 for fields, also when inferred from the PPS
 modification count                  ``num_ref_idx_active`` + 1
 ``abs_diff_pic_num_minus1``         below MaxPicNum
 ``long_term_pic_num``               0 to 31

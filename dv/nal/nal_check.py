@@ -558,6 +558,10 @@ def expectations(nal_list, bad_ids=(), groups=None):
             sps = sps_by_id[pps.get("seq_parameter_set_id")]
             exp, words = slice_expect(nal, sps, pps)
             exp["end_valid"], exp["end_mb"] = end
+            # A frame slice with more than 16 references, inferred from the PPS or not, is bad
+            if not exp["field_pic"] and max(exp["num_ref_l0"], exp["num_ref_l1"]) > 16:
+                out.append(({"bad": 1}, {}, None, None))
+                continue
             rbsp = to_rbsp(nal.raw)
             bits = bits_of(rbsp)
             stop = bits.rstrip("0")

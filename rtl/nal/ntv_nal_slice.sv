@@ -282,6 +282,10 @@ module ntv_nal_slice
           if (ctl.idr && ctl.frame_num != '0) begin
             bad <= 1'b1;
           end
+          // A frame takes at most 16 references, also when the count comes from the PPS
+          if (!ctl.field_pic && ((ctl.num_ref_l0 > 6'd16) || (ctl.num_ref_l1 > 6'd16))) begin
+            bad <= 1'b1;
+          end
           rec.kind <= REC_SLICE;
           rec.words <= 8'(SLICE_REC_WORDS);
           rec.first_mb <= mb_addr_t'(first_mb);
