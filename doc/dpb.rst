@@ -114,7 +114,9 @@ most recent reference picture (temporal) or, without one, spatial
 concealment.
 
 Marking follows H.264 8.2.5: IDR pictures become short-term or, with
-``long_term_reference_flag``, long-term index 0. Other reference pictures use
+``long_term_reference_flag``, long-term index 0. An MMCO 1, 2 or 3 that names
+no picture in the DPB, and an MMCO 3 or 6 whose long_term_frame_idx is beyond
+MaxLongTermFrameIdx, is skipped and makes the job CONCEALED. Other reference pictures use
 MMCO 1 to 6 in order when ``adaptive_ref_pic_marking_mode_flag`` is set, or
 else the sliding window, which unmarks the short-term reference with the
 smallest FrameNumWrap once ``max(max_num_ref_frames, 1)`` frames are marked.
@@ -128,7 +130,8 @@ A list entry with no picture behind it (a modification names a picture the DPB
 does not hold, or the list is shorter than ``num_ref_idx_active``) is replaced
 by the most recent decoded reference picture with ``substitute`` set. A
 non-existing frame keeps the picture it points at and also has ``substitute``
-set. ``errored`` is the error flag of the picture used.
+set. ``errored`` is the error flag of the picture used. A slice whose lists
+hold a substitute makes its job CONCEALED.
 
 Slots and output
 ----------------

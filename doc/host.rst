@@ -19,7 +19,7 @@ Structure
    * - ``ntv_host_disp``
      - Checks each entry in three cycles (latch, DPB size product, decision), allocates the next job number, keeps the open state as seen in ring order and the context table broadcast on ``ntv_ctxtab_if``, and hands good commands to the stream engine.
    * - ``ntv_host_stream``
-     - Sends the job beat, then the DECODE's bytes. It reads 64-byte bursts (client ``RD_HOST_DMA``) into a 16-beat prefetch store (4,096 bits of flops), drops the beats outside the buffer and realigns the rest to byte 0 with a byte shifter.
+     - Sends the job beat, which carries the DECODE's bitstream address for the slice header lookahead of ``ntv_nal``, then the DECODE's bytes. It reads 64-byte bursts (client ``RD_HOST_DMA``) into a 16-beat prefetch store (4,096 bits of flops), drops the beats outside the buffer and realigns the rest to byte 0 with a byte shifter.
    * - ``ntv_host_retire``
      - Job table of 16 entries indexed by job number, in-order retire, context reset fence.
    * - ``ntv_host_cpl``

@@ -165,6 +165,7 @@ module ntv_dpb
   logic list_start;
   logic list_done;
   ref_entry_t [1:0][MAX_REFS-1:0] lists;
+  logic list_substituted;
 
   ntv_dpb_list u_list (
       .clk(clk),
@@ -174,7 +175,8 @@ module ntv_dpb
       .ctl(sl),
       .cur_poc((pic_poc_top < pic_poc_bottom) ? pic_poc_top : pic_poc_bottom),
       .done(list_done),
-      .lists(lists)
+      .lists(lists),
+      .substituted(list_substituted)
   );
 
   logic list_busy;
@@ -294,7 +296,10 @@ module ntv_dpb
   // Frame number gap in front of a new picture; only the last max_num_ref_frames frames matter
   logic [15:0] gap_frame_num;
   logic gap_source_valid;
-  dpb_entry_t gap_source;
+  logic [SLOT_W-1:0] gap_source_slot;
+  poc_t gap_source_top;
+  poc_t gap_source_bottom;
+  serial_t gap_source_serial;
   logic [15:0] gap_next;
   logic [16:0] gap_length;
   logic [15:0] gap_start;
@@ -482,6 +487,7 @@ module ntv_dpb
 
   // Marking
   dpb_entry_t [MAX_SLOTS-1:0] mark_table;
+  logic mmco_bad;
   logic mark_set_long;
   logic long_limit_valid;
   logic [4:0] long_limit;
@@ -498,7 +504,9 @@ module ntv_dpb
       .long_count(long_count),
       .oldest_found(oldest_found),
       .oldest_entry(oldest_entry),
+      .max_long_idx_plus1(cs.max_long_idx_plus1),
       .table_next(mark_table),
+      .mmco_bad(mmco_bad),
       .set_current_long(mark_set_long),
       .long_limit_valid(long_limit_valid),
       .long_limit(long_limit)
@@ -709,7 +717,10 @@ module ntv_dpb
             gap_frame_num <= gap_start;
             // Take the gap frames' picture before the sliding window can unmark it
             gap_source_valid <= recent_found;
-            gap_source <= table_q[recent_entry];
+            gap_source_slot <= table_q[recent_entry].slot;
+            gap_source_top <= table_q[recent_entry].poc_top;
+            gap_source_bottom <= table_q[recent_entry].poc_bottom;
+            gap_source_serial <= table_q[recent_entry].serial;
             state <= sl.idr ? M_IDR : (gap_present ? M_GAP_SLIDE : M_ALLOC);
           end
         end
@@ -739,11 +750,11 @@ module ntv_dpb
             table_q[free_entry].short_ref <= 1'b1;
             table_q[free_entry].non_existing <= 1'b1;
             table_q[free_entry].errored <= !sl.seq.gaps_allowed;
-            table_q[free_entry].slot <= gap_source.slot;
+            table_q[free_entry].slot <= gap_source_slot;
             table_q[free_entry].frame_num <= gap_frame_num;
-            table_q[free_entry].poc_top <= gap_source.poc_top;
-            table_q[free_entry].poc_bottom <= gap_source.poc_bottom;
-            table_q[free_entry].serial <= gap_source.serial;
+            table_q[free_entry].poc_top <= gap_source_top;
+            table_q[free_entry].poc_bottom <= gap_source_bottom;
+            table_q[free_entry].serial <= gap_source_serial;
           end
           gap_frame_num <= 16'((17'(gap_frame_num) + 17'd1) & (max_frame_num - 17'd1));
           state <= M_GAP_SLIDE;
@@ -875,6 +886,10 @@ module ntv_dpb
           list_busy <= 1'b1;
           if (list_done) begin
             list_busy <= 1'b0;
+            // A substituted reference makes the job CONCEALED
+            if (list_substituted) begin
+              job_concealed[job.job] <= 1'b1;
+            end
             state <= M_WORD0;
           end
         end
@@ -932,6 +947,9 @@ module ntv_dpb
           end else begin
             mmco_index <= mmco_index + 6'd1;
             table_q <= mark_table;
+            if (mmco_bad) begin
+              job_concealed[job.job] <= 1'b1;
+            end
             if (mark_set_long) begin
               mark_current_long <= 1'b1;
             end

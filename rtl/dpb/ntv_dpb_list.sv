@@ -10,7 +10,8 @@ module ntv_dpb_list
     input slice_ctl_t ctl,
     input poc_t cur_poc,
     output logic done,
-    output ref_entry_t [1:0][MAX_REFS-1:0] lists
+    output ref_entry_t [1:0][MAX_REFS-1:0] lists,
+    output logic substituted
 );
 
   localparam int unsigned LIST_LEN = MAX_REFS + 1;
@@ -185,6 +186,7 @@ module ntv_dpb_list
       mod_index <= '0;
       ref_index <= '0;
       pic_num_pred <= '0;
+      substituted <= 1'b0;
     end else begin
       case (state)
         L_IDLE: begin
@@ -238,6 +240,7 @@ module ntv_dpb_list
           end
         end
         L_OUTPUT: begin
+          substituted <= 1'b0;
           for (int l = 0; l < 2; l++) begin
             for (int i = 0; i < MAX_REFS; i++) begin
               logic [SLOT_W:0] item;
@@ -250,6 +253,9 @@ module ntv_dpb_list
                 lists[l][i].valid <= item[SLOT_W];
                 lists[l][i].substitute <= item[SLOT_W] &&
                     (missing || table_in[item[SLOT_W-1:0]].non_existing);
+                if (missing || table_in[item[SLOT_W-1:0]].non_existing) begin
+                  substituted <= 1'b1;
+                end
                 lists[l][i].errored <= item[SLOT_W] && table_in[item[SLOT_W-1:0]].errored;
                 lists[l][i].slot <= table_in[item[SLOT_W-1:0]].slot;
                 lists[l][i].serial <= table_in[item[SLOT_W-1:0]].serial;

@@ -14,7 +14,9 @@ module ntv_dpb_mark
     input logic [5:0] long_count,
     input logic oldest_found,
     input logic [SLOT_W-1:0] oldest_entry,
+    input logic [4:0] max_long_idx_plus1,
     output dpb_entry_t [MAX_SLOTS-1:0] table_next,
+    output logic mmco_bad,
     output logic set_current_long,
     output logic long_limit_valid,
     output logic [4:0] long_limit
@@ -46,13 +48,21 @@ module ntv_dpb_mark
     end
   end
 
+  // An MMCO that names no picture, or a long-term index beyond MaxLongTermFrameIdx, is bad and skipped
+  logic index_over;
+  assign index_over = (5'(mmco.long_term_frame_idx) >= max_long_idx_plus1);
+  assign mmco_bad = !final_step && ((((mmco.op == 3'd1) || (mmco.op == 3'd2) || (mmco.op == 3'd3)) &&
+      !mmco_found) || (((mmco.op == 3'd3) || (mmco.op == 3'd6)) && index_over));
+
   // Reference flags after this step; entries left without a role are freed later
   always_comb begin
     table_next = table_q;
     set_current_long = 1'b0;
     long_limit_valid = 1'b0;
     long_limit = '0;
-    if (!final_step) begin
+    if (!final_step && mmco_bad) begin
+      table_next = table_q;
+    end else if (!final_step) begin
       case (mmco.op)
         3'd1, 3'd2: begin
           if (mmco_found) begin
