@@ -204,14 +204,27 @@ expected values:
 
 The stand-in macroblock decoder also checks that slice data never arrives
 without a slice record in front of it. Every case runs on two seeds.
-``dv/dpb/run.sh BUILD CASE...`` runs only the named cases. All cases pass except the two damaged ones. In those the model
-counts macroblocks predicted from a picture with errors in ``errmb`` and in
-the ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
-``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
-carries no count of the others. In ``damaged_sps`` the model also applies an
-SPS repeat with other contents at once instead of at the next IDR picture
-(H.264 7.4.1.2.1), and it counts a data partition NAL unit as a bad slice,
-which ``ntv_nal`` skips.
+``dv/dpb/run.sh BUILD CASE...`` runs only the named cases. All cases pass
+except five, which are listed in ``dv/xfail.txt``:
+
+* ``damaged``, ``damaged_sps``, ``written_bad_refs`` and
+  ``written_gap_one_ref``: the model counts macroblocks predicted from a
+  substituted picture or a picture with errors in ``errmb`` and in the
+  ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
+  ``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
+  carries no count of the others.
+* ``damaged_sps``: the model also applies an SPS repeat with other contents at
+  once instead of at the next IDR picture (H.264 7.4.1.2.1), and it counts a
+  data partition NAL unit as a bad slice, which ``ntv_nal`` skips.
+* ``repeated_slice``: the model starts a new picture at the repeated slice
+  instead of dropping it.
+* ``written_bad_refs``: after the bad MMCO the stream holds more references
+  than ``max_num_ref_frames``. The model then unmarks the oldest reference as
+  soon as the DPB size is reached, while ``ntv_dpb`` does so only when no slot
+  is free.
+* ``written_gap_one_ref``: once the sliding window has unmarked every decoded
+  picture, the model's gap frames point at slot 0 with POC 0 instead of at the
+  most recent decoded reference from before the window.
 
 ======================  ==========================================================
 case                    content
