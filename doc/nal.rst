@@ -215,8 +215,10 @@ Context reset
 On a context reset request for the context of the job in progress, the parser
 stops committing parameter sets, skips the job's remaining NAL units and does
 not report its JOB_END. A slice already in progress is finished, because its
-event and data handshakes cannot be withdrawn. ``nal_done`` is raised once the
-context's parameter set state is cleared.
+event and data handshakes cannot be withdrawn, and it goes out with
+``end_mb_valid`` 0 because the lookahead of the context is flushed.
+``nal_done`` is raised once the context's parameter set state is cleared and
+every lookahead read of the context has returned.
 
 Verification
 ------------
