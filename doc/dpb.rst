@@ -243,6 +243,10 @@ unsupported             a High 10 stream on context 2 between baseline jobs on
                         context 0: UNSUPPORTED results, no pictures
 repeated_slice          baseline with the second slice of every third picture
                         sent twice: the repeat is rejected and counted bad
+repeated_counts         repeated_slice checked against the stream alone: one bad
+                        slice and CONCEALED for every job with a repeat, OK for
+                        the others, every picture output, no data without a
+                        slice record
 few_slots               baseline (three reference frames) opened with four
                         slots: every slice rejected, UNSUPPORTED results
 no_vui                  main_b without VUI at level 1.0: the bumping DPB size

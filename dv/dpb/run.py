@@ -418,9 +418,46 @@ def case_jobs(build, name):
     return numbered(jobs), {0}
 
 
+def run_repeat_counts(build, sim, seed):
+    """The repeated slices against the stream itself: each is dropped, counted bad and never sent as data,
+    and every picture is still output once. The macroblock counts come from the stream's slice sizes."""
+    jobs, _ = case_jobs(build, "repeated_slice")
+    expected = run_model(build, "baseline", numbered([nal_run.open_job(0, 0)] + nal_run.au_jobs(
+        nal_run.all_nals(nal_run.make_stream(build, "baseline")), 0, 1, 100) + [(JOB_FLUSH, 0, 0, 0, b"")]))
+    got = simulate(build, sim, "repeated_counts", seed, jobs, model_slice_mbs(expected, jobs))
+    errors = []
+    if got["timeout"]:
+        errors.append("testbench timed out")
+    if got["orphans"]:
+        errors.append(f"{got['orphans']} slice data runs without a slice record")
+    repeats = {}
+    for kind, _, job, _, data in jobs:
+        if kind == JOB_DECODE:
+            seen = set()
+            count = 0
+            for n in nc.split_annexb(data):
+                if n and (n[0] & 31) in nc.VCL_TYPES:
+                    count += n in seen
+                    seen.add(n)
+            repeats[job] = count
+    for d in got["dones"]:
+        job = int(d["job"])
+        if job in repeats:
+            want = (STATUS["CONCEALED"] if repeats[job] else STATUS["OK"], repeats[job])
+            have = (int(d["status"]), int(d["bad"]))
+            if have != want:
+                errors.append(f"job {job}: DONE status/bad {have}, expected {want}")
+    pictures = sum(1 for kind, *_ in jobs if kind == JOB_DECODE)
+    if len(got["pics"]) != pictures:
+        errors.append(f"{len(got['pics'])} PIC entries, expected {pictures}")
+    return errors
+
+
 def run_case(build, sim, name, seed):
     if name == "fence":
         return run_fence(build, sim, seed)
+    if name == "repeated_counts":
+        return run_repeat_counts(build, sim, seed)
     jobs, contexts = case_jobs(build, name)
     slots = CASE_SLOTS.get(name, 16)
     expected = run_model(build, name, jobs, slots)
@@ -439,7 +476,7 @@ def run_case(build, sim, name, seed):
 
 
 CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "two_ctx", "fence", "unsupported",
-         "repeated_slice", "few_slots", "no_vui",
+         "repeated_slice", "repeated_counts", "few_slots", "no_vui",
          "qcif_main_refs_b", "qcif_main_wp_pyramid", "qcif_high_cabac_b_wp", "written_b_lists",
          "written_marking", "written_gap_poc1", "written_gap_mmco5", "written_bad_refs", "written_gap_one_ref")
 
