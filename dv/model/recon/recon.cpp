@@ -123,7 +123,8 @@ void Recon::picture(const PicRec& pic) {
   field_views_.clear();
   in_picture_ = true;
   last_qp_ = 0;
-  if (pic.mbaff) current_.errors.push_back("MBAFF pictures are not modeled yet");
+  mbaff_ = pic.mbaff;
+  mb_field_ = false;
 }
 
 void Recon::slice(const SliceRec& slice_rec) {
@@ -157,10 +158,15 @@ void Recon::macroblock(const MbRec& mb) {
 // Macroblock reconstruction
 
 void Recon::reconstruct(const MbRec& mb, int emap) {
+  if (mbaff_) {
+    reconstruct_pair_member(mb, emap);
+    return;
+  }
+  state_index_ = mb.mb_addr;
   int width = current_.pic.width_mbs;
   int mb_x = mb.mb_addr % width;
   int mb_y = mb.mb_addr / width;
-  MbState& state = current_.mbs[mb.mb_addr];
+  MbState& state = current_.mbs[state_index_];
   state = MbState();
   state.slice = slices_.empty() ? -1 : slices_.back().index;
   state.mb_class = mb.mb_class;
@@ -169,6 +175,7 @@ void Recon::reconstruct(const MbRec& mb, int emap) {
   state.intra = mb.mb_class <= MB_IPCM;
   state.pcm = mb.mb_class == MB_IPCM;
   state.qp = state.pcm ? 0 : mb.qp;
+  state.field = mbaff_ && mb_field_;
 
   // Luma coefficients mark their blocks for bS 2
   for (const CoefPair& pair : mb.coefs) {
@@ -204,8 +211,405 @@ void Recon::reconstruct(const MbRec& mb, int emap) {
   }
 
   state.decoded = true;
-  current_.emap[mb.mb_addr] = uint8_t(emap);
+  current_.emap[state_index_] = uint8_t(emap);
   last_qp_ = state.qp;
+}
+
+// Macroblocks of MBAFF frames
+
+// A field macroblock is reconstructed in a half-height view of its parity, where the neighbouring
+// samples of Table 6-4 sit at their geometric places, and its rows are then written back.
+void Recon::reconstruct_pair_member(const MbRec& mb, int emap) {
+  int width = current_.pic.width_mbs;
+  pair_ = mb.mb_addr / 2;
+  int mb_x = pair_ % width;
+  int mb_y = (pair_ / width) * 2 + (mb.mb_addr & 1);
+  bool field = emap != EMAP_CONCEALED && mb.field;
+  MbRec view = mb;
+  view.mb_addr = uint16_t(field ? (pair_ / width) * width + mb_x : mb_y * width + mb_x);
+  mb_field_ = field;
+
+  // Frame macroblocks work on the frame itself
+  int bottom = mb.mb_addr & 1;
+  int saved_height = height_mbs_;
+  bool saved_field = field_;
+  int saved_parity = parity_;
+  Frame frame_view;
+  if (field) {
+    frame_view.resize(width, current_.pic.height_mbs / 2);
+    for (int plane = 0; plane < 3; plane++) {
+      const Plane& source = plane == 0 ? current_.before_deblock.luma
+                                       : (plane == 1 ? current_.before_deblock.cb : current_.before_deblock.cr);
+      Plane& target = plane == 0 ? frame_view.luma : (plane == 1 ? frame_view.cb : frame_view.cr);
+      for (int y = 0; y < target.height; y++)
+        for (int x = 0; x < target.width; x++) target.at(x, y) = source.at(x, 2 * y + bottom);
+    }
+    std::swap(current_.before_deblock, frame_view);
+    height_mbs_ = current_.pic.height_mbs / 2;
+    field_ = true;
+    parity_ = bottom ? FIELD_BOTTOM : FIELD_TOP;
+  }
+
+  // The body below indexes its state by state_index_ and its samples by the view address
+  state_index_ = mb_y * width + mb_x;
+  int view_x = mb_x;
+  int view_y = field ? pair_ / width : mb_y;
+  MbState& state = current_.mbs[state_index_];
+  state = MbState();
+  state.slice = slices_.empty() ? -1 : slices_.back().index;
+  state.mb_class = view.mb_class;
+  state.transform_8x8 = view.mb_class == MB_I8X8 || (view.mb_class >= MB_INTER && view.transform_8x8);
+  state.emap = uint8_t(emap);
+  state.intra = view.mb_class <= MB_IPCM;
+  state.pcm = view.mb_class == MB_IPCM;
+  state.qp = state.pcm ? 0 : view.qp;
+  state.field = field;
+  for (const CoefPair& pair : view.coefs) {
+    if (pair.block >= 16 || pair.level == 0) continue;
+    if (state.transform_8x8) {
+      int first = (pair.block / 4) * 4;
+      for (int k = 0; k < 4; k++) state.nonzero |= uint16_t(1u << raster_of_block(first + k));
+    } else {
+      state.nonzero |= uint16_t(1u << raster_of_block(pair.block));
+    }
+  }
+  Frame& target = current_.before_deblock;
+  bool chroma = current_.pic.chroma_format != 0;
+  if (state.pcm) {
+    for (int i = 0; i < 256; i++) target.luma.at(view_x * 16 + i % 16, view_y * 16 + i / 16) = view.pcm[i];
+    if (chroma) {
+      for (int i = 0; i < 64; i++) {
+        target.cb.at(view_x * 8 + i % 8, view_y * 8 + i / 8) = view.pcm[256 + i];
+        target.cr.at(view_x * 8 + i % 8, view_y * 8 + i / 8) = view.pcm[320 + i];
+      }
+    }
+  } else if (state.intra) {
+    intra_luma(view, state);
+    if (chroma) {
+      intra_chroma(view);
+      chroma_residual(view, true);
+    }
+  } else {
+    inter_prediction(view, state);
+    luma_residual_inter(view);
+    if (chroma) chroma_residual(view, false);
+  }
+  state.decoded = true;
+  current_.emap[state_index_] = uint8_t(emap);
+  last_qp_ = state.qp;
+
+  // Write the field macroblock back into its rows of the frame
+  if (field) {
+    std::swap(current_.before_deblock, frame_view);
+    for (int plane = 0; plane < 3; plane++) {
+      int size = plane == 0 ? 16 : 8;
+      const Plane& source = plane == 0 ? frame_view.luma : (plane == 1 ? frame_view.cb : frame_view.cr);
+      Plane& frame_plane = plane == 0 ? current_.before_deblock.luma
+                                      : (plane == 1 ? current_.before_deblock.cb : current_.before_deblock.cr);
+      for (int y = 0; y < size; y++)
+        for (int x = 0; x < size; x++)
+          frame_plane.at(view_x * size + x, 2 * (view_y * size + y) + bottom) =
+              source.at(view_x * size + x, view_y * size + y);
+    }
+    height_mbs_ = saved_height;
+    field_ = saved_field;
+    parity_ = saved_parity;
+  }
+  mb_field_ = false;
+}
+
+// Direct prediction of a macroblock of an MBAFF frame, or of a field picture whose co-located
+// picture is a frame (8.4.1.2). The co-located macroblock and its block rows follow Table 8-6, and
+// the vertical vector is scaled between frame and field macroblocks. Every interlaced stream has
+// direct_8x8_inference_flag set, so the corner blocks of the 8x8 quadrants are used. A co-located
+// field pair is addressed as the field macroblocks of its frame rows, row 2y + parity.
+void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMotion, 16>& motion,
+                                std::array<bool, 16>& done) {
+  const SliceRec& slice_rec = slices_.back().rec;
+  int width = current_.pic.width_mbs;
+  const RefEntry& col_entry = slice_rec.list[1][0];
+  bool cur_field = mbaff_ ? mb_field_ : true;
+  int raster_x = mbaff_ ? state_index_ % width : mb_x;
+  int raster_y = mbaff_ ? state_index_ / width : 2 * mb_y + (parity_ == FIELD_BOTTOM ? 1 : 0);
+  int report = mbaff_ ? state_index_ : mb_y * width + mb_x;
+
+  // Co-located frame, or the two fields of a co-located field pair
+  std::size_t frame_mbs = std::size_t(width) * current_.pic.height_mbs;
+  const std::vector<MbState>* col_frame = slot_motion(col_entry.slot);
+  const std::vector<MbState>* col_fields[2] = {nullptr, nullptr};
+  for (int parity = 0; parity < 2; parity++) {
+    auto found = field_motion_.find(col_entry.slot * 4 + (parity ? FIELD_BOTTOM : FIELD_TOP));
+    if (found != field_motion_.end() && found->second.size() == frame_mbs / 2) col_fields[parity] = &found->second;
+  }
+  bool use_frame = col_frame != nullptr && col_frame->size() == frame_mbs;
+  bool use_fields = !use_frame && col_fields[0] != nullptr && col_fields[1] != nullptr;
+  if (slice_rec.num_ref_l1 == 0 || !col_entry.valid || (!use_frame && !use_fields)) {
+    current_.errors.push_back("macroblock " + std::to_string(report) +
+                              " has no co-located picture for direct prediction");
+    return;
+  }
+  auto col_state = [&](int row) -> const MbState& {
+    if (use_frame) return (*col_frame)[std::size_t(row) * width + raster_x];
+    return (*col_fields[row & 1])[std::size_t(row >> 1) * width + raster_x];
+  };
+  auto col_is_field = [&](int row) { return use_fields || col_state(row).field; };
+  bool col_field = col_is_field(raster_y);
+
+  // Field of a field co-located pair nearest in order to a frame macroblock
+  int cur_poc = current_poc();
+  int col_parity =
+      std::abs(int(col_entry.poc_top) - cur_poc) >= std::abs(int(col_entry.poc_bottom) - cur_poc) ? 1 : 0;
+
+  struct ColBlock {
+    bool intra = true;
+    int ref_idx = -1;
+    Mv mv;
+    int serial = -1;
+    int parity = FIELD_FRAME;
+    bool field = false;
+  };
+  auto col_block = [&](int x8, int y8) {
+    int row = raster_y;
+    int block_row = y8 * 3;
+    if (col_field && !cur_field) {
+      row = (raster_y & ~1) + col_parity;
+      block_row = 2 * (raster_y & 1) + y8;
+    } else if (!col_field && cur_field) {
+      row = (raster_y & ~1) + y8;
+      block_row = 2 * y8;
+    }
+    const MbState& col = col_state(row);
+    ColBlock out;
+    out.field = col_is_field(row);
+    if (!col.decoded || col.intra) return out;
+    const BlockMotion& block = col.blocks[block_row * 4 + x8 * 3];
+    int list = block.ref_idx[0] >= 0 ? 0 : 1;
+    out.intra = false;
+    out.ref_idx = block.ref_idx[list];
+    out.mv = block.mv[list];
+    out.serial = block.ref_serial[list];
+    out.parity = block.ref_pic[list] & 3;
+    return out;
+  };
+
+  // Spatial direct: references and predictors from the macroblock neighbours
+  int spatial_ref[2] = {-1, -1};
+  Mv spatial_mv[2];
+  bool zero_prediction = false;
+  if (slice_rec.direct_spatial) {
+    std::array<bool, 16> outside{};
+    std::array<BlockMotion, 16> none{};
+    Partition whole;
+    for (int list = 0; list < 2; list++) {
+      Neighbor a = neighbor_motion(list, -1, 0, mb_x, mb_y, outside, none);
+      Neighbor b = neighbor_motion(list, 0, -1, mb_x, mb_y, outside, none);
+      Neighbor c = neighbor_motion(list, 16, -1, mb_x, mb_y, outside, none);
+      if (!c.available) c = neighbor_motion(list, -1, -1, mb_x, mb_y, outside, none);
+      auto min_positive = [](int x, int y) { return (x >= 0 && y >= 0) ? std::min(x, y) : std::max(x, y); };
+      spatial_ref[list] = min_positive(a.ref_idx, min_positive(b.ref_idx, c.ref_idx));
+    }
+    if (spatial_ref[0] < 0 && spatial_ref[1] < 0) {
+      spatial_ref[0] = 0;
+      spatial_ref[1] = 0;
+      zero_prediction = true;
+    }
+    for (int list = 0; list < 2; list++) {
+      if (spatial_ref[list] >= 0 && !zero_prediction)
+        spatial_mv[list] = predict_mv(list, spatial_ref[list], whole, mb_x, mb_y, outside, none, SHAPE_MEDIAN);
+    }
+  }
+
+  for (int quadrant = 0; quadrant < 4; quadrant++) {
+    if (!(mask & (1 << quadrant))) continue;
+    ColBlock col = col_block(quadrant & 1, quadrant >> 1);
+    BlockMotion block;
+    if (slice_rec.direct_spatial) {
+      bool col_zero = !col_entry.long_term && !col.intra && col.ref_idx == 0 && col.mv.x >= -1 && col.mv.x <= 1 &&
+                      col.mv.y >= -1 && col.mv.y <= 1;
+      for (int list = 0; list < 2; list++) {
+        if (spatial_ref[list] < 0) continue;
+        block.ref_idx[list] = spatial_ref[list];
+        bool zero = zero_prediction || (spatial_ref[list] == 0 && col_zero);
+        block.mv[list] = zero ? Mv() : spatial_mv[list];
+        resolve_reference(list, report, block);
+      }
+    } else {
+      // Temporal direct: find the co-located reference in list 0, then scale
+      int ref0 = 0;
+      Mv col_mv = col.mv;
+      if (col.field && !cur_field) col_mv.y = int16_t(col_mv.y * 2);
+      if (!col.field && cur_field) col_mv.y = int16_t(col_mv.y / 2);
+      if (!col.intra) {
+        ref0 = -1;
+        int count = slice_rec.num_ref_l0 * (mbaff_ && mb_field_ ? 2 : 1);
+        int target = col.field ? col.parity : parity_;
+        for (int i = 0; i < count && ref0 < 0; i++) {
+          const RefEntry* entry = reference_entry(0, i);
+          if (entry != nullptr && int(entry->serial) == col.serial && (!cur_field || entry->parity == target))
+            ref0 = i;
+        }
+        if (ref0 < 0) {
+          current_.errors.push_back("macroblock " + std::to_string(report) +
+                                    " co-located reference is not in list 0");
+          ref0 = 0;
+        }
+      } else {
+        col_mv = Mv();
+      }
+      RefEntry pic0 = *reference_entry(0, ref0);
+      RefEntry pic1 = *reference_entry(1, 0);
+      int td = std::min(std::max(picture_order(pic1) - picture_order(pic0), -128), 127);
+      Mv mv0 = col_mv;
+      Mv mv1;
+      if (td != 0 && !pic0.long_term) {
+        int tb = std::min(std::max(current_poc() - picture_order(pic0), -128), 127);
+        int tx = (16384 + std::abs(td / 2)) / td;
+        int scale = std::min(std::max((tb * tx + 32) >> 6, -1024), 1023);
+        mv0.x = int16_t((scale * col_mv.x + 128) >> 8);
+        mv0.y = int16_t((scale * col_mv.y + 128) >> 8);
+        mv1.x = int16_t(mv0.x - col_mv.x);
+        mv1.y = int16_t(mv0.y - col_mv.y);
+      }
+      block.ref_idx[0] = ref0;
+      block.ref_idx[1] = 0;
+      block.mv[0] = mv0;
+      block.mv[1] = mv1;
+      resolve_reference(0, report, block);
+      resolve_reference(1, report, block);
+    }
+    for (int k = 0; k < 4; k++) {
+      int raster = ((quadrant >> 1) * 2 + (k >> 1)) * 4 + (quadrant & 1) * 2 + (k & 1);
+      motion[raster] = block;
+      done[raster] = true;
+    }
+  }
+}
+
+// A pair before the current one in the same slice
+bool Recon::pair_usable(int pair) const {
+  if (pair < 0 || pair > pair_) return false;
+  int width = current_.pic.width_mbs;
+  const MbState& top = current_.mbs[(pair / width) * 2 * width + pair % width];
+  return top.decoded && !slices_.empty() && top.slice == slices_.back().index;
+}
+
+// Availability of a macroblock position of the current view (frame, or the field of the
+// current macroblock)
+bool Recon::mbaff_available(int view_x, int view_y, bool for_intra, int left_row) const {
+  int width = current_.pic.width_mbs;
+  int rows = mb_field_ ? current_.pic.height_mbs / 2 : current_.pic.height_mbs;
+  if (view_x < 0 || view_y < 0 || view_x >= width || view_y >= rows) return false;
+  int pair_y = mb_field_ ? view_y : view_y / 2;
+  int pair = pair_y * width + view_x;
+  if (pair == pair_) {
+    // Only the top frame macroblock above a bottom frame macroblock
+    if (mb_field_ || (view_y & 1) != 0 || (state_index_ / width) % 2 == 0) return false;
+  } else if (pair > pair_ || !pair_usable(pair)) {
+    return false;
+  }
+  if (!for_intra || slices_.empty() || !slices_.back().rec.constrained_intra) return true;
+
+  // Constrained intra prediction: the macroblock that holds the samples must be intra
+  const MbState& top = current_.mbs[pair_y * 2 * width + view_x];
+  const MbState& bottom = current_.mbs[(pair_y * 2 + 1) * width + view_x];
+  const MbState& own_parity = parity_ == FIELD_BOTTOM ? bottom : top;
+  const MbState& own_half = view_y & 1 ? bottom : top;
+  int view_row = mb_field_ ? pair_ / width : state_index_ / width;
+
+  // The row above is the last line of the pair above in the current view
+  if (view_y < view_row) {
+    if (top.field) return (mb_field_ ? own_parity : bottom).intra;
+    return (mb_field_ ? bottom : own_half).intra;
+  }
+
+  // Left pair; beside a frame pair, the upper eight field lines come from its top macroblock
+  if (top.field == mb_field_) return (mb_field_ ? own_parity : own_half).intra;
+  if (mb_field_ && left_row >= 0) return (left_row < 8 ? top : bottom).intra;
+  return top.intra && bottom.intra;
+}
+
+// Neighbouring macroblock of a luma location of the current macroblock, Table 6-4; returns the
+// raster index of the macroblock and the 4x4 block, or -1
+int Recon::mbaff_locate(int x, int y, int& block_x, int& block_y) const {
+  int width = current_.pic.width_mbs;
+  bool top = (state_index_ / width) % 2 == 0;
+  bool frame = !mb_field_;
+  auto raster = [&](int pair, int bottom) { return ((pair / width) * 2 + bottom) * width + pair % width; };
+  auto field_pair = [&](int pair) { return current_.mbs[raster(pair, 0)].field; };
+  int pair_x = pair_ % width;
+  int pair_a = pair_x > 0 ? pair_ - 1 : -1;
+  int pair_b = pair_ - width;
+  int pair_c = pair_x + 1 < width ? pair_ - width + 1 : -1;
+  int pair_d = pair_x > 0 ? pair_ - width - 1 : -1;
+  if (!pair_usable(pair_a)) pair_a = -1;
+  if (!pair_usable(pair_b)) pair_b = -1;
+  if (!pair_usable(pair_c)) pair_c = -1;
+  if (!pair_usable(pair_d)) pair_d = -1;
+  int index = -1;
+  int ym = y;
+  if (x < 0 && y < 0) {
+    if (frame && top) {
+      if (pair_d < 0) return -1;
+      index = raster(pair_d, 1);
+    } else if (frame) {
+      if (pair_a < 0) return -1;
+      if (field_pair(pair_a)) {
+        index = raster(pair_a, 1);
+        ym = (y + 16) >> 1;
+      } else {
+        index = raster(pair_a, 0);
+      }
+    } else {
+      if (pair_d < 0) return -1;
+      if (!top || !field_pair(pair_d)) {
+        index = raster(pair_d, 1);
+        if (top) ym = 2 * y;
+      } else {
+        index = raster(pair_d, 0);
+      }
+    }
+  } else if (x < 0) {
+    if (pair_a < 0 || y >= 16) return -1;
+    bool a_field = field_pair(pair_a);
+    if (frame) {
+      if (!a_field) {
+        index = raster(pair_a, top ? 0 : 1);
+      } else {
+        index = raster(pair_a, y & 1);
+        ym = top ? y >> 1 : (y + 16) >> 1;
+      }
+    } else if (!a_field) {
+      int row = 2 * y + (top ? 0 : 1);
+      index = raster(pair_a, row < 16 ? 0 : 1);
+      ym = row < 16 ? row : row - 16;
+    } else {
+      index = raster(pair_a, top ? 0 : 1);
+    }
+  } else if (x < 16) {
+    if (y >= 0) return -1;
+    if (frame && !top) {
+      index = state_index_ - width;
+    } else {
+      if (pair_b < 0) return -1;
+      if (frame || !top || !field_pair(pair_b)) {
+        index = raster(pair_b, 1);
+        if (!frame && top) ym = 2 * y;
+      } else {
+        index = raster(pair_b, 0);
+      }
+    }
+  } else {
+    if (y >= 0 || (frame && !top) || pair_c < 0) return -1;
+    if (frame || !top || !field_pair(pair_c)) {
+      index = raster(pair_c, 1);
+      if (!frame && top) ym = 2 * y;
+    } else {
+      index = raster(pair_c, 0);
+    }
+  }
+  block_x = ((x + 16) % 16) / 4;
+  block_y = ((ym + 16) % 16) / 4;
+  return index;
 }
 
 void Recon::add_block(Plane& plane, int x0, int y0, int size, const int* pred,
@@ -216,6 +620,7 @@ void Recon::add_block(Plane& plane, int x0, int y0, int size, const int* pred,
 }
 
 bool Recon::mb_available(int mb_x, int mb_y, bool for_intra) const {
+  if (mbaff_) return mbaff_available(mb_x, mb_y, for_intra);
   int width = current_.pic.width_mbs;
   int height = height_mbs_;
   if (mb_x < 0 || mb_y < 0 || mb_x >= width || mb_y >= height) return false;
@@ -228,7 +633,7 @@ bool Recon::mb_available(int mb_x, int mb_y, bool for_intra) const {
 bool Recon::luma_sample_available(int mb_x, int mb_y, int x, int y, int current_order,
                                   int block_size) const {
   if (x < 0 && y < 0) return mb_available(mb_x - 1, mb_y - 1, true);
-  if (x < 0 && y < 16) return mb_available(mb_x - 1, mb_y, true);
+  if (x < 0 && y < 16) return mbaff_ ? mbaff_available(mb_x - 1, mb_y, true, y) : mb_available(mb_x - 1, mb_y, true);
   if (y < 0 && x < 16) return mb_available(mb_x, mb_y - 1, true);
   if (y < 0) return mb_available(mb_x + 1, mb_y - 1, true);
   if (x >= 16 || y >= 16) return false;
@@ -410,7 +815,7 @@ void Recon::luma_residual_inter(const MbRec& mb) {
   int base_y = (mb.mb_addr / width) * 16;
   Plane& luma = current_.before_deblock.luma;
   int qp = mb.qp;
-  if (current_.mbs[mb.mb_addr].transform_8x8) {
+  if (current_.mbs[state_index_].transform_8x8) {
     int coef8[4][64] = {};
     for (const CoefPair& pair : mb.coefs)
       if (pair.block < 16 && pair.position < 64) coef8[pair.block / 4][pair.position] = pair.level;
@@ -513,6 +918,27 @@ Recon::Neighbor Recon::neighbor_motion(int list, int x, int y, int mb_x, int mb_
     return neighbor;
   }
   if (x >= 16 && y >= 0) return neighbor;
+  if (mbaff_) {
+    int block_x = 0;
+    int block_y = 0;
+    int index = mbaff_locate(x, y, block_x, block_y);
+    if (index < 0) return neighbor;
+    const MbState& state = current_.mbs[index];
+    neighbor.available = true;
+    if (state.intra) return neighbor;
+    const BlockMotion& block = state.blocks[block_y * 4 + block_x];
+    neighbor.ref_idx = block.ref_idx[list];
+    if (neighbor.ref_idx < 0) return neighbor;
+    neighbor.mv = block.mv[list];
+    if (mb_field_ && !state.field) {
+      neighbor.mv.y = int16_t(neighbor.mv.y / 2);
+      neighbor.ref_idx *= 2;
+    } else if (!mb_field_ && state.field) {
+      neighbor.mv.y = int16_t(neighbor.mv.y * 2);
+      neighbor.ref_idx >>= 1;
+    }
+    return neighbor;
+  }
   int nx = mb_x + (x < 0 ? -1 : (x >= 16 ? 1 : 0));
   int ny = mb_y + (y < 0 ? -1 : 0);
   if (!mb_available(nx, ny, false)) return neighbor;
@@ -669,6 +1095,14 @@ const RefEntry* Recon::reference_entry(int list, int ref_idx) const {
   if (concealing_) return (list == 0 && conceal_ref_.valid) ? &conceal_ref_ : nullptr;
   const SliceRec& slice_rec = slices_.back().rec;
   int count = list == 0 ? slice_rec.num_ref_l0 : slice_rec.num_ref_l1;
+  if (mbaff_ && mb_field_) {
+    if (ref_idx < 0 || ref_idx >= 2 * count || !slice_rec.list[list][ref_idx >> 1].valid) return nullptr;
+    RefEntry& entry = field_entry_[list];
+    entry = slice_rec.list[list][ref_idx >> 1];
+    bool same = (ref_idx & 1) == 0;
+    entry.parity = uint8_t((parity_ == FIELD_TOP) == same ? FIELD_TOP : FIELD_BOTTOM);
+    return &entry;
+  }
   if (ref_idx < 0 || ref_idx >= count || !slice_rec.list[list][ref_idx].valid) return nullptr;
   return &slice_rec.list[list][ref_idx];
 }
@@ -678,6 +1112,10 @@ void Recon::direct_motion(int mb_x, int mb_y, int mask, std::array<BlockMotion, 
                           std::array<bool, 16>& done) {
   const SliceRec& slice_rec = slices_.back().rec;
   int mb_addr = mb_y * current_.pic.width_mbs + mb_x;
+  if (mbaff_ || (field_ && slot_motion(slice_rec.list[1][0].slot) != nullptr)) {
+    direct_motion_mbaff(mb_x, mb_y, mask, motion, done);
+    return;
+  }
   const RefEntry& col_entry = slice_rec.list[1][0];
   const std::vector<MbState>* col_motion = colocated_motion(col_entry);
   if (slice_rec.num_ref_l1 == 0 || !col_entry.valid || col_motion == nullptr ||
@@ -854,7 +1292,7 @@ void Recon::predict_partition(const Partition& part, int mb_x, int mb_y,
     if (explicit_weights) {
       for (int list = 0; list < 2; list++) {
         if (!used[list]) continue;
-        const WeightEntry& entry = slice_rec.weight[list][motion.ref_idx[list]];
+        const WeightEntry& entry = slice_rec.weight[list][motion.ref_idx[list] >> (mbaff_ && mb_field_ ? 1 : 0)];
         if (plane_index == 0 && entry.luma_flag) {
           weight[list] = entry.luma_weight;
           offset[list] = entry.luma_offset;
@@ -866,8 +1304,8 @@ void Recon::predict_partition(const Partition& part, int mb_x, int mb_y,
     }
     if (used[0] && used[1]) {
       if (implicit_weights) {
-        const RefEntry& ref0 = slice_rec.list[0][motion.ref_idx[0]];
-        const RefEntry& ref1 = slice_rec.list[1][motion.ref_idx[1]];
+        RefEntry ref0 = *reference_entry(0, motion.ref_idx[0]);
+        RefEntry ref1 = *reference_entry(1, motion.ref_idx[1]);
         int poc0 = picture_order(ref0);
         int poc1 = picture_order(ref1);
         int weight0 = 32;
@@ -1011,8 +1449,7 @@ const Frame* Recon::reference_frame(const RefEntry& entry) {
   return &view;
 }
 
-// Co-located motion of the same structure only; a frame used as a field or the reverse is
-// reported by the caller as missing
+// Co-located motion of the same structure; other structures go through direct_motion_mbaff
 const std::vector<MbState>* Recon::colocated_motion(const RefEntry& entry) const {
   if (!field_) return slot_motion(entry.slot);
   auto found = field_motion_.find(entry.slot * 4 + entry.parity);
@@ -1039,6 +1476,14 @@ const std::vector<MbState>* Recon::slot_motion(int slot) const {
 
 void Recon::deblock() {
   current_.after_deblock = current_.before_deblock;
+  if (mbaff_) {
+    bool saved_field = field_;
+    int pairs = current_.pic.width_mbs * current_.pic.height_mbs / 2;
+    for (int pair = 0; pair < pairs; pair++)
+      for (int bottom = 0; bottom < 2; bottom++) deblock_mbaff_mb(pair, bottom);
+    field_ = saved_field;
+    return;
+  }
   for (int mb_y = 0; mb_y < height_mbs_; mb_y++)
     for (int mb_x = 0; mb_x < current_.pic.width_mbs; mb_x++) deblock_mb(mb_x, mb_y);
 }
@@ -1167,6 +1612,174 @@ void Recon::deblock_mb(int mb_x, int mb_y) {
           }
         }
       }
+    }
+  }
+}
+
+// Deblocking of one macroblock of an MBAFF frame. A field macroblock filters the rows of its
+// parity, and every edge takes its p samples at their geometric places above or to the left, so
+// an edge between pairs of different kinds finds a different p macroblock on alternate lines.
+void Recon::deblock_mbaff_mb(int pair, int bottom) {
+  int width = current_.pic.width_mbs;
+  int pair_x = pair % width;
+  int pair_y = pair / width;
+  auto raster = [&](int p, int b) { return ((p / width) * 2 + b) * width + p % width; };
+  const MbState& q = current_.mbs[raster(pair, bottom)];
+  if (!q.decoded || q.slice < 0 || q.slice >= int(slices_.size())) return;
+  const SliceRec& slice_rec = slices_[q.slice].rec;
+  if (slice_rec.disable_deblocking == 1) return;
+  field_ = q.field;
+  auto usable = [&](int p) {
+    if (p < 0) return false;
+    const MbState& top = current_.mbs[raster(p, 0)];
+    return top.decoded && (slice_rec.disable_deblocking != 2 || top.slice == q.slice);
+  };
+  int offset_a = slice_rec.alpha_offset_div2 * 2;
+  int offset_b = slice_rec.beta_offset_div2 * 2;
+  bool chroma = current_.pic.chroma_format != 0;
+  Frame& frame = current_.after_deblock;
+  int step = q.field ? 2 : 1;
+  int luma_row0 = q.field ? pair_y * 32 + bottom : (pair_y * 2 + bottom) * 16;
+  int chroma_row0 = q.field ? pair_y * 16 + bottom : (pair_y * 2 + bottom) * 8;
+  int luma_col0 = pair_x * 16;
+  int chroma_col0 = pair_x * 8;
+  auto mixed_strength = [](const MbState& p, int p_block, const MbState& q_state, int q_block, bool vertical) {
+    if (p.intra || q_state.intra) return vertical ? 4 : 3;
+    if (((p.nonzero >> p_block) & 1) || ((q_state.nonzero >> q_block) & 1)) return 2;
+    return 1;
+  };
+
+  // Filter one line across an edge; vertical edges run along rows, horizontal ones along columns
+  auto filter_line = [&](Plane& plane, bool is_chroma, bool vertical, int x, int y, int y_step, int bs, int qp_p,
+                         int qp_q) {
+    if (bs == 0) return;
+    int samples[8];
+    for (int i = 0; i < 8; i++) {
+      int sx = vertical ? x - 4 + i : x;
+      int sy = vertical ? y : y + (i - 4) * y_step;
+      bool inside = !is_chroma || (i >= 2 && i < 6);
+      samples[i] = inside ? plane.at(sx, sy) : 0;
+    }
+    int line_bs[16] = {bs};
+    ntv_deblock_edge(is_chroma ? 1 : 0, line_bs, 1, qp_p, qp_q, offset_a, offset_b, samples);
+    for (int i = 0; i < 8; i++) {
+      if (is_chroma && (i < 2 || i >= 6)) continue;
+      int sx = vertical ? x - 4 + i : x;
+      int sy = vertical ? y : y + (i - 4) * y_step;
+      plane.at(sx, sy) = uint8_t(samples[i]);
+    }
+  };
+  auto chroma_qp = [&](int component, int qp) {
+    return ntv_chroma_qp(qp, component == 0 ? slice_rec.chroma_qp_offset : slice_rec.second_chroma_qp_offset);
+  };
+
+  // Left macroblock edge, one p macroblock per line
+  int pair_a = pair_x > 0 ? pair - 1 : -1;
+  if (usable(pair_a)) {
+    bool a_field = current_.mbs[raster(pair_a, 0)].field;
+    bool mixed = a_field != q.field;
+    const MbState* p_line[16];
+    int bs_line[16];
+    for (int line = 0; line < 16; line++) {
+      int row = luma_row0 + step * line - pair_y * 32;
+      int p_bottom = a_field ? (row & 1) : (row >= 16 ? 1 : 0);
+      int p_row = a_field ? row >> 1 : row % 16;
+      p_line[line] = &current_.mbs[raster(pair_a, p_bottom)];
+      int p_block = (p_row / 4) * 4 + 3;
+      int q_block = (line / 4) * 4;
+      bs_line[line] = mixed ? mixed_strength(*p_line[line], p_block, q, q_block, true)
+                            : boundary_strength(*p_line[line], p_block, q, q_block, true, true);
+      filter_line(frame.luma, false, true, luma_col0, luma_row0 + step * line, 1, bs_line[line], p_line[line]->qp,
+                  q.qp);
+    }
+    if (chroma) {
+      for (int component = 0; component < 2; component++) {
+        Plane& plane = component == 0 ? frame.cb : frame.cr;
+        for (int line = 0; line < 8; line++) {
+          int luma_line = mixed && !q.field ? 4 * (line >> 1) + (line & 1) : 2 * line;
+          filter_line(plane, true, true, chroma_col0, chroma_row0 + step * line, 1, bs_line[luma_line],
+                      chroma_qp(component, p_line[luma_line]->qp), chroma_qp(component, q.qp));
+        }
+      }
+    }
+  }
+
+  // Inner vertical edges
+  int strength[4][4] = {};
+  for (int edge = 1; edge < 4; edge++) {
+    if (q.transform_8x8 && (edge & 1)) continue;
+    for (int k = 0; k < 4; k++) strength[edge][k] = boundary_strength(q, k * 4 + edge - 1, q, k * 4 + edge, false, true);
+    for (int line = 0; line < 16; line++)
+      filter_line(frame.luma, false, true, luma_col0 + 4 * edge, luma_row0 + step * line, 1, strength[edge][line / 4],
+                  q.qp, q.qp);
+    if (!chroma || edge != 2) continue;
+    for (int component = 0; component < 2; component++) {
+      Plane& plane = component == 0 ? frame.cb : frame.cr;
+      for (int line = 0; line < 8; line++)
+        filter_line(plane, true, true, chroma_col0 + 4, chroma_row0 + step * line, 1, strength[2][line / 2],
+                    chroma_qp(component, q.qp), chroma_qp(component, q.qp));
+    }
+  }
+
+  // Top macroblock edge
+  int pair_b = pair_y > 0 ? pair - width : -1;
+  bool b_field = usable(pair_b) && current_.mbs[raster(pair_b, 0)].field;
+  if (!q.field && bottom == 0 && usable(pair_b) && b_field) {
+    // A frame macroblock under a field pair filters its top edge once per field
+    for (int parity = 0; parity < 2; parity++) {
+      const MbState& p = current_.mbs[raster(pair_b, parity)];
+      int bs[4];
+      for (int k = 0; k < 4; k++) bs[k] = mixed_strength(p, 12 + k, q, k, false);
+      for (int column = 0; column < 16; column++)
+        filter_line(frame.luma, false, false, luma_col0 + column, luma_row0 + parity, 2, bs[column / 4], p.qp, q.qp);
+      if (!chroma) continue;
+      for (int component = 0; component < 2; component++) {
+        Plane& plane = component == 0 ? frame.cb : frame.cr;
+        for (int column = 0; column < 8; column++)
+          filter_line(plane, true, false, chroma_col0 + column, chroma_row0 + parity, 2, bs[column / 2],
+                      chroma_qp(component, p.qp), chroma_qp(component, q.qp));
+      }
+    }
+  } else {
+    const MbState* p = nullptr;
+    bool mixed = false;
+    if (!q.field && bottom == 1) {
+      p = &current_.mbs[raster(pair, 0)];
+    } else if (usable(pair_b)) {
+      p = &current_.mbs[raster(pair_b, q.field && bottom == 0 && b_field ? 0 : 1)];
+      mixed = b_field != q.field;
+    }
+    if (p != nullptr) {
+      int bs[4];
+      for (int k = 0; k < 4; k++)
+        bs[k] = mixed ? mixed_strength(*p, 12 + k, q, k, false) : boundary_strength(*p, 12 + k, q, k, true, false);
+      for (int column = 0; column < 16; column++)
+        filter_line(frame.luma, false, false, luma_col0 + column, luma_row0, step, bs[column / 4], p->qp, q.qp);
+      if (chroma) {
+        for (int component = 0; component < 2; component++) {
+          Plane& plane = component == 0 ? frame.cb : frame.cr;
+          for (int column = 0; column < 8; column++)
+            filter_line(plane, true, false, chroma_col0 + column, chroma_row0, step, bs[column / 2],
+                        chroma_qp(component, p->qp), chroma_qp(component, q.qp));
+        }
+      }
+    }
+  }
+
+  // Inner horizontal edges
+  for (int edge = 1; edge < 4; edge++) {
+    if (q.transform_8x8 && (edge & 1)) continue;
+    int bs[4];
+    for (int k = 0; k < 4; k++) bs[k] = boundary_strength(q, (edge - 1) * 4 + k, q, edge * 4 + k, false, false);
+    for (int column = 0; column < 16; column++)
+      filter_line(frame.luma, false, false, luma_col0 + column, luma_row0 + step * 4 * edge, step, bs[column / 4],
+                  q.qp, q.qp);
+    if (!chroma || edge != 2) continue;
+    for (int component = 0; component < 2; component++) {
+      Plane& plane = component == 0 ? frame.cb : frame.cr;
+      for (int column = 0; column < 8; column++)
+        filter_line(plane, true, false, chroma_col0 + column, chroma_row0 + step * 4, step, bs[column / 2],
+                    chroma_qp(component, q.qp), chroma_qp(component, q.qp));
     }
   }
 }
