@@ -54,8 +54,11 @@ finished first. A new picture goes through these steps:
    ``max_num_ref_frames`` of them because earlier ones would be unmarked at
    once. A non-existing frame is a short-term reference entry that points at the
    slot, POCs and serial number of the most recent decoded reference picture,
-   so it holds that slot and uses no slot of its own. It is flagged errored
-   when ``gaps_in_frame_num_value_allowed_flag`` is 0.
+   taken before the sliding window of the first gap frame runs, so it holds
+   that slot and uses no slot of its own. With ``max_num_ref_frames`` 1 the
+   sliding window unmarks that picture, and the gap frame then keeps its slot
+   from being allocated until the gap frame is unmarked in turn. A gap frame is
+   flagged errored when ``gaps_in_frame_num_value_allowed_flag`` is 0.
 4. A free table entry and a free slot are allocated (see below) and the
    picture record is written.
 
@@ -64,10 +67,41 @@ the picture, writes a conceal-run record for any macroblocks between the end of
 the last reported slice and its own first macroblock, builds its lists and
 writes its slice record: word 0 with ``slice_num``, words 1 to 7 passed from
 ``ntv_nal``, list words 8 to 39 and weight words 40 to 55 passed from
-``ntv_nal``. A slice whose first macroblock lies before the end of the
-previous one is dropped as bad. Slice events are accepted only once their
-picture is started, so the POC type 1 table in ``ntv_nal`` still belongs to
-their SPS.
+``ntv_nal``. Slice events are accepted only once their picture is started, so
+the POC type 1 table in ``ntv_nal`` still belongs to their SPS.
+
+Slice verdicts
+--------------
+
+Every good SLICE event gets exactly one verdict on ``ntv_fe_evt_if``, and
+``ntv_nal`` sends the slice record words and the slice data only after an
+accept. A reject makes ``ntv_nal`` skip both, so a slice that is dropped here
+never reaches ``ntv_mbsyn`` as data. A slice is rejected, and counted bad in
+its job and picture, when:
+
+* its SPS needs more than ``slots - 2`` reference frames or more bytes per slot
+  than OPEN gave (the job also ends UNSUPPORTED),
+* it belongs to the open picture and its first_mb_in_slice repeats or goes back
+  from the last accepted slice of that picture (decided when the event is
+  taken),
+* its first macroblock lies before the end of the slices ``ntv_mbsyn`` has
+  reported for the picture,
+* its context is reset while it waits for the results of earlier slices.
+
+An accept is given when the results of every earlier slice of the picture are
+in. A first_mb_in_slice of 0 always starts a new picture, because there is no
+ASO.
+
+The verdict cannot wait on the data of its own slice, so it cannot form a
+cycle with ``ntv_mbsyn``. It depends on the event itself, the DPB table, a free
+slot when the slice starts a picture, and the results of earlier slices. A free
+slot depends only on pictures that are already complete in the ring and on PIC
+entry writes. ``ntv_nal`` has sent the last data word of every earlier slice
+before it parses the next header, so ``ntv_mbsyn`` can finish those slices and
+report them without anything more from ``ntv_nal``. ``ntv_mbsyn`` in turn
+waits only for ring space, which the back end frees from records that are
+already written. The bound checker asserts that no other event is taken and no
+record word moves between a good SLICE event and its verdict.
 
 A picture ends at the first slice of the next picture or at the end of its
 job. The tail of the picture not covered by a good slice gets a conceal-run
@@ -80,7 +114,9 @@ most recent reference picture (temporal) or, without one, spatial
 concealment.
 
 Marking follows H.264 8.2.5: IDR pictures become short-term or, with
-``long_term_reference_flag``, long-term index 0. Other reference pictures use
+``long_term_reference_flag``, long-term index 0. An MMCO 1, 2 or 3 that names
+no picture in the DPB, and an MMCO 3 or 6 whose long_term_frame_idx is beyond
+MaxLongTermFrameIdx, is skipped and makes the job CONCEALED. Other reference pictures use
 MMCO 1 to 6 in order when ``adaptive_ref_pic_marking_mode_flag`` is set, or
 else the sliding window, which unmarks the short-term reference with the
 smallest FrameNumWrap once ``max(max_num_ref_frames, 1)`` frames are marked.
@@ -91,9 +127,11 @@ LongTermPicNum, B lists by POC before and after the current picture then
 long-term, and list 1 has its first two entries swapped when it equals list 0.
 Each modification (``modification_of_pic_nums_idc`` 0 to 2) takes one cycle.
 A list entry with no picture behind it (a modification names a picture the DPB
-does not hold, the list is shorter than ``num_ref_idx_active``, or the entry is
-a non-existing frame) is replaced by the most recent decoded reference picture
-with ``substitute`` and ``errored`` set.
+does not hold, or the list is shorter than ``num_ref_idx_active``) is replaced
+by the most recent decoded reference picture with ``substitute`` set. A
+non-existing frame keeps the picture it points at and also has ``substitute``
+set. ``errored`` is the error flag of the picture used. A slice whose lists
+hold a substitute makes its job CONCEALED.
 
 Slots and output
 ----------------
@@ -155,21 +193,38 @@ DECODE per access unit with 16 slots of 1 MiB, and the model's results are the
 expected values:
 
 * every picture, slice, conceal-run and end record, word for word, except the
-  job number of the picture record,
+  job number of the picture record and the slice end fields of word 0
+  (``end_mb_valid`` and ``end_mb``), which the model does not write yet and
+  which are taken from the lookahead rule of ``nal.rst`` applied to the stream
+  bytes,
 * the PIC entries of each context in order (tag, slot, POC, errmb),
 * the status and slice counts of every job result,
 * the descriptor written to a slot before its PIC entry, whose POC must equal
   the entry's.
 
-Every case runs on two seeds. ``dv/dpb/run.sh BUILD CASE...`` runs only the
-named cases. All cases pass except the two damaged ones. In those the model
-counts macroblocks predicted from a picture with errors in ``errmb`` and in
-the ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
-``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
-carries no count of the others. In ``damaged_sps`` the model also applies an
-SPS repeat with other contents at once instead of at the next IDR picture
-(H.264 7.4.1.2.1), and it counts a data partition NAL unit as a bad slice,
-which ``ntv_nal`` skips.
+The stand-in macroblock decoder also checks that slice data never arrives
+without a slice record in front of it. Every case runs on two seeds.
+``dv/dpb/run.sh BUILD CASE...`` runs only the named cases. All cases pass
+except five, which are listed in ``dv/xfail.txt``:
+
+* ``damaged``, ``damaged_sps``, ``written_bad_refs`` and
+  ``written_gap_one_ref``: the model counts macroblocks predicted from a
+  substituted picture or a picture with errors in ``errmb`` and in the
+  ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
+  ``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
+  carries no count of the others.
+* ``damaged_sps``: the model also applies an SPS repeat with other contents at
+  once instead of at the next IDR picture (H.264 7.4.1.2.1), and it counts a
+  data partition NAL unit as a bad slice, which ``ntv_nal`` skips.
+* ``repeated_slice``: the model starts a new picture at the repeated slice
+  instead of dropping it.
+* ``written_bad_refs``: after the bad MMCO the stream holds more references
+  than ``max_num_ref_frames``. The model then unmarks the oldest reference as
+  soon as the DPB size is reached, while ``ntv_dpb`` does so only when no slot
+  is free.
+* ``written_gap_one_ref``: once the sliding window has unmarked every decoded
+  picture, the model's gap frames point at slot 0 with POC 0 instead of at the
+  most recent decoded reference from before the window.
 
 ======================  ==========================================================
 case                    content
@@ -186,11 +241,27 @@ fence                   two_ctx with a context reset of context 1 in mid-stream;
                         context 0 must match the model as without it
 unsupported             a High 10 stream on context 2 between baseline jobs on
                         context 0: UNSUPPORTED results, no pictures
+repeated_slice          baseline with the second slice of every third picture
+                        sent twice: the repeat is rejected and counted bad
+repeated_counts         repeated_slice checked against the stream alone: one bad
+                        slice and CONCEALED for every job with a repeat, OK for
+                        the others, every picture output, no data without a
+                        slice record
+few_slots               baseline (three reference frames) opened with four
+                        slots: every slice rejected, UNSUPPORTED results
+no_vui                  main_b without VUI at level 1.0: the bumping DPB size
+                        (4 frames) comes from the level
 qcif_main_refs_b        stream file: several references and B pictures
 qcif_main_wp_pyramid    stream file: weighted prediction and B pyramid
 qcif_high_cabac_b_wp    stream file: High profile B pictures with weights
 written_b_lists         stream file: MMCO 4 and 6, long-term references in B lists
 written_marking         stream file: MMCO 1 to 6 and long-term list modification
 written_gap_poc1        stream file: POC type 1 with a frame_num gap
-written_gap_mmco5       stream file: frame_num gap, then MMCO 5 (descriptor POC 0)
+written_gap_mmco5       stream file: frame_num gap and MMCO 5 in the same picture
+                        (descriptor POC 0)
+written_bad_refs        stream file: three list entries with one picture held,
+                        MMCO 1 on a missing picture number, MMCO 3 with a
+                        long-term index beyond MaxLongTermFrameIdx
+written_gap_one_ref     stream file: ``max_num_ref_frames`` 1 with a frame_num gap,
+                        opened with three slots
 ======================  ==========================================================
