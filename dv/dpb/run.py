@@ -35,7 +35,8 @@ def entry_summary(value):
     if not field(value, 85, 1):
         return "-"
     flags = "L" * field(value, 88, 1) + "S" * field(value, 89, 1) + "E" * field(value, 90, 1)
-    return f"{field(value, 0, 32, True)}@{field(value, 80, 5)}{flags}"
+    parity = ("", "t", "b", "?")[field(value, 86, 2)]
+    return f"{field(value, 0, 32, True)}@{field(value, 80, 5)}{parity}{flags}"
 
 
 def split_records(words):
@@ -478,7 +479,8 @@ def run_case(build, sim, name, seed):
 CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "two_ctx", "fence", "unsupported",
          "repeated_slice", "repeated_counts", "few_slots", "no_vui",
          "qcif_main_refs_b", "qcif_main_wp_pyramid", "qcif_high_cabac_b_wp", "written_b_lists",
-         "written_marking", "written_gap_poc1", "written_gap_mmco5", "written_bad_refs", "written_gap_one_ref")
+         "written_marking", "written_gap_poc1", "written_gap_mmco5", "written_bad_refs", "written_gap_one_ref",
+         "written_fields", "written_b_fields", "written_field_marking", "written_field_mmco5")
 
 
 def main():

@@ -38,6 +38,7 @@ module ntv_dpb
     M_GAP_ADD,
     M_BUMP,
     M_ALLOC,
+    M_PAIR,
     M_PIC_REC,
     M_WAIT_RES,
     M_CONCEAL,
@@ -108,6 +109,7 @@ module ntv_dpb
 
   // Open picture
   logic pic_open;
+  logic pic_second;
   slice_ctl_t pic;
   logic [SLOT_W-1:0] pic_slot;
   logic [SLOT_W-1:0] pic_entry;
@@ -230,7 +232,7 @@ module ntv_dpb
       .out_wait(out_wait[ctx]),
       .desc_wait(desc_wait[ctx]),
       .released(released[ctx]),
-      .pic_open(pic_open),
+      .pic_open(pic_open && !pic_second),
       .pic_entry(pic_entry),
       .cur_frame_num(pic_open ? pic.frame_num : sl.frame_num),
       .max_frame_num(max_frame_num),
@@ -288,6 +290,12 @@ module ntv_dpb
       (sl.delta_poc0 != pic.delta_poc0) || (sl.delta_poc1 != pic.delta_poc1) || (sl.idr != pic.idr) ||
       (sl.idr && (sl.idr_pic_id != pic.idr_pic_id));
 
+  // Second field of the frame whose first field is stored (H.264 7.4.1.2.4)
+  logic second_field;
+  assign second_field = sl.field_pic && !sl.idr && cs.field_open && (sl.frame_num == cs.field_frame_num) &&
+      (sl.bottom_field != cs.field_bottom) && ((sl.nal_ref_idc != 2'd0) == cs.field_ref) &&
+      table_q[cs.field_entry].used;
+
   // A sequence the context cannot hold is unsupported
   logic seq_fits;
   assign seq_fits = sl.seq.usable && ((7'(sl.seq.max_num_ref_frames) + 7'd2) <= 7'(centry.slots)) &&
@@ -341,6 +349,7 @@ module ntv_dpb
       .ctx(ctx),
       .job(job.job),
       .pic(pic),
+      .pic_second(pic_second),
       .pic_slot(pic_slot),
       .pic_serial(pic_serial),
       .pic_poc_top(pic_poc_top),
@@ -362,9 +371,9 @@ module ntv_dpb
   pic_desc_t desc;
   always_comb begin
     desc = '0;
-    desc.errmb = 32'(pic_errmb);
-    // MMCO 5 counts the stored POC from the smaller field, which leaves a frame at 0 (H.264 8.2.1)
-    desc.poc = pic.has_mmco5 ? '0 : frame_poc(pic_poc_top, pic_poc_bottom);
+    // Take the entry, which holds both fields of a pair and the POC after MMCO 5 (H.264 8.2.1)
+    desc.errmb = 32'(table_q[pic_entry].errmb);
+    desc.poc = frame_poc(table_q[pic_entry].poc_top, table_q[pic_entry].poc_bottom);
     desc.crop_left = pic.seq.crop_left;
     desc.crop_right = pic.seq.crop_right;
     desc.crop_top = pic.seq.crop_top;
@@ -372,7 +381,7 @@ module ntv_dpb
     desc.width = {3'd0, pic.seq.width_mbs, 4'd0};
     desc.height = {4'd0, pic.seq.height_mbs, 4'd0};
     desc.chroma_format = 8'(pic.seq.chroma_format);
-    desc.structure = PS_FRAME;
+    desc.structure = table_q[pic_entry].structure;
     desc.serial = pic_serial;
   end
 
@@ -453,8 +462,10 @@ module ntv_dpb
   assign out_in.tag = table_q[out_entry].tag;
   assign out_in.poc = frame_poc(table_q[out_entry].poc_top, table_q[out_entry].poc_bottom);
   assign out_in.errmb = table_q[out_entry].errmb;
+  assign out_in.structure = table_q[out_entry].structure;
   // A non-reference picture that would be output first is output without being stored (C.4.5.2)
-  assign bump_current = (state == M_BUMP) && (pic.nal_ref_idc == 2'd0) && (used_count >= dpb_size) &&
+  assign bump_current = (state == M_BUMP) && (pic.nal_ref_idc == 2'd0) && !pic.field_pic &&
+      (used_count >= dpb_size) &&
       table_q[pic_entry].out_needed &&
       (!bump_found || (frame_poc(
       pic_poc_top, pic_poc_bottom
@@ -521,6 +532,7 @@ module ntv_dpb
       loaded_ctx <= '0;
       walk <= '0;
       pic_open <= 1'b0;
+      pic_second <= 1'b0;
       job_active <= '0;
       job_ended <= '0;
       job_concealed <= '0;
@@ -698,7 +710,7 @@ module ntv_dpb
             state <= M_END_WAIT;
           end else if (!pic_open) begin
             pic <= sl;
-            pic_mbs <= 17'(sl.seq.width_mbs) * 17'(sl.seq.height_mbs);
+            pic_mbs <= (17'(sl.seq.width_mbs) * 17'(sl.seq.height_mbs)) >> sl.field_pic;
             state <= M_POC;
           end else begin
             after_accept <= M_WAIT_RES;
@@ -721,7 +733,13 @@ module ntv_dpb
             gap_source_top <= table_q[recent_entry].poc_top;
             gap_source_bottom <= table_q[recent_entry].poc_bottom;
             gap_source_serial <= table_q[recent_entry].serial;
-            state <= sl.idr ? M_IDR : (gap_present ? M_GAP_SLIDE : M_ALLOC);
+            pic_second <= second_field;
+            if (second_field) begin
+              state <= M_PAIR;
+            end else begin
+              cstate[ctx].field_open <= 1'b0;
+              state <= sl.idr ? M_IDR : (gap_present ? M_GAP_SLIDE : M_ALLOC);
+            end
           end
         end
 
@@ -749,6 +767,7 @@ module ntv_dpb
             table_q[free_entry].used <= 1'b1;
             table_q[free_entry].short_ref <= 1'b1;
             table_q[free_entry].non_existing <= 1'b1;
+            table_q[free_entry].fields <= 2'b11;
             table_q[free_entry].errored <= !sl.seq.gaps_allowed;
             table_q[free_entry].slot <= gap_source_slot;
             table_q[free_entry].frame_num <= gap_frame_num;
@@ -826,6 +845,9 @@ module ntv_dpb
             table_q[free_entry].used <= 1'b1;
             table_q[free_entry].slot <= free_slot;
             table_q[free_entry].out_needed <= 1'b1;
+            table_q[free_entry].fields <= !sl.field_pic ? 2'b11 : (sl.bottom_field ? 2'b10 : 2'b01);
+            table_q[free_entry].structure <= !sl.field_pic ? (sl.seq.mbaff ? PS_MBAFF : PS_FRAME) :
+                (sl.bottom_field ? PS_BOTTOM : PS_TOP);
             table_q[free_entry].frame_num <= sl.frame_num;
             table_q[free_entry].poc_top <= pic_poc_top;
             table_q[free_entry].poc_bottom <= pic_poc_bottom;
@@ -851,6 +873,21 @@ module ntv_dpb
               table_q[oldest_long_entry].used <= 1'b0;
             end
           end
+        end
+        M_PAIR: begin
+          // The second field goes to its first field's slot and entry
+          pic_slot <= table_q[cs.field_entry].slot;
+          pic_entry <= cs.field_entry;
+          pic_serial <= table_q[cs.field_entry].serial;
+          recon[ctx][table_q[cs.field_entry].slot] <= 1'b0;
+          job_pics[job.job] <= job_pics[job.job] + 1'b1;
+          pic_open <= 1'b1;
+          expected_mb <= '0;
+          pic_errmb <= '0;
+          pic_slices <= '0;
+          pic_bad <= '0;
+          slice_num <= '0;
+          state <= M_PIC_REC;
         end
         M_PIC_REC: begin
           if (recw.ready) begin
@@ -938,7 +975,8 @@ module ntv_dpb
             expected_mb <= gap_end;
             mmco_index <= '0;
             mark_current_long <= pic.idr && pic.long_term_reference;
-            state <= (pic.nal_ref_idc != 2'd0) && pic.adaptive_marking && !pic.idr ? M_MMCO : M_MARK;
+            state <= (pic.nal_ref_idc != 2'd0) && pic.adaptive_marking && !pic.idr && !pic_second ? M_MMCO :
+                M_MARK;
           end
         end
         M_MMCO: begin
@@ -959,8 +997,10 @@ module ntv_dpb
           end
         end
         M_MARK: begin
-          table_q <= mark_table;
-          if (long_limit_valid) begin
+          if (!pic_second) begin
+            table_q <= mark_table;
+          end
+          if (long_limit_valid && !pic_second) begin
             cstate[ctx].max_long_idx_plus1 <= long_limit;
           end
           if (pic.nal_ref_idc != 2'd0) begin
@@ -971,14 +1011,29 @@ module ntv_dpb
             )) : pic.poc_lsb;
           end
           table_q[pic_entry].errmb <= pic_errmb;
-          if (pic.has_mmco5) begin
+          if (pic_second) begin
+            // The second field completes the pair
+            table_q[pic_entry].errmb <= table_q[pic_entry].errmb + pic_errmb;
+            table_q[pic_entry].fields <= 2'b11;
+            table_q[pic_entry].structure <= PS_PAIR;
+            if (pic.bottom_field) begin
+              table_q[pic_entry].poc_bottom <= pic_poc_bottom;
+            end else begin
+              table_q[pic_entry].poc_top <= pic_poc_top;
+            end
+          end else if (pic.has_mmco5) begin
             // After MMCO 5 the picture's POC is counted from its own smaller field
             table_q[pic_entry].poc_top <= pic_poc_top - frame_poc(pic_poc_top, pic_poc_bottom);
             table_q[pic_entry].poc_bottom <= pic_poc_bottom - frame_poc(
                 pic_poc_top, pic_poc_bottom
             );
           end
-          table_q[pic_entry].errored <= (pic_errmb != '0);
+          table_q[pic_entry].errored <= (pic_errmb != '0) || (pic_second && table_q[pic_entry].errored);
+          cstate[ctx].field_open <= pic.field_pic && !pic_second;
+          cstate[ctx].field_bottom <= pic.bottom_field;
+          cstate[ctx].field_ref <= (pic.nal_ref_idc != 2'd0);
+          cstate[ctx].field_frame_num <= pic.has_mmco5 ? '0 : pic.frame_num;
+          cstate[ctx].field_entry <= pic_entry;
           cstate[ctx].prev_frame_num <= pic.has_mmco5 ? '0 : pic.frame_num;
           cstate[ctx].prev_frame_num_offset <= pic_frame_num_offset;
           cstate[ctx].prev_mmco5 <= pic.has_mmco5;
@@ -997,7 +1052,7 @@ module ntv_dpb
               cstate[ctx].release_serial <= pic_serial;
             end
           end
-          state <= M_BUMP;
+          state <= pic_second ? M_END_REC : M_BUMP;
         end
         M_END_REC: begin
           if (recw.ready) begin

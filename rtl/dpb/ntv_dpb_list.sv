@@ -20,6 +20,8 @@ module ntv_dpb_list
   typedef enum logic [2:0] {
     L_IDLE,
     L_SORT,
+    L_SPLIT_LOAD,
+    L_SPLIT,
     L_SWAP,
     L_MODIFY,
     L_OUTPUT,
@@ -29,15 +31,25 @@ module ntv_dpb_list
   state_e state;
   logic list1;
   logic [MAX_SLOTS-1:0] picked;
-  logic [1:0][LIST_LEN-1:0][SLOT_W:0] list;  // valid bit and slot
+  logic [1:0][LIST_LEN-1:0][SLOT_W:0] list;  // valid bit and table entry
+  logic [1:0][LIST_LEN-1:0][1:0] parity;  // field lists only, as parity_e
   logic [1:0][IDX_W-1:0] count;
+  logic [1:0][IDX_W-1:0] short_total;
   logic [IDX_W-1:0] mod_index;
   logic [IDX_W-1:0] ref_index;
-  logic [16:0] pic_num_pred;
+  logic [17:0] pic_num_pred;
 
   // Frame number wrap and picture order of each entry
   logic [16:0] max_frame_num;
   assign max_frame_num = 17'd1 << ctl.seq.log2_max_frame_num;
+
+  // Field picture numbers count fields, odd for the current parity (H.264 8.2.4.1)
+  logic [17:0] max_pic_num;
+  logic [17:0] curr_pic_num;
+  logic [1:0] same_parity;
+  assign max_pic_num = 18'(max_frame_num) << ctl.field_pic;
+  assign curr_pic_num = ctl.field_pic ? {1'b0, ctl.frame_num, 1'b1} : 18'(ctl.frame_num);
+  assign same_parity = ctl.bottom_field ? 2'(FIELD_BOTTOM) : 2'(FIELD_TOP);
 
   function automatic logic signed [17:0] frame_num_wrap(
       input logic [15:0] frame_num, input logic [15:0] current, input logic [16:0] max_num);
@@ -61,13 +73,17 @@ module ntv_dpb_list
       logic signed [31:0] wrap;
       poc = (table_in[e].poc_top < table_in[e].poc_bottom) ? table_in[e].poc_top : table_in[e].poc_bottom;
       wrap = 32'(frame_num_wrap(table_in[e].frame_num, ctl.frame_num, max_frame_num));
-      candidate[e] = table_in[e].used && (table_in[e].short_ref || table_in[e].long_ref) && !picked[e];
+      // A frame list holds only frames with both fields decoded
+      candidate[e] = table_in[e].used && (table_in[e].short_ref || table_in[e].long_ref) && !picked[e] &&
+          (ctl.field_pic || (table_in[e].fields == 2'b11));
       if (table_in[e].long_ref) begin
         key[e] = {2'b10, ordered(32'(table_in[e].long_idx))};
       end else if (ctl.slice_type != SLICE_B) begin
         key[e] = {2'b00, ~ordered(wrap)};
       end else if (!list1) begin
-        key[e] = (poc < cur_poc) ? {2'b00, ~ordered(poc)} : {2'b01, ordered(poc)};
+        // A field list also puts an equal POC first
+        key[e] = ((poc < cur_poc) || (ctl.field_pic && (poc == cur_poc))) ? {2'b00, ~ordered(poc)} :
+            {2'b01, ordered(poc)};
       end else begin
         key[e] = (poc > cur_poc) ? {2'b00, ordered(poc)} : {2'b01, ~ordered(poc)};
       end
@@ -107,43 +123,89 @@ module ntv_dpb_list
     end
   end
 
+  // Field lists: the frame list split by parity and interleaved, same parity first (H.264 8.2.4.2.5)
+  logic [LIST_LEN-1:0][SLOT_W:0] frames;
+  logic split_long;
+  logic split_turn;
+  logic [1:0][IDX_W-1:0] cursor;  // same parity, opposite parity
+  logic [1:0] next_found;
+  logic [1:0][IDX_W-1:0] next_at;
+
+  always_comb begin
+    logic [IDX_W-1:0] limit;
+    logic [1:0] bit_of;
+    logic [SLOT_W-1:0] e;
+    limit = split_long ? count[list1] : short_total[list1];
+    for (int t = 0; t < 2; t++) begin
+      bit_of = (t == 0) ? same_parity : ~same_parity;
+      next_found[t] = 1'b0;
+      next_at[t] = '0;
+      for (int i = LIST_LEN - 1; i >= 0; i--) begin
+        e = frames[i][SLOT_W-1:0];
+        if ((IDX_W'(i) >= cursor[t]) && (IDX_W'(i) < limit) && frames[i][SLOT_W] &&
+            ((table_in[e].fields & bit_of) != '0) &&
+            (split_long ? table_in[e].long_ref : table_in[e].short_ref)) begin
+          next_found[t] = 1'b1;
+          next_at[t] = IDX_W'(i);
+        end
+      end
+    end
+  end
+
+  logic split_pick;
+  logic split_side;
+  assign split_side = next_found[split_turn] ? split_turn : !split_turn;
+  assign split_pick = next_found[0] || next_found[1];
+
   // One modification step
   list_mod_t op;
   logic [5:0] active;
-  logic [16:0] pred_next;
-  logic signed [17:0] pic_num;
+  logic [17:0] pred_next;
+  logic signed [18:0] pic_num;
   logic mod_found;
   logic [SLOT_W-1:0] mod_slot;
+  logic [1:0] mod_parity;
   logic [LIST_LEN-1:0][SLOT_W:0] modified;
+  logic [LIST_LEN-1:0][1:0] modified_parity;
 
   assign op = list1 ? ctl.mods_l1[mod_index] : ctl.mods_l0[mod_index];
   assign active = list1 ? ctl.num_ref_l1 : ctl.num_ref_l0;
 
   always_comb begin
-    logic [16:0] diff;
+    logic [17:0] diff;
     logic [LIST_LEN-1:0][SLOT_W:0] shifted;
+    logic [LIST_LEN-1:0][1:0] shifted_parity;
+    logic signed [18:0] number;
     logic [IDX_W-1:0] duplicate;
     logic has_duplicate;
-    diff = op.value + 17'd1;
+    diff = 18'(op.value) + 18'd1;
     if (op.idc == 2'd0) begin
-      pred_next = (pic_num_pred < diff) ? pic_num_pred + max_frame_num - diff : pic_num_pred - diff;
+      pred_next = (pic_num_pred < diff) ? pic_num_pred + max_pic_num - diff : pic_num_pred - diff;
     end else begin
-      pred_next = (pic_num_pred + diff >= max_frame_num) ? pic_num_pred + diff - max_frame_num :
+      pred_next = (pic_num_pred + diff >= max_pic_num) ? pic_num_pred + diff - max_pic_num :
           pic_num_pred + diff;
     end
-    pic_num = (pred_next > 17'(ctl.frame_num)) ? 18'(pred_next) - 18'(max_frame_num) : 18'(pred_next);
+    pic_num = (pred_next > curr_pic_num) ? 19'(pred_next) - 19'(max_pic_num) : 19'(pred_next);
+    if (op.idc == 2'd2) begin
+      pic_num = 19'(op.value);
+    end
 
+    // Frames match on one number, fields on one per parity
     mod_found = 1'b0;
     mod_slot = '0;
+    mod_parity = ctl.field_pic ? same_parity : 2'(FIELD_FRAME);
     for (int e = 0; e < MAX_SLOTS; e++) begin
-      if (table_in[e].used) begin
-        if ((op.idc == 2'd2) ? (table_in[e].long_ref && (17'(table_in[e].long_idx) == op.value)) :
-            (table_in[e].short_ref &&
-             (frame_num_wrap(
-                table_in[e].frame_num, ctl.frame_num, max_frame_num
-            ) == pic_num))) begin
-          mod_found = 1'b1;
-          mod_slot  = SLOT_W'(e);
+      for (int p = 1; p <= 2; p++) begin
+        number = (op.idc == 2'd2) ? 19'(table_in[e].long_idx) :
+            19'(frame_num_wrap(table_in[e].frame_num, ctl.frame_num, max_frame_num));
+        if (ctl.field_pic) begin
+          number = {number[17:0], (2'(p) == same_parity)};
+        end
+        if (table_in[e].used && (ctl.field_pic ? ((table_in[e].fields & 2'(p)) != '0) : (p == 1)) &&
+            ((op.idc == 2'd2) ? table_in[e].long_ref : table_in[e].short_ref) && (number == pic_num)) begin
+          mod_found  = 1'b1;
+          mod_slot   = SLOT_W'(e);
+          mod_parity = ctl.field_pic ? 2'(p) : 2'(FIELD_FRAME);
         end
       end
     end
@@ -152,17 +214,20 @@ module ntv_dpb_list
     for (int i = 0; i < LIST_LEN; i++) begin
       if (IDX_W'(i) < ref_index) begin
         shifted[i] = list[list1][i];
+        shifted_parity[i] = parity[list1][i];
       end else if (IDX_W'(i) == ref_index) begin
         shifted[i] = {mod_found, mod_slot};
+        shifted_parity[i] = mod_parity;
       end else begin
         shifted[i] = list[list1][i-1];
+        shifted_parity[i] = parity[list1][i-1];
       end
     end
     has_duplicate = 1'b0;
     duplicate = IDX_W'(LIST_LEN);
     for (int i = LIST_LEN - 1; i >= 0; i--) begin
       if ((IDX_W'(i) > ref_index) && (IDX_W'(i) <= IDX_W'(active)) && mod_found &&
-          (shifted[i] == {1'b1, mod_slot})) begin
+          (shifted[i] == {1'b1, mod_slot}) && (shifted_parity[i] == mod_parity)) begin
         has_duplicate = 1'b1;
         duplicate = IDX_W'(i);
       end
@@ -170,8 +235,10 @@ module ntv_dpb_list
     for (int i = 0; i < LIST_LEN; i++) begin
       if (has_duplicate && (IDX_W'(i) >= duplicate) && (i + 1 < LIST_LEN)) begin
         modified[i] = shifted[i+1];
+        modified_parity[i] = shifted_parity[i+1];
       end else begin
         modified[i] = shifted[i];
+        modified_parity[i] = shifted_parity[i];
       end
     end
   end
@@ -183,9 +250,13 @@ module ntv_dpb_list
       list1 <= 1'b0;
       picked <= '0;
       count <= '0;
+      short_total <= '0;
       mod_index <= '0;
       ref_index <= '0;
       pic_num_pred <= '0;
+      split_long <= 1'b0;
+      split_turn <= 1'b0;
+      cursor <= '0;
       substituted <= 1'b0;
     end else begin
       case (state)
@@ -194,7 +265,9 @@ module ntv_dpb_list
             list1  <= 1'b0;
             picked <= '0;
             count  <= '0;
+            short_total <= '0;
             list   <= '0;
+            parity <= '0;
             state  <= (ctl.slice_type == SLICE_I) ? L_OUTPUT : L_SORT;
           end
         end
@@ -203,6 +276,11 @@ module ntv_dpb_list
             picked[best] <= 1'b1;
             list[list1][count[list1]] <= {1'b1, best};
             count[list1] <= count[list1] + 1'b1;
+            if (!table_in[best].long_ref) begin
+              short_total[list1] <= short_total[list1] + 1'b1;
+            end
+          end else if (ctl.field_pic) begin
+            state <= L_SPLIT_LOAD;
           end else if (!list1 && (ctl.slice_type == SLICE_B)) begin
             list1  <= 1'b1;
             picked <= '0;
@@ -210,21 +288,57 @@ module ntv_dpb_list
             state <= L_SWAP;
           end
         end
+
+        // Split the frame list of a field picture by parity
+        L_SPLIT_LOAD: begin
+          frames <= list[list1];
+          list[list1] <= '0;
+          count[list1] <= '0;
+          cursor <= '0;
+          split_long <= 1'b0;
+          split_turn <= 1'b0;
+          state <= L_SPLIT;
+        end
+        L_SPLIT: begin
+          if (split_pick) begin
+            if (count[list1] < IDX_W'(LIST_LEN)) begin
+              list[list1][count[list1]] <= frames[next_at[split_side]];
+              parity[list1][count[list1]] <= split_side ? ~same_parity : same_parity;
+              count[list1] <= count[list1] + 1'b1;
+            end
+            cursor[split_side] <= next_at[split_side] + 1'b1;
+            split_turn <= !split_side;
+          end else if (!split_long) begin
+            split_long <= 1'b1;
+            split_turn <= 1'b0;
+            cursor <= {short_total[list1], short_total[list1]};
+          end else if (!list1 && (ctl.slice_type == SLICE_B)) begin
+            list1  <= 1'b1;
+            picked <= '0;
+            state  <= L_SORT;
+          end else begin
+            state <= L_SWAP;
+          end
+        end
         L_SWAP: begin
           // A list 1 equal to list 0 with more than one entry has its first two swapped
-          if ((ctl.slice_type == SLICE_B) && (count[1] > 6'd1) && (list[0] == list[1])) begin
+          if ((ctl.slice_type == SLICE_B) && (count[1] > 6'd1) && (list[0] == list[1]) &&
+              (parity[0] == parity[1])) begin
             list[1][0] <= list[1][1];
             list[1][1] <= list[1][0];
+            parity[1][0] <= parity[1][1];
+            parity[1][1] <= parity[1][0];
           end
           list1 <= 1'b0;
           mod_index <= '0;
           ref_index <= '0;
-          pic_num_pred <= 17'(ctl.frame_num);
+          pic_num_pred <= curr_pic_num;
           state <= L_MODIFY;
         end
         L_MODIFY: begin
           if ((list1 ? ctl.mod_l1 : ctl.mod_l0) && (op.idc != 2'd3) && (mod_index < 6'(MAX_LIST_MODS))) begin
             list[list1] <= modified;
+            parity[list1] <= modified_parity;
             ref_index   <= ref_index + 1'b1;
             mod_index   <= mod_index + 1'b1;
             if (op.idc != 2'd2) begin
@@ -234,7 +348,7 @@ module ntv_dpb_list
             list1 <= 1'b1;
             mod_index <= '0;
             ref_index <= '0;
-            pic_num_pred <= 17'(ctl.frame_num);
+            pic_num_pred <= curr_pic_num;
           end else begin
             state <= L_OUTPUT;
           end
@@ -262,7 +376,9 @@ module ntv_dpb_list
                 lists[l][i].poc_top <= table_in[item[SLOT_W-1:0]].poc_top;
                 lists[l][i].poc_bottom <= table_in[item[SLOT_W-1:0]].poc_bottom;
                 lists[l][i].long_term <= table_in[item[SLOT_W-1:0]].long_ref;
-                lists[l][i].parity <= FIELD_FRAME;
+                // A substitute in a field list takes the current parity
+                lists[l][i].parity <= !ctl.field_pic ? FIELD_FRAME :
+                    parity_e'(missing ? same_parity : parity[l][i]);
               end
             end
           end

@@ -66,7 +66,7 @@ module ntv_dpb_out
     pic = '0;
     pic.kind = CPL_PIC;
     pic.ctx = 8'(head.ctx);
-    pic.code = PS_FRAME;
+    pic.code = head.structure;
     pic.slot = 8'(head.slot);
     pic.tag = head.tag;
     pic.word2 = head.poc;

@@ -7,6 +7,8 @@ package ntv_dpb_pkg;
     logic used;  // holds a picture that is a reference or waits for output
     logic [SLOT_W-1:0] slot;
     logic non_existing;
+    logic [1:0] fields;  // fields decoded, bit 0 top and bit 1 bottom
+    pic_struct_e structure;
     logic short_ref;
     logic long_ref;
     logic [3:0] long_idx;
@@ -33,6 +35,11 @@ package ntv_dpb_pkg;
     logic [4:0] max_long_idx_plus1;
     serial_t done_serial;
     serial_t release_serial;
+    logic field_open;  // a first field waits for its second
+    logic field_bottom;
+    logic field_ref;
+    logic [15:0] field_frame_num;
+    logic [SLOT_W-1:0] field_entry;
   } ctx_state_t;
 
   // Output queue entry
@@ -42,6 +49,7 @@ package ntv_dpb_pkg;
     logic [SLOT_W-1:0] slot;
     tag_t tag;
     poc_t poc;
+    pic_struct_e structure;
     logic [15:0] errmb;
   } out_entry_t;
 

@@ -83,7 +83,7 @@ module ntv_dpb_poc
 
     if (sl.seq.poc_type == 2'd0) begin
       top_new = msb_new + lsb;
-      bottom_new = top_new + sl.delta_poc_bottom;
+      bottom_new = sl.field_pic ? top_new : top_new + sl.delta_poc_bottom;
     end else begin
       top_new = temp;
       bottom_new = temp;
@@ -171,8 +171,17 @@ module ntv_dpb_poc
           end
         end
         P_FINISH: begin
-          poc_top <= expected + sl.delta_poc0;
-          poc_bottom <= expected + sl.delta_poc0 + sl.seq.offset_for_top_to_bottom + sl.delta_poc1;
+          // A field takes its own parity's count for both POCs
+          if (!sl.field_pic) begin
+            poc_top <= expected + sl.delta_poc0;
+            poc_bottom <= expected + sl.delta_poc0 + sl.seq.offset_for_top_to_bottom + sl.delta_poc1;
+          end else if (sl.bottom_field) begin
+            poc_top <= expected + sl.seq.offset_for_top_to_bottom + sl.delta_poc0;
+            poc_bottom <= expected + sl.seq.offset_for_top_to_bottom + sl.delta_poc0;
+          end else begin
+            poc_top <= expected + sl.delta_poc0;
+            poc_bottom <= expected + sl.delta_poc0;
+          end
           state <= P_DONE;
         end
         default: begin

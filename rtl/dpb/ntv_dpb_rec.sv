@@ -12,6 +12,7 @@ module ntv_dpb_rec
     input ctx_t ctx,
     input job_t job,
     input slice_ctl_t pic,
+    input logic pic_second,
     input logic [SLOT_W-1:0] pic_slot,
     input serial_t pic_serial,
     input poc_t pic_poc_top,
@@ -47,7 +48,8 @@ module ntv_dpb_rec
     pic_rec.serial = pic_serial;
     pic_rec.poc_top = pic_poc_top;
     pic_rec.poc_bottom = pic_poc_bottom;
-    pic_rec.structure = FIELD_FRAME;
+    pic_rec.structure = !pic.field_pic ? FIELD_FRAME : (pic.bottom_field ? FIELD_BOTTOM : FIELD_TOP);
+    pic_rec.second_field = pic_second;
     pic_rec.chroma_format = pic.seq.chroma_format;
     pic_rec.frame_mbs_only = pic.seq.frame_mbs_only;
     pic_rec.mbaff = pic.seq.mbaff;
