@@ -23,15 +23,17 @@ DPB table
 
 The table has 32 entries (``dpb_entry_t``), separate from the slots: whether
 an entry is used, the slot it points at, whether it is a non-existing frame,
-short or long-term reference state, the long-term frame index, whether it still
+which fields it holds, its PIC entry structure, the short-term and long-term
+marking of each field, the long-term frame index, whether it still
 needs output, frame number, both POCs, decode serial number, the tag of the
 DECODE that carried it and its concealed macroblock count. The table of the
-context in work is held in flops (32 entries of 159 bits), because every step
+context in work is held in flops (32 entries of 171 bits), because every step
 searches all entries at once. When a job of another context starts, the
 32 entries are written to a 512-entry table RAM (``ntv_ram_sp``) and those of
 the new context are read back, which takes 66 cycles. Per context, flops keep
 the picture order and frame number state of the previous picture, the serial
-counter and the output order of the slots. Per context and slot, flops keep four
+counter, the first field that waits for its second field, and the output order
+of the slots. Per context and slot, flops keep four
 flags: reconstructed, waiting for its PIC entry, waiting for its descriptor
 write response, and released by a picture that is still in the back end.
 
@@ -69,6 +71,36 @@ writes its slice record: word 0 with ``slice_num``, words 1 to 7 passed from
 ``ntv_nal``, list words 8 to 39 and weight words 40 to 55 passed from
 ``ntv_nal``. Slice events are accepted only once their picture is started, so
 the POC type 1 table in ``ntv_nal`` still belongs to their SPS.
+
+Field pictures
+--------------
+
+A field picture has the POC of its own parity in both POC fields of its
+picture record. With POC type 0 that is the count from ``pic_order_cnt_lsb``,
+with type 1 the expected count plus ``delta_pic_order_cnt[0]`` (and, for a
+bottom field, ``offset_for_top_to_bottom_field``), and with type 2 the
+temporary count, as in H.264 8.2.1.
+
+A field is the second field of a pair when the previous picture of the context
+was a first field with the same ``frame_num``, the opposite parity and the same
+reference state (both reference fields or both non-reference fields), and the
+field is not IDR (H.264 7.4.1.2.4). A first field with MMCO 5 pairs with a
+second field of ``frame_num`` 0. The second field skips the IDR, gap and
+allocation steps. It takes the table entry, slot and serial number of its first
+field, and its picture record has ``second_field`` set. The macroblock count of
+a field picture is half that of the frame, so conceal runs and the tail of a
+field are counted in field macroblocks.
+
+At the end of a first field the picture is marked and bumping runs as for a
+frame, but a first field is never output at once (C.4.5.2) and never chosen by
+bumping while it is open. At the end of a second field no sliding window and no
+bumping run. The field's POC is stored in the entry's POC of its parity, its
+concealed macroblocks are added to the entry's count, and the entry's
+structure becomes a field pair. The descriptor is written after each field with
+the entry's structure, POC and count, so the PIC entry of the pair is written
+once, after the second field, with structure 3 (field pair) and the smaller of
+the two POCs. A first field that is output without its second field has
+structure 1 (top) or 2 (bottom).
 
 Slice verdicts
 --------------
@@ -113,22 +145,42 @@ POC 0 there, while its picture record keeps the POC it was decoded with
 most recent reference picture (temporal) or, without one, spatial
 concealment.
 
-Marking follows H.264 8.2.5: IDR pictures become short-term or, with
+Marking follows H.264 8.2.5 and is kept per field: IDR pictures become short-term or, with
 ``long_term_reference_flag``, long-term index 0. An MMCO 1, 2 or 3 that names
 no picture in the DPB, and an MMCO 3 or 6 whose long_term_frame_idx is beyond
 MaxLongTermFrameIdx, is skipped and makes the job CONCEALED. Other reference pictures use
 MMCO 1 to 6 in order when ``adaptive_ref_pic_marking_mode_flag`` is set, or
 else the sliding window, which unmarks the short-term reference with the
 smallest FrameNumWrap once ``max(max_num_ref_frames, 1)`` frames are marked.
+A frame counts when either of its fields is marked, and the sliding window
+unmarks both fields. In a field picture, MMCO 1 and 3 name a field by its
+field picture number (2 * FrameNumWrap + 1 for the parity of the current field,
+2 * FrameNumWrap for the other) and MMCO 2 by 2 * LongTermFrameIdx + 1 or
+2 * LongTermFrameIdx in the same way. MMCO 3 gives the field the index and
+keeps the other field of its frame long-term only if it holds the same index.
+A second field runs no sliding window. Without MMCO it takes the marking of its
+first field, short-term or long-term.
 
 Lists follow H.264 8.2.4. ``ntv_dpb_list`` picks one entry per cycle with
 the smallest sort key: P lists by descending PicNum then ascending
 LongTermPicNum, B lists by POC before and after the current picture then
 long-term, and list 1 has its first two entries swapped when it equals list 0.
+A frame list takes only frames whose two fields are both short-term or both
+long-term. For a field picture the same sort runs on every frame with a marked
+field, with a POC equal to the current one counted as before it in list 0.
+The frame list is then split by parity, one field per cycle, alternating from
+the current parity, first the short-term frames and then the long-term frames
+(H.264 8.2.4.2.5). When one parity runs out, the remaining fields of the other
+follow in order. A frame with one field short-term and the other long-term is
+sorted as short-term, so its long-term field is left out of the initial list.
 Each modification (``modification_of_pic_nums_idc`` 0 to 2) takes one cycle.
+In a field picture a modification counts field picture numbers as MMCO does,
+with CurrPicNum = 2 * frame_num + 1, and the entry it inserts carries its
+parity.
 A list entry with no picture behind it (a modification names a picture the DPB
 does not hold, or the list is shorter than ``num_ref_idx_active``) is replaced
-by the most recent decoded reference picture with ``substitute`` set. A
+by the most recent decoded reference picture with ``substitute`` set, and in a
+field list with the parity of the current field. A
 non-existing frame keeps the picture it points at and also has ``substitute``
 set. ``errored`` is the error flag of the picture used. A slice whose lists
 hold a substitute makes its job CONCEALED.
@@ -178,8 +230,25 @@ record already taken has its remaining record words drained.
 Not supported yet
 -----------------
 
-Field pictures and MBAFF lists are not implemented, and lists are built for
-frames only.
+MBAFF lists are not implemented.
+
+A first field whose second field never arrives must be completed from the
+field that is present. The rule is as follows. When a picture starts while a
+first field of the context is still unpaired, or a FLUSH finds one, the
+missing field is finished before anything else. Its picture record has the
+opposite parity, ``second_field`` set, and the slot, serial number and POC of
+the first field. One conceal-run record covers every macroblock of the field,
+with the first field as its temporal reference, and an end record follows. The
+back end copies the present field's lines into the missing parity, and the
+missing field's error-map rows are written as concealed. The entry's count
+gains the field's macroblocks and its structure stays 1 (top) or 2 (bottom), so
+the PIC entry names the field that was decoded, and its ``errmb`` includes the
+concealed field. The job that finishes the field ends CONCEALED.
+
+``ntv_dpb`` does not apply this rule yet. It stores and outputs the first field
+alone (structure 1 or 2), without conceal records for the other parity, so
+those lines and error-map rows keep what the slot held before. The reference
+model behaves the same way.
 
 Verification
 ------------
@@ -264,4 +333,13 @@ written_bad_refs        stream file: three list entries with one picture held,
                         long-term index beyond MaxLongTermFrameIdx
 written_gap_one_ref     stream file: ``max_num_ref_frames`` 1 with a frame_num gap,
                         opened with three slots
+written_fields          stream file: IDR top field, P fields with lists of
+                        alternating parity and modifications, a non-reference pair
+written_b_fields        stream file: B fields between and after P field pairs
+written_field_marking   stream file: MMCO 3, 4 and 6 on single fields, long-term
+                        fields in the lists
+written_field_mmco5     stream file: MMCO 5 in a top field, whose second field
+                        has frame_num 0
+written_paff_mixed      stream file: bottom-first IDR pair, frame pictures between
+                        field pairs of either order
 ======================  ==========================================================

@@ -480,7 +480,7 @@ CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "tw
          "repeated_slice", "repeated_counts", "few_slots", "no_vui",
          "qcif_main_refs_b", "qcif_main_wp_pyramid", "qcif_high_cabac_b_wp", "written_b_lists",
          "written_marking", "written_gap_poc1", "written_gap_mmco5", "written_bad_refs", "written_gap_one_ref",
-         "written_fields", "written_b_fields", "written_field_marking", "written_field_mmco5")
+         "written_fields", "written_b_fields", "written_field_marking", "written_field_mmco5", "written_paff_mixed")
 
 
 def main():

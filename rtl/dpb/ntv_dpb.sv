@@ -508,6 +508,7 @@ module ntv_dpb
       .final_step(state == M_MARK),
       .pic(pic),
       .pic_entry(pic_entry),
+      .pic_second(pic_second),
       .mmco_index(mmco_index),
       .mark_current_long(mark_current_long),
       .max_frame_num(max_frame_num),
@@ -751,7 +752,7 @@ module ntv_dpb
           end else begin
             if (((short_count + long_count) >= ((sl.seq.max_num_ref_frames == '0) ? 6'd1 :
                                                  sl.seq.max_num_ref_frames)) && oldest_found) begin
-              table_q[oldest_entry].short_ref <= 1'b0;
+              table_q[oldest_entry].short_fields <= '0;
               if (!table_q[oldest_entry].out_needed) begin
                 table_q[oldest_entry].used <= 1'b0;
                 released[ctx][table_q[oldest_entry].slot] <= 1'b1;
@@ -765,7 +766,7 @@ module ntv_dpb
           if (gap_source_valid && free_entry_found) begin
             table_q[free_entry] <= '0;
             table_q[free_entry].used <= 1'b1;
-            table_q[free_entry].short_ref <= 1'b1;
+            table_q[free_entry].short_fields <= 2'b11;
             table_q[free_entry].non_existing <= 1'b1;
             table_q[free_entry].fields <= 2'b11;
             table_q[free_entry].errored <= !sl.seq.gaps_allowed;
@@ -781,8 +782,8 @@ module ntv_dpb
         M_IDR: begin
           // IDR: prior pictures are output unless no_output_of_prior_pics_flag is set
           for (int e = 0; e < MAX_SLOTS; e++) begin
-            table_q[e].short_ref <= 1'b0;
-            table_q[e].long_ref  <= 1'b0;
+            table_q[e].short_fields <= '0;
+            table_q[e].long_fields <= '0;
             if (sl.no_output_of_prior_pics) begin
               table_q[e].out_needed <= 1'b0;
               table_q[e].used <= 1'b0;
@@ -826,7 +827,7 @@ module ntv_dpb
               table_q[bump_entry].out_needed <= 1'b0;
               out_wait[ctx][table_q[bump_entry].slot] <= 1'b1;
               job_outs[job.job] <= job_outs[job.job] + 1'b1;
-              if (!table_q[bump_entry].short_ref && !table_q[bump_entry].long_ref) begin
+              if ((table_q[bump_entry].short_fields == '0) && (table_q[bump_entry].long_fields == '0)) begin
                 table_q[bump_entry].used <= 1'b0;
               end
             end
@@ -863,12 +864,12 @@ module ntv_dpb
             state <= M_PIC_REC;
           end else if (!any_pending && oldest_found) begin
             // Every slot holds a reference: unmark the oldest short-term one
-            table_q[oldest_entry].short_ref <= 1'b0;
+            table_q[oldest_entry].short_fields <= '0;
             if (!table_q[oldest_entry].out_needed) begin
               table_q[oldest_entry].used <= 1'b0;
             end
           end else if (!any_pending && oldest_long_found) begin
-            table_q[oldest_long_entry].long_ref <= 1'b0;
+            table_q[oldest_long_entry].long_fields <= '0;
             if (!table_q[oldest_long_entry].out_needed) begin
               table_q[oldest_long_entry].used <= 1'b0;
             end
@@ -974,9 +975,10 @@ module ntv_dpb
             pic_errmb <= pic_errmb + 16'(gap_end - expected_mb);
             expected_mb <= gap_end;
             mmco_index <= '0;
-            mark_current_long <= pic.idr && pic.long_term_reference;
-            state <= (pic.nal_ref_idc != 2'd0) && pic.adaptive_marking && !pic.idr && !pic_second ? M_MMCO :
-                M_MARK;
+            // A second field without MMCO follows the marking of its first field
+            mark_current_long <= (pic.idr && pic.long_term_reference) ||
+                (pic_second && !pic.adaptive_marking && (table_q[pic_entry].long_fields != '0));
+            state <= (pic.nal_ref_idc != 2'd0) && pic.adaptive_marking && !pic.idr ? M_MMCO : M_MARK;
           end
         end
         M_MMCO: begin
@@ -997,10 +999,8 @@ module ntv_dpb
           end
         end
         M_MARK: begin
-          if (!pic_second) begin
-            table_q <= mark_table;
-          end
-          if (long_limit_valid && !pic_second) begin
+          table_q <= mark_table;
+          if (long_limit_valid) begin
             cstate[ctx].max_long_idx_plus1 <= long_limit;
           end
           if (pic.nal_ref_idc != 2'd0) begin
@@ -1045,7 +1045,7 @@ module ntv_dpb
         M_SWEEP: begin
           // Entries that are neither references nor waiting for output are freed
           for (int e = 0; e < MAX_SLOTS; e++) begin
-            if (table_q[e].used && !table_q[e].short_ref && !table_q[e].long_ref &&
+            if (table_q[e].used && (table_q[e].short_fields == '0) && (table_q[e].long_fields == '0) &&
                 !table_q[e].out_needed && (SLOT_W'(e) != pic_entry)) begin
               table_q[e].used <= 1'b0;
               released[ctx][table_q[e].slot] <= 1'b1;

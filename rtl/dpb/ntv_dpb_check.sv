@@ -31,7 +31,14 @@ module ntv_dpb_check
     input logic alloc_out_wait,
     input logic alloc_desc_wait,
     input logic alloc_released,
-    input logic alloc_in_range
+    input logic alloc_in_range,
+    input logic pair,
+    input logic pair_used,
+    input logic [1:0] pair_fields,
+    input logic [1:0] pair_expected,
+    input logic pair_out_wait,
+    input logic push,
+    input logic push_open_field
 );
 
   // Nothing is accepted in reset
@@ -102,6 +109,15 @@ module ntv_dpb_check
     alloc |-> !alloc_used && alloc_recon && !alloc_out_wait && !alloc_desc_wait && !alloc_released &&
     alloc_in_range);
 
+  // A second field joins a stored first field of the other parity that has not been output
+  a_pair_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    pair |-> pair_used && (pair_fields == pair_expected) && !pair_out_wait);
+
+  // An open first field is never output
+  a_open_field_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> !push_open_field);
+
 endmodule
 
 bind ntv_dpb ntv_dpb_check u_dpb_check (
@@ -134,5 +150,12 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .alloc_out_wait(out_wait[ctx][free_slot]),
     .alloc_desc_wait(desc_wait[ctx][free_slot]),
     .alloc_released(released[ctx][free_slot]),
-    .alloc_in_range(6'(free_slot) < slot_count)
+    .alloc_in_range(6'(free_slot) < slot_count),
+    .pair(state == M_PAIR),
+    .pair_used(table_q[cs.field_entry].used),
+    .pair_fields(table_q[cs.field_entry].fields),
+    .pair_expected(pic.bottom_field ? 2'b01 : 2'b10),
+    .pair_out_wait(out_wait[ctx][table_q[cs.field_entry].slot]),
+    .push(out_push),
+    .push_open_field(pic_open && !pic_second && pic.field_pic && (out_entry == pic_entry))
 );

@@ -66,6 +66,7 @@ module ntv_dpb_list
   // Sort keys of the candidates for the list being built
   list_key_t [MAX_SLOTS-1:0] key;
   logic [MAX_SLOTS-1:0] candidate;
+  logic [MAX_SLOTS-1:0] is_long;
 
   always_comb begin
     for (int e = 0; e < MAX_SLOTS; e++) begin
@@ -73,10 +74,17 @@ module ntv_dpb_list
       logic signed [31:0] wrap;
       poc = (table_in[e].poc_top < table_in[e].poc_bottom) ? table_in[e].poc_top : table_in[e].poc_bottom;
       wrap = 32'(frame_num_wrap(table_in[e].frame_num, ctl.frame_num, max_frame_num));
-      // A frame list holds only frames with both fields decoded
-      candidate[e] = table_in[e].used && (table_in[e].short_ref || table_in[e].long_ref) && !picked[e] &&
-          (ctl.field_pic || (table_in[e].fields == 2'b11));
-      if (table_in[e].long_ref) begin
+      // A frame list holds frames with both fields marked; a field list sorts a frame with any field
+      // marked, as long-term only when none is short-term
+      if (ctl.field_pic) begin
+        is_long[e] = (table_in[e].short_fields == '0);
+        candidate[e] = table_in[e].used && ((table_in[e].short_fields | table_in[e].long_fields) != '0) &&
+            !picked[e];
+      end else begin
+        is_long[e] = (table_in[e].long_fields == 2'b11);
+        candidate[e] = table_in[e].used && ((table_in[e].short_fields == 2'b11) || is_long[e]) && !picked[e];
+      end
+      if (is_long[e]) begin
         key[e] = {2'b10, ordered(32'(table_in[e].long_idx))};
       end else if (ctl.slice_type != SLICE_B) begin
         key[e] = {2'b00, ~ordered(wrap)};
@@ -115,7 +123,7 @@ module ntv_dpb_list
     substitute = '0;
     newest = '0;
     for (int e = 0; e < MAX_SLOTS; e++) begin
-      if (table_in[e].used && (table_in[e].short_ref || table_in[e].long_ref) &&
+      if (table_in[e].used && ((table_in[e].short_fields | table_in[e].long_fields) != '0) &&
           !table_in[e].non_existing && (!substitute[SLOT_W] || (table_in[e].serial > newest))) begin
         substitute = {1'b1, SLOT_W'(e)};
         newest = table_in[e].serial;
@@ -143,8 +151,7 @@ module ntv_dpb_list
       for (int i = LIST_LEN - 1; i >= 0; i--) begin
         e = frames[i][SLOT_W-1:0];
         if ((IDX_W'(i) >= cursor[t]) && (IDX_W'(i) < limit) && frames[i][SLOT_W] &&
-            ((table_in[e].fields & bit_of) != '0) &&
-            (split_long ? table_in[e].long_ref : table_in[e].short_ref)) begin
+            (((split_long ? table_in[e].long_fields : table_in[e].short_fields) & bit_of) != '0)) begin
           next_found[t] = 1'b1;
           next_at[t] = IDX_W'(i);
         end
@@ -176,6 +183,7 @@ module ntv_dpb_list
     logic [LIST_LEN-1:0][SLOT_W:0] shifted;
     logic [LIST_LEN-1:0][1:0] shifted_parity;
     logic signed [18:0] number;
+    logic [1:0] marks;
     logic [IDX_W-1:0] duplicate;
     logic has_duplicate;
     diff = 18'(op.value) + 18'd1;
@@ -201,8 +209,9 @@ module ntv_dpb_list
         if (ctl.field_pic) begin
           number = {number[17:0], (2'(p) == same_parity)};
         end
-        if (table_in[e].used && (ctl.field_pic ? ((table_in[e].fields & 2'(p)) != '0) : (p == 1)) &&
-            ((op.idc == 2'd2) ? table_in[e].long_ref : table_in[e].short_ref) && (number == pic_num)) begin
+        marks = (op.idc == 2'd2) ? table_in[e].long_fields : table_in[e].short_fields;
+        if (table_in[e].used && (ctl.field_pic ? ((marks & 2'(p)) != '0) : ((p == 1) && (marks == 2'b11))) &&
+            (number == pic_num)) begin
           mod_found  = 1'b1;
           mod_slot   = SLOT_W'(e);
           mod_parity = ctl.field_pic ? 2'(p) : 2'(FIELD_FRAME);
@@ -276,7 +285,7 @@ module ntv_dpb_list
             picked[best] <= 1'b1;
             list[list1][count[list1]] <= {1'b1, best};
             count[list1] <= count[list1] + 1'b1;
-            if (!table_in[best].long_ref) begin
+            if (!is_long[best]) begin
               short_total[list1] <= short_total[list1] + 1'b1;
             end
           end else if (ctl.field_pic) begin
@@ -375,10 +384,11 @@ module ntv_dpb_list
                 lists[l][i].serial <= table_in[item[SLOT_W-1:0]].serial;
                 lists[l][i].poc_top <= table_in[item[SLOT_W-1:0]].poc_top;
                 lists[l][i].poc_bottom <= table_in[item[SLOT_W-1:0]].poc_bottom;
-                lists[l][i].long_term <= table_in[item[SLOT_W-1:0]].long_ref;
                 // A substitute in a field list takes the current parity
                 lists[l][i].parity <= !ctl.field_pic ? FIELD_FRAME :
                     parity_e'(missing ? same_parity : parity[l][i]);
+                lists[l][i].long_term <= !ctl.field_pic ? (table_in[item[SLOT_W-1:0]].long_fields == 2'b11) :
+                    ((table_in[item[SLOT_W-1:0]].long_fields & (missing ? same_parity : parity[l][i])) != '0);
               end
             end
           end

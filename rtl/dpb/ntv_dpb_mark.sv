@@ -7,6 +7,7 @@ module ntv_dpb_mark
     input logic final_step,  // sliding window and current picture, else one MMCO
     input slice_ctl_t pic,
     input logic [SLOT_W-1:0] pic_entry,
+    input logic pic_second,
     input logic [5:0] mmco_index,
     input logic mark_current_long,
     input logic [16:0] max_frame_num,
@@ -22,27 +23,41 @@ module ntv_dpb_mark
     output logic [4:0] long_limit
 );
 
-  // Picture an MMCO names (H.264 8.2.5.4)
+  // Picture an MMCO names (H.264 8.2.5.4); a field counts field picture numbers, odd for its own parity
   mmco_t mmco;
+  logic [1:0] current_bit;
+  logic signed [18:0] curr_pic_num;
+  logic signed [18:0] mmco_pic_num;
   logic mmco_found;
   logic [SLOT_W-1:0] mmco_entry;
-  logic signed [17:0] mmco_pic_num;
+  logic [1:0] mmco_bit;
 
   assign mmco = pic.mmcos[mmco_index[4:0]];
+  assign current_bit = !pic.field_pic ? 2'b11 : (pic.bottom_field ? 2'b10 : 2'b01);
+  assign curr_pic_num = pic.field_pic ? {2'b00, pic.frame_num, 1'b1} : 19'(pic.frame_num);
 
   always_comb begin
-    mmco_pic_num = 18'(pic.frame_num) - 18'(mmco.diff_pic_nums_minus1) - 18'd1;
-    mmco_found   = 1'b0;
-    mmco_entry   = '0;
+    logic signed [18:0] number;
+    logic [1:0] marks;
+    mmco_pic_num = (mmco.op == 3'd2) ? 19'(mmco.long_term_pic_num) :
+        curr_pic_num - 19'(mmco.diff_pic_nums_minus1) - 19'd1;
+    mmco_found = 1'b0;
+    mmco_entry = '0;
+    mmco_bit = '0;
     for (int e = 0; e < MAX_SLOTS; e++) begin
-      if (table_q[e].used && (SLOT_W'(e) != pic_entry)) begin
-        if ((mmco.op == 3'd2) ? (table_q[e].long_ref && (5'(table_q[e].long_idx) == mmco.long_term_pic_num)) :
-            (table_q[e].short_ref &&
-             (wrap_of(
-                table_q[e].frame_num, pic.frame_num, max_frame_num
-            ) == mmco_pic_num))) begin
+      for (int p = 1; p <= 2; p++) begin
+        marks = (mmco.op == 3'd2) ? table_q[e].long_fields : table_q[e].short_fields;
+        number = (mmco.op == 3'd2) ? 19'(table_q[e].long_idx) :
+            19'(wrap_of(table_q[e].frame_num, pic.frame_num, max_frame_num));
+        if (pic.field_pic) begin
+          number = {number[17:0], (2'(p) == current_bit)};
+        end
+        if (table_q[e].used && (SLOT_W'(e) != pic_entry) &&
+            (pic.field_pic ? ((marks & 2'(p)) != '0) : ((p == 1) && (marks != '0))) &&
+            (number == mmco_pic_num)) begin
           mmco_found = 1'b1;
           mmco_entry = SLOT_W'(e);
+          mmco_bit   = pic.field_pic ? 2'(p) : 2'b11;
         end
       end
     end
@@ -56,38 +71,43 @@ module ntv_dpb_mark
 
   // Reference flags after this step; entries left without a role are freed later
   always_comb begin
+    logic same_index;
     table_next = table_q;
     set_current_long = 1'b0;
     long_limit_valid = 1'b0;
     long_limit = '0;
+    same_index = (table_q[mmco_entry].long_fields != '0) &&
+        (table_q[mmco_entry].long_idx == mmco.long_term_frame_idx[3:0]);
     if (!final_step && mmco_bad) begin
       table_next = table_q;
     end else if (!final_step) begin
       case (mmco.op)
-        3'd1, 3'd2: begin
-          if (mmco_found) begin
-            table_next[mmco_entry].short_ref = 1'b0;
-            table_next[mmco_entry].long_ref  = 1'b0;
-          end
+        3'd1: begin
+          table_next[mmco_entry].short_fields = table_q[mmco_entry].short_fields & ~mmco_bit;
+        end
+        3'd2: begin
+          table_next[mmco_entry].long_fields = table_q[mmco_entry].long_fields & ~mmco_bit;
         end
         3'd3: begin
+          // Another picture holding the index loses it; a field joins its frame's index
           for (int e = 0; e < MAX_SLOTS; e++) begin
-            if (table_q[e].long_ref && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0])) begin
-              table_next[e].long_ref = 1'b0;
+            if ((table_q[e].long_fields != '0) && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0]) &&
+                (!pic.field_pic || (SLOT_W'(e) != mmco_entry))) begin
+              table_next[e].long_fields = '0;
             end
           end
-          if (mmco_found) begin
-            table_next[mmco_entry].short_ref = 1'b0;
-            table_next[mmco_entry].long_ref  = 1'b1;
-            table_next[mmco_entry].long_idx  = mmco.long_term_frame_idx[3:0];
-          end
+          table_next[mmco_entry].short_fields = table_q[mmco_entry].short_fields & ~mmco_bit;
+          table_next[mmco_entry].long_fields = ((pic.field_pic && same_index) ? table_q[mmco_entry].long_fields :
+                                                2'b00) | mmco_bit;
+          table_next[mmco_entry].long_idx = mmco.long_term_frame_idx[3:0];
         end
         3'd4: begin
           long_limit_valid = 1'b1;
           long_limit = mmco.max_long_term_frame_idx_plus1[4:0];
           for (int e = 0; e < MAX_SLOTS; e++) begin
-            if (table_q[e].long_ref && (5'(table_q[e].long_idx) >= mmco.max_long_term_frame_idx_plus1[4:0])) begin
-              table_next[e].long_ref = 1'b0;
+            if ((table_q[e].long_fields != '0) &&
+                (5'(table_q[e].long_idx) >= mmco.max_long_term_frame_idx_plus1[4:0])) begin
+              table_next[e].long_fields = '0;
             end
           end
         end
@@ -95,15 +115,16 @@ module ntv_dpb_mark
           long_limit_valid = 1'b1;
           for (int e = 0; e < MAX_SLOTS; e++) begin
             if (SLOT_W'(e) != pic_entry) begin
-              table_next[e].short_ref = 1'b0;
-              table_next[e].long_ref  = 1'b0;
+              table_next[e].short_fields = '0;
+              table_next[e].long_fields  = '0;
             end
           end
         end
         3'd6: begin
           for (int e = 0; e < MAX_SLOTS; e++) begin
-            if (table_q[e].long_ref && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0])) begin
-              table_next[e].long_ref = 1'b0;
+            if ((table_q[e].long_fields != '0) && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0]) &&
+                (SLOT_W'(e) != pic_entry)) begin
+              table_next[e].long_fields = '0;
             end
           end
           set_current_long = 1'b1;
@@ -116,14 +137,17 @@ module ntv_dpb_mark
       if (pic.idr) begin
         long_limit_valid = 1'b1;
         long_limit = pic.long_term_reference ? 5'd1 : 5'd0;
-      end else if (!pic.adaptive_marking && oldest_found &&
+      end else if (!pic.adaptive_marking && !pic_second && oldest_found &&
                    ((short_count + long_count) >= ((pic.seq.max_num_ref_frames == '0) ? 6'd1 :
                                                    pic.seq.max_num_ref_frames))) begin
-        // Sliding window
-        table_next[oldest_entry].short_ref = 1'b0;
+        // Sliding window, which a second field skips
+        table_next[oldest_entry].short_fields = '0;
       end
-      table_next[pic_entry].short_ref = !mark_current_long;
-      table_next[pic_entry].long_ref  = mark_current_long;
+      if (mark_current_long) begin
+        table_next[pic_entry].long_fields = table_q[pic_entry].long_fields | current_bit;
+      end else begin
+        table_next[pic_entry].short_fields = table_q[pic_entry].short_fields | current_bit;
+      end
     end
   end
 

@@ -9,8 +9,8 @@ package ntv_dpb_pkg;
     logic non_existing;
     logic [1:0] fields;  // fields decoded, bit 0 top and bit 1 bottom
     pic_struct_e structure;
-    logic short_ref;
-    logic long_ref;
+    logic [1:0] short_fields;  // fields marked short-term, as in fields
+    logic [1:0] long_fields;
     logic [3:0] long_idx;
     logic out_needed;
     logic errored;

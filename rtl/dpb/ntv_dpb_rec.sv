@@ -68,7 +68,7 @@ module ntv_dpb_rec
       conceal_rec.ref_pic.serial = recent.serial;
       conceal_rec.ref_pic.poc_top = recent.poc_top;
       conceal_rec.ref_pic.poc_bottom = recent.poc_bottom;
-      conceal_rec.ref_pic.long_term = recent.long_ref;
+      conceal_rec.ref_pic.long_term = &recent.long_fields;
       conceal_rec.ref_pic.errored = recent.errored;
     end
 

@@ -67,7 +67,7 @@ module ntv_dpb_scan
           bump_entry = SLOT_W'(e);
           bump_poc   = frame_poc(table_q[e].poc_top, table_q[e].poc_bottom);
         end
-        if (table_q[e].short_ref) begin
+        if (table_q[e].short_fields != '0) begin
           short_count = short_count + 6'd1;
           if (!oldest_found || (wrap_of(
                   table_q[e].frame_num, cur_frame_num, max_frame_num
@@ -77,7 +77,7 @@ module ntv_dpb_scan
             oldest_wrap  = wrap_of(table_q[e].frame_num, cur_frame_num, max_frame_num);
           end
         end
-        if (table_q[e].long_ref) begin
+        if (table_q[e].long_fields != '0) begin
           long_count = long_count + 6'd1;
           if (!oldest_long_found || (table_q[e].serial < oldest_long_serial)) begin
             oldest_long_found  = 1'b1;
@@ -85,7 +85,7 @@ module ntv_dpb_scan
             oldest_long_serial = table_q[e].serial;
           end
         end
-        if ((table_q[e].short_ref || table_q[e].long_ref) && !table_q[e].non_existing && (!recent_found || (table_q[e].serial > recent_serial))) begin
+        if (((table_q[e].short_fields | table_q[e].long_fields) != '0) && !table_q[e].non_existing && (!recent_found || (table_q[e].serial > recent_serial))) begin
           recent_found  = 1'b1;
           recent_entry  = SLOT_W'(e);
           recent_serial = table_q[e].serial;
