@@ -1,6 +1,8 @@
 // Records and expected motion for the ntv_mvp testbench
 #include <cstdint>
 #include <cstdio>
+#include <map>
+#include <memory>
 #include <random>
 #include <vector>
 
@@ -29,6 +31,18 @@ struct MbItem {
   int conceal = CONCEAL_NONE;
   std::array<BlockMotion, 16> blocks{};  // expected, raster order
   std::array<uint8_t, 128> store{};      // expected motion store bytes
+  int kind = 0;                          // 1 direct, 2 B_8x8 of bi-predicted 4x4 blocks
+};
+
+// State kept across the pictures of one run, so that B pictures have co-located pictures
+struct Run {
+  int width_mbs = 0;
+  int height_mbs = 0;
+  std::unique_ptr<Recon> recon;
+  std::vector<RefEntry> decoded;        // pictures of the run, newest last
+  std::vector<RefEntry> pool;           // other references the lists draw from
+  RefEntry intra_entry;                 // an all-intra picture in the last slot
+  std::map<int, std::map<uint32_t, std::array<uint8_t, 128>>> memory;  // slot, offset
 };
 
 enum { BC_PIC = 0, BC_SLICE = 1, BC_MB_HEADER = 2, BC_MB_MVD = 3, BC_CONCEAL = 6 };
@@ -37,6 +51,8 @@ std::mt19937 rng;
 PicRec pic;
 Word pic_word;
 std::vector<MbItem> items;
+Run run;
+const int kIntraSlot = 31;
 
 int pick(int n) { return int(rng() % unsigned(n)); }
 
@@ -48,7 +64,8 @@ void put16(std::array<uint8_t, 128>& s, int at, int v) {
 }
 
 // Expected motion store bytes from the model's blocks and the reference facts
-void fill_store(MbItem& item, bool intra, bool field, const SliceRec& slice, const RefEntry* conceal_ref) {
+void fill_store(MbItem& item, bool intra, bool field, const SliceRec& slice, const RefEntry* conceal_ref,
+                const PicRec& owner) {
   item.store.fill(0);
   for (int k = 0; k < 16; k++) {
     const BlockMotion& b = item.blocks[raster_of_block(k)];
@@ -68,6 +85,57 @@ void fill_store(MbItem& item, bool intra, bool field, const SliceRec& slice, con
     item.store[64 + 8 * q + 3] = uint8_t(list | (e.long_term << 1) | (e.parity << 2) | (1 << 4));
   }
   item.store[96] = uint8_t((intra ? 1 : 0) | (field ? 2 : 0));
+  item.store[97] = owner.structure;
+  put16(item.store, 98, owner.serial);
+}
+
+// Byte offset of a macroblock's motion in its slot
+uint32_t store_offset(const PicRec& p, int mb_x, int mb_y) {
+  int page_cols = (p.width_mbs + 1) / 2;
+  bool field = p.structure != FIELD_FRAME;
+  int row = field ? mb_y : mb_y / 2;
+  int place = (field ? (p.structure == FIELD_BOTTOM) : (mb_y & 1)) * 2 + (mb_x & 1);
+  return uint32_t((row * page_cols + mb_x / 2) * 2048 + 1536 + 128 * place);
+}
+
+RefEntry entry_of(const PicRec& p) {
+  RefEntry e;
+  e.valid = true;
+  e.slot = p.slot;
+  e.serial = p.serial;
+  e.parity = p.structure;
+  e.poc_top = p.poc_top;
+  e.poc_bottom = p.poc_bottom;
+  return e;
+}
+
+// Run an all-intra picture through the model into the last slot
+void make_intra_picture() {
+  PicRec ip;
+  ip.slot = kIntraSlot;
+  ip.width_mbs = uint16_t(run.width_mbs);
+  ip.height_mbs = uint8_t(run.height_mbs);
+  ip.serial = uint16_t(rng());
+  ip.chroma_format = 1;
+  run.recon->record(pack_pic(ip));
+  SliceRec slice;
+  slice.slice_type = SLICE_I;
+  run.recon->record(pack_slice(slice));
+  for (int a = 0; a < run.width_mbs * run.height_mbs; a++) {
+    MbRec mb;
+    mb.mb_addr = uint16_t(a);
+    mb.mb_x = uint8_t(a % run.width_mbs);
+    mb.mb_y = uint8_t(a / run.width_mbs);
+    mb.mb_class = MB_I16X16;
+    mb.intra16_mode = 2;
+    mb.qp = 26;
+    run.recon->record(pack_mb(mb));
+    MbItem item;
+    fill_store(item, true, false, slice, nullptr, ip);
+    run.memory[kIntraSlot][store_offset(ip, mb.mb_x, mb.mb_y)] = item.store;
+  }
+  run.recon->record(pack_end(EndRec()));
+  run.intra_entry = entry_of(ip);
 }
 
 RefEntry random_entry() {
@@ -94,25 +162,58 @@ void add_words(MbItem& item, int kind, const Record& rec, int slot) {
 
 extern "C" {
 
-// Build one picture and run the reference model over it; returns its macroblock count
+// Build one picture and run the reference model over it; returns its macroblock count.
+// Picture 0 of a run starts a new model, and later pictures refer to the earlier ones.
 int tb_mvp_setup(int seed, int picture) {
   rng.seed(unsigned(seed) * 7919u + unsigned(picture));
   items.clear();
+  if (picture == 0) {
+    run = Run();
+    run.recon = std::make_unique<Recon>();
+    run.width_mbs = 2 + pick(12);
+    run.height_mbs = 2 + pick(5);
+    for (int i = 0; i < 6; i++) {
+      RefEntry e = random_entry();
+      e.parity = FIELD_FRAME;
+      e.poc_top = pick(600) - 200;
+      e.poc_bottom = e.poc_top + 1;
+      run.pool.push_back(e);
+    }
+    make_intra_picture();
+  }
+  Recon& recon = *run.recon;
   pic = PicRec();
-  pic.slot = uint8_t(pick(18));
-  pic.width_mbs = uint16_t(2 + pick(12));
-  pic.height_mbs = uint8_t(2 + pick(5));
+  pic.slot = uint8_t(1 + picture % 8);
+  pic.width_mbs = uint16_t(run.width_mbs);
+  pic.height_mbs = uint8_t(run.height_mbs);
   pic.serial = uint16_t(rng());
-  pic.ctx = uint8_t(pick(16));
+  pic.poc_top = pick(600) - 200;
+  pic.poc_bottom = pic.poc_top + 1;
+  pic.ctx = uint8_t(seed % 16);
   pic.job = uint8_t(pick(16));
   pic.chroma_format = 1;
   Record pic_rec = pack_pic(pic);
   pic_word = pic_rec[0];
 
-  Recon recon;
+  // The slot is about to be overwritten, so it no longer holds a reference
+  for (size_t i = 0; i < run.decoded.size();) {
+    if (run.decoded[i].slot == pic.slot) run.decoded.erase(run.decoded.begin() + long(i));
+    else i++;
+  }
+
   std::vector<MbState> result;
   recon.on_picture = [&](const PictureResult& r) { result = r.mbs; };
   recon.record(pic_rec);
+
+  // A list entry from the pool or from the decoded pictures
+  auto list_entry = [&]() {
+    if (!run.decoded.empty() && pick(2) == 0) {
+      RefEntry e = run.decoded[size_t(pick(int(run.decoded.size())))];
+      e.long_term = pick(6) == 0;
+      return e;
+    }
+    return run.pool[size_t(pick(int(run.pool.size())))];
+  };
 
   int total = pic.width_mbs * pic.height_mbs;
   int addr = 0;
@@ -132,16 +233,16 @@ int tb_mvp_setup(int seed, int picture) {
   while (addr < total) {
     bool conceal_run = (lead > 0) || (slices > 0 && pick(6) == 0);
     if (conceal_run) {
-      ConcealRec run;
-      run.first_mb = uint16_t(addr);
-      run.count = uint16_t(std::min(lead > 0 ? lead : 1 + pick(3), total - addr));
-      run.mode = pick(3) == 0 ? CONCEAL_SPATIAL : CONCEAL_TEMPORAL;
-      run.ref_pic = random_entry();
+      ConcealRec run_rec;
+      run_rec.first_mb = uint16_t(addr);
+      run_rec.count = uint16_t(std::min(lead > 0 ? lead : 1 + pick(3), total - addr));
+      run_rec.mode = pick(3) == 0 ? CONCEAL_SPATIAL : CONCEAL_TEMPORAL;
+      run_rec.ref_pic = random_entry();
       lead = 0;
-      recon.record(pack_conceal(run));
-      for (int i = 0; i < run.count; i++) {
+      recon.record(pack_conceal(run_rec));
+      for (int i = 0; i < run_rec.count; i++) {
         MbItem item;
-        ConcealRec one = run;
+        ConcealRec one = run_rec;
         one.first_mb = uint16_t(addr);
         one.count = 1;
         add_words(item, BC_CONCEAL, pack_conceal(one), latest_slot);
@@ -150,7 +251,7 @@ int tb_mvp_setup(int seed, int picture) {
         mb.mb_x = uint8_t(addr % pic.width_mbs);
         mb.mb_y = uint8_t(addr / pic.width_mbs);
         mb.emap = EMAP_CONCEALED;
-        if (run.mode == CONCEAL_TEMPORAL) {
+        if (run_rec.mode == CONCEAL_TEMPORAL) {
           mb.mb_class = MB_P_SKIP;
           mb.part_pred[0] = PRED_L0;
         } else {
@@ -160,11 +261,11 @@ int tb_mvp_setup(int seed, int picture) {
         Record hdr = pack_mb(mb);
         item.header = hdr[0];
         item.slot = latest_slot;
-        item.conceal = run.mode == CONCEAL_TEMPORAL ? CONCEAL_TEMPORAL : CONCEAL_SPATIAL;
-        conceal_refs[size_t(addr)] = run.ref_pic;
+        item.conceal = run_rec.mode == CONCEAL_TEMPORAL ? CONCEAL_TEMPORAL : CONCEAL_SPATIAL;
+        conceal_refs[size_t(addr)] = run_rec.ref_pic;
         pending.push_back(item);
         slice_of_item.push_back(slice);
-        conceal_of_item.push_back(run.mode == CONCEAL_TEMPORAL ? &conceal_refs[size_t(addr)] : nullptr);
+        conceal_of_item.push_back(run_rec.mode == CONCEAL_TEMPORAL ? &conceal_refs[size_t(addr)] : nullptr);
         class_of_item.push_back(mb.mb_class);
         field_of_item.push_back(0);
         addr++;
@@ -176,13 +277,38 @@ int tb_mvp_setup(int seed, int picture) {
     slice = SliceRec();
     slice.slice_num = uint16_t(slices);
     slice.first_mb = uint16_t(addr);
-    slice.slice_type = pick(3) == 0 ? SLICE_B : SLICE_P;
+    slice.slice_type = pick(3) == 0 ? SLICE_P : SLICE_B;
     slice.num_ref_l0 = uint8_t(1 + pick(4));
     slice.num_ref_l1 = slice.slice_type == SLICE_B ? uint8_t(1 + pick(3)) : 0;
+    slice.direct_spatial = pick(2) == 0;
+    slice.direct_8x8_inference = pick(2) == 0;
     for (int l = 0; l < 2; l++)
-      for (int i = 0; i < 32; i++) slice.list[l][i] = random_entry();
+      for (int i = 0; i < 32; i++) slice.list[l][i] = list_entry();
+
+    // RefPicList1[0] is a decoded picture, a substitute, or one whose motion the slot lacks
+    SliceRec model_slice = slice;
+    if (slice.slice_type == SLICE_B) {
+      int r = pick(16);
+      if (run.decoded.empty() || r == 0) {
+        slice.list[1][0] = run.intra_entry;
+        slice.list[1][0].valid = run.decoded.empty();
+        model_slice.list[1][0] = run.intra_entry;
+      } else {
+        RefEntry e = run.decoded[size_t(pick(int(run.decoded.size())))];
+        e.substitute = pick(4) == 0;
+        e.errored = e.substitute;
+        e.long_term = pick(6) == 0;
+        slice.list[1][0] = e;
+        model_slice.list[1][0] = e;
+        if (r == 1) {
+          slice.list[1][0].serial ^= 0x5A5A;
+          model_slice.list[1][0].serial ^= 0x5A5A;
+          model_slice.list[1][0].slot = kIntraSlot;
+        }
+      }
+    }
+    recon.record(pack_slice(model_slice));
     Record slice_rec = pack_slice(slice);
-    recon.record(slice_rec);
     slot = slices % 8;
     latest_slot = slot;
     slices++;
@@ -198,27 +324,39 @@ int tb_mvp_setup(int seed, int picture) {
       mb.mb_y = uint8_t(addr / pic.width_mbs);
       mb.qp = 26;
       mb.field = pick(8) == 0;
-      int choice = pick(10);
+      int choice = pick(20);
       bool b_slice = slice.slice_type == SLICE_B;
       auto random_pred = [&]() { return b_slice ? uint8_t(1 + pick(3)) : uint8_t(PRED_L0); };
-      if (choice < 2) {
+      if (choice < 3) {
         mb.mb_class = MB_I16X16;
-      } else if (choice < 4 && !b_slice) {
+      } else if (choice < 7 && !b_slice) {
         mb.mb_class = MB_P_SKIP;
         mb.part_pred[0] = PRED_L0;
+      } else if (choice < 6 && b_slice) {
+        mb.mb_class = MB_B_SKIP;
+        item.kind = 1;
+      } else if (choice < 8 && b_slice) {
+        mb.mb_class = MB_B_DIRECT;
+        item.kind = 1;
       } else {
         mb.mb_class = MB_INTER;
         mb.part = uint8_t(pick(4));
         mb.part_pred[0] = random_pred();
         mb.part_pred[1] = random_pred();
+        bool worst = b_slice && choice < 10;
+        if (worst) mb.part = PART_8X8;
         for (int q = 0; q < 4; q++) {
-          mb.sub_part[q] = uint8_t(pick(4));
-          mb.sub_pred[q] = mb.part == PART_8X8 ? random_pred() : uint8_t(0);
+          mb.sub_part[q] = worst ? uint8_t(SUB_4X4) : uint8_t(pick(4));
+          mb.sub_pred[q] = mb.part != PART_8X8 ? uint8_t(0)
+                           : worst ? uint8_t(PRED_BI)
+                           : b_slice ? uint8_t(pick(4)) : random_pred();
+          if (mb.part == PART_8X8 && b_slice && mb.sub_pred[q] == PRED_DIRECT) item.kind = 1;
           for (int l = 0; l < 2; l++) {
             int count = l == 0 ? slice.num_ref_l0 : slice.num_ref_l1;
             mb.ref_idx[l][q] = count ? uint8_t(pick(count)) : 0;
           }
         }
+        if (worst) item.kind = 2;
         if (mb.part != PART_8X8) mb.sub_part = {};
         for (int l = 0; l < 2; l++)
           for (int k = 0; k < 16; k++) {
@@ -242,17 +380,43 @@ int tb_mvp_setup(int seed, int picture) {
   }
   recon.record(pack_end(EndRec()));
 
+  run.memory[pic.slot].clear();
   for (size_t i = 0; i < pending.size(); i++) {
     MbItem& item = pending[i];
     item.blocks = result[i].blocks;
     bool intra = class_of_item[i] <= MB_IPCM;
-    fill_store(item, intra, field_of_item[i], slice_of_item[i], conceal_of_item[i]);
+    fill_store(item, intra, field_of_item[i], slice_of_item[i], conceal_of_item[i], pic);
+    int mb_x = int(i) % pic.width_mbs;
+    int mb_y = int(i) / pic.width_mbs;
+    run.memory[pic.slot][store_offset(pic, mb_x, mb_y)] = item.store;
     items.push_back(item);
   }
+  run.decoded.push_back(entry_of(pic));
+  if (run.decoded.size() > 3) run.decoded.erase(run.decoded.begin());
   for (const std::string& e : recon.errors()) {
-    if (e.find("usable picture") == std::string::npos) std::printf("tb_mvp: model: %s\n", e.c_str());
+    if (e.find("usable picture") == std::string::npos && e.find("not in list 0") == std::string::npos)
+      std::printf("tb_mvp: model: %s\n", e.c_str());
   }
   return int(items.size());
+}
+
+// Kind of a macroblock for the cycle counts
+int tb_mvp_kind(int mb) { return items[size_t(mb)].kind; }
+
+// One 32-byte beat of slot memory as the earlier pictures left it
+void tb_mvp_col_beat(int slot, int offset, svBitVecVal* data) {
+  std::array<uint8_t, 128> block{};
+  auto found = run.memory.find(slot);
+  if (found != run.memory.end()) {
+    auto mb = found->second.find(uint32_t(offset) & ~127u);
+    if (mb != found->second.end()) block = mb->second;
+  }
+  int at = offset & 127;
+  for (int k = 0; k < 8; k++) {
+    uint32_t v = 0;
+    for (int b = 0; b < 4; b++) v |= uint32_t(block[size_t(at + 4 * k + b)]) << (8 * b);
+    data[k] = v;
+  }
 }
 
 void tb_mvp_pic(svBitVecVal* word) {

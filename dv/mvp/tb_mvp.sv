@@ -14,6 +14,9 @@ module tb_mvp;
     input int mb, input int block, output int flags, output int ref0, output int ref1,
     output int mv0, output int mv1);
   import "DPI-C" function void tb_mvp_store(input int mb, input int beat, output bit [255:0] data);
+  import "DPI-C" function int tb_mvp_kind(input int mb);
+  import "DPI-C" function void tb_mvp_col_beat(input int slot, input int offset,
+                                               output bit [255:0] data);
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -64,13 +67,21 @@ module tb_mvp;
   mb_ctrl_t ctrl_of[$];
   int rsp_due[$];
   longint cycle = 0;
+  int period = 0;
+  int col_latency = 120;
+  int col_wait = 0;
+  int col_reads = 0;
+  int kind_now = 0;
+  int kind_next = 0;
+  int kind_sum[3] = '{0, 0, 0};
+  int kind_worst[3] = '{0, 0, 0};
+  int kind_count[3] = '{0, 0, 0};
+  longint last_pulse = 0;
+  addr_t run_base;
+  longint col_due[$];
+  addr_t col_addr_q[$];
 
-  // Unused ports and the step inputs of other stages
-  assign col_rd.req_ready = 1'b0;
-  assign col_rd.rsp_valid = 1'b0;
-  assign col_rd.rsp_data = '0;
-  assign col_rd.rsp_last = 1'b0;
-  assign col_rd.rsp_err = 1'b0;
+  // Step inputs of other stages
   assign ctxtab.cpl_base = '0;
   assign ctxtab.cpl_bytes = '0;
   assign sync.inter_ready = 1'b1;
@@ -84,6 +95,47 @@ module tb_mvp;
     errors++;
     if (errors < 20) $display("mvp: %0d: %s", cycle, what);
   endtask
+
+  // Co-located reads: fixed latency plus a little jitter, answered in order from slot memory
+  always @(posedge clk) begin
+    col_rd.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    col_rd.rsp_valid <= 1'b0;
+    col_rd.rsp_last <= 1'b0;
+    col_rd.rsp_err <= 1'b0;
+    if (!rst_n) begin
+      col_due.delete();
+      col_addr_q.delete();
+    end else begin
+      if (col_rd.req_valid && col_rd.req_ready) begin
+        col_due.push_back(cycle + longint'(col_latency) + longint'($urandom_range(0, 8)));
+        col_addr_q.push_back(col_rd.req_addr);
+        col_due.push_back(cycle + longint'(col_latency) + longint'($urandom_range(0, 8)));
+        col_addr_q.push_back(col_rd.req_addr + 40'd32);
+        col_reads++;
+        if (col_rd.req_ctx != pic.ctx || col_rd.req_job != pic.job)
+          fail("co-located read context or job");
+      end
+      if (col_due.size() != 0 && col_due[0] <= cycle) begin
+        bit [255:0] data;
+        addr_t offset;
+        int slot;
+        offset = col_addr_q[0] - run_base;
+        slot = int'(offset / addr_t'(ctxtab.entry[pic.ctx].slot_bytes));
+        offset = offset % addr_t'(ctxtab.entry[pic.ctx].slot_bytes);
+        tb_mvp_col_beat(slot, int'(offset), data);
+        col_rd.rsp_valid <= 1'b1;
+        col_rd.rsp_data <= data;
+        col_rd.rsp_last <= col_addr_q[0][5];
+        void'(col_due.pop_front());
+        void'(col_addr_q.pop_front());
+      end
+    end
+  end
+
+  // Cycles that step 1 waits for co-located motion
+  always @(posedge clk) begin
+    if (rst_n && u_dut.col_waiting && u_dut.col_take) col_wait++;
+  end
 
   // Random ready on both motion ports
   always @(posedge clk) begin
@@ -178,6 +230,9 @@ module tb_mvp;
         cycles_sum += cycles_now;
         cycles_count++;
         if (cycles_now > cycles_worst) cycles_worst = cycles_now;
+        kind_sum[kind_now] += cycles_now;
+        kind_count[kind_now]++;
+        if (cycles_now > kind_worst[kind_now]) kind_worst[kind_now] = cycles_now;
         if (sync.step_ctrl[1].last_in_pic && (rsp_pending != 0 || rsp_due.size() != 0))
           fail("ready for the last macroblock before its motion writes were answered");
       end
@@ -204,14 +259,17 @@ module tb_mvp;
     recbc.valid <= 1'b0;
   endtask
 
-  task automatic pulse(input bit valid, input mb_ctrl_t ctrl);
+  task automatic pulse(input bit valid, input mb_ctrl_t ctrl, input int kind);
     // Sample ready after the edge, as the combinational pulse of ntv_bectl does
     #1;
-    while (!sync.mvp_ready) begin
+    while (!sync.mvp_ready || cycle < last_pulse + longint'(period)) begin
       @(posedge clk);
       #1;
     end
     repeat ($urandom_range(0, 2)) @(posedge clk);
+    last_pulse = cycle;
+    kind_now = sync.step_valid[0] ? kind_next : 0;
+    kind_next = kind;
     sync.pulse <= 1'b1;
     @(posedge clk);
     sync.pulse <= 1'b0;
@@ -226,6 +284,8 @@ module tb_mvp;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("pictures=%d", pictures));
     void'($value$plusargs("disrupt=%d", disrupt));
+    void'($value$plusargs("period=%d", period));
+    void'($value$plusargs("col_latency=%d", col_latency));
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
     sync.pulse = 1'b0;
@@ -247,8 +307,9 @@ module tb_mvp;
       n = tb_mvp_setup(seed, p);
       tb_mvp_pic(word);
       pic = pic_rec_t'(word);
+      if (p == 0) run_base = addr_t'($urandom_range(1, 255)) << 32;
       ctxtab.entry[pic.ctx].open <= 1'b1;
-      ctxtab.entry[pic.ctx].dpb_base <= addr_t'($urandom_range(1, 255)) << 32;
+      ctxtab.entry[pic.ctx].dpb_base <= run_base;
       ctxtab.entry[pic.ctx].slot_bytes <= 32'(2048 * ((int'(pic.width_mbs) + 1) / 2)
                                               * ((int'(pic.height_mbs) + 1) / 2) + 4096);
       @(posedge clk);
@@ -284,7 +345,7 @@ module tb_mvp;
           ctrl.conceal = conceal_e'(conceal);
           ctrl.last_in_pic = (i == n - 1);
         end
-        pulse(i < n, ctrl);
+        pulse(i < n, ctrl, (i < n) ? tb_mvp_kind(i) : 0);
         // Abandon every picture after the first halfway, by a flush or by a reset
         if (p >= 1 && disrupt != 0 && i == n / 2) begin
           // Half of the time hit a motion store burst in progress
@@ -328,6 +389,15 @@ module tb_mvp;
 
     $display("mvp: %0d macroblocks, average %0d cycles, worst %0d cycles", mb_total,
              cycles_sum / (cycles_count > 0 ? cycles_count : 1), cycles_worst);
+    $display("mvp: direct macroblocks %0d, average %0d cycles, worst %0d cycles", kind_count[1],
+             kind_sum[1] / (kind_count[1] > 0 ? kind_count[1] : 1), kind_worst[1]);
+    $display("mvp: B_8x8 of bi-predicted 4x4 blocks %0d, average %0d cycles, worst %0d cycles",
+             kind_count[2], kind_sum[2] / (kind_count[2] > 0 ? kind_count[2] : 1), kind_worst[2]);
+    $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
+             col_reads, col_latency, col_wait);
+    if (period != 0 && col_wait != 0)
+      fail($sformatf("co-located reads held step 1 for %0d cycles at a pulse period of %0d", col_wait,
+                     period));
     if (errors == 0) $display("mvp: seed %0d passed", seed);
     else $display("mvp: seed %0d failed with %0d errors", seed, errors);
     $finish;

@@ -18,9 +18,12 @@ module ntv_mvp
   localparam int unsigned LINE_W = $bits(line_t);
   localparam int unsigned OUTSTANDING_W = 6;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ST_IDLE,
     ST_TOP,
+    ST_COL,
+    ST_LOAD,
+    ST_DIRECT,
     ST_WALK,
     ST_LOOKUP,
     ST_WRITE,
@@ -33,6 +36,7 @@ module ntv_mvp
   mv_t [1:0][15:0] mvd_s1;
   ref_entry_t conceal_s1;
   logic [SLICE_SLOTS-1:0][15:0] slot_id;
+  slice_param_t [SLICE_SLOTS-1:0] slice_param;
   logic ref_rd;
   logic [REF_TAB_ADDR_W-1:0] ref_rd_addr;
   ref_fact_t [1:0] ref_rd_fact;
@@ -46,6 +50,7 @@ module ntv_mvp
       .mvd(mvd_s1),
       .conceal_ref(conceal_s1),
       .slot_id(slot_id),
+      .slice_param(slice_param),
       .ref_rd(ref_rd),
       .ref_rd_addr(ref_rd_addr),
       .ref_rd_fact(ref_rd_fact)
@@ -58,16 +63,32 @@ module ntv_mvp
   mb_ctrl_t ctrl;
   mb_rec_t rec;
   logic [15:0] cur_slice_id;
+  slice_param_t param;
   logic is_inter_class;
   logic is_intra_class;
   logic walk_needed;
+  logic whole_direct;
+  logic [3:0] quad_direct;
+  logic direct_mb;
 
   assign ctrl = sync.step_ctrl[MVP_STEP];
   assign rec = ctrl.rec;
   assign cur_slice_id = slot_id[ctrl.slice_slot];
-  assign is_inter_class = (rec.mb_class == MB_INTER) || (rec.mb_class == MB_P_SKIP);
+  assign param = slice_param[ctrl.slice_slot];
+  assign whole_direct = (rec.mb_class == MB_B_SKIP) || (rec.mb_class == MB_B_DIRECT);
+  assign is_inter_class = (rec.mb_class == MB_INTER) || (rec.mb_class == MB_P_SKIP) || whole_direct;
   assign is_intra_class = (rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM});
-  assign walk_needed = is_inter_class;
+  assign walk_needed = (rec.mb_class == MB_INTER) || (rec.mb_class == MB_P_SKIP);
+
+  // Direct 8x8 blocks of the macroblock, only in B slices
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      quad_direct[q] = param.b_slice && (whole_direct || (rec.mb_class == MB_INTER
+          && rec.part == PART_8X8 && rec.sub_pred[q] == PRED_DIRECT));
+    end
+  end
+
+  assign direct_mb = (quad_direct != '0);
 
   // Neighbour macroblocks
   line_t line_rd_data;
@@ -131,7 +152,9 @@ module ntv_mvp
   sref_t part_ref;
   mv_t part_mvd;
   logic [15:0] part_mask;
+  logic [15:0] quad_mask;
   logic walk_end;
+  logic [4:0] load_count;
 
   assign walk_raster = raster_of_block(walk_block);
   assign blk_x4 = walk_raster[1:0];
@@ -280,6 +303,22 @@ module ntv_mvp
     nb_d = neighbour($signed({1'b0, part_x4}) - 4'sd1, $signed({1'b0, part_y4}) - 4'sd1, walk_list);
   end
 
+  // Neighbours of the whole macroblock for spatial direct
+  nb_t [1:0] direct_a;
+  nb_t [1:0] direct_b;
+  nb_t [1:0] direct_c;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      direct_a[l] = neighbour(-4'sd1, 4'sd0, 1'(l));
+      direct_b[l] = neighbour(4'sd0, -4'sd1, 1'(l));
+      direct_c[l] = neighbour(4'sd4, -4'sd1, 1'(l));
+      if (!direct_c[l].avail) begin
+        direct_c[l] = neighbour(-4'sd1, -4'sd1, 1'(l));
+      end
+    end
+  end
+
   // Register the neighbours, then predict in the next cycle
   always_ff @(posedge clk) begin
     if (state == ST_WALK && !walk_phase) begin
@@ -325,6 +364,10 @@ module ntv_mvp
   always_comb begin
     ref_rd = 1'b0;
     ref_rd_addr = '0;
+    if (state == ST_LOAD && !load_count[4]) begin
+      ref_rd = 1'b1;
+      ref_rd_addr = {ctrl.slice_slot, 1'b0, load_count[3:0]};
+    end
     if (state == ST_LOOKUP && !lookup_count[2]) begin
       ref_rd = 1'b1;
       ref_rd_addr = {
@@ -336,53 +379,130 @@ module ntv_mvp
     end
   end
 
-  // Burst data: vectors per 4x4, then the facts per 8x8 and the macroblock flags
-  logic [1:0][1:0][AXI_DATA_W-1:0] store_beats;
-  logic [1:0] beat_index;
-  addr_t slot_base;
-  logic [AXI_ADDR_W-1:0] slot_product;
-  logic [15:0] page_index;
-  logic [MB_COLS_W-1:0] page_cols;
-  addr_t store_addr;
+  // ------------------------------------------------------------------
+  // Direct prediction
+  // ------------------------------------------------------------------
+  logic col_take;
+  logic col_taken;
+  logic col_ready;
+  logic col_waiting;
+  logic col_loaded;
+  logic col_use;
+  mv_t [15:0] col_mv;
+  col_quad_t [3:0] col_quad;
+  logic field_pic;
+  poc_t poc_current;
 
-  always_comb begin
-    store_beats = '0;
-    for (int k = 0; k < 16; k++) begin
-      logic [3:0] raster;
-      raster = raster_of_block(4'(k));
-      if (cur[raster].ref_idx[0] >= 0) begin
-        store_beats[0][k/8][32*(k%8)+:32] = cur[raster].mv[0];
-      end else if (cur[raster].ref_idx[1] >= 0) begin
-        store_beats[0][k/8][32*(k%8)+:32] = cur[raster].mv[1];
-      end
-    end
-    for (int q = 0; q < 4; q++) begin
-      logic [3:0] raster;
-      raster = {1'(q >> 1), 1'b0, 1'(q & 1), 1'b0};
-      if (quad_used[q]) begin
-        store_beats[1][0][64*q+:16] = quad_fact[q].serial;
-        store_beats[1][0][64*q+16+:8] = {
-          3'b000, quad_list[q] ? cur[raster].ref_idx[1][4:0] : cur[raster].ref_idx[0][4:0]
-        };
-        store_beats[1][0][64*q+24+:8] = {
-          3'b000, 1'b1, quad_fact[q].parity, quad_fact[q].long_term, quad_list[q]
-        };
-      end
-    end
-    store_beats[1][1][7:0] = {6'b000000, rec.field, is_intra_class};
-  end
+  assign field_pic = (sync.pic.structure != FIELD_FRAME);
+  assign col_take = (state == ST_COL) && !col_taken;
 
-  // Slot base and page of the macroblock
-  assign page_cols = (sync.pic.width_mbs + 1'b1) >> 1;
+  ntv_mvp_col u_col (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(sync.pic_start || sync.flush),
+      .pic(sync.pic),
+      .dpb_base(ctxtab.entry[sync.pic.ctx].dpb_base),
+      .slot_bytes(ctxtab.entry[sync.pic.ctx].slot_bytes),
+      .recbc(recbc),
+      .slice_param(slice_param),
+      .col_rd(col_rd),
+      .take(col_take),
+      .head_ready(col_ready),
+      .head_waiting(col_waiting),
+      .loaded(col_loaded),
+      .col_use(col_use),
+      .col_mv(col_mv),
+      .col_quad(col_quad)
+  );
+
+  // List 0 table of the slice, loaded at its first temporal direct macroblock
+  logic load_valid;
+  logic [3:0] load_word;
+  logic table_valid;
+  logic [SLICE_SLOT_W-1:0] table_slot;
+  logic scale_busy;
+  l0_entry_t [MAX_REFS-1:0] l0_table;
+  logic table_current;
+
+  assign poc_current = picture_order(sync.pic.structure, sync.pic.poc_top, sync.pic.poc_bottom);
+  assign table_current = table_valid && (table_slot == ctrl.slice_slot);
 
   always_ff @(posedge clk) begin
-    slot_product <= AXI_ADDR_W'(sync.pic.slot) * AXI_ADDR_W'(ctxtab.entry[sync.pic.ctx].slot_bytes);
-    slot_base <= ctxtab.entry[sync.pic.ctx].dpb_base + slot_product;
-    page_index <= 16'(rec.mb_y >> 1) * 16'(page_cols) + 16'(rec.mb_x >> 1);
+    load_valid <= (state == ST_LOAD) && !load_count[4];
+    load_word  <= load_count[3:0];
   end
 
-  assign store_addr = slot_base + (addr_t'(page_index) << 11) + addr_t'(PAGE_MOTION_OFFSET)
-      + (addr_t'({rec.mb_y[0], rec.mb_x[0]}) << 7) + (addr_t'(beat_index[1]) << 6);
+  ntv_mvp_scale u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(sync.pic_start || sync.flush),
+      .in_valid(load_valid),
+      .in_word(load_word),
+      .in_fact(ref_rd_fact),
+      .num_ref_l0(param.num_ref_l0),
+      .poc_current(poc_current),
+      .poc_col(param.col.poc),
+      .busy(scale_busy),
+      .table_out(l0_table)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.pic_start || sync.flush) begin
+      table_valid <= 1'b0;
+      table_slot  <= '0;
+    end else if (state == ST_LOAD && load_count[4] && !load_valid && !scale_busy) begin
+      table_valid <= 1'b1;
+      table_slot  <= ctrl.slice_slot;
+    end else if (recbc.valid && recbc.kind == BC_SLICE && recbc.slice_slot == table_slot) begin
+      table_valid <= 1'b0;
+    end
+  end
+
+  // Derive the direct motion of the whole macroblock once
+  logic direct_start;
+  logic direct_done;
+  blk_t [15:0] direct;
+
+  ntv_mvp_direct u_direct (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(direct_start),
+      .spatial(param.direct_spatial),
+      .inference(param.direct_8x8_inference),
+      .field(field_pic),
+      .col_long_term(param.col.long_term),
+      .l0_table(l0_table),
+      .col_use(col_use),
+      .col_mv(col_mv),
+      .col_quad(col_quad),
+      .nb_a(direct_a),
+      .nb_b(direct_b),
+      .nb_c(direct_c),
+      .done(direct_done),
+      .direct(direct)
+  );
+
+  // Motion store beats and address
+  logic [1:0] beat_index;
+  addr_t slot_base;
+  addr_t store_addr;
+  beat_t store_data;
+
+  ntv_mvp_store u_store (
+      .clk(clk),
+      .pic(sync.pic),
+      .ctx_entry(ctxtab.entry[sync.pic.ctx]),
+      .rec(rec),
+      .intra(is_intra_class),
+      .cur(cur),
+      .quad_used(quad_used),
+      .quad_list(quad_list),
+      .quad_fact(quad_fact),
+      .beat_index(beat_index),
+      .slot_base(slot_base),
+      .store_addr(store_addr),
+      .store_data(store_data)
+  );
 
   // Write bursts and count their responses
   logic write_take;
@@ -396,7 +516,7 @@ module ntv_mvp
   assign motion_wr.req_addr = store_addr;
   assign motion_wr.req_ctx = sync.pic.ctx;
   assign motion_wr.req_job = sync.pic.job;
-  assign motion_wr.req_data = store_beats[beat_index[1]][beat_index[0]];
+  assign motion_wr.req_data = store_data;
   assign motion_wr.req_strb = '1;
   assign motion_wr.req_last = beat_index[0];
 
@@ -448,6 +568,9 @@ module ntv_mvp
       state <= ST_IDLE;
       ready <= 1'b0;
       top_phase <= '0;
+      col_taken <= 1'b0;
+      load_count <= '0;
+      direct_start <= 1'b0;
       walk_block <= '0;
       walk_list <= 1'b0;
       walk_phase <= 1'b0;
@@ -459,6 +582,8 @@ module ntv_mvp
       done <= '0;
     end else if (sync.flush) begin
       // Finish a burst already offered, because a write port cannot withdraw a beat
+      col_taken <= 1'b0;
+      direct_start <= 1'b0;
       refc_pending <= 1'b0;
       dbf_pending  <= 1'b0;
       if (state == ST_WRITE && !(write_take && beat_index[0])) begin
@@ -473,6 +598,7 @@ module ntv_mvp
         ready   <= 1'b1;
       end
     end else begin
+      direct_start <= 1'b0;
       if (sync.pulse) begin
         ready <= !sync.step_valid[MVP_STEP-1];
       end
@@ -496,14 +622,47 @@ module ntv_mvp
         ST_TOP: begin
           top_phase <= top_phase + 1'b1;
           if (top_phase == 2'd2) begin
-            state <= walk_needed ? ST_WALK : ST_LOOKUP;
+            state <= ST_COL;
+            col_taken <= 1'b0;
             walk_block <= '0;
             walk_list <= 1'b0;
             walk_phase <= 1'b0;
             lookup_count <= '0;
           end
         end
+        ST_COL: begin
+          if (col_take && col_ready) begin
+            col_taken <= 1'b1;
+          end
+          if (col_loaded) begin
+            load_count <= '0;
+            if (direct_mb && !param.direct_spatial && !table_current) begin
+              state <= ST_LOAD;
+            end else if (direct_mb) begin
+              state <= ST_DIRECT;
+              direct_start <= 1'b1;
+            end else begin
+              state <= walk_needed ? ST_WALK : ST_LOOKUP;
+            end
+          end
+        end
+        ST_LOAD: begin
+          if (!load_count[4]) begin
+            load_count <= load_count + 1'b1;
+          end else if (!load_valid && !scale_busy) begin
+            state <= ST_DIRECT;
+            direct_start <= 1'b1;
+          end
+        end
+        ST_DIRECT: begin
+          if (direct_done) begin
+            state <= whole_direct ? ST_LOOKUP : ST_WALK;
+          end
+        end
         ST_WALK: begin
+          if (walk_phase == 1'b0 && walk_block[1:0] == 2'd0 && !walk_list && quad_direct[quad]) begin
+            done <= done | quad_mask;
+          end
           if (!walk_phase && part_start && list_used) begin
             walk_phase <= 1'b1;
           end else begin
@@ -552,12 +711,28 @@ module ntv_mvp
     end
   end
 
-  // Build the macroblock's blocks
+  // Build the macroblock's blocks; direct 8x8 blocks are copied when the walk reaches them
+  always_comb begin
+    quad_mask = '0;
+    for (int i = 0; i < 4; i++) begin
+      quad_mask[{quad[1], i[1], quad[0], i[0]}] = 1'b1;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (start) begin
       for (int i = 0; i < 16; i++) begin
         cur[i].ref_idx <= {NO_REF, NO_REF};
         cur[i].mv <= '0;
+      end
+    end else if (state == ST_DIRECT && direct_done && whole_direct) begin
+      cur <= direct;
+    end else if (state == ST_WALK && !walk_phase && walk_block[1:0] == 2'd0 && !walk_list
+                 && quad_direct[quad]) begin
+      for (int i = 0; i < 16; i++) begin
+        if (quad_mask[i]) begin
+          cur[i] <= direct[i];
+        end
       end
     end else if (state == ST_WALK && walk_phase) begin
       for (int i = 0; i < 16; i++) begin
@@ -617,23 +792,20 @@ module ntv_mvp
       quad_used[lookup_quad_q] <= is_inter_class
           && (cur[{lookup_quad_q[1], 1'b0, lookup_quad_q[0], 1'b0}].ref_idx != {NO_REF, NO_REF});
       quad_fact[lookup_quad_q] <= (ctrl.conceal == CONCEAL_TEMPORAL) ? ref_fact_t'({
-        conceal_s1.valid, conceal_s1.long_term, conceal_s1.parity, conceal_s1.serial
+        conceal_s1.valid,
+        conceal_s1.long_term,
+        conceal_s1.parity,
+        conceal_s1.serial,
+        picture_order(conceal_s1.parity, conceal_s1.poc_top, conceal_s1.poc_bottom)
       }) : ref_fact_t'(ref_rd_fact[lookup_odd_q]);
     end
   end
 
   assign sync.mvp_ready   = rst_n && ready;
 
-  // Co-located reads come with direct prediction
-  assign col_rd.req_valid = 1'b0;
-  assign col_rd.req_addr  = '0;
-  assign col_rd.req_ctx   = '0;
-  assign col_rd.req_job   = '0;
-
   // Fields that direct prediction and deblocking will use
   logic unused;
-  assign unused = ^{conceal_s1, rec, col_rd.req_ready, col_rd.rsp_valid, col_rd.rsp_data, col_rd.rsp_last,
-                    col_rd.rsp_err, motion_wr.rsp_err, recbc.last,
-                    ctxtab.cpl_base, ctxtab.cpl_bytes};
+  assign unused = ^{conceal_s1, rec, motion_wr.rsp_err, recbc.last, ctxtab.cpl_base,
+                    ctxtab.cpl_bytes, col_waiting, param};
 
 endmodule

@@ -19,6 +19,14 @@ module ntv_mvp_check
     input logic [31:0] slot_bytes,
     input logic [5:0] outstanding,
     input logic col_valid,
+    input logic col_ready,
+    input addr_t col_addr,
+    input logic col_rsp_valid,
+    input logic [2:0] col_alloc,
+    input logic [2:0] col_head,
+    input logic col_alloc_valid,
+    input logic col_drop,
+    input logic col_tag_valid,
     input logic flush
 );
 
@@ -58,12 +66,29 @@ module ntv_mvp_check
   a_ready_drops :
   assert property (@(posedge clk) disable iff (!rst_n) pulse && entering_valid |=> !mvp_ready);
 
-  // Nothing is offered in reset, and co-located reads stay idle
+  // Nothing is offered in reset
   a_reset_quiet :
-  assert property (@(posedge clk) !rst_n |-> !mvp_ready && !refc_valid && !dbf_valid && !wr_valid);
+  assert property (@(posedge clk)
+    !rst_n |-> !mvp_ready && !refc_valid && !dbf_valid && !wr_valid && !col_valid);
 
-  a_col_idle :
-  assert property (@(posedge clk) !col_valid);
+  // A co-located read holds its address and is burst aligned
+  a_col_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_valid && !col_ready |=> col_valid && $stable(
+      col_addr
+  ));
+
+  a_col_aligned :
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid |-> col_addr[5:0] == '0);
+
+  // The co-located entries never overflow, and every response has its burst
+  a_col_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_alloc_valid |-> 3'(col_alloc - col_head) < 3'd4);
+
+  a_col_response :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_rsp_valid |-> col_tag_valid || col_drop);
 
 endmodule
 
@@ -85,5 +110,13 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .slot_bytes(ctxtab.entry[sync.pic.ctx].slot_bytes),
     .outstanding(outstanding),
     .col_valid(col_rd.req_valid),
+    .col_ready(col_rd.req_ready),
+    .col_addr(col_rd.req_addr),
+    .col_rsp_valid(col_rd.rsp_valid),
+    .col_alloc(u_col.alloc_ptr),
+    .col_head(u_col.head_ptr),
+    .col_alloc_valid(u_col.a2_valid),
+    .col_drop(u_col.drop_count != '0),
+    .col_tag_valid(u_col.tag_valid),
     .flush(sync.flush)
 );

@@ -40,13 +40,89 @@ package ntv_mvp_pkg;
   localparam int unsigned REF_TAB_DEPTH = SLICE_SLOTS * 2 * (MAX_REFS / 2);
   localparam int unsigned REF_TAB_ADDR_W = $clog2(REF_TAB_DEPTH);
 
-  // Reference facts kept per list entry for the motion store
+  // Reference facts kept per list entry; poc is the entry's PicOrderCnt
   typedef struct packed {
     logic valid;
     logic long_term;
     parity_e parity;
     serial_t serial;
+    poc_t poc;
   } ref_fact_t;
+
+  // Slice facts that direct prediction needs, kept per slice slot
+  typedef struct packed {
+    logic b_slice;
+    logic direct_spatial;
+    logic direct_8x8_inference;
+    logic [5:0] num_ref_l0;
+    logic has_l1;
+    slot_t col_slot;
+    ref_fact_t col;
+  } slice_param_t;
+
+  // Co-located 8x8 block as read from the motion store
+  typedef struct packed {
+    logic motion;
+    parity_e parity;
+    ref_idx_t ref_idx;
+    serial_t serial;
+  } col_quad_t;
+
+  // List 0 entry prepared for temporal direct; copy means mvL0 = mvCol and mvL1 = 0
+  localparam int unsigned SCALE_W = 11;
+
+  typedef struct packed {
+    logic valid;
+    parity_e parity;
+    serial_t serial;
+    logic copy;
+    logic signed [SCALE_W-1:0] scale;
+  } l0_entry_t;
+
+  // Motion store bytes 96 to 99 of a macroblock
+  typedef struct packed {
+    serial_t serial;
+    logic [7:0] structure;
+    logic [5:0] reserved;
+    logic field;
+    logic intra;
+  } store_mb_t;
+
+  // tx of 8.4.1.2.3 by |td| - 1, so td of -128 to 127 needs 128 entries
+  localparam int unsigned TX_W = 15;
+  typedef logic [127:0][TX_W-1:0] tx_rom_t;
+
+  function automatic tx_rom_t tx_rom();
+    tx_rom_t rom;
+    for (int d = 1; d <= 128; d++) begin
+      rom[d-1] = TX_W'((16384 + d / 2) / d);
+    end
+    return rom;
+  endfunction
+
+  localparam tx_rom_t TX_ROM = tx_rom();
+
+  // PicOrderCnt of a picture or one of its fields
+  function automatic poc_t picture_order(input parity_e parity, input poc_t top, input poc_t bottom);
+    if (parity == FIELD_TOP) begin
+      return top;
+    end else if (parity == FIELD_BOTTOM) begin
+      return bottom;
+    end
+    return (top < bottom) ? top : bottom;
+  endfunction
+
+  // Clip a POC difference to [-128, 127]
+  function automatic logic signed [7:0] clip_distance(input poc_t minuend, input poc_t subtrahend);
+    logic signed [32:0] diff;
+    diff = 33'(minuend) - 33'(subtrahend);
+    if (diff < -33'sd128) begin
+      return -8'sd128;
+    end else if (diff > 33'sd127) begin
+      return 8'sd127;
+    end
+    return diff[7:0];
+  endfunction
 
   // Raster index of a luma4x4BlkIdx (6.4.3)
   function automatic logic [3:0] raster_of_block(input logic [3:0] block);

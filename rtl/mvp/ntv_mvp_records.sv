@@ -13,8 +13,9 @@ module ntv_mvp_records
     output mv_t [1:0][15:0] mvd,
     output ref_entry_t conceal_ref,
 
-    // Slice number of each slice slot
+    // Slice number and direct prediction facts of each slice slot
     output logic [SLICE_SLOTS-1:0][15:0] slot_id,
+    output slice_param_t [SLICE_SLOTS-1:0] slice_param,
 
     // List entry facts by slice slot, list and index
     input logic ref_rd,
@@ -67,6 +68,37 @@ module ntv_mvp_records
     end
   end
 
+  // Keep the slice facts and RefPicList1[0] of each slot
+  slice_rec_t slice_word;
+  ref_entry_t col_entry;
+
+  assign slice_word = slice_rec_t'(recbc.data);
+  assign col_entry = ref_entry_t'(recbc.data[127:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slice_param <= '0;
+    end else if (recbc.valid && recbc.kind == BC_SLICE) begin
+      if (recbc.index == '0) begin
+        slice_param[recbc.slice_slot].b_slice <= (slice_word.slice_type == SLICE_B);
+        slice_param[recbc.slice_slot].direct_spatial <= slice_word.direct_spatial;
+        slice_param[recbc.slice_slot].direct_8x8_inference <= slice_word.direct_8x8_inference;
+        slice_param[recbc.slice_slot].num_ref_l0 <= slice_word.num_ref_l0;
+        slice_param[recbc.slice_slot].has_l1 <= (slice_word.num_ref_l1 != '0);
+      end
+      if (recbc.index == 6'(SLICE_LIST1_WORD)) begin
+        slice_param[recbc.slice_slot].col_slot <= col_entry.slot;
+        slice_param[recbc.slice_slot].col <= ref_fact_t'({
+          col_entry.valid,
+          col_entry.long_term,
+          col_entry.parity,
+          col_entry.serial,
+          picture_order(col_entry.parity, col_entry.poc_top, col_entry.poc_bottom)
+        });
+      end
+    end
+  end
+
   // Keep list entries by slice slot, even and odd entries in separate RAMs
   logic ref_wr;
   logic [REF_TAB_ADDR_W-1:0] ref_wr_addr;
@@ -86,6 +118,9 @@ module ntv_mvp_records
       ref_wr_fact[e].long_term = ref_wr_entry[e].long_term;
       ref_wr_fact[e].parity = ref_wr_entry[e].parity;
       ref_wr_fact[e].serial = ref_wr_entry[e].serial;
+      ref_wr_fact[e].poc = picture_order(
+          ref_wr_entry[e].parity, ref_wr_entry[e].poc_top, ref_wr_entry[e].poc_bottom
+      );
     end
   end
 
@@ -106,6 +141,6 @@ module ntv_mvp_records
 
   // Other record fields are used by later stages
   logic unused;
-  assign unused = ^{conceal_word, list_word[5], recbc.last};
+  assign unused = ^{conceal_word, list_word[5], recbc.last, slice_word, col_entry};
 
 endmodule

@@ -1,0 +1,340 @@
+// Co-located motion prefetch
+module ntv_mvp_col
+  import ntv_pkg::*;
+  import ntv_mvp_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic clear,
+    input pic_rec_t pic,
+    input addr_t dpb_base,
+    input logic [31:0] slot_bytes,
+    ntv_recbc_if.sink recbc,
+    input slice_param_t [SLICE_SLOTS-1:0] slice_param,
+    ntv_mem_rd_if.client col_rd,
+
+    // Macroblock in step 1; take when head_ready, outputs hold from loaded on
+    input logic take,
+    output logic head_ready,
+    output logic head_waiting,
+    output logic loaded,
+    output logic col_use,
+    output mv_t [15:0] col_mv,
+    output col_quad_t [3:0] col_quad
+);
+
+  localparam int unsigned ENTRIES = 4;
+  localparam int unsigned ENTRY_W = 2;
+  localparam int unsigned PTR_W = ENTRY_W + 1;
+  localparam int unsigned TAGS = 8;
+  localparam int unsigned TAG_COUNT_W = 4;
+
+  typedef struct packed {
+    logic [ENTRY_W-1:0] entry;
+    logic burst;
+  } tag_t;
+
+  // Announce: every macroblock header or conceal word takes an entry
+  mb_rec_t header;
+  slice_param_t param;
+  logic announce;
+  logic direct_mb;
+  logic field_pic;
+
+  assign header = mb_rec_t'(recbc.data);
+  assign param = slice_param[recbc.slice_slot];
+  assign field_pic = (pic.structure != FIELD_FRAME);
+  assign announce = recbc.valid && (recbc.index == '0)
+      && (recbc.kind == BC_MB_HEADER || recbc.kind == BC_CONCEAL);
+
+  always_comb begin
+    direct_mb = (header.mb_class == MB_B_SKIP) || (header.mb_class == MB_B_DIRECT);
+    if (header.mb_class == MB_INTER && header.part == PART_8X8) begin
+      for (int q = 0; q < 4; q++) begin
+        if (header.sub_pred[q] == PRED_DIRECT) begin
+          direct_mb = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Address stage 1: page row and macroblock place in the page
+  logic a1_valid;
+  logic a1_needs;
+  logic [MB_POS_W-1:0] a1_mb_x;
+  logic [MB_POS_W-1:0] a1_page_row;
+  logic a1_bottom;
+  slot_t a1_slot;
+  serial_t a1_serial;
+  parity_e a1_structure;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      a1_valid <= 1'b0;
+    end else begin
+      a1_valid <= announce;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a1_needs <= (recbc.kind == BC_MB_HEADER) && direct_mb && param.b_slice && param.has_l1
+        && param.col.valid;
+    a1_mb_x <= header.mb_x;
+    a1_page_row <= field_pic ? header.mb_y : (header.mb_y >> 1);
+    a1_bottom <= field_pic ? (param.col.parity == FIELD_BOTTOM) : header.mb_y[0];
+    a1_slot <= param.col_slot;
+    a1_serial <= param.col.serial;
+    a1_structure <= param.col.parity;
+  end
+
+  // Address stage 2: page index and slot offset
+  logic a2_valid;
+  logic a2_needs;
+  logic [15:0] a2_page_index;
+  addr_t a2_slot_offset;
+  logic [1:0] a2_place;
+  serial_t a2_serial;
+  parity_e a2_structure;
+  logic [MB_COLS_W-1:0] page_cols;
+
+  assign page_cols = (pic.width_mbs + 1'b1) >> 1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      a2_valid <= 1'b0;
+    end else begin
+      a2_valid <= a1_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a2_needs <= a1_needs;
+    a2_page_index <= 16'(a1_page_row) * 16'(page_cols) + 16'(a1_mb_x >> 1);
+    a2_slot_offset <= addr_t'(a1_slot) * addr_t'(slot_bytes);
+    a2_place <= {a1_bottom, a1_mb_x[0]};
+    a2_serial <= a1_serial;
+    a2_structure <= a1_structure;
+  end
+
+  // Entries in announce order
+  logic [PTR_W-1:0] alloc_ptr;
+  logic [PTR_W-1:0] issue_ptr;
+  logic [PTR_W-1:0] head_ptr;
+  logic [ENTRY_W-1:0] head_entry;
+  logic [ENTRY_W-1:0] issue_entry;
+  logic [ENTRIES-1:0] entry_needs;
+  logic [ENTRIES-1:0] entry_ok;
+  logic [ENTRIES-1:0][2:0] entry_beats;
+  addr_t [ENTRIES-1:0] entry_addr;
+  serial_t [ENTRIES-1:0] entry_serial;
+  parity_e [ENTRIES-1:0] entry_structure;
+
+  assign head_entry  = head_ptr[ENTRY_W-1:0];
+  assign issue_entry = issue_ptr[ENTRY_W-1:0];
+
+  // Issue two bursts for each entry that needs its co-located macroblock
+  logic issue_burst;
+  logic issue_pending;
+  logic issue_fire;
+  logic [TAG_COUNT_W-1:0] tag_count;
+  logic tag_in_ready;
+  logic tag_valid;
+  tag_t tag_head;
+  logic rsp_beat;
+  logic rsp_end;
+
+  assign issue_pending = (issue_ptr != alloc_ptr);
+  assign col_rd.req_valid = rst_n && issue_pending && entry_needs[issue_entry] && tag_in_ready;
+  assign col_rd.req_addr = entry_addr[issue_entry] + (addr_t'(issue_burst) << 6);
+  assign col_rd.req_ctx = pic.ctx;
+  assign col_rd.req_job = pic.job;
+  assign issue_fire = col_rd.req_valid && col_rd.req_ready;
+  assign rsp_end = col_rd.rsp_valid && col_rd.rsp_last;
+
+  ntv_fifo #(
+      .WIDTH($bits(tag_t)),
+      .DEPTH(TAGS)
+  ) u_tags (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(issue_fire),
+      .in_ready(tag_in_ready),
+      .in_data(tag_t'({issue_entry, issue_burst})),
+      .out_valid(tag_valid),
+      .out_ready(rsp_end),
+      .out_data(tag_head),
+      .count(tag_count)
+  );
+
+  // Drop the responses of bursts issued before a clear
+  logic [TAG_COUNT_W-1:0] drop_count;
+  logic keep_beat;
+  logic [ENTRY_W+1:0] buffer_wr_addr;
+  logic [ENTRY_W+1:0] buffer_rd_addr;
+  logic buffer_rd;
+  beat_t buffer_rd_data;
+  store_mb_t stored_mb;
+
+  assign keep_beat = col_rd.rsp_valid && (drop_count == '0);
+  assign buffer_wr_addr = {tag_head.entry, tag_head.burst, rsp_beat};
+  assign stored_mb = store_mb_t'(col_rd.rsp_data[31:0]);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rsp_beat   <= 1'b0;
+      drop_count <= '0;
+    end else begin
+      if (col_rd.rsp_valid) begin
+        rsp_beat <= !col_rd.rsp_last;
+      end
+      if (clear) begin
+        drop_count <= tag_count + TAG_COUNT_W'(issue_fire) - TAG_COUNT_W'(rsp_end);
+      end else if (rsp_end && drop_count != '0) begin
+        drop_count <= drop_count - 1'b1;
+      end
+    end
+  end
+
+  ntv_ram_1r1w #(
+      .WIDTH(AXI_DATA_W),
+      .DEPTH(ENTRIES * 4)
+  ) u_buffer (
+      .clk(clk),
+      .wr_en(keep_beat),
+      .wr_addr(buffer_wr_addr),
+      .wr_data(col_rd.rsp_data),
+      .rd_en(buffer_rd),
+      .rd_addr(buffer_rd_addr),
+      .rd_data(buffer_rd_data)
+  );
+
+  // Load the head entry into the output registers, one beat per cycle
+  logic loading;
+  logic [2:0] load_count;
+  logic load_data;
+  logic [1:0] load_beat;
+  logic take_now;
+
+  assign take_now = take && head_ready && !loading;
+  assign buffer_rd = loading && !load_count[2];
+  assign buffer_rd_addr = {head_entry, load_count[1:0]};
+  assign head_ready = (head_ptr != issue_ptr)
+      && (!entry_needs[head_entry] || entry_beats[head_entry] == 3'd4);
+  assign head_waiting = (head_ptr != issue_ptr) && !head_ready;
+
+  always_ff @(posedge clk) begin
+    load_data <= buffer_rd;
+    load_beat <= load_count[1:0];
+  end
+
+  always_ff @(posedge clk) begin
+    if (load_data) begin
+      case (load_beat)
+        2'd0: begin
+          for (int k = 0; k < 8; k++) begin
+            col_mv[k] <= mv_t'(buffer_rd_data[32*k+:32]);
+          end
+        end
+        2'd1: begin
+          for (int k = 0; k < 8; k++) begin
+            col_mv[8+k] <= mv_t'(buffer_rd_data[32*k+:32]);
+          end
+        end
+        2'd2: begin
+          for (int q = 0; q < 4; q++) begin
+            col_quad[q].serial <= buffer_rd_data[64*q+:16];
+            col_quad[q].ref_idx <= buffer_rd_data[64*q+16+:REF_IDX_W];
+            col_quad[q].parity <= parity_e'(buffer_rd_data[64*q+26+:2]);
+            col_quad[q].motion <= buffer_rd_data[64*q+28];
+          end
+        end
+        default: begin
+          col_use <= entry_ok[head_entry] && !buffer_rd_data[0];
+        end
+      endcase
+    end else if (take_now && !entry_needs[head_entry]) begin
+      col_use <= 1'b0;
+    end
+  end
+
+  // Pointers, entries and the load sequence
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      alloc_ptr <= '0;
+      issue_ptr <= '0;
+      head_ptr <= '0;
+      issue_burst <= 1'b0;
+      entry_needs <= '0;
+      loading <= 1'b0;
+      load_count <= '0;
+      loaded <= 1'b0;
+    end else begin
+      loaded <= 1'b0;
+
+      if (a2_valid) begin
+        entry_needs[alloc_ptr[ENTRY_W-1:0]] <= a2_needs;
+        entry_addr[alloc_ptr[ENTRY_W-1:0]] <= dpb_base + a2_slot_offset
+            + (addr_t'(a2_page_index) << 11) + addr_t'(PAGE_MOTION_OFFSET)
+            + (addr_t'(a2_place) << 7);
+        entry_serial[alloc_ptr[ENTRY_W-1:0]] <= a2_serial;
+        entry_structure[alloc_ptr[ENTRY_W-1:0]] <= a2_structure;
+        alloc_ptr <= alloc_ptr + 1'b1;
+      end
+
+      if (issue_fire) begin
+        issue_burst <= !issue_burst;
+        if (issue_burst) begin
+          issue_ptr <= issue_ptr + 1'b1;
+        end
+      end else if (issue_pending && !entry_needs[issue_entry]) begin
+        issue_ptr <= issue_ptr + 1'b1;
+      end
+
+      if (take_now) begin
+        if (entry_needs[head_entry]) begin
+          loading <= 1'b1;
+          load_count <= '0;
+        end else begin
+          loaded <= 1'b1;
+          head_ptr <= head_ptr + 1'b1;
+        end
+      end else if (loading) begin
+        load_count <= load_count + 1'b1;
+        if (load_count == 3'd4) begin
+          loading <= 1'b0;
+          loaded <= 1'b1;
+          head_ptr <= head_ptr + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Count beats and check that the slot holds the expected picture
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      entry_beats <= '0;
+      entry_ok <= '0;
+    end else begin
+      if (a2_valid) begin
+        entry_beats[alloc_ptr[ENTRY_W-1:0]] <= '0;
+        entry_ok[alloc_ptr[ENTRY_W-1:0]] <= 1'b1;
+      end
+      if (keep_beat) begin
+        entry_beats[tag_head.entry] <= entry_beats[tag_head.entry] + 1'b1;
+        if (col_rd.rsp_err) begin
+          entry_ok[tag_head.entry] <= 1'b0;
+        end
+        if (tag_head.burst && rsp_beat && (stored_mb.serial != entry_serial[tag_head.entry]
+            || stored_mb.structure != 8'(entry_structure[tag_head.entry]))) begin
+          entry_ok[tag_head.entry] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Fields of other words are not needed here
+  logic unused;
+  assign unused = ^{tag_valid, recbc.last, header, param, stored_mb.reserved, stored_mb.field,
+                    stored_mb.intra, pic};
+
+endmodule
