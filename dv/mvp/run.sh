@@ -27,7 +27,7 @@ failed=0
 # case: name, seed, disruption of every picture after the first (0 none, 1 flush, 2 reset),
 # least pulse period (0 as soon as ntv_mvp is ready)
 for run in "clean 1 0 0" "clean 2 0 0" "flush 3 1 0" "flush 4 1 0" "reset 5 2 0" "reset 6 2 0" \
-    "period 7 0 100" "period 8 0 100"; do
+    "period 7 0 150" "period 8 0 150" "period 9 0 100"; do
   set -- $run
   id="mvp-$1-seed$2"
   log="$build/$id.log"

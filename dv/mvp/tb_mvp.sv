@@ -134,7 +134,12 @@ module tb_mvp;
 
   // Cycles that step 1 waits for co-located motion
   always @(posedge clk) begin
-    if (rst_n && u_dut.col_waiting && u_dut.col_take) col_wait++;
+    if (rst_n && u_dut.col_waiting && u_dut.col_take) begin
+      col_wait++;
+      if (period != 0) begin
+        $display("mvp: %0d: step 1 waits for co-located motion of macroblock %0d", cycle, exp_refc);
+      end
+    end
   end
 
   // Random ready on both motion ports
