@@ -2,21 +2,47 @@
 module tb_mvp;
   import ntv_pkg::*;
 
-  import "DPI-C" function int tb_mvp_setup(input int seed, input int picture);
+  import "DPI-C" function int tb_mvp_setup(
+    input int seed,
+    input int picture
+  );
   import "DPI-C" function void tb_mvp_pic(output bit [255:0] word);
   import "DPI-C" function int tb_mvp_word_count(input int mb);
   import "DPI-C" function void tb_mvp_word(
-    input int mb, input int i, output int kind, output int index, output int slot,
-    output int last, output bit [255:0] data);
+    input int mb,
+    input int i,
+    output int kind,
+    output int index,
+    output int slot,
+    output int last,
+    output bit [255:0] data
+  );
   import "DPI-C" function void tb_mvp_ctrl(
-    input int mb, output bit [255:0] header, output int slot, output int conceal);
+    input int mb,
+    output bit [255:0] header,
+    output int slot,
+    output int conceal
+  );
   import "DPI-C" function void tb_mvp_expect(
-    input int mb, input int block, output int flags, output int ref0, output int ref1,
-    output int mv0, output int mv1);
-  import "DPI-C" function void tb_mvp_store(input int mb, input int beat, output bit [255:0] data);
+    input  int mb,
+    input  int block,
+    output int flags,
+    output int ref0,
+    output int ref1,
+    output int mv0,
+    output int mv1
+  );
+  import "DPI-C" function void tb_mvp_store(
+    input int mb,
+    input int beat,
+    output bit [255:0] data
+  );
   import "DPI-C" function int tb_mvp_kind(input int mb);
-  import "DPI-C" function void tb_mvp_col_beat(input int slot, input int offset,
-                                               output bit [255:0] data);
+  import "DPI-C" function void tb_mvp_col_beat(
+    input int slot,
+    input int offset,
+    output bit [255:0] data
+  );
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -82,12 +108,12 @@ module tb_mvp;
   addr_t col_addr_q[$];
 
   // Step inputs of other stages
-  assign ctxtab.cpl_base = '0;
+  assign ctxtab.cpl_base  = '0;
   assign ctxtab.cpl_bytes = '0;
   assign sync.inter_ready = 1'b1;
-  assign sync.itq_ready = 1'b1;
+  assign sync.itq_ready   = 1'b1;
   assign sync.intra_ready = 1'b1;
-  assign sync.dbf_ready = 1'b1;
+  assign sync.dbf_ready   = 1'b1;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -100,8 +126,8 @@ module tb_mvp;
   always @(posedge clk) begin
     col_rd.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
     col_rd.rsp_valid <= 1'b0;
-    col_rd.rsp_last <= 1'b0;
-    col_rd.rsp_err <= 1'b0;
+    col_rd.rsp_last  <= 1'b0;
+    col_rd.rsp_err   <= 1'b0;
     if (!rst_n) begin
       col_due.delete();
       col_addr_q.delete();
@@ -120,12 +146,12 @@ module tb_mvp;
         addr_t offset;
         int slot;
         offset = col_addr_q[0] - run_base;
-        slot = int'(offset / addr_t'(ctxtab.entry[pic.ctx].slot_bytes));
+        slot   = int'(offset / addr_t'(ctxtab.entry[pic.ctx].slot_bytes));
         offset = offset % addr_t'(ctxtab.entry[pic.ctx].slot_bytes);
         tb_mvp_col_beat(slot, int'(offset), data);
         col_rd.rsp_valid <= 1'b1;
-        col_rd.rsp_data <= data;
-        col_rd.rsp_last <= col_addr_q[0][5];
+        col_rd.rsp_data  <= data;
+        col_rd.rsp_last  <= col_addr_q[0][5];
         void'(col_due.pop_front());
         void'(col_addr_q.pop_front());
       end
@@ -145,7 +171,7 @@ module tb_mvp;
   // Random ready on both motion ports
   always @(posedge clk) begin
     to_refc.ready <= rst_n && ($urandom_range(0, 3) != 0);
-    to_dbf.ready  <= rst_n && ($urandom_range(0, 2) != 0);
+    to_dbf.ready <= rst_n && ($urandom_range(0, 2) != 0);
     motion_wr.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
   end
 
@@ -167,10 +193,23 @@ module tb_mvp;
       if (int'(m.blocks[k].pred_flags) != flags || int'(m.blocks[k].ref_idx[0]) != ref0
           || int'(m.blocks[k].ref_idx[1]) != ref1 || m.blocks[k].mv[0] != mv0
           || m.blocks[k].mv[1] != mv1)
-        fail($sformatf("%s macroblock %0d class %0d block %0d: got flags %0d ref %0d/%0d mv %h/%h, model flags %0d ref %0d/%0d mv %h/%h",
-                       port, mb, rec.mb_class, k, m.blocks[k].pred_flags, m.blocks[k].ref_idx[0],
-                       m.blocks[k].ref_idx[1], m.blocks[k].mv[0], m.blocks[k].mv[1], flags, ref0,
-                       ref1, mv0, mv1));
+        fail($sformatf(
+             "%s macroblock %0d class %0d block %0d: got flags %0d ref %0d/%0d mv %h/%h, model flags %0d ref %0d/%0d mv %h/%h",
+             port,
+             mb,
+             rec.mb_class,
+             k,
+             m.blocks[k].pred_flags,
+             m.blocks[k].ref_idx[0],
+             m.blocks[k].ref_idx[1],
+             m.blocks[k].mv[0],
+             m.blocks[k].mv[1],
+             flags,
+             ref0,
+             ref1,
+             mv0,
+             mv1
+             ));
     end
   endtask
 
@@ -208,11 +247,21 @@ module tb_mvp;
           + addr_t'(1536 + 128 * ((int'(rec.mb_y) % 2) * 2 + int'(rec.mb_x) % 2) + 64 * (wr_beat / 2));
       tb_mvp_store(wr_mb, wr_beat, expect_data);
       if (motion_wr.req_addr != expect_addr)
-        fail($sformatf("motion store of macroblock %0d beat %0d at %h, expected %h", wr_mb, wr_beat,
-                       motion_wr.req_addr, expect_addr));
+        fail($sformatf(
+             "motion store of macroblock %0d beat %0d at %h, expected %h",
+             wr_mb,
+             wr_beat,
+             motion_wr.req_addr,
+             expect_addr
+             ));
       if (motion_wr.req_data != expect_data)
-        fail($sformatf("motion store of macroblock %0d beat %0d: %h, expected %h", wr_mb, wr_beat,
-                       motion_wr.req_data, expect_data));
+        fail($sformatf(
+             "motion store of macroblock %0d beat %0d: %h, expected %h",
+             wr_mb,
+             wr_beat,
+             motion_wr.req_data,
+             expect_data
+             ));
       if (motion_wr.req_last != wr_beat[0] || motion_wr.req_strb != '1)
         fail("motion store burst framing");
       if (motion_wr.req_ctx != pic.ctx || motion_wr.req_job != pic.job)
@@ -248,7 +297,9 @@ module tb_mvp;
     int kind, index, slot, last;
     bit [255:0] data;
     for (int i = 0; i < tb_mvp_word_count(mb); i++) begin
-      while ($urandom_range(0, 3) == 0) begin
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
         recbc.valid <= 1'b0;
         @(posedge clk);
       end
@@ -273,8 +324,8 @@ module tb_mvp;
     end
     repeat ($urandom_range(0, 2)) @(posedge clk);
     last_pulse = cycle;
-    kind_now = sync.step_valid[0] ? kind_next : 0;
-    kind_next = kind;
+    kind_now   = sync.step_valid[0] ? kind_next : 0;
+    kind_next  = kind;
     sync.pulse <= 1'b1;
     @(posedge clk);
     sync.pulse <= 1'b0;
@@ -331,9 +382,9 @@ module tb_mvp;
       release_reset = 1'b0;
       disrupted = 1'b0;
       recbc.valid <= 1'b1;
-      recbc.kind <= BC_PIC;
+      recbc.kind  <= BC_PIC;
       recbc.index <= '0;
-      recbc.data <= word;
+      recbc.data  <= word;
       @(posedge clk);
       sync.pic_start <= 1'b0;
       recbc.valid <= 1'b0;
@@ -387,8 +438,14 @@ module tb_mvp;
       end
       repeat (80) @(posedge clk);
       if (!disrupted && (exp_refc != n || exp_dbf != n || wr_mb != n))
-        fail($sformatf("picture %0d: %0d macroblocks, %0d to ntv_refc, %0d to ntv_dbf, %0d stored",
-                       p, n, exp_refc, exp_dbf, wr_mb));
+        fail($sformatf(
+             "picture %0d: %0d macroblocks, %0d to ntv_refc, %0d to ntv_dbf, %0d stored",
+             p,
+             n,
+             exp_refc,
+             exp_dbf,
+             wr_mb
+             ));
       mb_total += n;
     end
 
@@ -401,8 +458,9 @@ module tb_mvp;
     $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
              col_reads, col_latency, col_wait);
     if (period != 0 && col_wait != 0)
-      fail($sformatf("co-located reads held step 1 for %0d cycles at a pulse period of %0d", col_wait,
-                     period));
+      fail($sformatf(
+           "co-located reads held step 1 for %0d cycles at a pulse period of %0d", col_wait, period
+           ));
     if (errors == 0) $display("mvp: seed %0d passed", seed);
     else $display("mvp: seed %0d failed with %0d errors", seed, errors);
     $finish;

@@ -1,6 +1,7 @@
 rtl/mvp/ntv_mvp_pkg.sv
 rtl/mvp/ntv_mvp_pred.sv
 rtl/mvp/ntv_mvp_records.sv
+rtl/mvp/ntv_mvp_part.sv
 rtl/mvp/ntv_mvp_scale.sv
 rtl/mvp/ntv_mvp_direct.sv
 rtl/mvp/ntv_mvp_col.sv

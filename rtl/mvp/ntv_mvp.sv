@@ -137,15 +137,11 @@ module ntv_mvp
   logic [3:0] walk_block;
   logic walk_list;
   logic walk_phase;
-  logic [3:0] walk_raster;
-  logic [1:0] blk_x4;
-  logic [1:0] blk_y4;
   logic [1:0] quad;
   logic part_start;
   logic [2:0] part_x4;
   logic [2:0] part_y4;
   logic [2:0] part_w4;
-  logic [2:0] part_h4;
   logic [1:0] part_pred;
   shape_e part_shape;
   logic list_used;
@@ -156,100 +152,24 @@ module ntv_mvp
   logic walk_end;
   logic [4:0] load_count;
 
-  assign walk_raster = raster_of_block(walk_block);
-  assign blk_x4 = walk_raster[1:0];
-  assign blk_y4 = walk_raster[3:2];
   assign quad = walk_block[3:2];
 
-  // Partition geometry of the block under the walk
-  always_comb begin
-    part_start = 1'b0;
-    part_x4 = 3'(blk_x4);
-    part_y4 = 3'(blk_y4);
-    part_w4 = 3'd1;
-    part_h4 = 3'd1;
-    part_pred = rec.sub_pred[quad];
-    part_shape = SHAPE_MEDIAN;
-    if (rec.mb_class == MB_P_SKIP) begin
-      part_start = (walk_block == '0);
-      part_x4 = '0;
-      part_y4 = '0;
-      part_w4 = 3'd4;
-      part_h4 = 3'd4;
-      part_pred = PRED_L0;
-      part_shape = SHAPE_SKIP;
-    end else begin
-      case (rec.part)
-        PART_16X16: begin
-          part_start = (walk_block == '0);
-          part_x4 = '0;
-          part_y4 = '0;
-          part_w4 = 3'd4;
-          part_h4 = 3'd4;
-          part_pred = rec.part_pred[0];
-        end
-        PART_16X8: begin
-          part_start = (walk_block == 4'd0) || (walk_block == 4'd8);
-          part_x4 = '0;
-          part_y4 = 3'({blk_y4[1], 1'b0});
-          part_w4 = 3'd4;
-          part_h4 = 3'd2;
-          part_pred = rec.part_pred[blk_y4[1]];
-          part_shape = blk_y4[1] ? SHAPE_16X8_BOTTOM : SHAPE_16X8_TOP;
-        end
-        PART_8X16: begin
-          part_start = (walk_block == 4'd0) || (walk_block == 4'd4);
-          part_x4 = 3'({blk_x4[1], 1'b0});
-          part_y4 = '0;
-          part_w4 = 3'd2;
-          part_h4 = 3'd4;
-          part_pred = rec.part_pred[blk_x4[1]];
-          part_shape = blk_x4[1] ? SHAPE_8X16_RIGHT : SHAPE_8X16_LEFT;
-        end
-        default: begin
-          case (rec.sub_part[quad])
-            SUB_8X8: begin
-              part_start = (walk_block[1:0] == 2'd0);
-              part_x4 = 3'({blk_x4[1], 1'b0});
-              part_y4 = 3'({blk_y4[1], 1'b0});
-              part_w4 = 3'd2;
-              part_h4 = 3'd2;
-            end
-            SUB_8X4: begin
-              part_start = !walk_block[0];
-              part_x4 = 3'({blk_x4[1], 1'b0});
-              part_w4 = 3'd2;
-            end
-            SUB_4X8: begin
-              part_start = !walk_block[1];
-              part_y4 = 3'({blk_y4[1], 1'b0});
-              part_h4 = 3'd2;
-            end
-            default: begin
-              part_start = 1'b1;
-            end
-          endcase
-        end
-      endcase
-    end
-  end
+  ntv_mvp_part u_part (
+      .rec(rec),
+      .walk_block(walk_block),
+      .part_start(part_start),
+      .part_x4(part_x4),
+      .part_y4(part_y4),
+      .part_w4(part_w4),
+      .part_pred(part_pred),
+      .part_shape(part_shape),
+      .part_mask(part_mask)
+  );
 
   assign list_used = part_pred[walk_list];
   assign part_ref = (rec.mb_class == MB_P_SKIP) ? '0 : sref_t'({1'b0, rec.ref_idx[walk_list][quad]});
   assign part_mvd = (rec.mb_class == MB_P_SKIP) ? '0 : mvd_s1[walk_list][walk_block];
   assign walk_end = (walk_block == 4'd15) && walk_list;
-
-  always_comb begin
-    part_mask = '0;
-    for (int y = 0; y < 4; y++) begin
-      for (int x = 0; x < 4; x++) begin
-        if (3'(x) >= part_x4 && 3'(x) < part_x4 + part_w4 && 3'(y) >= part_y4
-            && 3'(y) < part_y4 + part_h4) begin
-          part_mask[4*y+x] = 1'b1;
-        end
-      end
-    end
-  end
 
   // Neighbour of a position in 4x4 units; -1 is the macroblock to the left or above
   function automatic nb_t neighbour(input logic signed [3:0] x, input logic signed [3:0] y,
@@ -394,7 +314,7 @@ module ntv_mvp
   poc_t poc_current;
 
   assign field_pic = (sync.pic.structure != FIELD_FRAME);
-  assign col_take = (state == ST_COL) && !col_taken;
+  assign col_take  = (state == ST_COL) && !col_taken;
 
   ntv_mvp_col u_col (
       .clk(clk),
@@ -418,44 +338,14 @@ module ntv_mvp
   // List 0 table of the slice, loaded at its first temporal direct macroblock
   logic load_valid;
   logic [3:0] load_word;
-  logic table_valid;
-  logic [SLICE_SLOT_W-1:0] table_slot;
-  logic scale_busy;
-  l0_entry_t [MAX_REFS-1:0] l0_table;
   logic table_current;
+  logic table_busy;
 
   assign poc_current = picture_order(sync.pic.structure, sync.pic.poc_top, sync.pic.poc_bottom);
-  assign table_current = table_valid && (table_slot == ctrl.slice_slot);
 
   always_ff @(posedge clk) begin
     load_valid <= (state == ST_LOAD) && !load_count[4];
     load_word  <= load_count[3:0];
-  end
-
-  ntv_mvp_scale u_scale (
-      .clk(clk),
-      .rst_n(rst_n),
-      .clear(sync.pic_start || sync.flush),
-      .in_valid(load_valid),
-      .in_word(load_word),
-      .in_fact(ref_rd_fact),
-      .num_ref_l0(param.num_ref_l0),
-      .poc_current(poc_current),
-      .poc_col(param.col.poc),
-      .busy(scale_busy),
-      .table_out(l0_table)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || sync.pic_start || sync.flush) begin
-      table_valid <= 1'b0;
-      table_slot  <= '0;
-    end else if (state == ST_LOAD && load_count[4] && !load_valid && !scale_busy) begin
-      table_valid <= 1'b1;
-      table_slot  <= ctrl.slice_slot;
-    end else if (recbc.valid && recbc.kind == BC_SLICE && recbc.slice_slot == table_slot) begin
-      table_valid <= 1'b0;
-    end
   end
 
   // Derive the direct motion of the whole macroblock once
@@ -467,11 +357,23 @@ module ntv_mvp
       .clk(clk),
       .rst_n(rst_n),
       .start(direct_start),
+      .clear(sync.pic_start || sync.flush),
+      .slice_slot(ctrl.slice_slot),
+      .slice_dropped(recbc.valid && recbc.kind == BC_SLICE),
+      .dropped_slot(recbc.slice_slot),
+      .load_valid(load_valid),
+      .load_word(load_word),
+      .load_fact(ref_rd_fact),
+      .load_done(state == ST_LOAD && load_count[4] && !load_valid),
+      .num_ref_l0(param.num_ref_l0),
+      .poc_current(poc_current),
+      .poc_col(param.col.poc),
+      .table_current(table_current),
+      .table_busy(table_busy),
       .spatial(param.direct_spatial),
       .inference(param.direct_8x8_inference),
       .field(field_pic),
       .col_long_term(param.col.long_term),
-      .l0_table(l0_table),
       .col_use(col_use),
       .col_mv(col_mv),
       .col_quad(col_quad),
@@ -585,7 +487,7 @@ module ntv_mvp
       col_taken <= 1'b0;
       direct_start <= 1'b0;
       refc_pending <= 1'b0;
-      dbf_pending  <= 1'b0;
+      dbf_pending <= 1'b0;
       if (state == ST_WRITE && !(write_take && beat_index[0])) begin
         abandon <= 1'b1;
         ready   <= 1'b0;
@@ -649,7 +551,7 @@ module ntv_mvp
         ST_LOAD: begin
           if (!load_count[4]) begin
             load_count <= load_count + 1'b1;
-          end else if (!load_valid && !scale_busy) begin
+          end else if (!load_valid && !table_busy) begin
             state <= ST_DIRECT;
             direct_start <= 1'b1;
           end
@@ -796,12 +698,13 @@ module ntv_mvp
         conceal_s1.long_term,
         conceal_s1.parity,
         conceal_s1.serial,
-        picture_order(conceal_s1.parity, conceal_s1.poc_top, conceal_s1.poc_bottom)
-      }) : ref_fact_t'(ref_rd_fact[lookup_odd_q]);
+        picture_order(
+          conceal_s1.parity, conceal_s1.poc_top, conceal_s1.poc_bottom
+      )}) : ref_fact_t'(ref_rd_fact[lookup_odd_q]);
     end
   end
 
-  assign sync.mvp_ready   = rst_n && ready;
+  assign sync.mvp_ready = rst_n && ready;
 
   // Fields that direct prediction and deblocking will use
   logic unused;

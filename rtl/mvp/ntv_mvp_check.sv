@@ -87,8 +87,7 @@ module ntv_mvp_check
     col_alloc_valid |-> 3'(col_alloc - col_head) < 3'd4);
 
   a_col_response :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    col_rsp_valid |-> col_tag_valid || col_drop);
+  assert property (@(posedge clk) disable iff (!rst_n) col_rsp_valid |-> col_tag_valid || col_drop);
 
 endmodule
 

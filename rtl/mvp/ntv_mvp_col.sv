@@ -242,10 +242,10 @@ module ntv_mvp_col
         end
         2'd2: begin
           for (int q = 0; q < 4; q++) begin
-            col_quad[q].serial <= buffer_rd_data[64*q+:16];
+            col_quad[q].serial  <= buffer_rd_data[64*q+:16];
             col_quad[q].ref_idx <= buffer_rd_data[64*q+16+:REF_IDX_W];
-            col_quad[q].parity <= parity_e'(buffer_rd_data[64*q+26+:2]);
-            col_quad[q].motion <= buffer_rd_data[64*q+28];
+            col_quad[q].parity  <= parity_e'(buffer_rd_data[64*q+26+:2]);
+            col_quad[q].motion  <= buffer_rd_data[64*q+28];
           end
         end
         default: begin
@@ -295,14 +295,14 @@ module ntv_mvp_col
           loading <= 1'b1;
           load_count <= '0;
         end else begin
-          loaded <= 1'b1;
+          loaded   <= 1'b1;
           head_ptr <= head_ptr + 1'b1;
         end
       end else if (loading) begin
         load_count <= load_count + 1'b1;
         if (load_count == 3'd4) begin
-          loading <= 1'b0;
-          loaded <= 1'b1;
+          loading  <= 1'b0;
+          loaded   <= 1'b1;
           head_ptr <= head_ptr + 1'b1;
         end
       end

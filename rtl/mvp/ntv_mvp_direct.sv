@@ -6,13 +6,27 @@ module ntv_mvp_direct
     input logic clk,
     input logic rst_n,
     input logic start,
+    input logic clear,
+
+    // List 0 table of the slice in slot slice_slot, kept until a new slice takes the slot
+    input logic [SLICE_SLOT_W-1:0] slice_slot,
+    input logic slice_dropped,
+    input logic [SLICE_SLOT_W-1:0] dropped_slot,
+    input logic load_valid,
+    input logic [3:0] load_word,
+    input ref_fact_t [1:0] load_fact,
+    input logic load_done,
+    input logic [5:0] num_ref_l0,
+    input poc_t poc_current,
+    input poc_t poc_col,
+    output logic table_current,
+    output logic table_busy,
 
     // Slice and picture facts
     input logic spatial,
     input logic inference,
     input logic field,
     input logic col_long_term,
-    input l0_entry_t [MAX_REFS-1:0] l0_table,
 
     // Co-located macroblock; col_use is low for an intra or missing one
     input logic col_use,
@@ -39,6 +53,39 @@ module ntv_mvp_direct
 
   phase_e phase;
   logic [3:0] block;
+
+  // DistScaleFactor and picture of every list 0 entry
+  logic table_valid;
+  logic [SLICE_SLOT_W-1:0] table_slot;
+  l0_entry_t [MAX_REFS-1:0] l0_table;
+
+  ntv_mvp_scale u_scale (
+      .clk(clk),
+      .rst_n(rst_n),
+      .clear(clear),
+      .in_valid(load_valid),
+      .in_word(load_word),
+      .in_fact(load_fact),
+      .num_ref_l0(num_ref_l0),
+      .poc_current(poc_current),
+      .poc_col(poc_col),
+      .busy(table_busy),
+      .table_out(l0_table)
+  );
+
+  assign table_current = table_valid && (table_slot == slice_slot);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      table_valid <= 1'b0;
+      table_slot  <= '0;
+    end else if (load_done && !table_busy) begin
+      table_valid <= 1'b1;
+      table_slot  <= slice_slot;
+    end else if (slice_dropped && dropped_slot == table_slot) begin
+      table_valid <= 1'b0;
+    end
+  end
 
   // MinPositive of two reference indices
   function automatic sref_t min_positive(input sref_t x, input sref_t y);
@@ -89,9 +136,10 @@ module ntv_mvp_direct
       for (int q = 0; q < 4; q++) begin
         ref_idx_t index;
         quad_motion[q] <= col_use && col_quad[q].motion;
-        index = (col_use && col_quad[q].motion) ? map_to_list0(col_quad[q].serial, col_quad[q].parity) : '0;
-        quad_ref[q] <= index;
-        quad_copy[q] <= l0_table[index].copy;
+        index = (col_use && col_quad[q].motion) ?
+            map_to_list0(col_quad[q].serial, col_quad[q].parity) : '0;
+        quad_ref[q]   <= index;
+        quad_copy[q]  <= l0_table[index].copy;
         quad_scale[q] <= l0_table[index].scale;
       end
     end
@@ -136,7 +184,7 @@ module ntv_mvp_direct
     logic [3:0] source;
     logic [1:0] quad;
     mv_t vector;
-    quad = block[3:2];
+    quad   = block[3:2];
     source = inference ? 4'(5 * quad) : block;
     vector = quad_motion[quad] ? col_mv[source] : '0;
     b1_block <= block;
@@ -200,7 +248,7 @@ module ntv_mvp_direct
       if (quad_copy[quad]) begin
         b3_motion.mv[0] = b2_col_mv;
       end else begin
-        b3_motion.mv[0] = scaled;
+        b3_motion.mv[0]   = scaled;
         b3_motion.mv[1].x = scaled.x - b2_col_mv.x;
         b3_motion.mv[1].y = scaled.y - b2_col_mv.y;
       end

@@ -103,7 +103,8 @@ package ntv_mvp_pkg;
   localparam tx_rom_t TX_ROM = tx_rom();
 
   // PicOrderCnt of a picture or one of its fields
-  function automatic poc_t picture_order(input parity_e parity, input poc_t top, input poc_t bottom);
+  function automatic poc_t picture_order(input parity_e parity, input poc_t top,
+                                         input poc_t bottom);
     if (parity == FIELD_TOP) begin
       return top;
     end else if (parity == FIELD_BOTTOM) begin

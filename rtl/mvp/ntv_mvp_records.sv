@@ -73,7 +73,7 @@ module ntv_mvp_records
   ref_entry_t col_entry;
 
   assign slice_word = slice_rec_t'(recbc.data);
-  assign col_entry = ref_entry_t'(recbc.data[127:0]);
+  assign col_entry  = ref_entry_t'(recbc.data[127:0]);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -118,9 +118,8 @@ module ntv_mvp_records
       ref_wr_fact[e].long_term = ref_wr_entry[e].long_term;
       ref_wr_fact[e].parity = ref_wr_entry[e].parity;
       ref_wr_fact[e].serial = ref_wr_entry[e].serial;
-      ref_wr_fact[e].poc = picture_order(
-          ref_wr_entry[e].parity, ref_wr_entry[e].poc_top, ref_wr_entry[e].poc_bottom
-      );
+      ref_wr_fact[e].poc = picture_order(ref_wr_entry[e].parity, ref_wr_entry[e].poc_top,
+                                         ref_wr_entry[e].poc_bottom);
     end
   end
 

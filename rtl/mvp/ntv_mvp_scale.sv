@@ -80,8 +80,8 @@ module ntv_mvp_scale
       magnitude = s1_td[e][7] ? 8'(-s1_td[e]) : 8'(s1_td[e]);
       tx = (magnitude == '0) ? '0 : $signed({1'b0, TX_ROM[7'(magnitude-8'd1)]});
       s2_key[e] <= s1_key[e];
-      s2_tb[e] <= s1_tb[e];
-      s2_tx[e] <= s1_td[e][7] ? -tx : tx;
+      s2_tb[e]  <= s1_tb[e];
+      s2_tx[e]  <= s1_td[e][7] ? -tx : tx;
     end
   end
 
@@ -93,7 +93,7 @@ module ntv_mvp_scale
       for (int e = 0; e < 2; e++) begin
         logic signed [PRODUCT_W-1:0] product;
         logic signed [PRODUCT_W-1:0] rounded;
-        logic signed [SCALE_W-1:0] scale;
+        logic signed [  SCALE_W-1:0] scale;
         product = PRODUCT_W'(s2_tb[e]) * PRODUCT_W'(s2_tx[e]);
         rounded = (product + PRODUCT_W'(32)) >>> 6;
         if (rounded < -PRODUCT_W'(1024)) begin
@@ -103,11 +103,11 @@ module ntv_mvp_scale
         end else begin
           scale = rounded[SCALE_W-1:0];
         end
-        table_out[s2_key[e].index].valid <= s2_key[e].valid;
+        table_out[s2_key[e].index].valid  <= s2_key[e].valid;
         table_out[s2_key[e].index].parity <= s2_key[e].parity;
         table_out[s2_key[e].index].serial <= s2_key[e].serial;
-        table_out[s2_key[e].index].copy <= s2_key[e].copy;
-        table_out[s2_key[e].index].scale <= scale;
+        table_out[s2_key[e].index].copy   <= s2_key[e].copy;
+        table_out[s2_key[e].index].scale  <= scale;
       end
     end
   end
