@@ -36,7 +36,7 @@ for run in "clean 1 0 0" "clean 2 0 0" "flush 3 1 0" "flush 4 1 0" "reset 5 2 0"
     +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "mvp: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, average [0-9]* cycles, worst [0-9]* cycles' "$log" | head -1))"
-    grep "mvp: direct\|mvp: B_8x8\|co-located reads" "$log" | sed "s/^mvp: /  /"
+    grep "mvp: direct\|mvp: B_8x8\|co-located reads\|mvp: run of" "$log" | sed "s/^mvp: /  /"
     passed=$((passed + 1))
   elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
     echo "$id: known issue"

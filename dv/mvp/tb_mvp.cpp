@@ -36,8 +36,11 @@ struct MbItem {
 
 // State kept across the pictures of one run, so that B pictures have co-located pictures
 struct Run {
+  bool field = false;  // every picture a field, top then bottom of one frame
   int width_mbs = 0;
   int height_mbs = 0;
+  uint16_t frame_serial = 0;
+  int32_t frame_poc = 0;
   std::unique_ptr<Recon> recon;
   std::vector<RefEntry> decoded;        // pictures of the run, newest last
   std::vector<RefEntry> pool;           // other references the lists draw from
@@ -117,11 +120,15 @@ void make_intra_picture() {
   ip.height_mbs = uint8_t(run.height_mbs);
   ip.serial = uint16_t(rng());
   ip.chroma_format = 1;
+  ip.structure = run.field ? FIELD_TOP : FIELD_FRAME;
+  ip.frame_mbs_only = !run.field;
   run.recon->record(pack_pic(ip));
   SliceRec slice;
   slice.slice_type = SLICE_I;
+  slice.structure = ip.structure;
   run.recon->record(pack_slice(slice));
-  for (int a = 0; a < run.width_mbs * run.height_mbs; a++) {
+  int rows = run.field ? run.height_mbs / 2 : run.height_mbs;
+  for (int a = 0; a < run.width_mbs * rows; a++) {
     MbRec mb;
     mb.mb_addr = uint16_t(a);
     mb.mb_x = uint8_t(a % run.width_mbs);
@@ -170,11 +177,12 @@ int tb_mvp_setup(int seed, int picture) {
   if (picture == 0) {
     run = Run();
     run.recon = std::make_unique<Recon>();
+    run.field = seed % 3 == 2;
     run.width_mbs = 2 + pick(12);
-    run.height_mbs = 2 + pick(5);
+    run.height_mbs = run.field ? 2 * (2 + pick(3)) : 2 + pick(5);
     for (int i = 0; i < 6; i++) {
       RefEntry e = random_entry();
-      e.parity = FIELD_FRAME;
+      e.parity = run.field ? uint8_t(1 + pick(2)) : uint8_t(FIELD_FRAME);
       e.poc_top = pick(600) - 200;
       e.poc_bottom = e.poc_top + 1;
       run.pool.push_back(e);
@@ -182,21 +190,29 @@ int tb_mvp_setup(int seed, int picture) {
     make_intra_picture();
   }
   Recon& recon = *run.recon;
+  bool new_frame = !run.field || picture % 2 == 0;
+  if (new_frame) {
+    run.frame_serial = uint16_t(rng());
+    run.frame_poc = pick(600) - 200;
+  }
   pic = PicRec();
-  pic.slot = uint8_t(1 + picture % 8);
+  pic.slot = uint8_t(1 + (run.field ? picture / 2 : picture) % 8);
   pic.width_mbs = uint16_t(run.width_mbs);
   pic.height_mbs = uint8_t(run.height_mbs);
-  pic.serial = uint16_t(rng());
-  pic.poc_top = pick(600) - 200;
+  pic.serial = run.frame_serial;
+  pic.poc_top = run.frame_poc;
   pic.poc_bottom = pic.poc_top + 1;
+  pic.structure = run.field ? (new_frame ? FIELD_TOP : FIELD_BOTTOM) : FIELD_FRAME;
+  pic.second_field = !new_frame;
+  pic.frame_mbs_only = !run.field;
   pic.ctx = uint8_t(seed % 16);
   pic.job = uint8_t(pick(16));
   pic.chroma_format = 1;
   Record pic_rec = pack_pic(pic);
   pic_word = pic_rec[0];
 
-  // The slot is about to be overwritten, so it no longer holds a reference
-  for (size_t i = 0; i < run.decoded.size();) {
+  // A new frame overwrites the slot, so it no longer holds a reference
+  for (size_t i = 0; new_frame && i < run.decoded.size();) {
     if (run.decoded[i].slot == pic.slot) run.decoded.erase(run.decoded.begin() + long(i));
     else i++;
   }
@@ -215,7 +231,7 @@ int tb_mvp_setup(int seed, int picture) {
     return run.pool[size_t(pick(int(run.pool.size())))];
   };
 
-  int total = pic.width_mbs * pic.height_mbs;
+  int total = pic.width_mbs * (run.field ? pic.height_mbs / 2 : pic.height_mbs);
   int addr = 0;
   int slot = 0;
   int latest_slot = 7;
@@ -280,8 +296,9 @@ int tb_mvp_setup(int seed, int picture) {
     slice.slice_type = pick(3) == 0 ? SLICE_P : SLICE_B;
     slice.num_ref_l0 = uint8_t(1 + pick(4));
     slice.num_ref_l1 = slice.slice_type == SLICE_B ? uint8_t(1 + pick(3)) : 0;
+    slice.structure = pic.structure;
     slice.direct_spatial = pick(2) == 0;
-    slice.direct_8x8_inference = pick(2) == 0;
+    slice.direct_8x8_inference = run.field || pick(2) == 0;
     for (int l = 0; l < 2; l++)
       for (int i = 0; i < 32; i++) slice.list[l][i] = list_entry();
 
@@ -380,7 +397,7 @@ int tb_mvp_setup(int seed, int picture) {
   }
   recon.record(pack_end(EndRec()));
 
-  run.memory[pic.slot].clear();
+  if (new_frame) run.memory[pic.slot].clear();
   for (size_t i = 0; i < pending.size(); i++) {
     MbItem& item = pending[i];
     item.blocks = result[i].blocks;
@@ -392,12 +409,17 @@ int tb_mvp_setup(int seed, int picture) {
     items.push_back(item);
   }
   run.decoded.push_back(entry_of(pic));
-  if (run.decoded.size() > 3) run.decoded.erase(run.decoded.begin());
+  if (run.decoded.size() > (run.field ? 5u : 3u)) run.decoded.erase(run.decoded.begin());
   for (const std::string& e : recon.errors()) {
     if (e.find("usable picture") == std::string::npos && e.find("not in list 0") == std::string::npos)
       std::printf("tb_mvp: model: %s\n", e.c_str());
   }
   return int(items.size());
+}
+
+// Byte offset of a macroblock's motion store in the slot
+int tb_mvp_store_offset(int mb) {
+  return int(store_offset(pic, mb % pic.width_mbs, mb / pic.width_mbs));
 }
 
 // Kind of a macroblock for the cycle counts

@@ -38,6 +38,7 @@ module tb_mvp;
     output bit [255:0] data
   );
   import "DPI-C" function int tb_mvp_kind(input int mb);
+  import "DPI-C" function int tb_mvp_store_offset(input int mb);
   import "DPI-C" function void tb_mvp_col_beat(
     input int slot,
     input int offset,
@@ -158,6 +159,19 @@ module tb_mvp;
     end
   end
 
+  // Direct macroblocks by mode and whether they found co-located motion
+  int direct_spatial = 0;
+  int direct_temporal = 0;
+  int direct_col_used = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.direct_start) begin
+      if (u_dut.param.direct_spatial) direct_spatial++;
+      else direct_temporal++;
+      if (u_dut.col_use) direct_col_used++;
+    end
+  end
+
   // Cycles that step 1 waits for co-located motion
   always @(posedge clk) begin
     if (rst_n && u_dut.col_waiting && u_dut.col_take) begin
@@ -239,12 +253,9 @@ module tb_mvp;
       int slot, conceal;
       mb_rec_t rec;
       addr_t expect_addr;
-      int page_cols;
       tb_mvp_ctrl(wr_mb, header, slot, conceal);
       rec = mb_rec_t'(header);
-      page_cols = (int'(pic.width_mbs) + 1) / 2;
-      expect_addr = slot_base + addr_t'(((int'(rec.mb_y) / 2) * page_cols + int'(rec.mb_x) / 2) * 2048)
-          + addr_t'(1536 + 128 * ((int'(rec.mb_y) % 2) * 2 + int'(rec.mb_x) % 2) + 64 * (wr_beat / 2));
+      expect_addr = slot_base + addr_t'(tb_mvp_store_offset(wr_mb)) + addr_t'(64 * (wr_beat / 2));
       tb_mvp_store(wr_mb, wr_beat, expect_data);
       if (motion_wr.req_addr != expect_addr)
         fail($sformatf(
@@ -363,7 +374,10 @@ module tb_mvp;
       n = tb_mvp_setup(seed, p);
       tb_mvp_pic(word);
       pic = pic_rec_t'(word);
-      if (p == 0) run_base = addr_t'($urandom_range(1, 255)) << 32;
+      if (p == 0) begin
+        run_base = addr_t'($urandom_range(1, 255)) << 32;
+        $display("mvp: run of %s pictures", (pic.structure == FIELD_FRAME) ? "frame" : "field");
+      end
       ctxtab.entry[pic.ctx].open <= 1'b1;
       ctxtab.entry[pic.ctx].dpb_base <= run_base;
       ctxtab.entry[pic.ctx].slot_bytes <= 32'(2048 * ((int'(pic.width_mbs) + 1) / 2)
@@ -388,7 +402,8 @@ module tb_mvp;
       @(posedge clk);
       sync.pic_start <= 1'b0;
       recbc.valid <= 1'b0;
-      $display("mvp: picture %0d, %0dx%0d macroblocks", p, pic.width_mbs, pic.height_mbs);
+      $display("mvp: picture %0d, %0dx%0d macroblocks, structure %0d", p, pic.width_mbs,
+               pic.height_mbs, pic.structure);
       for (int i = 0; i < n + BE_STEPS; i++) begin
         ctrl = '0;
         if (i < n) begin
@@ -455,6 +470,8 @@ module tb_mvp;
              kind_sum[1] / (kind_count[1] > 0 ? kind_count[1] : 1), kind_worst[1]);
     $display("mvp: B_8x8 of bi-predicted 4x4 blocks %0d, average %0d cycles, worst %0d cycles",
              kind_count[2], kind_sum[2] / (kind_count[2] > 0 ? kind_count[2] : 1), kind_worst[2]);
+    $display("mvp: direct derivations %0d spatial, %0d temporal, %0d with co-located motion",
+             direct_spatial, direct_temporal, direct_col_used);
     $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
              col_reads, col_latency, col_wait);
     if (period != 0 && col_wait != 0)
