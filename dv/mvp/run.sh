@@ -27,7 +27,7 @@ failed=0
 # case: name, seed, disruption of every picture after the first (0 none, 1 flush, 2 reset),
 # least pulse period (0 as soon as ntv_mvp is ready)
 for run in "clean 1 0 0" "clean 2 0 0" "flush 3 1 0" "flush 4 1 0" "reset 5 2 0" "reset 6 2 0" \
-    "period 7 0 150" "period 8 0 150" "period 9 0 100"; do
+    "period 7 0 150" "period 8 0 150" "period 9 0 100" "period 11 0 100"; do
   set -- $run
   id="mvp-$1-seed$2"
   log="$build/$id.log"
@@ -36,7 +36,7 @@ for run in "clean 1 0 0" "clean 2 0 0" "flush 3 1 0" "flush 4 1 0" "reset 5 2 0"
     +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "mvp: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, average [0-9]* cycles, worst [0-9]* cycles' "$log" | head -1))"
-    grep "mvp: direct\|mvp: B_8x8\|co-located reads\|mvp: run of" "$log" | sed "s/^mvp: /  /"
+    grep "mvp: direct\|mvp: B_8x8\|co-located reads\|mvp: run of\|mvp: early" "$log" | sed "s/^mvp: /  /"
     passed=$((passed + 1))
   elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
     echo "$id: known issue"

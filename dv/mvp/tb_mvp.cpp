@@ -244,6 +244,14 @@ int tb_mvp_setup(int seed, int picture) {
   std::vector<int> field_of_item;
   std::vector<MbItem> pending;
 
+  // Slice words go with the next macroblock, which for a slice without macroblocks is another
+  // slice's or a concealed one
+  std::vector<BcWord> carry;
+  auto take_carry = [&](MbItem& item) {
+    item.words.insert(item.words.begin(), carry.begin(), carry.end());
+    carry.clear();
+  };
+
   // A picture may begin with a lost slice
   int lead = pick(4) == 0 ? 1 + pick(3) : 0;
   while (addr < total) {
@@ -261,6 +269,7 @@ int tb_mvp_setup(int seed, int picture) {
         ConcealRec one = run_rec;
         one.first_mb = uint16_t(addr);
         one.count = 1;
+        take_carry(item);
         add_words(item, BC_CONCEAL, pack_conceal(one), latest_slot);
         MbRec mb;
         mb.mb_addr = uint16_t(addr);
@@ -319,7 +328,8 @@ int tb_mvp_setup(int seed, int picture) {
         model_slice.list[1][0] = e;
         if (r == 1) {
           slice.list[1][0].serial ^= 0x5A5A;
-          model_slice.list[1][0].serial ^= 0x5A5A;
+          slice.list[1][0].parity = run.intra_entry.parity;
+          model_slice.list[1][0] = slice.list[1][0];
           model_slice.list[1][0].slot = kIntraSlot;
         }
       }
@@ -329,12 +339,13 @@ int tb_mvp_setup(int seed, int picture) {
     slot = slices % 8;
     latest_slot = slot;
     slices++;
-    bool first_of_slice = true;
-    int length = 1 + pick(pick(3) == 0 ? 3 : 12);
+    MbItem slice_words;
+    add_words(slice_words, BC_SLICE, slice_rec, slot);
+    carry.insert(carry.end(), slice_words.words.begin(), slice_words.words.end());
+    int length = pick(10) == 0 ? 0 : 1 + pick(pick(3) == 0 ? 3 : 12);
     for (int n = 0; n < length && addr < total; n++) {
       MbItem item;
-      if (first_of_slice) add_words(item, BC_SLICE, slice_rec, slot);
-      first_of_slice = false;
+      take_carry(item);
       MbRec mb;
       mb.mb_addr = uint16_t(addr);
       mb.mb_x = uint8_t(addr % pic.width_mbs);

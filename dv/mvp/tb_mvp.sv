@@ -164,6 +164,14 @@ module tb_mvp;
   int direct_temporal = 0;
   int direct_col_used = 0;
 
+  int early_confirmed = 0;
+  int early_orphaned = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_col.spec_confirm) early_confirmed++;
+    if (rst_n && u_dut.u_col.orphan_pop) early_orphaned++;
+  end
+
   always @(posedge clk) begin
     if (rst_n && u_dut.direct_start) begin
       if (u_dut.param.direct_spatial) direct_spatial++;
@@ -252,7 +260,7 @@ module tb_mvp;
       bit [255:0] expect_data;
       int slot, conceal;
       mb_rec_t rec;
-      addr_t expect_addr;
+      addr_t   expect_addr;
       tb_mvp_ctrl(wr_mb, header, slot, conceal);
       rec = mb_rec_t'(header);
       expect_addr = slot_base + addr_t'(tb_mvp_store_offset(wr_mb)) + addr_t'(64 * (wr_beat / 2));
@@ -472,6 +480,8 @@ module tb_mvp;
              kind_count[2], kind_sum[2] / (kind_count[2] > 0 ? kind_count[2] : 1), kind_worst[2]);
     $display("mvp: direct derivations %0d spatial, %0d temporal, %0d with co-located motion",
              direct_spatial, direct_temporal, direct_col_used);
+    $display("mvp: early reads for the first macroblock of a slice: %0d confirmed, %0d orphaned",
+             early_confirmed, early_orphaned);
     $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
              col_reads, col_latency, col_wait);
     if (period != 0 && col_wait != 0)

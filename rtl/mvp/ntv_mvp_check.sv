@@ -22,8 +22,8 @@ module ntv_mvp_check
     input logic col_ready,
     input addr_t col_addr,
     input logic col_rsp_valid,
-    input logic [2:0] col_alloc,
-    input logic [2:0] col_head,
+    input logic [3:0] col_alloc,
+    input logic [3:0] col_head,
     input logic col_alloc_valid,
     input logic col_drop,
     input logic col_tag_valid,
@@ -84,7 +84,7 @@ module ntv_mvp_check
   // The co-located entries never overflow, and every response has its burst
   a_col_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-    col_alloc_valid |-> 3'(col_alloc - col_head) < 3'd4);
+    col_alloc_valid |-> 4'(col_alloc - col_head) < 4'd8);
 
   a_col_response :
   assert property (@(posedge clk) disable iff (!rst_n) col_rsp_valid |-> col_tag_valid || col_drop);

@@ -23,8 +23,8 @@ module ntv_mvp_col
     output col_quad_t [3:0] col_quad
 );
 
-  localparam int unsigned ENTRIES = 4;
-  localparam int unsigned ENTRY_W = 2;
+  localparam int unsigned ENTRIES = 8;
+  localparam int unsigned ENTRY_W = 3;
   localparam int unsigned PTR_W = ENTRY_W + 1;
   localparam int unsigned TAGS = 8;
   localparam int unsigned TAG_COUNT_W = 4;
@@ -37,15 +37,36 @@ module ntv_mvp_col
   // Announce: every macroblock header or conceal word takes an entry
   mb_rec_t header;
   slice_param_t param;
+  ref_entry_t list1_entry;
   logic announce;
   logic direct_mb;
   logic field_pic;
+  logic announce_needs;
 
   assign header = mb_rec_t'(recbc.data);
   assign param = slice_param[recbc.slice_slot];
+  assign list1_entry = ref_entry_t'(recbc.data[127:0]);
   assign field_pic = (pic.structure != FIELD_FRAME);
   assign announce = recbc.valid && (recbc.index == '0)
       && (recbc.kind == BC_MB_HEADER || recbc.kind == BC_CONCEAL);
+  assign announce_needs = (recbc.kind == BC_MB_HEADER) && direct_mb && param.b_slice
+      && param.has_l1 && param.col.valid;
+
+  // The first macroblock of a B slice follows its slice record, which alone takes 56 broadcast
+  // cycles. Its read is therefore started at the list 1 word, for the position the next
+  // macroblock must have, and the entry is confirmed or left as an orphan when that macroblock
+  // is announced.
+  logic spec_word;
+  logic spec_pending;
+  logic [ENTRY_W-1:0] spec_entry;
+  logic spec_confirm;
+  logic [MB_POS_W-1:0] next_x;
+  logic [MB_POS_W-1:0] next_y;
+
+  assign spec_word = recbc.valid && (recbc.kind == BC_SLICE)
+      && (recbc.index == 6'(SLICE_LIST1_WORD)) && param.b_slice && param.has_l1
+      && list1_entry.valid;
+  assign spec_confirm = spec_pending && announce && (recbc.kind == BC_MB_HEADER);
 
   always_comb begin
     direct_mb = (header.mb_class == MB_B_SKIP) || (header.mb_class == MB_B_DIRECT);
@@ -68,28 +89,57 @@ module ntv_mvp_col
   serial_t a1_serial;
   parity_e a1_structure;
 
+  logic a1_spec;
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       a1_valid <= 1'b0;
     end else begin
-      a1_valid <= announce;
+      a1_valid <= (announce && !spec_confirm) || spec_word;
     end
   end
 
   always_ff @(posedge clk) begin
-    a1_needs <= (recbc.kind == BC_MB_HEADER) && direct_mb && param.b_slice && param.has_l1
-        && param.col.valid;
-    a1_mb_x <= header.mb_x;
-    a1_page_row <= field_pic ? header.mb_y : (header.mb_y >> 1);
-    a1_bottom <= field_pic ? (param.col.parity == FIELD_BOTTOM) : header.mb_y[0];
-    a1_slot <= param.col_slot;
-    a1_serial <= param.col.serial;
-    a1_structure <= param.col.parity;
+    if (spec_word) begin
+      a1_needs <= 1'b1;
+      a1_spec <= 1'b1;
+      a1_mb_x <= next_x;
+      a1_page_row <= field_pic ? next_y : (next_y >> 1);
+      a1_bottom <= field_pic ? (list1_entry.parity == FIELD_BOTTOM) : next_y[0];
+      a1_slot <= list1_entry.slot;
+      a1_serial <= list1_entry.serial;
+      a1_structure <= list1_entry.parity;
+    end else begin
+      a1_needs <= announce_needs;
+      a1_spec <= 1'b0;
+      a1_mb_x <= header.mb_x;
+      a1_page_row <= field_pic ? header.mb_y : (header.mb_y >> 1);
+      a1_bottom <= field_pic ? (param.col.parity == FIELD_BOTTOM) : header.mb_y[0];
+      a1_slot <= param.col_slot;
+      a1_serial <= param.col.serial;
+      a1_structure <= param.col.parity;
+    end
+  end
+
+  // Position of the next macroblock, counted from the previous one
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_x <= '0;
+      next_y <= '0;
+    end else if (announce) begin
+      if (MB_COLS_W'(next_x) + 1'b1 == pic.width_mbs) begin
+        next_x <= '0;
+        next_y <= next_y + 1'b1;
+      end else begin
+        next_x <= next_x + 1'b1;
+      end
+    end
   end
 
   // Address stage 2: page index and slot offset
   logic a2_valid;
   logic a2_needs;
+  logic a2_spec;
   logic [15:0] a2_page_index;
   addr_t a2_slot_offset;
   logic [1:0] a2_place;
@@ -109,6 +159,7 @@ module ntv_mvp_col
 
   always_ff @(posedge clk) begin
     a2_needs <= a1_needs;
+    a2_spec <= a1_spec;
     a2_page_index <= 16'(a1_page_row) * 16'(page_cols) + 16'(a1_mb_x >> 1);
     a2_slot_offset <= addr_t'(a1_slot) * addr_t'(slot_bytes);
     a2_place <= {a1_bottom, a1_mb_x[0]};
@@ -123,6 +174,9 @@ module ntv_mvp_col
   logic [ENTRY_W-1:0] head_entry;
   logic [ENTRY_W-1:0] issue_entry;
   logic [ENTRIES-1:0] entry_needs;
+  logic [ENTRIES-1:0] entry_use;
+  logic [ENTRIES-1:0] entry_orphan;
+  logic orphan_pop;
   logic [ENTRIES-1:0] entry_ok;
   logic [ENTRIES-1:0][2:0] entry_beats;
   addr_t [ENTRIES-1:0] entry_addr;
@@ -218,9 +272,11 @@ module ntv_mvp_col
   assign take_now = take && head_ready && !loading;
   assign buffer_rd = loading && !load_count[2];
   assign buffer_rd_addr = {head_entry, load_count[1:0]};
-  assign head_ready = (head_ptr != issue_ptr)
+  assign head_ready = (head_ptr != issue_ptr) && !entry_orphan[head_entry]
       && (!entry_needs[head_entry] || entry_beats[head_entry] == 3'd4);
-  assign head_waiting = (head_ptr != issue_ptr) && !head_ready;
+  assign head_waiting = (head_ptr != issue_ptr) && !entry_orphan[head_entry] && !head_ready;
+  assign orphan_pop = (head_ptr != issue_ptr) && entry_orphan[head_entry] && !loading
+      && (entry_beats[head_entry] == 3'd4);
 
   always_ff @(posedge clk) begin
     load_data <= buffer_rd;
@@ -249,7 +305,7 @@ module ntv_mvp_col
           end
         end
         default: begin
-          col_use <= entry_ok[head_entry] && !buffer_rd_data[0];
+          col_use <= entry_use[head_entry] && entry_ok[head_entry] && !buffer_rd_data[0];
         end
       endcase
     end else if (take_now && !entry_needs[head_entry]) begin
@@ -265,6 +321,10 @@ module ntv_mvp_col
       head_ptr <= '0;
       issue_burst <= 1'b0;
       entry_needs <= '0;
+      entry_use <= '0;
+      entry_orphan <= '0;
+      spec_pending <= 1'b0;
+      spec_entry <= '0;
       loading <= 1'b0;
       load_count <= '0;
       loaded <= 1'b0;
@@ -273,6 +333,12 @@ module ntv_mvp_col
 
       if (a2_valid) begin
         entry_needs[alloc_ptr[ENTRY_W-1:0]] <= a2_needs;
+        entry_use[alloc_ptr[ENTRY_W-1:0]] <= a2_needs && !a2_spec;
+        entry_orphan[alloc_ptr[ENTRY_W-1:0]] <= 1'b0;
+        if (a2_spec) begin
+          spec_pending <= 1'b1;
+          spec_entry   <= alloc_ptr[ENTRY_W-1:0];
+        end
         entry_addr[alloc_ptr[ENTRY_W-1:0]] <= dpb_base + a2_slot_offset
             + (addr_t'(a2_page_index) << 11) + addr_t'(PAGE_MOTION_OFFSET)
             + (addr_t'(a2_place) << 7);
@@ -290,7 +356,18 @@ module ntv_mvp_col
         issue_ptr <= issue_ptr + 1'b1;
       end
 
-      if (take_now) begin
+      // Confirm the early read, or leave it for the pop when another word comes first
+      if (spec_confirm) begin
+        spec_pending <= 1'b0;
+        entry_use[spec_entry] <= announce_needs;
+      end else if (spec_pending && (announce || spec_word)) begin
+        spec_pending <= 1'b0;
+        entry_orphan[spec_entry] <= 1'b1;
+      end
+
+      if (orphan_pop) begin
+        head_ptr <= head_ptr + 1'b1;
+      end else if (take_now) begin
         if (entry_needs[head_entry]) begin
           loading <= 1'b1;
           load_count <= '0;
@@ -335,6 +412,6 @@ module ntv_mvp_col
   // Fields of other words are not needed here
   logic unused;
   assign unused = ^{tag_valid, recbc.last, header, param, stored_mb.reserved, stored_mb.field,
-                    stored_mb.intra, pic};
+                    stored_mb.intra, pic, list1_entry};
 
 endmodule
