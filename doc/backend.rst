@@ -132,14 +132,17 @@ During a context reset (``ntv_ctxrst_if``), picture queue entries of that contex
 ntv_mvp
 -------
 
-``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
+``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, derives the motion of B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks (8.4.1.2), sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
 
-The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity and long-term flag of each referenced picture are read for the motion store.
+The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity, long-term flag and PicOrderCnt of each referenced picture are read. Per slice slot, registers keep the slice type, direct_spatial_mv_pred_flag, direct_8x8_inference_flag, the number of list 0 entries and the whole RefPicList1[0] entry.
 
 A macroblock goes through these steps:
 
 #. Read the top and top-right entries of the top line buffer (256 macroblocks, one RAM entry each holding the bottom row of four 4x4 blocks in both lists and the slice number). The top-left neighbour is the top entry that the previous macroblock read.
-#. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one.
+#. Take the macroblock's co-located entry. For a direct macroblock, load the co-located motion into registers (four cycles).
+#. For a temporal direct macroblock whose slice has no list 0 table yet, build it (about 20 cycles, once per slice).
+#. For a direct macroblock, derive the direct motion of all sixteen 4x4 blocks (about 20 cycles).
+#. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one. When the walk reaches a direct 8x8 block of B_8x8, it copies that block's direct motion, so later partitions see it as a neighbour. B_Skip and B_Direct_16x16 skip the walk.
 #. Write the bottom row to the line buffer and keep the right column as the next macroblock's left neighbour.
 #. Look up the reference facts of the four 8x8 blocks.
 #. Offer the motion on both ports and write the two 64-byte bursts of the motion store.
@@ -148,10 +151,42 @@ Neighbour availability follows the slice of each macroblock. Slice slots are reu
 
 ``mvp_ready`` rises when both ports have taken the motion and both bursts are accepted. For the macroblock with ``last_in_pic`` it also waits until every motion write of the picture has its response. On ``flush`` a burst already started is finished and nothing else is written.
 
+Direct prediction
+~~~~~~~~~~~~~~~~~
+
+Direct prediction applies only in B slices. The co-located macroblock is the macroblock at the same address in the picture of RefPicList1[0], and with direct_8x8_inference_flag each 8x8 block takes the motion of its corner 4x4 block (luma4x4BlkIdx 0, 5, 10 and 15). The co-located vector is the list 0 vector of the co-located block, or its list 1 vector when list 0 was not used, and refIdxCol is the matching reference index. An intra co-located macroblock has no vector and refIdxCol -1.
+
+In spatial direct mode, the reference index of each list is MinPositive over neighbours A, B and C (D when C is not available) of the whole macroblock, and each list with a reference index of 0 or more is predicted with the median predictor of a 16x16 partition. When both indices are negative, both lists use index 0 with zero vectors. A list with index 0 also takes a zero vector in every 4x4 block whose co-located block has colZeroFlag set, that is RefPicList1[0] is a short-term picture, refIdxCol is 0 and both vector components lie in -1 to 1.
+
+In temporal direct mode, refIdxL1 is 0 and refIdxL0 is the lowest list 0 index whose entry has the serial number of the picture that the co-located 8x8 block refers to (and, in field pictures, its parity). When no entry matches, or the co-located block has no motion, refIdxL0 is 0. The vectors are scaled as in 8.4.1.2.3. mvL0 is mvCol and mvL1 is 0 when the list 0 entry is a long-term picture or td is 0.
+
+td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant table indexed by |td| - 1 and takes the sign of td. The list 0 table holds, for each of the 32 list 0 entries, the serial number, parity and DistScaleFactor (or the long-term case). It is built from the reference RAMs two entries per cycle in a three-stage pipeline at the first temporal direct macroblock of a slice, and kept until another slice record takes the slot. The four co-located 8x8 blocks are matched against all 32 entries in one cycle. Each 4x4 block then takes one cycle in a three-stage pipeline with one multiply per vector component.
+
+Co-located read
+~~~~~~~~~~~~~~~
+
+The co-located motion comes from the motion store of the slot that RefPicList1[0] names, through ``col_rd`` (``RD_MVP_COL``), as two 64-byte bursts per macroblock. Every macroblock header and conceal word that is broadcast takes an entry in an eight-entry queue, so the queue runs in step order. A direct macroblock in a B slice whose RefPicList1[0] is valid issues its bursts when its header is broadcast, while the macroblock two places before it is in step 1. The data go to a 32 x 256-bit buffer that holds four beats for each entry, so space for a read is always reserved before it is issued.
+
+The first macroblock of a slice is broadcast behind the 56 words of its slice record. Its bursts are therefore issued earlier, when the first list 1 word of a B slice is broadcast, for the position that the next macroblock must have. If the next word is that macroblock's header, the entry is kept, and its data are used if the macroblock is direct. If a conceal word or another slice comes first, the entry is left as an orphan and dropped from the queue when its data arrive. A macroblock that is not direct takes its entry without data, except after such an early read, when it waits for the data before it drops them.
+
+Step 1 loads a co-located entry only when all four beats are in. Responses of bursts issued before ``pic_start`` or ``flush`` are counted and dropped.
+
+Missing co-located picture
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bytes 97 to 99 of each motion store entry name the picture that wrote it. The co-located macroblock is taken as intra (no vector, refIdxCol -1) when any of these holds:
+
+* RefPicList1[0] is not valid, or the slice has no list 1 entries.
+* The entry's serial number differs from the serial number that RefPicList1[0] names, for example because the picture was abandoned before that macroblock was stored or the slot was reused.
+* The stored picture structure differs from the parity of RefPicList1[0], which is the case when a frame is used as the co-located picture of a field or the reverse.
+* A read of the entry returned an error response.
+
+A substituted RefPicList1[0] (``substitute`` set by ``ntv_dpb``) names the slot and serial number of the substitute picture, so its motion is used as it is. In spatial mode a co-located intra macroblock means that no 4x4 block has colZeroFlag set. In temporal mode it gives refIdxL0 0 and zero vectors in both lists.
+
 Motion store
 ~~~~~~~~~~~~
 
-Each macroblock has 128 bytes at page offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_x & 1)), written as two bursts.
+Each macroblock has 128 bytes in a page, written as two bursts. In a frame picture the macroblock is in page row mb_y >> 1 at offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_x & 1)). In a field picture it is in page row mb_y (of the field) at offset 1536 + 128 * (bottom * 2 + (mb_x & 1)), where bottom is 1 for the bottom field, so the two fields of a frame use separate entries.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +205,11 @@ Each macroblock has 128 bytes at page offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_
      - 0
    * - 96
      - bit 0 intra macroblock, bit 1 field decoding flag
-   * - 97 to 127
+   * - 97
+     - structure of the picture that wrote the entry (``parity_e``)
+   * - 98 and 99
+     - serial number of the picture that wrote the entry
+   * - 100 to 127
      - 0
 
 An 8x8 block without motion has bytes 64 + 8 * n to 71 + 8 * n all 0.
@@ -178,22 +217,32 @@ An 8x8 block without motion has bytes 64 + 8 * n to 71 + 8 * n all 0.
 Not built yet
 ~~~~~~~~~~~~~
 
-B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks get no motion, and ``col_rd`` stays idle. Neighbours are taken as in frame pictures, so field and MBAFF neighbour rules (6.4.12.2) are not applied, and a field picture writes its motion store at the address of its field macroblock row.
+A co-located picture of the other structure (Table 8-6 for a field picture whose RefPicList1[0] is a field of a frame coded as a frame, and for a frame whose RefPicList1[0] was coded as two fields) is taken as intra, so the mbAddrCol, yM and vertical vector scaling of Table 8-8 are not applied. MBAFF co-located pictures and the field neighbour rules of MBAFF (6.4.12.2) are not built. Implicit weights are not derived here.
 
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench feeds random P and B macroblocks of every partition shape, P_Skip, intra and concealed macroblocks in random slices and compares both ports and the motion store with the reference model. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, or of six fields (top then bottom of three frames), through one model, so that each picture's B slices take their co-located motion from the earlier pictures. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset.
+
+In the period cases, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 
 .. list-table::
    :header-rows: 1
 
-   * - Measure
-     - Cycles
-   * - average from the pulse into step 1 to ready
-     - 43 to 49
-   * - worst, including the wait for write responses at the end of a picture
+   * - Macroblocks
+     - Average
+     - Worst
+   * - B_8x8 with four bi-predicted 4x4 sub-partitions
+     - 83 to 87
      - 132
+   * - direct (B_Skip, B_Direct_16x16, B_8x8 with a direct sub-macroblock)
+     - 57 to 66
+     - 116
+   * - all
+     - 49 to 58
+     - 145
+
+Worst cases include the list 0 table of a new slice and, for the last macroblock of a picture, the wait for write responses. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
 
 ntv_refc
 --------

@@ -504,7 +504,7 @@ Slot n of a context starts at DPB base + n * slot size. A slot holds one frame, 
    * - 1,024 to 1,535
      - Interleaved CbCr (Cb in even bytes), 8 blocks of 64 bytes
    * - 1,536 to 2,047
-     - Co-located motion of the page's four macroblocks, 128 bytes each at index (mb_y & 1) * 2 + (mb_x & 1). The format is private to the decoder.
+     - Co-located motion of the page's four macroblocks, 128 bytes each at index (mb_y & 1) * 2 + (mb_x & 1). In a slot written as two fields, the page holds the field macroblocks of field row mb_y, at index 2 for the bottom field and 0 for the top field, plus (mb_x & 1). The format is private to the decoder.
 
 A 64-byte block holds 16 luma samples by 4 lines, or 8 CbCr pairs by 4 lines. For a luma sample at x (0 to 31) and line y (0 to 31) within the page, and a chroma pair at x (0 to 15) and line y (0 to 15):
 
