@@ -66,7 +66,18 @@ module ntv_mvp_col
   assign spec_word = recbc.valid && (recbc.kind == BC_SLICE)
       && (recbc.index == 6'(SLICE_LIST1_WORD)) && param.b_slice && param.has_l1
       && list1_entry.valid;
-  assign spec_confirm = spec_pending && announce && (recbc.kind == BC_MB_HEADER);
+  logic [MB_POS_W-1:0] spec_x;
+  logic [MB_POS_W-1:0] spec_y;
+
+  assign spec_confirm = spec_pending && announce && (recbc.kind == BC_MB_HEADER)
+      && (header.mb_x == spec_x) && (header.mb_y == spec_y);
+
+  always_ff @(posedge clk) begin
+    if (spec_word) begin
+      spec_x <= next_x;
+      spec_y <= next_y;
+    end
+  end
 
   always_comb begin
     direct_mb = (header.mb_class == MB_B_SKIP) || (header.mb_class == MB_B_DIRECT);
