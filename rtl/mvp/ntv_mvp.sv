@@ -706,7 +706,7 @@ module ntv_mvp
 
   assign sync.mvp_ready = rst_n && ready;
 
-  // Fields that direct prediction and deblocking will use
+  // Fields that other stages use
   logic unused;
   assign unused = ^{conceal_s1, rec, motion_wr.rsp_err, recbc.last, ctxtab.cpl_base,
                     ctxtab.cpl_bytes, col_waiting, param};
