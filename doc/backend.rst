@@ -222,7 +222,7 @@ A co-located picture of the other structure (Table 8-6 for a field picture whose
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, or of six fields (top then bottom of three frames), through one model, so that each picture's B slices take their co-located motion from the earlier pictures. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, or of six fields (top then bottom of three frames), through one model, so that each picture's B slices take their co-located motion from the earlier pictures. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice.
 
 In the period cases, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 

@@ -56,6 +56,7 @@ Word pic_word;
 std::vector<MbItem> items;
 Run run;
 const int kIntraSlot = 31;
+bool col_errors = false;  // every co-located read of the run returns an error response
 
 int pick(int n) { return int(rng() % unsigned(n)); }
 
@@ -326,8 +327,8 @@ int tb_mvp_setup(int seed, int picture) {
         e.long_term = pick(6) == 0;
         slice.list[1][0] = e;
         model_slice.list[1][0] = e;
-        if (r == 1) {
-          slice.list[1][0].serial ^= 0x5A5A;
+        if (r == 1 || col_errors) {
+          if (!col_errors) slice.list[1][0].serial ^= 0x5A5A;
           slice.list[1][0].parity = run.intra_entry.parity;
           model_slice.list[1][0] = slice.list[1][0];
           model_slice.list[1][0].slot = kIntraSlot;
@@ -432,6 +433,9 @@ int tb_mvp_setup(int seed, int picture) {
 int tb_mvp_store_offset(int mb) {
   return int(store_offset(pic, mb % pic.width_mbs, mb / pic.width_mbs));
 }
+
+// Error responses on every co-located read make the model see an all-intra co-located picture
+void tb_mvp_col_errors(int enable) { col_errors = enable != 0; }
 
 // Kind of a macroblock for the cycle counts
 int tb_mvp_kind(int mb) { return items[size_t(mb)].kind; }

@@ -39,6 +39,7 @@ module tb_mvp;
   );
   import "DPI-C" function int tb_mvp_kind(input int mb);
   import "DPI-C" function int tb_mvp_store_offset(input int mb);
+  import "DPI-C" function void tb_mvp_col_errors(input int enable);
   import "DPI-C" function void tb_mvp_col_beat(
     input int slot,
     input int offset,
@@ -96,6 +97,7 @@ module tb_mvp;
   longint cycle = 0;
   int period = 0;
   int col_latency = 120;
+  int col_error = 0;
   int col_wait = 0;
   int col_reads = 0;
   int kind_now = 0;
@@ -153,6 +155,7 @@ module tb_mvp;
         col_rd.rsp_valid <= 1'b1;
         col_rd.rsp_data  <= data;
         col_rd.rsp_last  <= col_addr_q[0][5];
+        col_rd.rsp_err   <= (col_error != 0);
         void'(col_due.pop_front());
         void'(col_addr_q.pop_front());
       end
@@ -361,6 +364,8 @@ module tb_mvp;
     void'($value$plusargs("disrupt=%d", disrupt));
     void'($value$plusargs("period=%d", period));
     void'($value$plusargs("col_latency=%d", col_latency));
+    void'($value$plusargs("col_error=%d", col_error));
+    tb_mvp_col_errors(col_error);
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
     sync.pulse = 1'b0;
