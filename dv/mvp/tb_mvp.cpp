@@ -37,6 +37,9 @@ struct MbItem {
 // State kept across the pictures of one run, so that B pictures have co-located pictures
 struct Run {
   bool field = false;  // every picture a field, top then bottom of one frame
+  bool mixed = false;  // each frame coded as a frame or as two fields
+  bool second_field = false;
+  int frames = 0;
   int width_mbs = 0;
   int height_mbs = 0;
   uint16_t frame_serial = 0;
@@ -122,7 +125,7 @@ void make_intra_picture() {
   ip.serial = uint16_t(rng());
   ip.chroma_format = 1;
   ip.structure = run.field ? FIELD_TOP : FIELD_FRAME;
-  ip.frame_mbs_only = !run.field;
+  ip.frame_mbs_only = !run.field && !run.mixed;
   run.recon->record(pack_pic(ip));
   SliceRec slice;
   slice.slice_type = SLICE_I;
@@ -178,9 +181,10 @@ int tb_mvp_setup(int seed, int picture) {
   if (picture == 0) {
     run = Run();
     run.recon = std::make_unique<Recon>();
-    run.field = seed % 3 == 2;
+    run.mixed = seed >= 20;
+    run.field = !run.mixed && seed % 3 == 2;
     run.width_mbs = 2 + pick(12);
-    run.height_mbs = run.field ? 2 * (2 + pick(3)) : 2 + pick(5);
+    run.height_mbs = (run.field || run.mixed) ? 2 * (2 + pick(3)) : 2 + pick(5);
     for (int i = 0; i < 6; i++) {
       RefEntry e = random_entry();
       e.parity = run.field ? uint8_t(1 + pick(2)) : uint8_t(FIELD_FRAME);
@@ -191,21 +195,24 @@ int tb_mvp_setup(int seed, int picture) {
     make_intra_picture();
   }
   Recon& recon = *run.recon;
-  bool new_frame = !run.field || picture % 2 == 0;
+  bool new_frame = !run.second_field;
+  bool field_pic = run.field || (run.mixed && (run.second_field || pick(2) == 0));
+  run.second_field = field_pic && new_frame;
   if (new_frame) {
     run.frame_serial = uint16_t(rng());
     run.frame_poc = pick(600) - 200;
+    run.frames++;
   }
   pic = PicRec();
-  pic.slot = uint8_t(1 + (run.field ? picture / 2 : picture) % 8);
+  pic.slot = uint8_t(1 + (run.frames - 1) % 8);
   pic.width_mbs = uint16_t(run.width_mbs);
   pic.height_mbs = uint8_t(run.height_mbs);
   pic.serial = run.frame_serial;
   pic.poc_top = run.frame_poc;
   pic.poc_bottom = pic.poc_top + 1;
-  pic.structure = run.field ? (new_frame ? FIELD_TOP : FIELD_BOTTOM) : FIELD_FRAME;
+  pic.structure = field_pic ? (new_frame ? FIELD_TOP : FIELD_BOTTOM) : FIELD_FRAME;
   pic.second_field = !new_frame;
-  pic.frame_mbs_only = !run.field;
+  pic.frame_mbs_only = !run.field && !run.mixed;
   pic.ctx = uint8_t(seed % 16);
   pic.job = uint8_t(pick(16));
   pic.chroma_format = 1;
@@ -222,17 +229,33 @@ int tb_mvp_setup(int seed, int picture) {
   recon.on_picture = [&](const PictureResult& r) { result = r.mbs; };
   recon.record(pic_rec);
 
+  // A decoded picture as a reference of this picture: a field picture refers to a field of a
+  // frame, and a frame picture to frames that were coded as frames
+  auto as_reference = [&](RefEntry e) {
+    if (field_pic && e.parity == FIELD_FRAME) e.parity = uint8_t(1 + pick(2));
+    return e;
+  };
+  std::vector<RefEntry> usable;
+  for (const RefEntry& e : run.decoded)
+    if (field_pic || e.parity == FIELD_FRAME) usable.push_back(e);
+
   // A list entry from the pool or from the decoded pictures
   auto list_entry = [&]() {
-    if (!run.decoded.empty() && pick(2) == 0) {
-      RefEntry e = run.decoded[size_t(pick(int(run.decoded.size())))];
+    if (!usable.empty() && pick(2) == 0) {
+      RefEntry e = as_reference(usable[size_t(pick(int(usable.size())))]);
       e.long_term = pick(6) == 0;
       return e;
     }
-    return run.pool[size_t(pick(int(run.pool.size())))];
+    RefEntry e = run.pool[size_t(pick(int(run.pool.size())))];
+    if (run.mixed) e.parity = field_pic ? uint8_t(1 + pick(2)) : uint8_t(FIELD_FRAME);
+    return e;
   };
 
-  int total = pic.width_mbs * (run.field ? pic.height_mbs / 2 : pic.height_mbs);
+  // The intra picture as RefPicList1[0] of this picture
+  RefEntry intra_ref = run.intra_entry;
+  if (run.mixed && field_pic) intra_ref.parity = FIELD_TOP;
+
+  int total = pic.width_mbs * (field_pic ? pic.height_mbs / 2 : pic.height_mbs);
   int addr = 0;
   int slot = 0;
   int latest_slot = 7;
@@ -308,7 +331,7 @@ int tb_mvp_setup(int seed, int picture) {
     slice.num_ref_l1 = slice.slice_type == SLICE_B ? uint8_t(1 + pick(3)) : 0;
     slice.structure = pic.structure;
     slice.direct_spatial = pick(2) == 0;
-    slice.direct_8x8_inference = run.field || pick(2) == 0;
+    slice.direct_8x8_inference = !pic.frame_mbs_only || pick(2) == 0;
     for (int l = 0; l < 2; l++)
       for (int i = 0; i < 32; i++) slice.list[l][i] = list_entry();
 
@@ -316,12 +339,19 @@ int tb_mvp_setup(int seed, int picture) {
     SliceRec model_slice = slice;
     if (slice.slice_type == SLICE_B) {
       int r = pick(16);
-      if (run.decoded.empty() || r == 0) {
-        slice.list[1][0] = run.intra_entry;
-        slice.list[1][0].valid = run.decoded.empty();
-        model_slice.list[1][0] = run.intra_entry;
+      if (usable.empty() || r == 0) {
+        slice.list[1][0] = intra_ref;
+        slice.list[1][0].valid = usable.empty();
+        model_slice.list[1][0] = intra_ref;
       } else {
-        RefEntry e = run.decoded[size_t(pick(int(run.decoded.size())))];
+        RefEntry e = as_reference(usable[size_t(pick(int(usable.size())))]);
+
+        // Field pictures often take a frame as their co-located picture
+        std::vector<RefEntry> frames;
+        for (const RefEntry& f : usable)
+          if (f.parity == FIELD_FRAME) frames.push_back(f);
+        if (field_pic && !frames.empty() && pick(2) == 0)
+          e = as_reference(frames[size_t(pick(int(frames.size())))]);
         e.substitute = pick(4) == 0;
         e.errored = e.substitute;
         e.long_term = pick(6) == 0;
@@ -329,7 +359,7 @@ int tb_mvp_setup(int seed, int picture) {
         model_slice.list[1][0] = e;
         if (r == 1 || col_errors) {
           if (!col_errors) slice.list[1][0].serial ^= 0x5A5A;
-          slice.list[1][0].parity = run.intra_entry.parity;
+          slice.list[1][0].parity = intra_ref.parity;
           model_slice.list[1][0] = slice.list[1][0];
           model_slice.list[1][0].slot = kIntraSlot;
         }
@@ -352,7 +382,7 @@ int tb_mvp_setup(int seed, int picture) {
       mb.mb_x = uint8_t(addr % pic.width_mbs);
       mb.mb_y = uint8_t(addr / pic.width_mbs);
       mb.qp = 26;
-      mb.field = pick(8) == 0;
+      mb.field = field_pic ? pick(8) != 0 : (pic.frame_mbs_only && pick(8) == 0);
       int choice = pick(20);
       bool b_slice = slice.slice_type == SLICE_B;
       auto random_pred = [&]() { return b_slice ? uint8_t(1 + pick(3)) : uint8_t(PRED_L0); };
@@ -421,7 +451,7 @@ int tb_mvp_setup(int seed, int picture) {
     items.push_back(item);
   }
   run.decoded.push_back(entry_of(pic));
-  if (run.decoded.size() > (run.field ? 5u : 3u)) run.decoded.erase(run.decoded.begin());
+  if (run.decoded.size() > (run.field || run.mixed ? 5u : 3u)) run.decoded.erase(run.decoded.begin());
   for (const std::string& e : recon.errors()) {
     if (e.find("usable picture") == std::string::npos && e.find("not in list 0") == std::string::npos)
       std::printf("tb_mvp: model: %s\n", e.c_str());
@@ -436,6 +466,9 @@ int tb_mvp_store_offset(int mb) {
 
 // Error responses on every co-located read make the model see an all-intra co-located picture
 void tb_mvp_col_errors(int enable) { col_errors = enable != 0; }
+
+// Structure of the run: 0 frames, 1 fields, 2 frames and field pairs
+int tb_mvp_run_kind() { return run.mixed ? 2 : (run.field ? 1 : 0); }
 
 // Kind of a macroblock for the cycle counts
 int tb_mvp_kind(int mb) { return items[size_t(mb)].kind; }

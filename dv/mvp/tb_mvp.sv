@@ -40,6 +40,7 @@ module tb_mvp;
   import "DPI-C" function int tb_mvp_kind(input int mb);
   import "DPI-C" function int tb_mvp_store_offset(input int mb);
   import "DPI-C" function void tb_mvp_col_errors(input int enable);
+  import "DPI-C" function int tb_mvp_run_kind();
   import "DPI-C" function void tb_mvp_col_beat(
     input int slot,
     input int offset,
@@ -166,6 +167,7 @@ module tb_mvp;
   int direct_spatial = 0;
   int direct_temporal = 0;
   int direct_col_used = 0;
+  int direct_frame_to_field = 0;
 
   int early_confirmed = 0;
   int early_orphaned = 0;
@@ -180,6 +182,7 @@ module tb_mvp;
       if (u_dut.param.direct_spatial) direct_spatial++;
       else direct_temporal++;
       if (u_dut.col_use) direct_col_used++;
+      if (u_dut.col_use && u_dut.col_frame) direct_frame_to_field++;
     end
   end
 
@@ -389,7 +392,9 @@ module tb_mvp;
       pic = pic_rec_t'(word);
       if (p == 0) begin
         run_base = addr_t'($urandom_range(1, 255)) << 32;
-        $display("mvp: run of %s pictures", (pic.structure == FIELD_FRAME) ? "frame" : "field");
+        $display(
+            "mvp: run of %s pictures",
+            (tb_mvp_run_kind() == 2) ? "frame and field" : (tb_mvp_run_kind() == 1) ? "field" : "frame");
       end
       ctxtab.entry[pic.ctx].open <= 1'b1;
       ctxtab.entry[pic.ctx].dpb_base <= run_base;
@@ -483,8 +488,9 @@ module tb_mvp;
              kind_sum[1] / (kind_count[1] > 0 ? kind_count[1] : 1), kind_worst[1]);
     $display("mvp: B_8x8 of bi-predicted 4x4 blocks %0d, average %0d cycles, worst %0d cycles",
              kind_count[2], kind_sum[2] / (kind_count[2] > 0 ? kind_count[2] : 1), kind_worst[2]);
-    $display("mvp: direct derivations %0d spatial, %0d temporal, %0d with co-located motion",
-             direct_spatial, direct_temporal, direct_col_used);
+    $display(
+        "mvp: direct derivations %0d spatial, %0d temporal, %0d with co-located motion, %0d of it from a frame into a field",
+        direct_spatial, direct_temporal, direct_col_used, direct_frame_to_field);
     $display("mvp: early reads for the first macroblock of a slice: %0d confirmed, %0d orphaned",
              early_confirmed, early_orphaned);
     $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",

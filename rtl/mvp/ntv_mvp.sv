@@ -308,6 +308,7 @@ module ntv_mvp
   logic col_waiting;
   logic col_loaded;
   logic col_use;
+  logic col_frame;
   mv_t [15:0] col_mv;
   col_quad_t [3:0] col_quad;
   logic field_pic;
@@ -331,6 +332,7 @@ module ntv_mvp
       .head_waiting(col_waiting),
       .loaded(col_loaded),
       .col_use(col_use),
+      .col_frame(col_frame),
       .col_mv(col_mv),
       .col_quad(col_quad)
   );
@@ -375,6 +377,7 @@ module ntv_mvp
       .field(field_pic),
       .col_long_term(param.col.long_term),
       .col_use(col_use),
+      .col_frame(col_frame),
       .col_mv(col_mv),
       .col_quad(col_quad),
       .nb_a(direct_a),

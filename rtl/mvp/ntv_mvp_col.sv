@@ -19,6 +19,7 @@ module ntv_mvp_col
     output logic head_waiting,
     output logic loaded,
     output logic col_use,
+    output logic col_frame,
     output mv_t [15:0] col_mv,
     output col_quad_t [3:0] col_quad
 );
@@ -29,10 +30,17 @@ module ntv_mvp_col
   localparam int unsigned TAGS = 8;
   localparam int unsigned TAG_COUNT_W = 4;
 
+  // Burst 0 and 1 of the first place, 2 and 3 of the second place (field pictures only)
   typedef struct packed {
     logic [ENTRY_W-1:0] entry;
-    logic burst;
+    logic [1:0] burst;
   } tag_t;
+
+  typedef enum logic [1:0] {
+    MODE_NONE,
+    MODE_SAME,
+    MODE_FRAME_TO_FIELD
+  } mode_e;
 
   // Announce: every macroblock header or conceal word takes an entry
   mb_rec_t header;
@@ -116,7 +124,7 @@ module ntv_mvp_col
       a1_spec <= 1'b1;
       a1_mb_x <= next_x;
       a1_page_row <= field_pic ? next_y : (next_y >> 1);
-      a1_bottom <= field_pic ? (list1_entry.parity == FIELD_BOTTOM) : next_y[0];
+      a1_bottom <= field_pic ? 1'b0 : next_y[0];
       a1_slot <= list1_entry.slot;
       a1_serial <= list1_entry.serial;
       a1_structure <= list1_entry.parity;
@@ -125,7 +133,7 @@ module ntv_mvp_col
       a1_spec <= 1'b0;
       a1_mb_x <= header.mb_x;
       a1_page_row <= field_pic ? header.mb_y : (header.mb_y >> 1);
-      a1_bottom <= field_pic ? (param.col.parity == FIELD_BOTTOM) : header.mb_y[0];
+      a1_bottom <= field_pic ? 1'b0 : header.mb_y[0];
       a1_slot <= param.col_slot;
       a1_serial <= param.col.serial;
       a1_structure <= param.col.parity;
@@ -188,17 +196,24 @@ module ntv_mvp_col
   logic [ENTRIES-1:0] entry_use;
   logic [ENTRIES-1:0] entry_orphan;
   logic orphan_pop;
-  logic [ENTRIES-1:0] entry_ok;
-  logic [ENTRIES-1:0][2:0] entry_beats;
+  logic [ENTRIES-1:0] entry_error;
+  logic [ENTRIES-1:0][1:0] entry_serial_ok;
+  logic [ENTRIES-1:0][1:0] entry_intra;
+  parity_e [ENTRIES-1:0][1:0] entry_seen;
+  logic [ENTRIES-1:0][3:0] entry_beats;
+  logic [3:0] entry_full;
   addr_t [ENTRIES-1:0] entry_addr;
   serial_t [ENTRIES-1:0] entry_serial;
   parity_e [ENTRIES-1:0] entry_structure;
 
+  assign entry_full  = field_pic ? 4'd8 : 4'd4;
   assign head_entry  = head_ptr[ENTRY_W-1:0];
   assign issue_entry = issue_ptr[ENTRY_W-1:0];
 
-  // Issue two bursts for each entry that needs its co-located macroblock
-  logic issue_burst;
+  // Issue two bursts for each place that an entry reads: the macroblock's own place in a frame,
+  // and both places of the page row in a field, which hold either two frame rows or two fields
+  logic [1:0] issue_burst;
+  logic issue_last;
   logic issue_pending;
   logic issue_fire;
   logic [TAG_COUNT_W-1:0] tag_count;
@@ -210,7 +225,9 @@ module ntv_mvp_col
 
   assign issue_pending = (issue_ptr != alloc_ptr);
   assign col_rd.req_valid = rst_n && issue_pending && entry_needs[issue_entry] && tag_in_ready;
-  assign col_rd.req_addr = entry_addr[issue_entry] + (addr_t'(issue_burst) << 6);
+  assign col_rd.req_addr = entry_addr[issue_entry] + (addr_t'(issue_burst[1]) << 8)
+      + (addr_t'(issue_burst[0]) << 6);
+  assign issue_last = (issue_burst == (field_pic ? 2'd3 : 2'd1));
   assign col_rd.req_ctx = pic.ctx;
   assign col_rd.req_job = pic.job;
   assign issue_fire = col_rd.req_valid && col_rd.req_ready;
@@ -234,8 +251,8 @@ module ntv_mvp_col
   // Drop the responses of bursts issued before a clear
   logic [TAG_COUNT_W-1:0] drop_count;
   logic keep_beat;
-  logic [ENTRY_W+1:0] buffer_wr_addr;
-  logic [ENTRY_W+1:0] buffer_rd_addr;
+  logic [ENTRY_W+2:0] buffer_wr_addr;
+  logic [ENTRY_W+2:0] buffer_rd_addr;
   logic buffer_rd;
   beat_t buffer_rd_data;
   store_mb_t stored_mb;
@@ -262,7 +279,7 @@ module ntv_mvp_col
 
   ntv_ram_1r1w #(
       .WIDTH(AXI_DATA_W),
-      .DEPTH(ENTRIES * 4)
+      .DEPTH(ENTRIES * 8)
   ) u_buffer (
       .clk(clk),
       .wr_en(keep_beat),
@@ -273,21 +290,57 @@ module ntv_mvp_col
       .rd_data(buffer_rd_data)
   );
 
-  // Load the head entry into the output registers, one beat per cycle
+  // Pick how the head entry is used from the pictures its places hold
+  logic  place;
+  mode_e head_mode;
+
+  assign place = field_pic && (entry_structure[head_entry] == FIELD_BOTTOM);
+
+  always_comb begin
+    head_mode = MODE_NONE;
+    if (entry_error[head_entry]) begin
+      head_mode = MODE_NONE;
+    end else if (field_pic && entry_serial_ok[head_entry] == 2'b11
+                 && entry_seen[head_entry][0] == FIELD_FRAME
+                 && entry_seen[head_entry][1] == FIELD_FRAME) begin
+      head_mode = MODE_FRAME_TO_FIELD;
+    end else if (entry_serial_ok[head_entry][place]
+                 && entry_seen[head_entry][place] == entry_structure[head_entry]) begin
+      head_mode = MODE_SAME;
+    end
+  end
+
+  // Load the head entry into the output registers, one beat per cycle: the low and high
+  // vectors, then the facts of the upper and lower 8x8 blocks
   logic loading;
   logic [2:0] load_count;
   logic load_data;
   logic [1:0] load_beat;
   logic take_now;
+  mode_e load_mode;
+  logic load_place;
+  logic [1:0] load_intra;
 
   assign take_now = take && head_ready && !loading;
   assign buffer_rd = loading && !load_count[2];
-  assign buffer_rd_addr = {head_entry, load_count[1:0]};
   assign head_ready = (head_ptr != issue_ptr) && !entry_orphan[head_entry]
-      && (!entry_needs[head_entry] || entry_beats[head_entry] == 3'd4);
+      && (!entry_needs[head_entry] || entry_beats[head_entry] == entry_full);
   assign head_waiting = (head_ptr != issue_ptr) && !entry_orphan[head_entry] && !head_ready;
   assign orphan_pop = (head_ptr != issue_ptr) && entry_orphan[head_entry] && !loading
-      && (entry_beats[head_entry] == 3'd4);
+      && (entry_beats[head_entry] == entry_full);
+
+  // Frame rows 2y and 2y + 1 give the upper and lower 8x8 blocks of a field macroblock
+  always_comb begin
+    logic [1:0] burst;
+    logic beat;
+    burst = {load_place, load_count[1]};
+    beat  = load_count[0] && !load_count[1];
+    if (load_mode == MODE_FRAME_TO_FIELD) begin
+      burst = {load_count[0], load_count[1]};
+      beat  = load_count[0] && !load_count[1];
+    end
+    buffer_rd_addr = {head_entry, burst, beat};
+  end
 
   always_ff @(posedge clk) begin
     load_data <= buffer_rd;
@@ -295,6 +348,14 @@ module ntv_mvp_col
   end
 
   always_ff @(posedge clk) begin
+    if (take_now) begin
+      col_use <= entry_needs[head_entry] && entry_use[head_entry] && (head_mode != MODE_NONE);
+      col_frame <= (head_mode == MODE_FRAME_TO_FIELD);
+      load_mode <= head_mode;
+      load_place <= place;
+      load_intra <= (head_mode == MODE_FRAME_TO_FIELD) ? entry_intra[head_entry]
+          : {2{entry_intra[head_entry][place]}};
+    end
     if (load_data) begin
       case (load_beat)
         2'd0: begin
@@ -306,21 +367,25 @@ module ntv_mvp_col
           for (int k = 0; k < 8; k++) begin
             col_mv[8+k] <= mv_t'(buffer_rd_data[32*k+:32]);
           end
-        end
-        2'd2: begin
-          for (int q = 0; q < 4; q++) begin
-            col_quad[q].serial  <= buffer_rd_data[64*q+:16];
-            col_quad[q].ref_idx <= buffer_rd_data[64*q+16+:REF_IDX_W];
-            col_quad[q].parity  <= parity_e'(buffer_rd_data[64*q+26+:2]);
-            col_quad[q].motion  <= buffer_rd_data[64*q+28];
+
+          // Take rows 2 of the lower frame macroblock as the corner blocks 10 and 15
+          if (load_mode == MODE_FRAME_TO_FIELD) begin
+            col_mv[10] <= mv_t'(buffer_rd_data[31:0]);
+            col_mv[15] <= mv_t'(buffer_rd_data[32*5+:32]);
           end
         end
         default: begin
-          col_use <= entry_use[head_entry] && entry_ok[head_entry] && !buffer_rd_data[0];
+          for (int q = 0; q < 4; q++) begin
+            if (load_beat[0] == 1'(q >> 1)) begin
+              col_quad[q].serial <= buffer_rd_data[64*q+:16];
+              col_quad[q].ref_idx <= buffer_rd_data[64*q+16+:REF_IDX_W];
+              col_quad[q].parity  <= (load_mode == MODE_FRAME_TO_FIELD) ? pic.structure
+                  : parity_e'(buffer_rd_data[64*q+26+:2]);
+              col_quad[q].motion <= buffer_rd_data[64*q+28] && !load_intra[load_beat[0]];
+            end
+          end
         end
       endcase
-    end else if (take_now && !entry_needs[head_entry]) begin
-      col_use <= 1'b0;
     end
   end
 
@@ -330,7 +395,7 @@ module ntv_mvp_col
       alloc_ptr <= '0;
       issue_ptr <= '0;
       head_ptr <= '0;
-      issue_burst <= 1'b0;
+      issue_burst <= '0;
       entry_needs <= '0;
       entry_use <= '0;
       entry_orphan <= '0;
@@ -359,8 +424,8 @@ module ntv_mvp_col
       end
 
       if (issue_fire) begin
-        issue_burst <= !issue_burst;
-        if (issue_burst) begin
+        issue_burst <= issue_last ? 2'd0 : issue_burst + 1'b1;
+        if (issue_last) begin
           issue_ptr <= issue_ptr + 1'b1;
         end
       end else if (issue_pending && !entry_needs[issue_entry]) begin
@@ -397,32 +462,41 @@ module ntv_mvp_col
     end
   end
 
-  // Count beats and check that the slot holds the expected picture
+  // Count beats and note the picture, serial number and intra flag of each place
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       entry_beats <= '0;
-      entry_ok <= '0;
+      entry_error <= '0;
+      entry_serial_ok <= '0;
     end else begin
       if (a2_valid) begin
         entry_beats[alloc_ptr[ENTRY_W-1:0]] <= '0;
-        entry_ok[alloc_ptr[ENTRY_W-1:0]] <= 1'b1;
+        entry_error[alloc_ptr[ENTRY_W-1:0]] <= 1'b0;
+        entry_serial_ok[alloc_ptr[ENTRY_W-1:0]] <= '0;
       end
       if (keep_beat) begin
         entry_beats[tag_head.entry] <= entry_beats[tag_head.entry] + 1'b1;
         if (col_rd.rsp_err) begin
-          entry_ok[tag_head.entry] <= 1'b0;
+          entry_error[tag_head.entry] <= 1'b1;
         end
-        if (tag_head.burst && rsp_beat && (stored_mb.serial != entry_serial[tag_head.entry]
-            || stored_mb.structure != 8'(entry_structure[tag_head.entry]))) begin
-          entry_ok[tag_head.entry] <= 1'b0;
+        if (tag_head.burst[0] && rsp_beat) begin
+          entry_serial_ok[tag_head.entry][tag_head.burst[1]] <=
+              (stored_mb.serial == entry_serial[tag_head.entry]);
         end
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (keep_beat && tag_head.burst[0] && rsp_beat) begin
+      entry_seen[tag_head.entry][tag_head.burst[1]]  <= parity_e'(stored_mb.structure[1:0]);
+      entry_intra[tag_head.entry][tag_head.burst[1]] <= stored_mb.intra;
     end
   end
 
   // Fields of other words are not needed here
   logic unused;
   assign unused = ^{tag_valid, recbc.last, header, param, stored_mb.reserved, stored_mb.field,
-                    stored_mb.intra, pic, list1_entry};
+                    stored_mb.structure[7:2], pic, list1_entry};
 
 endmodule

@@ -30,6 +30,7 @@ module ntv_mvp_direct
 
     // Co-located macroblock; col_use is low for an intra or missing one
     input logic col_use,
+    input logic col_frame,
     input mv_t [15:0] col_mv,
     input col_quad_t [3:0] col_quad,
 
@@ -188,7 +189,12 @@ module ntv_mvp_direct
     source = inference ? 4'(5 * quad) : block;
     vector = quad_motion[quad] ? col_mv[source] : '0;
     b1_block <= block;
-    b1_col_mv <= vector;
+    b1_col_mv.x <= vector.x;
+
+    // Halve the vertical component of a frame vector for a field, rounding toward zero
+    b1_col_mv.y <= col_frame ? ($signed(vector.y + 16'(vector.y < 0)) >>> 1) : vector.y;
+
+    // colZeroFlag looks at the vector as stored
     b1_col_zero <= quad_motion[quad] && !col_long_term && (col_quad[quad].ref_idx == '0)
         && (vector.x >= -16'sd1) && (vector.x <= 16'sd1) && (vector.y >= -16'sd1)
         && (vector.y <= 16'sd1);
