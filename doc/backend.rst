@@ -158,6 +158,8 @@ Direct prediction applies only in B slices. The co-located macroblock is the mac
 
 In spatial direct mode, the reference index of each list is MinPositive over neighbours A, B and C (D when C is not available) of the whole macroblock, and each list with a reference index of 0 or more is predicted with the median predictor of a 16x16 partition. When both indices are negative, both lists use index 0 with zero vectors. A list with index 0 also takes a zero vector in every 4x4 block whose co-located block has colZeroFlag set, that is RefPicList1[0] is a short-term picture, refIdxCol is 0 and both vector components lie in -1 to 1.
 
+A field picture can also take a frame as its co-located picture, when RefPicList1[0] is a field of a frame that was coded as a frame (Table 8-6). The co-located macroblocks are then frame macroblocks 2y and 2y + 1 of the field macroblock's column (Table 8-8). The upper 8x8 blocks take the corner blocks of row 0 of macroblock 2y, and the lower 8x8 blocks those of row 2 of macroblock 2y + 1. For temporal direct the vertical component of the co-located vector is halved, rounding toward zero, and the picture it refers to is matched by the field of the current picture's parity. colZeroFlag uses the vector as stored.
+
 In temporal direct mode, refIdxL1 is 0 and refIdxL0 is the lowest list 0 index whose entry has the serial number of the picture that the co-located 8x8 block refers to (and, in field pictures, its parity). When no entry matches, or the co-located block has no motion, refIdxL0 is 0. The vectors are scaled as in 8.4.1.2.3. mvL0 is mvCol and mvL1 is 0 when the list 0 entry is a long-term picture or td is 0.
 
 td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant table indexed by |td| - 1 and takes the sign of td. The list 0 table holds, for each of the 32 list 0 entries, the serial number, parity and DistScaleFactor (or the long-term case). It is built from the reference RAMs two entries per cycle in a three-stage pipeline at the first temporal direct macroblock of a slice, and kept until another slice record takes the slot. The four co-located 8x8 blocks are matched against all 32 entries in one cycle. Each 4x4 block then takes one cycle in a three-stage pipeline with one multiply per vector component.
@@ -165,7 +167,7 @@ td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant tabl
 Co-located read
 ~~~~~~~~~~~~~~~
 
-The co-located motion comes from the motion store of the slot that RefPicList1[0] names, through ``col_rd`` (``RD_MVP_COL``), as two 64-byte bursts per macroblock. Every macroblock header and conceal word that is broadcast takes an entry in an eight-entry queue, so the queue runs in step order. A direct macroblock in a B slice whose RefPicList1[0] is valid issues its bursts when its header is broadcast, while the macroblock two places before it is in step 1. The data go to a 32 x 256-bit buffer that holds four beats for each entry, so space for a read is always reserved before it is issued.
+The co-located motion comes from the motion store of the slot that RefPicList1[0] names, through ``col_rd`` (``RD_MVP_COL``). A frame picture reads the macroblock's own 128-byte entry as two 64-byte bursts. A field picture reads both entries of its page row as four bursts, because they hold either the two fields or frame macroblocks 2y and 2y + 1, and the stored structure decides which. Every macroblock header and conceal word that is broadcast takes an entry in an eight-entry queue, so the queue runs in step order. A direct macroblock in a B slice whose RefPicList1[0] is valid issues its bursts when its header is broadcast, while the macroblock two places before it is in step 1. The data go to a 64 x 256-bit buffer that holds eight beats for each entry, so space for a read is always reserved before it is issued.
 
 The first macroblock of a slice is broadcast behind the 56 words of its slice record. Its bursts are therefore issued earlier, when the first list 1 word of a B slice is broadcast, for the position that the next macroblock must have. If the next word is that macroblock's header, the entry is kept, and its data are used if the macroblock is direct. If a conceal word or another slice comes first, the entry is left as an orphan and dropped from the queue when its data arrive. A macroblock that is not direct takes its entry without data, except after such an early read, when it waits for the data before it drops them.
 
@@ -178,7 +180,7 @@ Bytes 97 to 99 of each motion store entry name the picture that wrote it. The co
 
 * RefPicList1[0] is not valid, or the slice has no list 1 entries.
 * The entry's serial number differs from the serial number that RefPicList1[0] names, for example because the picture was abandoned before that macroblock was stored or the slot was reused.
-* The stored picture structure differs from the parity of RefPicList1[0], which is the case when a frame is used as the co-located picture of a field or the reverse.
+* In a frame picture, the entry was not written by a frame. In a field picture, the two entries of the page row are not both frame macroblocks of that serial number, and the entry of RefPicList1[0]'s parity was not written by that field.
 * A read of the entry returned an error response.
 
 A substituted RefPicList1[0] (``substitute`` set by ``ntv_dpb``) names the slot and serial number of the substitute picture, so its motion is used as it is. In spatial mode a co-located intra macroblock means that no 4x4 block has colZeroFlag set. In temporal mode it gives refIdxL0 0 and zero vectors in both lists.
@@ -217,12 +219,12 @@ An 8x8 block without motion has bytes 64 + 8 * n to 71 + 8 * n all 0.
 Not built yet
 ~~~~~~~~~~~~~
 
-A co-located picture of the other structure (Table 8-6 for a field picture whose RefPicList1[0] is a field of a frame coded as a frame, and for a frame whose RefPicList1[0] was coded as two fields) is taken as intra, so the mbAddrCol, yM and vertical vector scaling of Table 8-8 are not applied. MBAFF co-located pictures and the field neighbour rules of MBAFF (6.4.12.2) are not built. Implicit weights are not derived here.
+A frame picture whose RefPicList1[0] was coded as two fields takes its co-located macroblock as intra, so the field-to-frame case of Table 8-8 is not applied. The field macroblock pairs of an MBAFF co-located frame are read as frame macroblocks, and MBAFF pictures and their neighbour rules (6.4.12.2) are not built. Implicit weights are not derived here.
 
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, or of six fields (top then bottom of three frames), through one model, so that each picture's B slices take their co-located motion from the earlier pictures. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice.
 
 In the period cases, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 
@@ -233,13 +235,13 @@ In the period cases, a pulse comes no sooner than 150 or 100 cycles after the pr
      - Average
      - Worst
    * - B_8x8 with four bi-predicted 4x4 sub-partitions
-     - 83 to 87
+     - 83 to 86
      - 132
    * - direct (B_Skip, B_Direct_16x16, B_8x8 with a direct sub-macroblock)
-     - 57 to 66
+     - 47 to 62
      - 116
    * - all
-     - 49 to 58
+     - 49 to 56
      - 145
 
 Worst cases include the list 0 table of a new slice and, for the last macroblock of a picture, the wait for write responses. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
