@@ -1,4 +1,5 @@
 // Stream writer for marking and POC cases
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <fstream>
@@ -956,11 +957,513 @@ std::vector<uint8_t> scaling_stream() {
   return out;
 }
 
+
+// Corner-case streams: CABAC I_PCM placement, level escapes, context tables, cache sets
+
+// SPS of any size in Main or High; High can carry an Intra Y 4x4 scaling list of all ones
+std::vector<uint8_t> sps_sized(unsigned profile, unsigned width_mbs, unsigned height_mbs, bool unit_scaling) {
+  BitWriter w;
+  w.u(8, profile);
+  w.u(8, 0);
+  w.u(8, 40);  // level 4
+  w.ue(0);
+  if (profile == 100) {
+    w.ue(1);  // chroma_format_idc
+    w.ue(0);
+    w.ue(0);
+    w.u(1, 0);
+    w.u(1, unit_scaling);
+    if (unit_scaling) {
+      // Intra Y sent, Intra Cb and Cr fall back to it, the rest use the default tables
+      w.u(1, 1);
+      write_scaling_list(w, std::vector<int>(16, 1));
+      for (int i = 1; i < 8; i++) w.u(1, 0);
+    }
+  }
+  w.ue(0);  // log2_max_frame_num_minus4
+  w.ue(0);  // POC type 0
+  w.ue(4);
+  w.ue(2);  // max_num_ref_frames
+  w.u(1, 0);
+  w.ue(width_mbs - 1);
+  w.ue(height_mbs - 1);
+  w.u(1, 1);  // frame_mbs_only_flag
+  w.u(1, 1);  // direct_8x8_inference_flag
+  w.u(1, 0);
+
+  // VUI with only the bitstream restriction, one reordered frame
+  w.u(1, 1);
+  for (int i = 0; i < 5; i++) w.u(1, 0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.u(1, 1);
+  w.u(1, 1);
+  w.ue(0);
+  w.ue(0);
+  w.ue(15);
+  w.ue(15);
+  w.ue(1);
+  w.ue(2);
+  w.trailing();
+  return w.bytes;
+}
+
+enum class CornerKind { kSkip, kIntraDc, kPcm };
+
+struct CornerMb {
+  CornerKind kind = CornerKind::kIntraDc;
+  int dc[16] = {};  // Intra16x16 luma DC levels in scan order
+};
+
+struct CornerSlice {
+  bool idr = false;
+  bool p_slice = false;
+  unsigned ref_idc = 2;
+  unsigned frame_num = 0;
+  unsigned poc_lsb = 0;
+  unsigned first_mb = 0;
+  unsigned end_mb = 0;
+  unsigned cabac_init_idc = 0;
+  int qp = 26;
+  unsigned width_mbs = kWidthMbs;
+  unsigned seed = 0;
+};
+
+// coeff_abs_level_minus1 suffix: Exp-Golomb of order 0 in bypass bins (9.3.2.3)
+void encode_level_suffix(ntv::CabacEncoder& enc, unsigned value) {
+  unsigned k = 0;
+  while (value >= (1u << k)) {
+    enc.bypass(1);
+    value -= 1u << k;
+    k++;
+  }
+  enc.bypass(0);
+  while (k-- > 0) enc.bypass((value >> k) & 1);
+}
+
+// residual_block_cabac of an Intra16x16 DC block after its coded_block_flag of 1
+void encode_dc_block(ntv::CabacEncoder& enc, const int* levels) {
+  int last = -1;
+  for (int i = 0; i < 16; i++)
+    if (levels[i] != 0) last = i;
+
+  // Significance map
+  for (int i = 0; i < 15; i++) {
+    unsigned significant = levels[i] != 0;
+    enc.decision(105 + unsigned(i), significant);
+    if (significant) {
+      enc.decision(166 + unsigned(i), i == last);
+      if (i == last) break;
+    }
+  }
+
+  // Levels in reverse scan order
+  unsigned equal_one = 0;
+  unsigned greater_one = 0;
+  for (int i = last; i >= 0; i--) {
+    if (levels[i] == 0) continue;
+    unsigned value = unsigned(levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc.decision(227 + (greater_one ? 0 : std::min(4u, 1 + equal_one)), value > 0);
+    for (unsigned bin = 1; bin < 14 && bin <= value; bin++)
+      enc.decision(227 + 5 + std::min(4u, greater_one), bin < value ? 1 : 0);
+    if (value >= 14) encode_level_suffix(enc, value - 14);
+    enc.bypass(levels[i] < 0);
+    if (value == 0)
+      equal_one++;
+    else
+      greater_one++;
+  }
+}
+
+// CABAC I or P slice of P_Skip, Intra16x16 DC (no AC, no chroma residual) and I_PCM macroblocks
+std::vector<uint8_t> corner_slice(const CornerSlice& s, const std::vector<CornerMb>& mbs) {
+  BitWriter w;
+  w.ue(s.first_mb);
+  w.ue(s.p_slice ? 5 : 7);
+  w.ue(0);
+  w.u(4, s.frame_num);
+  if (s.idr) w.ue(0);
+  w.u(8, s.poc_lsb);
+  if (s.p_slice) {
+    w.u(1, 0);  // num_ref_idx_active_override_flag
+    w.u(1, 0);  // ref_pic_list_modification_flag_l0
+  }
+  if (s.ref_idc != 0) {
+    w.u(1, 0);
+    if (s.idr) w.u(1, 0);
+  }
+  if (s.p_slice) w.ue(s.cabac_init_idc);
+  w.se(s.qp - 26);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+
+  // cabac_alignment_one_bit
+  while (!w.aligned()) w.bit(1);
+  ntv::CabacEngine contexts;
+  contexts.init_contexts(s.p_slice ? 0 : 2, s.cabac_init_idc, s.qp);
+  ntv::CabacEncoder enc([&w](unsigned bit) { w.bit(bit); });
+  enc.load_contexts(contexts);
+  enc.start();
+
+  std::vector<int> dc_flag(mbs.size(), 0);
+  for (unsigned mb = s.first_mb; mb < s.end_mb; mb++) {
+    const CornerMb& m = mbs[mb];
+    unsigned x = mb % s.width_mbs;
+    unsigned y = mb / s.width_mbs;
+    bool left = x > 0 && mb - 1 >= s.first_mb;
+    bool top = y > 0 && mb - s.width_mbs >= s.first_mb;
+    const CornerMb* left_mb = left ? &mbs[mb - 1] : nullptr;
+    const CornerMb* top_mb = top ? &mbs[mb - s.width_mbs] : nullptr;
+
+    // mb_skip_flag: neighbours that are present and not skipped count
+    if (s.p_slice) {
+      unsigned increment = unsigned(left && left_mb->kind != CornerKind::kSkip) +
+                           unsigned(top && top_mb->kind != CornerKind::kSkip);
+      enc.decision(11 + increment, m.kind == CornerKind::kSkip);
+    }
+
+    // mb_type: intra prefix in P slices, then the I slice bins
+    if (m.kind != CornerKind::kSkip) {
+      unsigned base = 3;
+      if (s.p_slice) {
+        enc.decision(14, 1);
+        enc.decision(17, 1);
+        base = 17;
+      } else {
+        enc.decision(3 + unsigned(left) + unsigned(top), 1);
+      }
+      if (m.kind == CornerKind::kPcm) {
+        enc.terminate(1);
+        while (!w.aligned()) w.bit(0);
+        for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(s.seed, x, y, i));
+        enc.start();
+      } else {
+        enc.terminate(0);
+        enc.decision(base + (s.p_slice ? 1 : 3), 0);  // no luma AC
+        enc.decision(base + (s.p_slice ? 2 : 4), 0);  // no chroma residual
+        enc.decision(base + (s.p_slice ? 3 : 6), 1);  // prediction mode 2, DC
+        enc.decision(base + (s.p_slice ? 3 : 7), 0);
+        enc.decision(64, 0);  // intra_chroma_pred_mode DC
+        enc.decision(60, 0);  // mb_qp_delta 0
+
+        // coded_block_flag of the DC block: 1 beside a missing or I_PCM neighbour, 0 beside a skip
+        auto flag = [&](bool present, const CornerMb* n, unsigned address) -> unsigned {
+          if (!present || n->kind == CornerKind::kPcm) return 1;
+          if (n->kind == CornerKind::kSkip) return 0;
+          return unsigned(dc_flag[address]);
+        };
+        unsigned a = flag(left, left_mb, mb - 1);
+        unsigned b = flag(top, top_mb, mb - s.width_mbs);
+        bool coded = false;
+        for (int i = 0; i < 16; i++) coded |= m.dc[i] != 0;
+        enc.decision(85 + a + 2 * b, coded);
+        if (coded) encode_dc_block(enc, m.dc);
+        dc_flag[mb] = coded;
+      }
+    }
+    enc.terminate(mb + 1 == s.end_mb ? 1 : 0);
+  }
+  while (!w.aligned()) w.bit(0);
+  return w.bytes;
+}
+
+std::vector<uint8_t> pps_cabac() {
+  BitWriter w;
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 1);  // CABAC
+  w.u(1, 0);
+  w.ue(0);
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 0);
+  w.u(2, 0);
+  w.se(0);
+  w.se(0);
+  w.se(0);
+  w.u(1, 1);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.trailing();
+  return w.bytes;
+}
+
+// Small DC levels with a picture-specific pattern; at most three of them, of size one above QP 35
+void fill_dc(CornerMb& m, unsigned seed, unsigned mb, int qp) {
+  int limit = qp > 35 ? 1 : 3;
+  unsigned placed = 0;
+  for (unsigned i = 0; i < 16 && placed < 3; i++) {
+    unsigned r = (mb * 7 + i * 13 + seed * 17) % 23;
+    if (r < 4) {
+      int magnitude = 1 + int(r % unsigned(limit));
+      m.dc[i] = (r & 1) ? -magnitude : magnitude;
+      placed++;
+    }
+  }
+}
+
+// I_PCM back to back, at the end of every slice and right after a slice start, in I and P slices
+std::vector<uint8_t> cabac_pcm_edges_stream() {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, kWidthMbs, kHeightMbs, false));
+  put_nal(out, 3, 8, pps_cabac());
+  unsigned count = kWidthMbs * kHeightMbs;
+  const unsigned bounds[] = {0, 30, 31, 64, count};
+  for (unsigned picture = 0; picture < 3; picture++) {
+    std::vector<CornerMb> mbs(count);
+    for (unsigned mb = 0; mb < count; mb++) {
+      unsigned phase = (mb + picture) % 9;
+      bool slice_end = false;
+      for (unsigned b : bounds) slice_end |= mb + 1 == b;
+      if (phase == 2 || phase == 3 || phase == 4 || slice_end)
+        mbs[mb].kind = CornerKind::kPcm;
+      else if (picture > 0 && phase >= 6)
+        mbs[mb].kind = CornerKind::kSkip;
+      else
+        fill_dc(mbs[mb], picture, mb, 26);
+    }
+    for (unsigned i = 0; i + 1 < sizeof(bounds) / sizeof(bounds[0]); i++) {
+      CornerSlice s;
+      s.idr = picture == 0;
+      s.p_slice = picture > 0;
+      s.frame_num = picture;
+      s.poc_lsb = 2 * picture;
+      s.first_mb = bounds[i];
+      s.end_mb = bounds[i + 1];
+      s.seed = picture + 5;
+      put_nal(out, 2, s.idr ? 5 : 1, corner_slice(s, mbs));
+    }
+  }
+  return out;
+}
+
+// The largest legal coeff_abs_level_minus1 (32,767 with a minus sign) and its positive
+// counterpart. With an Intra Y scaling list of ones at QP 0 a single DC level reconstructs
+// inside the 16-bit range of 8.5.10, so the pictures are defined. A level of -32,768 must sit
+// at scan position 0, because elsewhere the Hadamard transform turns it into +32,768.
+// With beyond set, one macroblock of the middle slice codes 32,768, a level of -32,769.
+std::vector<uint8_t> cabac_escape_stream(bool beyond) {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(100, kWidthMbs, kHeightMbs, true));
+  put_nal(out, 3, 8, pps_cabac());
+  unsigned count = kWidthMbs * kHeightMbs;
+  const unsigned bounds[] = {0, 33, 66, count};
+  for (unsigned picture = 0; picture < 2; picture++) {
+    std::vector<CornerMb> mbs(count);
+    for (unsigned mb = 0; mb < count; mb++) {
+      fill_dc(mbs[mb], picture + 3, mb, 0);
+      unsigned phase = (mb * 5 + picture) % 11;
+      if (phase == 1) {
+        for (int& level : mbs[mb].dc) level = 0;
+        mbs[mb].dc[0] = -32768;
+      } else if (phase == 4) {
+        for (int& level : mbs[mb].dc) level = 0;
+        mbs[mb].dc[(mb + 5) % 16] = 32767;
+      } else if (phase == 7) {
+        mbs[mb].kind = CornerKind::kPcm;
+      }
+    }
+    if (beyond && picture == 1) {
+      for (int& level : mbs[45].dc) level = 0;
+      mbs[45].dc[3] = -32769;
+    }
+    for (unsigned i = 0; i + 1 < sizeof(bounds) / sizeof(bounds[0]); i++) {
+      CornerSlice s;
+      s.idr = picture == 0;
+      s.frame_num = picture;
+      s.poc_lsb = 2 * picture;
+      s.first_mb = bounds[i];
+      s.end_mb = bounds[i + 1];
+      s.qp = 0;
+      s.seed = picture + 9;
+      put_nal(out, 2, s.idr ? 5 : 1, corner_slice(s, mbs));
+    }
+  }
+  return out;
+}
+
+// Every cabac_init_idc at slice QPs from 0 to 51: one slice per macroblock row of four P pictures
+std::vector<uint8_t> cabac_init_stream() {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, kWidthMbs, kHeightMbs, false));
+  put_nal(out, 3, 8, pps_cabac());
+  unsigned count = kWidthMbs * kHeightMbs;
+  const unsigned pictures = 5;
+  unsigned slice_index = 0;
+  for (unsigned picture = 0; picture < pictures; picture++) {
+    for (unsigned row = 0; row < kHeightMbs; row++) {
+      CornerSlice s;
+      s.idr = picture == 0;
+      s.p_slice = picture > 0;
+      s.frame_num = picture;
+      s.poc_lsb = 2 * picture;
+      s.first_mb = row * kWidthMbs;
+      s.end_mb = s.first_mb + kWidthMbs;
+      s.seed = picture * 3 + row;
+      if (s.p_slice) {
+        s.cabac_init_idc = slice_index % 3;
+        s.qp = int(slice_index * 51 / (kHeightMbs * (pictures - 1) - 1));
+        slice_index++;
+      }
+      std::vector<CornerMb> mbs(count);
+      for (unsigned mb = s.first_mb; mb < s.end_mb; mb++) {
+        unsigned phase = (mb * 3 + picture) % 7;
+        if (phase == 0)
+          mbs[mb].kind = CornerKind::kPcm;
+        else if (s.p_slice && phase >= 4)
+          mbs[mb].kind = CornerKind::kSkip;
+        else
+          fill_dc(mbs[mb], picture, mb, s.qp);
+      }
+      put_nal(out, 2, s.idr ? 5 : 1, corner_slice(s, mbs));
+    }
+  }
+  return out;
+}
+
+// Intra 16x16 DC picture of a given size with luma and chroma DC levels, for references
+std::vector<uint8_t> intra_dc_slice(unsigned width_mbs, unsigned height_mbs, bool idr, unsigned frame_num,
+                                    unsigned poc_lsb, unsigned seed) {
+  BitWriter w;
+  w.ue(0);
+  w.ue(7);
+  w.ue(0);
+  w.u(4, frame_num);
+  if (idr) w.ue(0);
+  w.u(8, poc_lsb);
+  w.u(1, 0);
+  if (idr) w.u(1, 0);
+  w.se(0);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+  for (unsigned mb = 0; mb < width_mbs * height_mbs; mb++) {
+    unsigned x = mb % width_mbs;
+    unsigned y = mb / width_mbs;
+
+    // I_16x16_2_1_0, so every neighbour block total is 0 and nC is 0
+    w.ue(7);
+    w.ue(0);
+    w.se(0);
+    int dc[16] = {};
+    for (unsigned i = 0; i < 16; i++) {
+      unsigned r = (x * 7 + y * 11 + i * 13 + seed * 17) % 19;
+      dc[i] = r < 10 ? int(r) - 5 : 0;
+    }
+    write_residual(w, dc, 16, 0);
+    for (unsigned plane = 0; plane < 2; plane++) {
+      int chroma[4];
+      for (unsigned i = 0; i < 4; i++) chroma[i] = int((x * 3 + y + plane * 3 + i * 5 + seed) % 7) - 3;
+      write_residual(w, chroma, 4, -1);
+    }
+  }
+  w.trailing();
+  return w.bytes;
+}
+
+// Motion vector predictor of 4x4 block blk of a B_8x8 macroblock whose neighbours are all in
+// other slices, with reference index 0 everywhere (8.4.1.3)
+struct Vector {
+  int x = 0;
+  int y = 0;
+};
+
+Vector predict_4x4(const Vector* decoded, unsigned blk) {
+  static const unsigned kX[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
+  static const unsigned kY[16] = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
+  auto index_of = [&](int x, int y) -> int {
+    if (x < 0 || y < 0 || x > 3 || y > 3) return -1;
+    for (unsigned i = 0; i < 16; i++)
+      if (int(kX[i]) == x && int(kY[i]) == y) return int(i);
+    return -1;
+  };
+  int x = int(kX[blk]);
+  int y = int(kY[blk]);
+  int a = index_of(x - 1, y);
+  int b = index_of(x, y - 1);
+  int c = index_of(x + 1, y - 1);
+  if (c >= int(blk)) c = -1;
+  if (c < 0) c = index_of(x - 1, y - 1);
+  Vector zero;
+  Vector va = a >= 0 ? decoded[a] : zero;
+  Vector vb = b >= 0 ? decoded[b] : zero;
+  Vector vc = c >= 0 ? decoded[c] : zero;
+  bool ha = a >= 0;
+  bool hb = b >= 0;
+  bool hc = c >= 0;
+  if (!hb && !hc && ha) return va;
+  if (int(ha) + int(hb) + int(hc) == 1) return ha ? va : (hb ? vb : vc);
+  auto median = [](int p, int q, int r) { return std::max(std::min(p, q), std::min(std::max(p, q), r)); };
+  return {median(va.x, vb.x, vc.x), median(va.y, vb.y, vc.y)};
+}
+
+// B_8x8 macroblocks of sixteen bi-predicted 4x4 partitions whose 32 windows all sit on one block
+// phase: every window starts at column 5 + 128 * i and line 3 + 32 * j of its reference, so the
+// windows of a macroblock share the same cache banks whatever power-of-two layout holds them
+std::vector<uint8_t> cache_set_stream() {
+  const unsigned width_mbs = 32;
+  const unsigned height_mbs = 16;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, width_mbs, height_mbs, false));
+  put_nal(out, 3, 8, pps());
+  put_nal(out, 3, 5, intra_dc_slice(width_mbs, height_mbs, true, 0, 0, 1));
+  put_nal(out, 2, 1, intra_dc_slice(width_mbs, height_mbs, false, 1, 16, 2));
+  static const unsigned kX[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
+  static const unsigned kY[16] = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
+  for (unsigned picture = 0; picture < 2; picture++) {
+    for (unsigned mb = 0; mb < width_mbs * height_mbs; mb++) {
+      BitWriter w;
+      w.ue(mb);
+      w.ue(6);
+      w.ue(0);
+      w.u(4, 2);
+      w.u(8, 8 + 4 * picture);
+      w.u(1, 1);  // direct_spatial_mv_pred_flag
+      w.u(1, 1);
+      w.ue(0);
+      w.ue(0);
+      w.u(1, 0);
+      w.u(1, 0);
+      w.se(0);
+      w.ue(0);
+      w.se(0);
+      w.se(0);
+
+      w.ue(0);   // mb_skip_run
+      w.ue(22);  // B_8x8
+      for (int i = 0; i < 4; i++) w.ue(12);  // B_Bi_4x4
+      unsigned x = mb % width_mbs;
+      unsigned y = mb / width_mbs;
+      for (unsigned list = 0; list < 2; list++) {
+        Vector decoded[16];
+        for (unsigned blk = 0; blk < 16; blk++) {
+          unsigned window = (blk * 2 + list + mb + picture * 7) % 32;
+          int target_x = 5 + 128 * int(window % 4);
+          int target_y = 3 + 32 * int(window / 4);
+          Vector mv;
+          mv.x = (target_x - int(x * 16 + kX[blk] * 4)) * 4 + 1 + int(list);
+          mv.y = (target_y - int(y * 16 + kY[blk] * 4)) * 4 + 2 + int(picture);
+          Vector predictor = predict_4x4(decoded, blk);
+          w.se(mv.x - predictor.x);
+          w.se(mv.y - predictor.y);
+          decoded[blk] = mv;
+        }
+      }
+      w.ue(0);  // coded_block_pattern 0
+      w.trailing();
+      put_nal(out, 0, 1, w.bytes);
+    }
+  }
+  return out;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -983,6 +1486,16 @@ int main(int argc, char** argv) {
     bytes = b_field_stream();
   else if (kind == "field_marking")
     bytes = field_marking_stream();
+  else if (kind == "cabac_pcm_edges")
+    bytes = cabac_pcm_edges_stream();
+  else if (kind == "cabac_escape")
+    bytes = cabac_escape_stream(false);
+  else if (kind == "cabac_escape_beyond")
+    bytes = cabac_escape_stream(true);
+  else if (kind == "cabac_init")
+    bytes = cabac_init_stream();
+  else if (kind == "cache_set")
+    bytes = cache_set_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

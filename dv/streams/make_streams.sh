@@ -78,6 +78,45 @@ encode concat_part_b "mandelbrot=size=176x144:rate=25" 6 \
 cat "$out/concat_part_a.264" "$out/concat_part_b.264" >"$out/concat_cqm_chroma.264"
 rm "$out/concat_part_a.264" "$out/concat_part_b.264"
 
+# Direct modes and weighted prediction, a few pictures each, in CAVLC and CABAC
+qcif_inter="keyint=30:ref=3:qp=27:bframes=2:b-adapt=0:partitions=all:scenecut=0"
+for coding in cavlc cabac; do
+  if [ "$coding" = cavlc ]; then
+    profile=(-profile:v main)
+    entropy="cabac=0"
+  else
+    profile=(-profile:v high)
+    entropy="cabac=1:8x8dct=1"
+  fi
+  encode "qcif_${coding}_direct_spatial" "mandelbrot=size=176x144:rate=25" 7 \
+    "$qcif_inter:$entropy:b-pyramid=none:direct=spatial:weightb=0:weightp=0" "${profile[@]}"
+  encode "qcif_${coding}_direct_temporal" "mandelbrot=size=176x144:rate=25" 7 \
+    "$qcif_inter:$entropy:b-pyramid=none:direct=temporal:weightb=0:weightp=0" "${profile[@]}"
+  encode "qcif_${coding}_weight_p" "testsrc2=size=176x144:rate=25,fade=in:0:8" 6 \
+    "$qcif_inter:$entropy:bframes=0:weightp=2" "${profile[@]}"
+  encode "qcif_${coding}_weight_implicit" "testsrc2=size=176x144:rate=25,fade=out:2:6" 8 \
+    "$qcif_inter:$entropy:bframes=3:b-pyramid=normal:direct=spatial:weightb=1:weightp=0" \
+    "${profile[@]}"
+done
+
+# One macroblock row band at the widest picture the specification allows
+encode wide_4096_cabac "testsrc2=size=4096x48:rate=25" 3 \
+  "keyint=30:ref=2:qp=28:bframes=0:8x8dct=1" -profile:v high
+
+# Performance streams: four 1080p High CABAC shards with B pyramid, implicit bi-prediction
+# weights, every partition size and four references, and an all-intra stream at QP 16
+perf="keyint=9:min-keyint=9:scenecut=0:bframes=3:b-adapt=0:b-pyramid=normal:ref=4:weightb=1"
+perf="$perf:weightp=2:partitions=all:8x8dct=1:direct=auto:me=umh:subme=7:qp=28"
+encode perf_1080_pan "mandelbrot=size=1920x1080:rate=25,scroll=h=0.003:v=0.002" 9 "$perf" \
+  -profile:v high
+encode perf_1080_objects "testsrc2=size=1920x1080:rate=25" 9 "$perf" -profile:v high
+encode perf_1080_fade "mandelbrot=size=1920x1080:rate=25:start_scale=0.5,fade=in:0:12" 9 "$perf" \
+  -profile:v high
+encode perf_1080_rotate "testsrc2=size=1920x1080:rate=25,rotate=a=t*0.4:c=black,fade=out:4:8" 9 \
+  "$perf" -profile:v high
+encode perf_1080_intra_qp16 "mandelbrot=size=1920x1080:rate=25" 2 "keyint=1:qp=16:8x8dct=1" \
+  -profile:v high
+
 # Marking, long-term and POC type 1 cases from the model's own stream writer
 echo "streams: building the stream writer"
 mkdir -p build/model/streams
@@ -92,6 +131,11 @@ build/model/streams/ntv_stream_writer gap_mmco5 "$out/written_gap_mmco5.264"
 build/model/streams/ntv_stream_writer fields "$out/written_fields.264"
 build/model/streams/ntv_stream_writer b_fields "$out/written_b_fields.264"
 build/model/streams/ntv_stream_writer field_marking "$out/written_field_marking.264"
+
+# CABAC corner cases and a B_8x8 stream whose windows share one cache bank
+for kind in cabac_pcm_edges cabac_escape cabac_escape_beyond cabac_init cache_set; do
+  build/model/streams/ntv_stream_writer "$kind" "$out/written_$kind.264"
+done
 
 ls -l "$out"/*.264
 echo "streams: done"
