@@ -1459,11 +1459,102 @@ std::vector<uint8_t> cache_set_stream() {
   return out;
 }
 
+// Explicit weighted prediction in B slices (weighted_bipred_idc 1). Every macroblock is its own
+// slice with its own weight table, so the motion vector predictor is zero and each macroblock
+// tries other weights, offsets and denominators.
+std::vector<uint8_t> weight_b_stream() {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, kWidthMbs, kHeightMbs, false));
+  BitWriter p;
+  p.ue(0);
+  p.ue(0);
+  p.u(1, 0);  // CAVLC
+  p.u(1, 0);
+  p.ue(0);
+  p.ue(1);  // two list 0 entries by default
+  p.ue(1);  // two list 1 entries by default
+  p.u(1, 0);
+  p.u(2, 1);  // weighted_bipred_idc explicit
+  p.se(0);
+  p.se(0);
+  p.se(0);
+  p.u(1, 1);
+  p.u(1, 0);
+  p.u(1, 0);
+  p.trailing();
+  put_nal(out, 3, 8, p.bytes);
+  put_nal(out, 3, 5, intra_dc_slice(kWidthMbs, kHeightMbs, true, 0, 0, 3));
+  put_nal(out, 2, 1, intra_dc_slice(kWidthMbs, kHeightMbs, false, 1, 16, 4));
+  for (unsigned picture = 0; picture < 2; picture++) {
+    for (unsigned mb = 0; mb < kWidthMbs * kHeightMbs; mb++) {
+      unsigned seed = mb * 5 + picture * 3;
+      BitWriter w;
+      w.ue(mb);
+      w.ue(6);
+      w.ue(0);
+      w.u(4, 2);
+      w.u(8, 8 + 4 * picture);
+      w.u(1, 1);  // direct_spatial_mv_pred_flag
+      w.u(1, 0);  // num_ref_idx_active_override_flag
+      w.u(1, 0);
+      w.u(1, 0);
+
+      // pred_weight_table: denominators 0 to 7 and weights below half the denominator's unit, so
+      // that every pair stays inside the bi-prediction limit of 7.4.3.2. The inferred weight of
+      // a clear flag is a whole unit, which at denominator 7 breaks that limit, so every flag is
+      // set there.
+      unsigned luma_denom = seed % 8;
+      unsigned chroma_denom = (seed / 3) % 8;
+      w.ue(luma_denom);
+      w.ue(chroma_denom);
+      for (unsigned list = 0; list < 2; list++) {
+        for (unsigned entry = 0; entry < 2; entry++) {
+          unsigned r = seed * 7 + list * 11 + entry * 13;
+          bool luma = luma_denom == 7 || r % 4 != 0;
+          w.u(1, luma);
+          if (luma) {
+            w.se(int(1u << luma_denom) / 2 + int(r % 8) - 8);
+            w.se(int(r % 41) - 20);
+          }
+          bool chroma = chroma_denom == 7 || r % 3 != 0;
+          w.u(1, chroma);
+          if (chroma) {
+            for (unsigned plane = 0; plane < 2; plane++) {
+              w.se(int(1u << chroma_denom) / 2 + int((r + plane) % 7) - 7);
+              w.se(int((r + 5 * plane) % 31) - 15);
+            }
+          }
+        }
+      }
+      w.se(int(seed % 7) - 3);  // slice_qp_delta
+      w.ue(0);
+      w.se(0);
+      w.se(0);
+
+      // B_L0_16x16, B_L1_16x16 or B_Bi_16x16 with reference indices by te(v) over two entries
+      unsigned type = 1 + seed % 3;
+      w.ue(0);
+      w.ue(type);
+      for (unsigned list = 0; list < 2; list++)
+        if (type == 3 || type == list + 1) w.u(1, ((seed >> list) & 1) ? 0 : 1);
+      for (unsigned list = 0; list < 2; list++)
+        if (type == 3 || type == list + 1) {
+          w.se(int((seed * 3 + list * 5) % 33) - 16);
+          w.se(int((seed * 5 + list * 3) % 21) - 10);
+        }
+      w.ue(0);  // coded_block_pattern 0
+      w.trailing();
+      put_nal(out, 0, 1, w.bytes);
+    }
+  }
+  return out;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set|weight_b <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -1496,6 +1587,8 @@ int main(int argc, char** argv) {
     bytes = cabac_init_stream();
   else if (kind == "cache_set")
     bytes = cache_set_stream();
+  else if (kind == "weight_b")
+    bytes = weight_b_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

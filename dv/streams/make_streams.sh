@@ -132,8 +132,8 @@ build/model/streams/ntv_stream_writer fields "$out/written_fields.264"
 build/model/streams/ntv_stream_writer b_fields "$out/written_b_fields.264"
 build/model/streams/ntv_stream_writer field_marking "$out/written_field_marking.264"
 
-# CABAC corner cases and a B_8x8 stream whose windows share one cache bank
-for kind in cabac_pcm_edges cabac_escape cabac_escape_beyond cabac_init cache_set; do
+# CABAC corner cases, a B_8x8 stream whose windows share one cache bank, explicit B weights
+for kind in cabac_pcm_edges cabac_escape cabac_escape_beyond cabac_init cache_set weight_b; do
   build/model/streams/ntv_stream_writer "$kind" "$out/written_$kind.264"
 done
 
