@@ -152,6 +152,20 @@ Test streams
      - High, CABAC, three slices per picture, four references, spatial direct, JVT matrices
    * - ``qcif_main_cabac_qp10``
      - Main, CABAC at QP 10, long coeff_abs_level_minus1 escapes
+   * - ``qcif_cavlc_direct_spatial``, ``qcif_cabac_direct_spatial``
+     - Main CAVLC or High CABAC, B pictures with spatial direct, every partition size, three references, no weights
+   * - ``qcif_cavlc_direct_temporal``, ``qcif_cabac_direct_temporal``
+     - As above with temporal direct
+   * - ``qcif_cavlc_weight_p``, ``qcif_cabac_weight_p``
+     - P pictures with explicit weights (x264 ``weightp=2``) on a fade
+   * - ``qcif_cavlc_weight_implicit``, ``qcif_cabac_weight_implicit``
+     - B pyramid with implicit bi-prediction weights on a fade
+   * - ``wide_4096_cabac``
+     - High CABAC, 4096x48 (the widest picture the specification allows), I and P, three pictures
+   * - ``perf_1080_pan``, ``perf_1080_objects``, ``perf_1080_fade``, ``perf_1080_rotate``
+     - 1920x1080 (coded 1920x1088) High CABAC, I B B B P B B B P with B pyramid, implicit bi-prediction weights, explicit P weights, four references, the 8x8 transform and every partition size. x264 makes no sub-8x8 partitions in B pictures, so 4x4 bi-prediction comes only from ``written_cache_set``.
+   * - ``perf_1080_intra_qp16``
+     - 1920x1080 High CABAC, two intra pictures at QP 16
 
 The streams before the CABAC ones are CAVLC.
 
@@ -180,6 +194,18 @@ x264 emits little reference marking syntax, so the model carries a small stream 
      - Field pairs with MMCO 4 and MMCO 3 on both fields of a frame, MMCO 6 on both fields of the current frame, long-term fields in the lists, and the sliding window
    * - ``written_cabac_pcm``
      - CABAC I slices mixing I_PCM with Intra16x16 macroblocks, so that the engine restarts after every I_PCM macroblock, and a picture split into two slices
+   * - ``written_cabac_pcm_edges``
+     - CABAC I and P pictures in four slices with runs of three I_PCM macroblocks, I_PCM as the last macroblock of every slice (one slice is a single I_PCM macroblock), and P_Skip beside Intra16x16 and I_PCM macroblocks
+   * - ``written_cabac_escape``
+     - High, an Intra Y 4x4 scaling list of ones, CABAC I slices at QP 0 whose Intra16x16 DC blocks carry the longest legal coeff_abs_level escapes: coeff_abs_level_minus1 of 32,767 with a minus sign (-32,768, at scan position 0) and 32,766 (+32,767). With this list and QP the pictures stay inside the 16-bit range of 8.5.10, so ffmpeg's decode is defined.
+   * - ``written_cabac_escape_beyond``
+     - As above, but macroblock 45 of the second picture codes coeff_abs_level_minus1 of 32,768 (-32,769), so its slice ends there, the rest of the slice is concealed and the DONE entry is CONCEALED
+   * - ``written_cabac_init``
+     - One CABAC slice per macroblock row: an I picture, then four P pictures whose 36 slices take cabac_init_idc 0, 1 and 2 in turn with slice QPs rising from 0 to 51, each with Intra16x16 DC levels, I_PCM and P_Skip macroblocks
+   * - ``written_cache_set``
+     - 512x256 Main CAVLC: two intra reference pictures, then two B pictures whose every macroblock is a B_8x8 of four B_Bi_4x4 sub-macroblocks in a slice of its own. All 32 windows of a macroblock start at column 5 + 128 i and line 3 + 32 j of their reference, so they share one block phase and one cache bank.
+   * - ``written_weight_b``
+     - Main CAVLC with weighted_bipred_idc 1: two intra reference pictures, then two B pictures with one slice per macroblock, each with its own weight table (denominators 0 to 7, two entries per list) and B_L0, B_L1 or B_Bi 16x16 prediction. The weights keep every pair within the limit of 7.4.3.2, which ffmpeg's arithmetic relies on.
 
 Damaged streams
 ---------------

@@ -198,13 +198,93 @@ Tests
      - The same stream with write responses delayed by a different amount
        for every AXI ID (up to 600 cycles), so a PIC entry that overtakes the
        writes of its picture shows up as a stale slot.
+   * - ``top.cavlc_direct_spatial``, ``top.cavlc_direct_temporal``,
+       ``top.cabac_direct_spatial``, ``top.cabac_direct_temporal``
+     - QCIF B pictures with spatial or temporal direct prediction, in CAVLC
+       and CABAC, every partition size and three references.
+   * - ``top.cavlc_weight_p``, ``top.cabac_weight_p``,
+       ``top.cavlc_weight_implicit``, ``top.cabac_weight_implicit``
+     - Explicit weights in P pictures and implicit bi-prediction weights in
+       a B pyramid, in CAVLC and CABAC.
+   * - ``top.weight_b_explicit``
+     - Explicit weights in B slices (``written_weight_b``), a different
+       weight table in every slice.
+   * - ``top.wide_4096``
+     - A 4096x48 CABAC I and P stream, so every line buffer is used at its
+       full 256-macroblock size.
+   * - ``top.cabac_pcm_edges``
+     - I_PCM in CABAC I and P slices: three in a row, as the last
+       macroblock of every slice, and a slice of a single I_PCM macroblock.
+   * - ``top.cabac_escape``
+     - The largest legal coeff_abs_level_minus1 (levels of -32,768 and
+       +32,767) in CABAC, with pictures that stay inside the 16-bit range.
+   * - ``top.cabac_escape_beyond``
+     - The same with one level of -32,769 in the second picture. The slice
+       must end at that macroblock, the next slice must decode, and the DONE
+       entry must be CONCEALED. With ``+concealed`` the testbench compares
+       the pictures with the model only, because ffmpeg decodes the level.
+   * - ``top.cabac_init``
+     - cabac_init_idc 0, 1 and 2 in turn with slice QPs from 0 to 51.
    * - ``top.long_<stream>``
      - Every stream of ``dv/tests/cases`` through the real path, with the
-       same checks (``make test-top-long``, not in CI).
+       same checks (``make test-top-long``, not in CI). The 1080p streams
+       are left to ``make perf``. Among them, ``top.long_written_cache_set``
+       decodes B_8x8 macroblocks of sixteen bi-predicted 4x4 partitions
+       whose 32 windows share one block phase, so they all fall into the
+       same cache banks and overflow them (design review finding 4). It
+       takes about 740,000 cycles, which is too long for ``make test``.
 
 Run them with ``make test-recon`` and ``make test-top``. A top-level case
 ends with ``RESULT: FAIL`` when 1,500,000 cycles pass, or 200,000 cycles pass
 without an AXI request from the decoder, so it never hangs.
+
+Performance run
+---------------
+
+``make perf`` (not in CI) runs the target streams through ``ntv_top`` with
+the memory model answering every read after exactly 120 cycles
+(``READ_LATENCY``), with its usual random ready and valid on every channel.
+It runs four streams at once (``SHARDS``), and every run still compares
+the ring, the motion, the pixels before deblocking and the output pictures
+with the model and ffmpeg. ``dv/perf/report.py`` prints one line per
+picture and the figures below, and the run fails when a target is missed or
+a figure is missing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is counted
+     - Target
+   * - Back end cycles per macroblock, per picture
+     - Cycles from the picture's ``pic_start`` to the next one (for the last
+       picture, to its last pulse) over the macroblocks of the picture. The
+       line also gives the cycles in which some stage still held an
+       unfinished macroblock, which leaves out waiting for records.
+     - at most 150
+   * - Whole decoder cycles per macroblock, per stream
+     - Cycles from the DECODE command to its DONE entry over every
+       macroblock of the stream
+     - at most 163
+   * - Prediction reads
+     - Bytes of AXI reads on the ``ntv_refc`` ID while the back end holds the
+       picture, over the reference samples used. The samples used come from
+       the model's motion (``dv/perf/window_samples.py``): every 4x4 block of
+       each list is merged with its neighbours of equal motion into the
+       largest H.264 partition shape, and each such block counts its luma
+       window (5 more columns or lines for a fractional vector) and both
+       chroma windows (1 more for a fractional vector).
+     - below 2.5
+   * - Residual bins per cycle, intra slices
+     - Residual bins of each slice from the model's ``cabac_bins.txt`` over
+       the cycles at the ports of ``ntv_cabac`` in which a RESIDUAL request
+       or a ``coded_block_flag`` decision is offered or outstanding
+     - at least 1.6
+   * - Front end cycles per macroblock, per picture
+     - Cycles between picture queue pushes (for the last picture, to the
+       last ring write) over the macroblocks of the picture. This includes
+       the cycles in which the front end waits for the back end.
+     - none of its own
 
 Design review coverage
 ----------------------
@@ -221,8 +301,12 @@ Design review coverage
        ``top.long_concat_cqm_chroma`` for the design
    * - 6, co-located motion for B_Skip
      - The model's spatial and temporal direct on ``recon.qcif_main_refs_b``
-       and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b`` for
-       the design
+       and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b``,
+       ``top.cavlc_direct_*`` and ``top.cabac_direct_*`` for the design
+   * - 4, windows of one B_8x8 macroblock overflowing a cache set
+     - ``top.long_written_cache_set``
+   * - 9, 10 and 11, CABAC rate, prediction reads and memory latency
+     - ``make perf``
 
 Planned damaged-input cases
 ---------------------------

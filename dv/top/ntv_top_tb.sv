@@ -266,6 +266,10 @@ module ntv_top_tb;
   bit frame_mbs_only = 1;
   bit monochrome = 0;
 
+  // A stream with a bad slice (+concealed) ends CONCEALED and is compared with the model only,
+  // because ffmpeg decodes what the specification ends at the failing macroblock
+  bit concealed_mode = $test$plusargs("concealed");
+
   function automatic longint unsigned luma_offset(int unsigned x, int unsigned y);
     int unsigned page_columns;
     int unsigned page_y;
@@ -340,7 +344,8 @@ module ntv_top_tb;
     for (int unsigned mb = 0; mb < width_mbs * height_mbs; mb++) begin
       if (u_axi_mem.mem_read8(map + longint'(mb)) != EMAP_DECODED) errored++;
     end
-    if (errored != 0) fail($sformatf("%s: error map marks %0d macroblocks", label, errored));
+    if (errored != 0 && !concealed_mode)
+      fail($sformatf("%s: error map marks %0d macroblocks", label, errored));
     descriptor = (map + longint'(width_mbs * height_mbs) + 63) & ~longint'(63);
     descriptor_poc = int'(u_axi_mem.mem_read32(descriptor + 24));
     descriptor_errmb = int'(u_axi_mem.mem_read32(descriptor + 28));
@@ -350,7 +355,7 @@ module ntv_top_tb;
         256 * int'(u_axi_mem.mem_read8(descriptor + 15));
     descriptor_structure = int'(u_axi_mem.mem_read8(descriptor + 10));
     descriptor_chroma = int'(u_axi_mem.mem_read8(descriptor + 11));
-    if (descriptor_poc != poc || descriptor_errmb != 0 ||
+    if (descriptor_poc != poc || (descriptor_errmb != 0 && !concealed_mode) ||
         descriptor_structure != (frame_mbs_only ? PS_FRAME : PS_PAIR) ||
         descriptor_chroma != (monochrome ? 0 : 1) || descriptor_width != width_mbs * 16 ||
         descriptor_height != height_mbs * 16)
@@ -422,7 +427,7 @@ module ntv_top_tb;
         frame = read_slot(pic.slot);
         checks++;
         $display("tb_top: picture %0d in slot %0d poc %0d", pics_checked, pic.slot, pic.poc);
-        if (pic.errmb != 0)
+        if (pic.errmb != 0 && !concealed_mode)
           fail($sformatf("picture %0d reports %0d errored macroblocks", pics_checked, pic.errmb));
         if (pics_checked < ffmpeg_frames.size()) begin
           void'(compare_frame(
@@ -867,6 +872,164 @@ module ntv_top_tb;
     end
   end
 
+  // Performance counters (+perf)
+  // With +perf the memory model answers every read after exactly +read_latency cycles and
+  // keeps its random ready and valid, and the counters below are printed per picture.
+  bit perf_mode = 0;
+  int unsigned perf_latency = 120;
+  longint perf_decode_cycle = -1;
+  longint perf_done_cycle = -1;
+  int unsigned perf_dones_seen = 0;
+
+  initial begin
+    if ($test$plusargs("perf")) begin
+      perf_mode = 1;
+      void'($value$plusargs("read_latency=%d", perf_latency));
+      u_axi_mem.lat_min = perf_latency;
+      u_axi_mem.lat_max = perf_latency;
+    end
+  end
+
+  // Back end pictures: span from pic_start to the next, stage-bound cycles, prediction reads
+  localparam int PERF_PICTURES = 64;
+  longint perf_be_start[PERF_PICTURES];
+  longint perf_be_end[PERF_PICTURES];
+  longint perf_be_busy[PERF_PICTURES];
+  longint perf_be_pulses[PERF_PICTURES];
+  longint perf_refc_bytes[PERF_PICTURES];
+  int perf_be_serial[PERF_PICTURES];
+  int perf_be_count = 0;
+  bit perf_pic_start_seen = 0;
+
+  // Front end pictures: span between picture queue pushes
+  longint perf_fe_start[PERF_PICTURES];
+  int perf_fe_count = 0;
+  longint perf_fe_end = -1;
+
+  // CABAC: cycles with a residual block or a coded_block_flag decision outstanding, per slice
+  localparam int PERF_SLICES = 256;
+  longint perf_slice_cycles[PERF_SLICES];
+  longint perf_slice_mbs[PERF_SLICES];
+  bit perf_slice_intra[PERF_SLICES];
+  int perf_slice_count = 0;
+  bit perf_residual_open = 0;
+  bit perf_flag_open = 0;
+
+  function automatic bit perf_is_flag_context(cabac_ctx_t index);
+    return index >= 85 && index <= 104;
+  endfunction
+
+  always @(posedge clk) begin
+    if (perf_mode && rst_n) begin
+      int index;
+      bit residual_request;
+      bit stages_busy;
+
+      // Record the back end picture boundaries
+      perf_pic_start_seen <= u_dut.sync.pic_start;
+      if (u_dut.sync.pic_start && !perf_pic_start_seen && perf_be_count < PERF_PICTURES) begin
+        if (perf_be_count > 0) perf_be_end[perf_be_count-1] = longint'(cycle);
+        perf_be_start[perf_be_count] = longint'(cycle);
+        perf_be_end[perf_be_count] = longint'(cycle);
+        perf_be_busy[perf_be_count] = 0;
+        perf_be_pulses[perf_be_count] = 0;
+        perf_refc_bytes[perf_be_count] = 0;
+        perf_be_serial[perf_be_count] = int'(u_dut.sync.pic.serial);
+        perf_be_count++;
+      end
+      index = perf_be_count - 1;
+      if (index >= 0) begin
+        stages_busy = 0;
+        for (int stage = 0; stage < STAGES; stage++) stages_busy |= stage_busy[stage];
+        if (stages_busy) perf_be_busy[index]++;
+        if (u_dut.sync.pulse) begin
+          perf_be_pulses[index]++;
+          if (u_dut.sync.step_valid != '0) perf_be_end[index] = longint'(cycle);
+        end
+        if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_REFC)
+          perf_refc_bytes[index] += longint'(m_axi_arlen + 1) * (AXI_DATA_W / 8);
+      end
+
+      // Record the front end picture boundaries: picture queue pushes and the last ring write
+      if (u_dut.picq.valid && u_dut.picq.ready && perf_fe_count < PERF_PICTURES) begin
+        perf_fe_start[perf_fe_count] = longint'(cycle);
+        perf_fe_count++;
+      end
+      if (m_axi_awvalid && m_axi_awready && longint'(m_axi_awaddr) >= IBUF_BASE + IBUF_RING_OFFSET &&
+          longint'(m_axi_awaddr) < IBUF_BASE + IBUF_BYTES)
+        perf_fe_end = longint'(cycle);
+
+      // Count the CABAC residual cycles of each slice
+      if (u_dut.cabac.init_valid && u_dut.cabac.init_ready && !u_dut.cabac.init_engine_only &&
+          perf_slice_count < PERF_SLICES) begin
+        perf_slice_cycles[perf_slice_count] = 0;
+        perf_slice_mbs[perf_slice_count] = 0;
+        perf_slice_intra[perf_slice_count] = u_dut.cabac.init_slice_type == SLICE_I;
+        perf_slice_count++;
+      end
+      if (perf_slice_count > 0) begin
+        residual_request = u_dut.cabac.req_valid && (u_dut.cabac.req_op == CABAC_RESIDUAL ||
+            (u_dut.cabac.req_op == CABAC_DECISION && perf_is_flag_context(u_dut.cabac.req_ctx0)));
+        if (residual_request || perf_residual_open || perf_flag_open)
+          perf_slice_cycles[perf_slice_count-1]++;
+        if (u_dut.cabac.mb_start) perf_slice_mbs[perf_slice_count-1]++;
+        if (u_dut.cabac.req_valid && u_dut.cabac.req_ready) begin
+          perf_residual_open <= u_dut.cabac.req_op == CABAC_RESIDUAL;
+          perf_flag_open <= residual_request && u_dut.cabac.req_op == CABAC_DECISION;
+        end else begin
+          if (perf_residual_open && u_dut.cabac.req_ready) perf_residual_open <= 0;
+          if (perf_flag_open && u_dut.cabac.rsp_valid) perf_flag_open <= 0;
+        end
+        if (u_dut.cabac.err) begin
+          perf_residual_open <= 0;
+          perf_flag_open <= 0;
+        end
+      end
+
+      // Whole decoder: from the DECODE command to its DONE entry
+      if (perf_decode_cycle < 0 && drv_expect.size() > 0 && drv_expect[drv_expect.size()-1].tag == 77)
+        perf_decode_cycle = longint'(cycle);
+      while (drv_dones.size() > perf_dones_seen) begin
+        if (drv_dones[perf_dones_seen].tag == 77) perf_done_cycle = longint'(cycle);
+        perf_dones_seen++;
+      end
+    end
+  end
+
+  function automatic void perf_report();
+    int unsigned picture_mbs;
+    if (!perf_mode) return;
+    picture_mbs = width_mbs * height_mbs;
+    $display("perf: read latency %0d cycles, %0d macroblocks per picture", perf_latency,
+             picture_mbs);
+    for (int i = 0; i < perf_be_count; i++)
+      $display(
+          "perf: back end picture %0d serial %0d cycles %0d stage_busy %0d pulses %0d refc_bytes %0d",
+          i,
+          perf_be_serial[i],
+          perf_be_end[i] - perf_be_start[i],
+          perf_be_busy[i],
+          perf_be_pulses[i],
+          perf_refc_bytes[i]
+      );
+    for (int i = 0; i < perf_fe_count; i++)
+      $display(
+          "perf: front end picture %0d cycles %0d",
+          i,
+          (i + 1 < perf_fe_count ? perf_fe_start[i+1] : perf_fe_end) - perf_fe_start[i]
+      );
+    for (int i = 0; i < perf_slice_count; i++)
+      $display(
+          "perf: cabac slice %0d intra %0d macroblocks %0d residual_cycles %0d",
+          i,
+          perf_slice_intra[i],
+          perf_slice_mbs[i],
+          perf_slice_cycles[i]
+      );
+    $display("perf: decode cycles %0d", perf_done_cycle >= 0 && perf_decode_cycle >= 0 ?
+             perf_done_cycle - perf_decode_cycle : -1);
+  endfunction
+
   // Watchdogs end a test that stops making progress
   task automatic watchdog();
     forever begin
@@ -899,6 +1062,7 @@ module ntv_top_tb;
           "tb_top: %0d motion records compared, %0d differences", motion_compared, motion_mismatches
       );
     report_stage_cycles();
+    perf_report();
     if (u_axi_mem.protocol_errors != 0)
       fail($sformatf("%0d AXI protocol errors", u_axi_mem.protocol_errors));
     if (drv_errors != 0) fail($sformatf("%0d completion ring errors", drv_errors));
@@ -944,6 +1108,7 @@ module ntv_top_tb;
     if (before_path != "" && load_frames(before_path, frame_bytes, before_frames) <= 0)
       fail($sformatf("cannot read model frames before deblocking from '%s'", before_path));
     if (motion_path != "") load_motion(motion_path);
+    if (concealed_mode) ffmpeg_frames = model_frames;
     $display("tb_top: %0d ffmpeg frames, %0d model frames", ffmpeg_frames.size(),
              model_frames.size());
 
@@ -995,7 +1160,7 @@ module ntv_top_tb;
       drv_cpl_monitor();
     join_none
     cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
-    cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
+    cmd_decode(CTX, STREAM_BASE, length, 77, concealed_mode ? ST_CONCEALED : ST_OK);
     cmd_flush(CTX, 78, ST_OK);
     cmd_close(CTX, 79, ST_OK);
     drv_wait_done(timeout_cycles, ok);

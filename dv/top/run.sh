@@ -41,6 +41,8 @@ if [ "$long" -eq 1 ]; then
   cases=()
   for path in dv/tests/cases/*.264; do
     stream=$(basename "$path" .264)
+    # The 1080p performance streams run under make perf
+    [[ "$stream" == perf_* ]] && continue
     cases+=("top.long_$stream $stream 5 +test=stream")
   done
 else
@@ -49,6 +51,20 @@ else
     "top.selfcheck_field qcif_cbp_ip 4 +test=selfcheck +field_layout"
     "top.qcif_ip qcif_cbp_ip 1 +test=qcif_ip"
     "top.bdelay qcif_cbp_ip 2 +test=bdelay"
+    "top.cavlc_direct_spatial qcif_cavlc_direct_spatial 6 +test=stream"
+    "top.cavlc_direct_temporal qcif_cavlc_direct_temporal 7 +test=stream"
+    "top.cavlc_weight_p qcif_cavlc_weight_p 8 +test=stream"
+    "top.cavlc_weight_implicit qcif_cavlc_weight_implicit 9 +test=stream"
+    "top.cabac_direct_spatial qcif_cabac_direct_spatial 10 +test=stream"
+    "top.cabac_direct_temporal qcif_cabac_direct_temporal 11 +test=stream"
+    "top.cabac_weight_p qcif_cabac_weight_p 12 +test=stream"
+    "top.cabac_weight_implicit qcif_cabac_weight_implicit 13 +test=stream"
+    "top.wide_4096 wide_4096_cabac 14 +test=stream"
+    "top.cabac_pcm_edges written_cabac_pcm_edges 15 +test=stream"
+    "top.cabac_escape written_cabac_escape 16 +test=stream"
+    "top.cabac_escape_beyond written_cabac_escape_beyond 17 +test=stream +concealed"
+    "top.cabac_init written_cabac_init 18 +test=stream"
+    "top.weight_b_explicit written_weight_b 20 +test=stream"
   )
 fi
 

@@ -1,0 +1,4 @@
+LONG_TESTS += perf
+
+perf:
+	@dv/perf/run.sh $(BUILD)/perf
