@@ -8,6 +8,7 @@ BACK_END_TARGET = 150.0
 DECODER_TARGET = 163.0
 READ_RATIO_TARGET = 2.5
 BINS_TARGET = 1.6
+SLICE_TYPES = {"0": "P", "1": "B", "2": "I"}
 
 
 def read_bins(path):
@@ -46,11 +47,13 @@ def main():
             failures.append(f"{stream}: the decode does not match (see {log_path})")
             for line in re.findall(r"^tb_top: ERROR .*$", log, re.M)[:3]:
                 print(f"perf: {stream}:   {line[7:]}")
-        match = re.search(r"^perf: read latency (\d+) cycles, (\d+) macroblocks per picture", log, re.M)
-        if not match:
-            failures.append(f"{stream}: no performance report")
+        for line in re.findall(r"^.*(?:%Error|Assertion failed).*$", log, re.M)[:2]:
+            print(f"perf: {stream}:   {line}")
+        if not re.search(r"^perf: read latency \d+ cycles", log, re.M):
+            failures.append(f"{stream}: the testbench did not run in performance mode")
             continue
-        picture_mbs = int(match.group(2))
+        coded = re.search(r"^recon: coded size (\d+)x(\d+)", (work / "recon.log").read_text(), re.M)
+        picture_mbs = int(coded.group(1)) // 16 * (int(coded.group(2)) // 16)
         windows = {}
         for line in (work / "windows.txt").read_text().splitlines():
             fields = line.split()
@@ -58,7 +61,7 @@ def main():
         slices = read_bins(work / "cabac_bins.txt")
         types = {}
         for entry in slices:
-            types.setdefault(entry["pic"], entry["type"])
+            types.setdefault(entry["pic"], SLICE_TYPES.get(entry["type"], entry["type"]))
 
         # Back end and prediction reads per picture
         pattern = (r"^perf: back end picture (\d+) serial (\d+) cycles (\d+) stage_busy (\d+) "

@@ -64,7 +64,7 @@ simulate() {
   height=${size#*,}
   frames=$(($(stat -c %s "$work/ffmpeg.yuv") / (width * height * 3 / 2)))
   coded=$(sed -n "s/^recon: coded size //p" "$work/recon.log")
-  timeout=$((frames * (width / 16) * (${coded#*x} / 16) * 800 + 2000000))
+  timeout=${CYCLES:-$((frames * (width / 16) * (${coded#*x} / 16) * 800 + 2000000))}
   echo "perf: running $stream ($frames pictures, at most $timeout cycles)"
   "$build/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+11 +test=stream +perf \
     "+read_latency=$latency" "+timeout=$timeout" +stall=400000 "+stream=$path" \

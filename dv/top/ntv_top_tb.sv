@@ -9,6 +9,9 @@ module ntv_top_tb;
   localparam longint unsigned DPB_BASE = 64'h00_8000_0000;
   localparam longint unsigned IBUF_BASE = 64'h00_9000_0000;
   localparam int unsigned IBUF_BYTES = 4 << 20;
+
+  // A smaller intermediate buffer (+ibuf_bytes) makes the syntax ring wrap on short streams
+  int unsigned ibuf_bytes = IBUF_BYTES;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned CTX = 2;
   localparam int unsigned CMD_ENTRIES = 16;
@@ -465,7 +468,7 @@ module ntv_top_tb;
       bit in_buffer;
       address = longint'(m_axi_awaddr);
       in_buffer = (address >= CPL_BASE && address + 64 <= CPL_BASE + CPL_ENTRIES * 32) ||
-               (address >= IBUF_BASE && address + 64 <= IBUF_BASE + IBUF_BYTES) ||
+               (address >= IBUF_BASE && address + 64 <= IBUF_BASE + ibuf_bytes) ||
                (address >= DPB_BASE && address + 64 <= DPB_BASE + longint'(SLOTS) * slot_bytes);
       if (!in_buffer) fail($sformatf("write to 0x%0h is outside every registered buffer", address));
     end
@@ -500,7 +503,7 @@ module ntv_top_tb;
         longint unsigned address;
         address = aw_bursts[0].address + longint'(w_beat) * 32;
         if (m_axi_wstrb != '0) aw_bursts[0].halves[w_beat%2] = 1'b1;
-        if (address >= IBUF_BASE + IBUF_RING_OFFSET && address < IBUF_BASE + IBUF_BYTES &&
+        if (address >= IBUF_BASE + IBUF_RING_OFFSET && address < IBUF_BASE + ibuf_bytes &&
             m_axi_wstrb != '0)
           ring_words.push_back(m_axi_wdata);
         if (m_axi_wlast) begin
@@ -887,6 +890,7 @@ module ntv_top_tb;
       void'($value$plusargs("read_latency=%d", perf_latency));
       u_axi_mem.lat_min = perf_latency;
       u_axi_mem.lat_max = perf_latency;
+      $display("perf: read latency %0d cycles", perf_latency);
     end
   end
 
@@ -915,6 +919,26 @@ module ntv_top_tb;
   bit perf_residual_open = 0;
   bit perf_flag_open = 0;
 
+  // Print each figure once its picture or slice is complete, so an aborted run keeps them
+  function automatic void perf_print_back_end(int index);
+    $display(
+        "perf: back end picture %0d serial %0d cycles %0d stage_busy %0d pulses %0d refc_bytes %0d",
+        index,
+        perf_be_serial[index],
+        perf_be_end[index] - perf_be_start[index],
+        perf_be_busy[index],
+        perf_be_pulses[index],
+        perf_refc_bytes[index]
+    );
+    $fflush();
+  endfunction
+
+  function automatic void perf_print_slice(int index);
+    $display("perf: cabac slice %0d intra %0d macroblocks %0d residual_cycles %0d", index,
+             perf_slice_intra[index], perf_slice_mbs[index], perf_slice_cycles[index]);
+    $fflush();
+  endfunction
+
   function automatic bit perf_is_flag_context(cabac_ctx_t index);
     return index >= 85 && index <= 104;
   endfunction
@@ -928,7 +952,10 @@ module ntv_top_tb;
       // Record the back end picture boundaries
       perf_pic_start_seen <= u_dut.sync.pic_start;
       if (u_dut.sync.pic_start && !perf_pic_start_seen && perf_be_count < PERF_PICTURES) begin
-        if (perf_be_count > 0) perf_be_end[perf_be_count-1] = longint'(cycle);
+        if (perf_be_count > 0) begin
+          perf_be_end[perf_be_count-1] = longint'(cycle);
+          perf_print_back_end(perf_be_count - 1);
+        end
         perf_be_start[perf_be_count] = longint'(cycle);
         perf_be_end[perf_be_count] = longint'(cycle);
         perf_be_busy[perf_be_count] = 0;
@@ -952,16 +979,20 @@ module ntv_top_tb;
 
       // Record the front end picture boundaries: picture queue pushes and the last ring write
       if (u_dut.picq.valid && u_dut.picq.ready && perf_fe_count < PERF_PICTURES) begin
+        if (perf_fe_count > 0)
+          $display("perf: front end picture %0d cycles %0d", perf_fe_count - 1,
+                   longint'(cycle) - perf_fe_start[perf_fe_count-1]);
         perf_fe_start[perf_fe_count] = longint'(cycle);
         perf_fe_count++;
       end
       if (m_axi_awvalid && m_axi_awready && longint'(m_axi_awaddr) >= IBUF_BASE + IBUF_RING_OFFSET &&
-          longint'(m_axi_awaddr) < IBUF_BASE + IBUF_BYTES)
+          longint'(m_axi_awaddr) < IBUF_BASE + ibuf_bytes)
         perf_fe_end = longint'(cycle);
 
       // Count the CABAC residual cycles of each slice
       if (u_dut.cabac.init_valid && u_dut.cabac.init_ready && !u_dut.cabac.init_engine_only &&
           perf_slice_count < PERF_SLICES) begin
+        if (perf_slice_count > 0) perf_print_slice(perf_slice_count - 1);
         perf_slice_cycles[perf_slice_count] = 0;
         perf_slice_mbs[perf_slice_count] = 0;
         perf_slice_intra[perf_slice_count] = u_dut.cabac.init_slice_type == SLICE_I;
@@ -997,35 +1028,14 @@ module ntv_top_tb;
   end
 
   function automatic void perf_report();
-    int unsigned picture_mbs;
     if (!perf_mode) return;
-    picture_mbs = width_mbs * height_mbs;
     $display("perf: read latency %0d cycles, %0d macroblocks per picture", perf_latency,
-             picture_mbs);
-    for (int i = 0; i < perf_be_count; i++)
-      $display(
-          "perf: back end picture %0d serial %0d cycles %0d stage_busy %0d pulses %0d refc_bytes %0d",
-          i,
-          perf_be_serial[i],
-          perf_be_end[i] - perf_be_start[i],
-          perf_be_busy[i],
-          perf_be_pulses[i],
-          perf_refc_bytes[i]
-      );
-    for (int i = 0; i < perf_fe_count; i++)
-      $display(
-          "perf: front end picture %0d cycles %0d",
-          i,
-          (i + 1 < perf_fe_count ? perf_fe_start[i+1] : perf_fe_end) - perf_fe_start[i]
-      );
-    for (int i = 0; i < perf_slice_count; i++)
-      $display(
-          "perf: cabac slice %0d intra %0d macroblocks %0d residual_cycles %0d",
-          i,
-          perf_slice_intra[i],
-          perf_slice_mbs[i],
-          perf_slice_cycles[i]
-      );
+             width_mbs * height_mbs);
+    if (perf_be_count > 0) perf_print_back_end(perf_be_count - 1);
+    if (perf_fe_count > 0)
+      $display("perf: front end picture %0d cycles %0d", perf_fe_count - 1,
+               perf_fe_end - perf_fe_start[perf_fe_count-1]);
+    if (perf_slice_count > 0) perf_print_slice(perf_slice_count - 1);
     $display("perf: decode cycles %0d", perf_done_cycle >= 0 && perf_decode_cycle >= 0 ?
              perf_done_cycle - perf_decode_cycle : -1);
   endfunction
@@ -1090,6 +1100,7 @@ module ntv_top_tb;
     void'($value$plusargs("height=%d", height));
     void'($value$plusargs("timeout=%d", timeout_cycles));
     void'($value$plusargs("stall=%d", stall_cycles));
+    void'($value$plusargs("ibuf_bytes=%d", ibuf_bytes));
     if ($test$plusargs("field_layout")) frame_mbs_only = 0;
     if ($test$plusargs("monochrome")) monochrome = 1;
     width_mbs  = (width + 15) / 16;
@@ -1159,7 +1170,7 @@ module ntv_top_tb;
     fork
       drv_cpl_monitor();
     join_none
-    cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
+    cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, ibuf_bytes, 1, ST_OK);
     cmd_decode(CTX, STREAM_BASE, length, 77, concealed_mode ? ST_CONCEALED : ST_OK);
     cmd_flush(CTX, 78, ST_OK);
     cmd_close(CTX, 79, ST_OK);
