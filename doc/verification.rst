@@ -225,6 +225,13 @@ Tests
        the pictures with the model only, because ffmpeg decodes the level.
    * - ``top.cabac_init``
      - cabac_init_idc 0, 1 and 2 in turn with slice QPs from 0 to 51.
+   * - ``top.ring_wrap``, ``top.ring_wrap_direct``
+     - ``qcif_cbp_ip`` and ``qcif_cavlc_direct_spatial`` with the smallest
+       intermediate buffer that OPEN accepts (``+ibuf_bytes=327680``, a
+       64 KB syntax ring), so the ring wraps several times and the front end
+       must wait for ring space. In the second stream the back end is slow
+       on B pictures, so the front end runs into a full ring. The ring
+       checker's ``a_no_overwrite`` must stay silent.
    * - ``top.long_<stream>``
      - Every stream of ``dv/tests/cases`` through the real path, with the
        same checks (``make test-top-long``, not in CI). The 1080p streams

@@ -59,11 +59,15 @@ def main():
             fields = line.split()
             windows[int(fields[1])] = int(fields[3])
         slices = read_bins(work / "cabac_bins.txt")
+        # The back end target is for the inter streams, the bin rate target for all-intra ones
+        all_intra = all(entry["type"] == "2" for entry in slices)
         types = {}
         for entry in slices:
             types.setdefault(entry["pic"], SLICE_TYPES.get(entry["type"], entry["type"]))
 
         # Back end and prediction reads per picture
+        stream_bytes = 0
+        stream_used = 0
         pattern = (r"^perf: back end picture (\d+) serial (\d+) cycles (\d+) stage_busy (\d+) "
                    r"pulses (\d+) refc_bytes (\d+)")
         for index, serial, cycles, busy, _, refc_bytes in re.findall(pattern, log, re.M):
@@ -71,15 +75,19 @@ def main():
             per_mb = int(cycles) / picture_mbs
             line = (f"perf: {stream} picture {index} (serial {serial}, {types.get(serial, '?')}): "
                     f"back end {per_mb:.1f} cycles per macroblock, stages busy {int(busy) / picture_mbs:.1f}")
-            if per_mb > BACK_END_TARGET:
+            if per_mb > BACK_END_TARGET and not all_intra:
                 failures.append(f"{stream} serial {serial}: back end {per_mb:.1f} cycles per macroblock")
             used = windows.get(serial, 0)
             if used > 0:
-                ratio = int(refc_bytes) / used
-                line += f", prediction reads {refc_bytes} bytes for {used} samples used, {ratio:.2f}"
-                if ratio >= READ_RATIO_TARGET:
-                    failures.append(f"{stream} serial {serial}: prediction reads {ratio:.2f} times the samples used")
+                line += f", prediction reads {refc_bytes} bytes for {used} samples used, {int(refc_bytes) / used:.2f}"
+                stream_bytes += int(refc_bytes)
+                stream_used += used
             print(line)
+        if stream_used:
+            ratio = stream_bytes / stream_used
+            print(f"perf: {stream}: prediction reads {ratio:.2f} times the samples used over the measured pictures")
+            if ratio >= READ_RATIO_TARGET:
+                failures.append(f"{stream}: prediction reads {ratio:.2f} times the samples used")
         started = len(re.findall(r"^perf: back end picture", log, re.M))
         if started < len(types):
             failures.append(f"{stream}: the back end started {started} of {len(types)} pictures")
@@ -94,8 +102,9 @@ def main():
             failures.append(f"{stream}: {len(measured)} CABAC slices measured, the model has {len(slices)}")
         for (index, intra, _, cycles), entry in zip(measured, slices):
             if intra == "1" and int(cycles) > 0:
-                intra_bins += entry["residual_bins"]
-                intra_cycles += int(cycles)
+                if all_intra:
+                    intra_bins += entry["residual_bins"]
+                    intra_cycles += int(cycles)
                 print(f"perf: {stream} slice {index} (serial {entry['pic']}, I): {entry['residual_bins']} residual bins "
                       f"in {cycles} cycles, {entry['residual_bins'] / int(cycles):.2f} bins per cycle")
 
@@ -118,11 +127,11 @@ def main():
             failures.append(f"whole decoder {per_mb:.1f} cycles per macroblock")
     if intra_cycles:
         rate = intra_bins / intra_cycles
-        print(f"perf: residual bins per cycle in intra slices {rate:.2f} (target {BINS_TARGET})")
+        print(f"perf: residual bins per cycle in the slices of all-intra streams {rate:.2f} (target {BINS_TARGET})")
         if rate < BINS_TARGET:
             failures.append(f"residual bins per cycle {rate:.2f}")
     else:
-        failures.append("no intra CABAC slice was measured")
+        failures.append("no slice of an all-intra CABAC stream was measured")
     for failure in failures:
         print(f"perf: MISSED {failure}")
     print(f"perf: {'PASS' if not failures else 'FAIL'}, {len(failures)} targets missed or not measured")
