@@ -248,14 +248,17 @@ without an AXI request from the decoder, so it never hangs.
 Performance run
 ---------------
 
-``make perf`` (not in CI) runs the target streams through ``ntv_top`` with
+``make perf`` (not in CI) runs the five ``perf_1080_*`` streams through ``ntv_top`` with
 the memory model answering every read after exactly 120 cycles
 (``READ_LATENCY``), with its usual random ready and valid on every channel.
 It runs four streams at once (``SHARDS``), and every run still compares
 the ring, the motion, the pixels before deblocking and the output pictures
 with the model and ffmpeg. ``dv/perf/report.py`` prints one line per
 picture and the figures below, and the run fails when a target is missed or
-a figure is missing.
+a figure is missing. Each picture's line is printed as the next picture
+starts, so a run that an assertion stops still leaves the figures of its
+finished pictures. ``CYCLES`` caps the cycles of every run and ``STREAMS``
+picks the streams.
 
 .. list-table::
    :header-rows: 1
@@ -268,7 +271,7 @@ a figure is missing.
        picture, to its last pulse) over the macroblocks of the picture. The
        line also gives the cycles in which some stage still held an
        unfinished macroblock, which leaves out waiting for records.
-     - at most 150
+     - at most 150 on every picture of the four inter streams
    * - Whole decoder cycles per macroblock, per stream
      - Cycles from the DECODE command to its DONE entry over every
        macroblock of the stream
@@ -280,13 +283,15 @@ a figure is missing.
        each list is merged with its neighbours of equal motion into the
        largest H.264 partition shape, and each such block counts its luma
        window (5 more columns or lines for a fractional vector) and both
-       chroma windows (1 more for a fractional vector).
-     - below 2.5
+       chroma windows (1 more for a fractional vector). Each picture is
+       printed, and the target applies to the sums over a stream, because a
+       picture that is nearly all intra uses too few samples for a ratio.
+     - below 2.5 over each stream
    * - Residual bins per cycle, intra slices
      - Residual bins of each slice from the model's ``cabac_bins.txt`` over
        the cycles at the ports of ``ntv_cabac`` in which a RESIDUAL request
        or a ``coded_block_flag`` decision is offered or outstanding
-     - at least 1.6
+     - at least 1.6 over the all-intra stream at QP 16
    * - Front end cycles per macroblock, per picture
      - Cycles between picture queue pushes (for the last picture, to the
        last ring write) over the macroblocks of the picture. This includes
