@@ -68,6 +68,9 @@ struct SeqOptions {
   unsigned max_dec_frame_buffering = 4;
   unsigned max_num_reorder_frames = 0;
   bool fields = false;  // field pictures: 176x160 coded, cropped to 144 lines
+  bool mbaff = false;   // with fields: frame pictures are MBAFF frames
+  bool deblock = false;  // with fields: keep the loop filter on
+  unsigned level = 30;
 };
 
 // Macroblock rows of one picture
@@ -77,7 +80,7 @@ std::vector<uint8_t> sps(const SeqOptions& o) {
   BitWriter w;
   w.u(8, 77);  // Main
   w.u(8, 0);   // constraint flags and reserved bits
-  w.u(8, 30);  // level 3
+  w.u(8, o.level);
   w.ue(0);
   w.ue(0);  // log2_max_frame_num_minus4
   w.ue(o.poc_type);
@@ -94,7 +97,7 @@ std::vector<uint8_t> sps(const SeqOptions& o) {
   w.ue(kWidthMbs - 1);
   w.ue(picture_rows(o) - 1);
   w.u(1, o.fields ? 0 : 1);  // frame_mbs_only_flag
-  if (o.fields) w.u(1, 0);   // mb_adaptive_frame_field_flag
+  if (o.fields) w.u(1, o.mbaff ? 1 : 0);  // mb_adaptive_frame_field_flag
   w.u(1, 1);                 // direct_8x8_inference_flag
   w.u(1, o.fields ? 1 : 0);  // frame_cropping_flag
   if (o.fields) {
@@ -169,6 +172,8 @@ struct Picture {
   unsigned num_refs_l1 = 1;
   bool field = false;
   bool bottom = false;
+  bool direct = false;    // B slices: B_Direct_16x16 for every macroblock that is not I_PCM
+  bool temporal = false;  // B slices: temporal direct
 };
 
 // One slice per picture: I_PCM rows with a picture-specific pattern, then inter macroblocks
@@ -185,7 +190,7 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
   if (p.idr) w.ue(0);
   if (o.poc_type == 0) w.u(8, p.poc_lsb);
   if (o.poc_type == 1) w.se(p.delta_poc0);
-  if (p.b_slice) w.u(1, 1);  // direct_spatial_mv_pred_flag
+  if (p.b_slice) w.u(1, p.temporal ? 0 : 1);  // direct_spatial_mv_pred_flag
   if (!p.idr) {
     w.u(1, 1);  // num_ref_idx_active_override_flag
     w.ue(p.num_refs - 1);
@@ -221,7 +226,7 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
   w.se(0);  // slice_qp_delta
 
   // Field pictures are written without the loop filter, which differs at field macroblock edges
-  if (o.fields) {
+  if (o.fields && !o.deblock) {
     w.ue(1);
   } else {
     w.ue(0);
@@ -245,6 +250,11 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
         unsigned v = (p.seed * 37 + x * 29 + y * 53 + sx * 5 + sy * 3 + (i >= 256 ? 90 : 0)) % 200;
         w.u(8, 20 + v);
       }
+      continue;
+    }
+    if (p.b_slice && p.direct) {
+      w.ue(0);  // B_Direct_16x16
+      w.ue(0);  // coded_block_pattern 0
       continue;
     }
     if (p.b_slice) {
@@ -588,6 +598,492 @@ unsigned pcm_sample(unsigned seed, unsigned x, unsigned y, unsigned i) {
   unsigned sx = i < 256 ? i % 16 : (i - 256) % 64 % 8;
   unsigned sy = i < 256 ? i / 16 : (i - 256) % 64 / 8;
   return 20 + (seed * 37 + x * 29 + y * 53 + sx * 5 + sy * 3 + (i >= 256 ? 90 : 0)) % 200;
+}
+
+// PAFF with both parities first: a bottom-first IDR pair, frame pictures between field pairs of
+// either order, the loop filter on, and a non-reference frame at the end
+std::vector<uint8_t> paff_mixed_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.deblock = true;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  // frame_num, structure, references of the frame or of each field, nal_ref_idc. The sliding window
+  // runs after the first field of a pair, so its second field may lose a frame.
+  const struct {
+    unsigned frame_num;
+    unsigned kind;  // 0 frame, 1 top first pair, 2 bottom first pair
+    unsigned refs[2];
+    unsigned ref_idc;
+  } frames[6] = {{0, 2, {1, 1}, 2}, {1, 0, {1, 0}, 2}, {2, 1, {4, 5}, 2},
+                 {3, 0, {3, 0}, 2}, {4, 2, {6, 5}, 2}, {5, 0, {3, 0}, 0}};
+  std::vector<Picture> pics;
+  for (unsigned f = 0; f < 6; f++) {
+    if (frames[f].kind == 0) {
+      Picture p;
+      p.frame_num = frames[f].frame_num;
+      p.poc_lsb = 4 * f;
+      p.num_refs = frames[f].refs[0];
+      p.ref_idc = frames[f].ref_idc;
+      p.pcm_rows = 2;
+      p.seed = 81 + 2 * f;
+      pics.push_back(p);
+      continue;
+    }
+    for (unsigned k = 0; k < 2; k++) {
+      Picture p;
+      p.field = true;
+      p.bottom = (frames[f].kind == 2) == (k == 0);
+      p.frame_num = frames[f].frame_num;
+      p.poc_lsb = 4 * f + (p.bottom ? 1 : 0);
+      p.num_refs = frames[f].refs[k];
+      p.ref_idc = frames[f].ref_idc;
+      p.pcm_rows = 1 + k;
+      p.seed = 81 + 2 * f + k;
+      pics.push_back(p);
+    }
+  }
+  pics[0].idr = true;
+  return stream(o, pics);
+}
+
+// MMCO 5 in the top field of a pair: the second field then has frame_num 0, and POC restarts
+std::vector<uint8_t> field_mmco5_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  const struct {
+    unsigned frame_num;
+    unsigned poc;
+    unsigned refs;
+  } fields[8] = {{0, 0, 1}, {0, 1, 1}, {1, 4, 2}, {1, 5, 3}, {2, 8, 4}, {0, 1, 1}, {1, 4, 2}, {1, 5, 3}};
+  std::vector<Picture> pics(8);
+  for (unsigned i = 0; i < 8; i++) {
+    Picture& p = pics[i];
+    p.field = true;
+    p.bottom = (i & 1) != 0;
+    p.frame_num = fields[i].frame_num;
+    p.poc_lsb = fields[i].poc;
+    p.num_refs = fields[i].refs;
+    p.pcm_rows = 1 + (i & 1);
+    p.seed = 101 + i;
+  }
+  pics[0].idr = true;
+  pics[4].mmcos = {{5, 0, 0}};
+  return stream(o, pics);
+}
+
+// One pair of an MBAFF frame written by the model's writer
+struct PairPlan {
+  bool field = false;
+  bool inter = false;
+  int ref[2] = {0, 0};          // top and bottom macroblock
+  int mv[2][2] = {{0, 0}, {0, 0}};  // [macroblock][component], quarter samples in the macroblock's own units
+};
+
+// Far vectors, in quarter samples, for the inter pairs
+const int kFarVectors[6][2] = {{-8000, -2040}, {7000, 2000}, {-300, 2047}, {6500, -2048}, {0, -1500}, {-6000, 1024}};
+
+// Small vectors, in quarter samples, for the weighted pairs
+const int kNearVectors[6][2] = {{12, -6}, {-20, 10}, {5, 3}, {-7, -9}, {30, 14}, {-2, 22}};
+
+// Pairs of a picture: I_PCM everywhere, inter pairs at even pair columns and rows, field and frame in turn
+std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsigned seed, unsigned refs, bool inter,
+                                       const int (*vectors)[2] = kFarVectors) {
+  std::vector<PairPlan> pairs(width * pair_rows);
+  unsigned count = 0;
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    PairPlan& pair = pairs[i];
+    unsigned x = i % width;
+    unsigned y = i / width;
+    pair.field = (x + y + seed) % 2 == 0;
+    pair.inter = inter && x % 2 == 0 && y % 2 == 0;
+    if (!pair.inter) continue;
+    pair.field = (count + seed) % 2 == 0;
+    unsigned field_refs = refs * (pair.field ? 2 : 1);
+    for (unsigned b = 0; b < 2; b++) {
+      pair.ref[b] = int((count + b + seed) % field_refs);
+      const int* v = vectors[(count * 2 + b + seed) % 6];
+      pair.mv[b][0] = v[0];
+      pair.mv[b][1] = pair.field ? v[1] : v[1] / 2;
+    }
+    count++;
+  }
+  return pairs;
+}
+
+// CAVLC slice of an MBAFF frame from a pair plan. Every inter pair is surrounded by I_PCM pairs,
+// so each motion vector predictor is zero, except that a bottom frame macroblock with the
+// reference of its top macroblock takes the top macroblock's vector.
+std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& pairs, bool weighted = false) {
+  BitWriter w;
+  w.ue(0);
+  w.ue(p.idr ? 7 : (p.b_slice ? 6 : 5));
+  w.ue(0);
+  w.u(4, p.frame_num);
+  w.u(1, 0);  // field_pic_flag
+  if (p.idr) w.ue(0);
+  w.u(8, p.poc_lsb);
+  if (p.b_slice) w.u(1, p.temporal ? 0 : 1);
+  if (!p.idr) {
+    w.u(1, 1);
+    w.ue(p.num_refs - 1);
+    if (p.b_slice) w.ue(p.num_refs_l1 - 1);
+    w.u(1, 0);
+    if (p.b_slice) w.u(1, 0);
+  }
+
+  // Explicit weights that differ per entry, so that a field macroblock shows which entry it used
+  if (weighted && !p.idr) {
+    w.ue(5);
+    w.ue(4);
+    for (unsigned i = 0; i < p.num_refs; i++) {
+      w.u(1, 1);
+      w.se(24 + 20 * int(i) - int(p.seed % 7));
+      w.se(-10 + 15 * int(i));
+      w.u(1, 1);
+      w.se(12 - 5 * int(i));
+      w.se(6 * int(i) - 4);
+      w.se(20 + 3 * int(i));
+      w.se(-8 * int(i));
+    }
+  }
+  if (p.ref_idc) {
+    w.u(1, 0);
+    if (p.idr) w.u(1, 0);
+  }
+  w.se(0);
+  w.ue(0);  // loop filter on
+  w.se(0);
+  w.se(0);
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    const PairPlan& pair = pairs[i];
+    unsigned x = i % kWidthMbs;
+    unsigned y = i / kWidthMbs;
+    for (unsigned b = 0; b < 2; b++) {
+      if (!p.idr) w.ue(0);  // mb_skip_run
+      if (b == 0) w.u(1, pair.field);
+      if (!pair.inter) {
+        w.ue(p.idr ? 25 : (p.b_slice ? 48 : 30));
+        while (!w.aligned()) w.bit(0);
+        for (unsigned s = 0; s < 384; s++) w.u(8, pcm_sample(p.seed, x, 2 * y + b, s));
+        continue;
+      }
+      if (p.b_slice) {
+        w.ue(0);  // B_Direct_16x16
+        w.ue(0);  // coded_block_pattern 0
+        continue;
+      }
+      w.ue(0);  // P_L0_16x16
+      unsigned range = p.num_refs * (pair.field ? 2 : 1) - 1;
+      if (range == 1) w.u(1, pair.ref[b] ? 0 : 1);
+      if (range > 1) w.ue(unsigned(pair.ref[b]));
+      int predictor[2] = {0, 0};
+      if (b == 1 && !pair.field && pair.ref[1] == pair.ref[0]) {
+        predictor[0] = pair.mv[0][0];
+        predictor[1] = pair.mv[0][1];
+      }
+      w.se(pair.mv[b][0] - predictor[0]);
+      w.se(pair.mv[b][1] - predictor[1]);
+      w.ue(0);  // coded_block_pattern 0
+    }
+  }
+  w.trailing();
+  return w.bytes;
+}
+
+// MBAFF frames with field and frame pairs at every picture edge and vectors far outside the picture
+std::vector<uint8_t> mbaff_far_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  for (unsigned f = 0; f < 4; f++) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = f < 2 ? 1 : 2;
+    p.seed = 121 + f;
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0)));
+  }
+  return out;
+}
+
+// Picture parameter set with explicit weights for P slices
+std::vector<uint8_t> pps_weighted() {
+  BitWriter w;
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.ue(0);
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 1);  // weighted_pred_flag
+  w.u(2, 0);
+  w.se(0);
+  w.se(0);
+  w.se(0);
+  w.u(1, 1);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.trailing();
+  return w.bytes;
+}
+
+// MBAFF frames with explicit weights: a field macroblock weights with entry ref_idx / 2
+std::vector<uint8_t> mbaff_weighted_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps_weighted());
+  for (unsigned f = 0; f < 5; f++) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = std::min(f, 3u);
+    p.seed = 161 + f;
+    std::vector<PairPlan> pairs = far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0, kNearVectors);
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, pairs, true));
+  }
+  return out;
+}
+
+// CABAC I slice of an MBAFF frame: pairs of both kinds of I_PCM and Intra16x16 DC macroblocks
+// without residual. first_pair and end_pair count pairs.
+std::vector<uint8_t> mbaff_cabac_intra_slice(bool idr, unsigned frame_num, unsigned poc_lsb, unsigned first_pair,
+                                             unsigned end_pair, unsigned seed) {
+  BitWriter w;
+  w.ue(first_pair);
+  w.ue(7);
+  w.ue(0);
+  w.u(4, frame_num);
+  w.u(1, 0);  // field_pic_flag
+  if (idr) w.ue(0);
+  w.u(8, poc_lsb);
+  if (idr) {
+    w.u(1, 0);
+    w.u(1, 0);
+  } else {
+    w.u(1, 0);
+  }
+  w.se(0);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+  while (!w.aligned()) w.bit(1);
+  ntv::CabacEngine contexts;
+  contexts.init_contexts(2, 0, 26);
+  ntv::CabacEncoder enc([&w](unsigned bit) { w.bit(bit); });
+  enc.load_contexts(contexts);
+  enc.start();
+
+  // Per pair: field flag; per macroblock: 1 for I_PCM
+  unsigned pairs = kWidthMbs * 5;
+  std::vector<int> field(pairs, -1);
+  std::vector<int> pcm(2 * pairs, 0);
+  auto available = [&](int pair) { return pair >= int(first_pair) && field[unsigned(pair)] >= 0; };
+  for (unsigned pair = first_pair; pair < end_pair; pair++) {
+    unsigned x = pair % kWidthMbs;
+    unsigned y = pair / kWidthMbs;
+    int left = x > 0 && available(int(pair) - 1) ? int(pair) - 1 : -1;
+    int up = y > 0 && available(int(pair - kWidthMbs)) ? int(pair - kWidthMbs) : -1;
+    bool is_field = (x * 3 + y + seed) % 4 < 2;
+    enc.decision(70 + unsigned(left >= 0 && field[unsigned(left)] == 1) + unsigned(up >= 0 && field[unsigned(up)] == 1),
+                 is_field);
+    field[pair] = is_field;
+    for (unsigned b = 0; b < 2; b++) {
+      unsigned mb = 2 * pair + b;
+      bool is_pcm = (x + 2 * y + b + seed) % 3 == 0;
+
+      // Macroblocks A and B of Table 6-4 for the locations (-1, 0) and (0, -1)
+      int a = -1;
+      if (left >= 0)
+        a = 2 * left + (b == 1 && field[unsigned(left)] == int(is_field) ? 1 : 0);
+      int above = -1;
+      if (b == 1 && !is_field)
+        above = int(mb) - 1;
+      else if (up >= 0)
+        above = 2 * up + (b == 0 && is_field && field[unsigned(up)] == 1 ? 0 : 1);
+
+      enc.decision(3 + unsigned(a >= 0) + unsigned(above >= 0), 1);
+      if (is_pcm) {
+        enc.terminate(1);
+        while (!w.aligned()) w.bit(0);
+        for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(seed, x, 2 * y + b, i));
+        enc.start();
+      } else {
+        enc.terminate(0);
+        enc.decision(3 + 3, 0);
+        enc.decision(3 + 4, 0);
+        enc.decision(3 + 6, 1);
+        enc.decision(3 + 7, 0);
+        enc.decision(64, 0);
+        enc.decision(60, 0);
+        unsigned cond_a = a < 0 ? 1 : unsigned(pcm[unsigned(a)]);
+        unsigned cond_b = above < 0 ? 1 : unsigned(pcm[unsigned(above)]);
+        enc.decision(85 + cond_a + 2 * cond_b, 0);
+      }
+      pcm[mb] = is_pcm;
+      if (b == 1) enc.terminate(pair + 1 == end_pair ? 1 : 0);
+    }
+  }
+  while (!w.aligned()) w.bit(0);
+  return w.bytes;
+}
+
+// Pairs of a B picture: B_Direct_16x16 pairs of both kinds around a few I_PCM pairs
+std::vector<PairPlan> direct_pairs(unsigned width, unsigned pair_rows, unsigned seed) {
+  std::vector<PairPlan> pairs(width * pair_rows);
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    unsigned x = i % width;
+    unsigned y = i / width;
+    pairs[i].inter = (x + 2 * y + seed) % 5 != 0;
+    pairs[i].field = (x + y + seed) % 3 != 0;
+  }
+  return pairs;
+}
+
+// Direct prediction across structures: B MBAFF frames whose co-located picture is a field pair, and
+// B field pairs whose co-located picture is an MBAFF frame, in spatial and temporal direct
+std::vector<uint8_t> paff_mbaff_direct_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 4;
+  o.max_num_reorder_frames = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  unsigned rows = picture_rows(o);
+
+  // I frame, P field pair, P frame
+  Picture p0;
+  p0.idr = true;
+  p0.seed = 181;
+  put_nal(out, 2, 5, mbaff_slice(p0, far_vector_pairs(kWidthMbs, rows, 0, 1, false)));
+  for (unsigned k = 0; k < 2; k++) {
+    Picture p;
+    p.field = true;
+    p.bottom = k == 1;
+    p.frame_num = 1;
+    p.poc_lsb = 16 + k;
+    p.num_refs = 2 + k;
+    p.pcm_rows = 1;
+    p.seed = 182 + k;
+    put_nal(out, 2, 1, slice(o, p));
+  }
+  Picture p2;
+  p2.frame_num = 2;
+  p2.poc_lsb = 32;
+  p2.num_refs = 2;
+  p2.seed = 184;
+  put_nal(out, 2, 1, mbaff_slice(p2, far_vector_pairs(kWidthMbs, rows, 2, 2, true, kNearVectors)));
+
+  // Non-reference B frames before the field pair, spatial then temporal
+  for (unsigned k = 0; k < 2; k++) {
+    Picture b;
+    b.b_slice = true;
+    b.temporal = k == 1;
+    b.ref_idc = 0;
+    b.frame_num = 3;
+    b.poc_lsb = 8 + 2 * k;
+    b.num_refs = 2;
+    b.num_refs_l1 = 2;
+    b.seed = 185 + k;
+    put_nal(out, 0, 1, mbaff_slice(b, direct_pairs(kWidthMbs, rows, k)));
+  }
+
+  // Non-reference B field pairs before the P frame, spatial and temporal
+  for (unsigned k = 0; k < 4; k++) {
+    Picture b;
+    b.field = true;
+    b.bottom = (k & 1) != 0;
+    b.b_slice = true;
+    b.direct = true;
+    b.temporal = k >= 2;
+    b.ref_idc = 0;
+    b.frame_num = 3;
+    b.poc_lsb = (k < 2 ? 24 : 28) + (k & 1);
+    b.num_refs = 6;
+    b.num_refs_l1 = 2;
+    b.pcm_rows = 1;
+    b.seed = 187 + k;
+    put_nal(out, 0, 1, slice(o, b));
+  }
+  return out;
+}
+
+// I_PCM inside CABAC MBAFF slices, two slices in the second picture with a boundary inside a pair row
+std::vector<uint8_t> mbaff_cabac_pcm_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.max_num_ref_frames = 1;
+  o.max_dec_frame_buffering = 1;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps(true));
+  unsigned pairs = kWidthMbs * picture_rows(o);
+  put_nal(out, 3, 5, mbaff_cabac_intra_slice(true, 0, 0, 0, pairs, 1));
+  put_nal(out, 2, 1, mbaff_cabac_intra_slice(false, 1, 4, 0, 27, 2));
+  put_nal(out, 2, 1, mbaff_cabac_intra_slice(false, 1, 4, 27, pairs, 2));
+  return out;
+}
+
+// MBAFF frames and field pairs in one stream, each referencing the other kind
+std::vector<uint8_t> paff_mbaff_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  auto frame = [&](unsigned f, unsigned refs) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = refs;
+    p.seed = 141 + f;
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, refs, f > 0)));
+  };
+  auto pair = [&](unsigned f, bool bottom_first, unsigned refs) {
+    for (unsigned k = 0; k < 2; k++) {
+      Picture p;
+      p.field = true;
+      p.bottom = bottom_first == (k == 0);
+      p.frame_num = f;
+      p.poc_lsb = 4 * f + (p.bottom ? 1 : 0);
+      p.num_refs = refs + k;
+      p.pcm_rows = 1;
+      p.seed = 141 + 2 * f + k;
+      put_nal(out, 2, 1, slice(o, p));
+    }
+  };
+  frame(0, 1);
+  pair(1, false, 2);
+  frame(2, 2);
+  pair(3, true, 4);
+  frame(4, 3);
+  return out;
 }
 
 // CABAC I slice of I_PCM and Intra16x16 DC macroblocks without residual
@@ -1554,7 +2050,7 @@ std::vector<uint8_t> weight_b_stream() {
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set|weight_b <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm|paff_mbaff_direct|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set|weight_b <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -1577,6 +2073,20 @@ int main(int argc, char** argv) {
     bytes = b_field_stream();
   else if (kind == "field_marking")
     bytes = field_marking_stream();
+  else if (kind == "paff_mixed")
+    bytes = paff_mixed_stream();
+  else if (kind == "field_mmco5")
+    bytes = field_mmco5_stream();
+  else if (kind == "mbaff_far")
+    bytes = mbaff_far_stream();
+  else if (kind == "paff_mbaff")
+    bytes = paff_mbaff_stream();
+  else if (kind == "mbaff_weighted")
+    bytes = mbaff_weighted_stream();
+  else if (kind == "mbaff_cabac_pcm")
+    bytes = mbaff_cabac_pcm_stream();
+  else if (kind == "paff_mbaff_direct")
+    bytes = paff_mbaff_direct_stream();
   else if (kind == "cabac_pcm_edges")
     bytes = cabac_pcm_edges_stream();
   else if (kind == "cabac_escape")
