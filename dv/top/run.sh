@@ -65,6 +65,8 @@ else
     "top.cabac_escape_beyond written_cabac_escape_beyond 17 +test=stream +concealed"
     "top.cabac_init written_cabac_init 18 +test=stream"
     "top.weight_b_explicit written_weight_b 20 +test=stream"
+    "top.ring_wrap qcif_cbp_ip 21 +test=stream +ibuf_bytes=327680"
+    "top.ring_wrap_direct qcif_cavlc_direct_spatial 22 +test=stream +ibuf_bytes=327680"
   )
 fi
 
