@@ -182,9 +182,23 @@ logWD is ``luma_log2_denom`` or ``chroma_log2_denom``. An entry whose ``luma_fla
 
 The weights of a window are prepared from its first beat, away from the sample lanes. The first beat reads the table word of its slice slot, list and reference index, and three cycles later the window's shift, weights and offsets are in a four-entry ring that the weighting stage reads by window. The list 0 entry of each partition is kept from its list 0 window for the list 1 window that follows. An assertion checks that a block never reaches the weighting stage before its window's weights.
 
-The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits, four 128 x 64 macros), addressed by slice slot, list and ``ref_idx >> 2``. It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word, and each entry holds the current POC minus the entry's POC, saturated to 16 bits, and the entry's long-term flag. The current POC is the field's own in a field picture and the smaller of the picture record's two POCs in a frame, and an entry's POC is chosen by its parity in the same way. A conforming stream keeps every POC difference within 16 bits (8.2.1).
+The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits, four 128 x 64 macros), addressed by slice slot, list and ``entry >> 2``, where the entry is ``ref_idx`` (``ref_idx >> 1`` in a field macroblock of an MBAFF frame). It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word. Each entry then holds three differences, each the current POC minus a POC of the entry and saturated to 16 bits, and the entry's long-term flag.
 
-For a bi-predicted partition of an implicit slice, with d0 and d1 the stored differences of its two entries:
+.. list-table::
+   :header-rows: 1
+
+   * - Difference
+     - Entry POC
+   * - ``distance``
+     - chosen by the entry's parity: its own field's POC for a field, the smaller of its two POCs for a frame
+   * - ``top_distance``
+     - ``poc_top`` of the entry
+   * - ``bottom_distance``
+     - ``poc_bottom`` of the entry
+
+The current POC is the field's own in a field picture and the smaller of the picture record's two POCs in a frame. A conforming stream keeps every POC difference within 16 bits (8.2.1).
+
+For a bi-predicted partition of an implicit slice, d0 and d1 are the ``distance`` of its two entries. In a field macroblock of an MBAFF frame they are the ``top_distance`` or ``bottom_distance`` of the field that each index names, and tb is taken from the field of the macroblock's parity (8.4.2.3.1), so d0 for tb has the current field's POC minus the picture's current POC added. td needs no such term because it cancels.
 
 #. tb = Clip3(-128, 127, d0) and td = Clip3(-128, 127, d0 - d1).
 #. tx comes from a 128-entry table of (16384 + |td| / 2) / |td|, which the package computes during elaboration, with the sign of td.
@@ -217,7 +231,7 @@ Window format
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-inter`` testbench compares every row of the pred buffer with the reference model's interpolation and weighting functions, and abandons some macroblocks halfway by a flush. Slices of every kind are broadcast to random slice slots between macroblocks, with weights near 1 << logWD or anywhere in -128 to 127, offsets up to 127, entries without flags, long-term entries, equal POCs and POC distances up to 3,000, so that the implicit weights also fall back. It measures the cycles from the pulse to ready, with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
+The ``test-inter`` testbench compares every row of the pred buffer with the reference model's interpolation and weighting functions, and abandons some macroblocks halfway by a flush. Slices of every kind are broadcast to random slice slots between macroblocks, with weights near 1 << logWD or anywhere in -128 to 127, offsets up to 127, entries without flags, long-term entries, equal POCs and POC distances up to 3,000, so that the implicit weights also fall back. Case 2 repeats case 0 in an MBAFF frame whose pairs are field or frame pairs at random, with up to 16 entries per list and field indices up to 31. It measures the cycles from the pulse to ready, with one window beat offered on every cycle (case 1) or on two thirds of the cycles (cases 0 and 2).
 
 .. list-table::
    :header-rows: 1
@@ -233,10 +247,10 @@ The ``test-inter`` testbench compares every row of the pred buffer with the refe
 
 A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats. The weighting adds one cycle to the latency of a block and none to its rate.
 
-Not built yet
-~~~~~~~~~~~~~
+Field macroblocks of MBAFF frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The field macroblocks of MBAFF frames need ``refIdx >> 1`` for their explicit weights and field POCs for their implicit weights. Neither is built, because MBAFF is not built.
+A macroblock is a field macroblock of an MBAFF frame when the picture record has ``mbaff`` set and a frame structure, its macroblock record has ``field`` set, and it is not concealed. Its parity is bit 0 of ``mb_y``. Its ``ref_idx`` names a field of entry ``ref_idx >> 1``, the one of the macroblock's parity for an even index and the other for an odd one (8.4.2.1). Explicit weights are those of entry ``ref_idx >> 1``, and implicit weights use the field POCs as given above. ``ntv_refc`` has already read the field and moved the chroma vector of a field of the other parity, so the windows and the interpolation are the same as for a frame macroblock. The pred buffer then holds the macroblock in field geometry, so buffer row r is row r of the macroblock's field, which is row 2r + parity of the pair.
 
 Measured cycles
 ---------------

@@ -24,8 +24,8 @@ fi
 passed=0
 failed=0
 # case 0 every shape and weighting with idle beats and flushes, 1 bi-predicted weighted 4x4
-# partitions back to back
-for run in "0 1" "0 2" "1 1" "1 2"; do
+# partitions back to back, 2 case 0 in an MBAFF frame with random field and frame pairs
+for run in "0 1" "0 2" "1 1" "1 2" "2 1" "2 2" "2 3" "2 4"; do
   set -- $run
   id="inter-case$1-seed$2"
   log="$build/$id.log"

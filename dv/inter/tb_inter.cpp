@@ -35,8 +35,8 @@ struct Slice {
   RefEntry ref[2][32];
 };
 Slice slices[8];
-int pic_structure, pic_poc_top, pic_poc_bottom;
-int cur_slot, cur_conceal;
+int pic_structure, pic_poc_top, pic_poc_bottom, pic_mbaff;
+int cur_slot, cur_conceal, cur_field, cur_bottom;
 int counts[4];  // windows of default, explicit and implicit macroblocks, and fallbacks
 
 int range(int lo, int hi) { return lo + int(rng() % unsigned(hi - lo + 1)); }
@@ -55,13 +55,24 @@ Mode mode_of(const Slice& sl) {
   return MODE_DEFAULT;
 }
 
+// List entry of a reference index: a field macroblock of an MBAFF frame names entry refIdx / 2
+int entry_of(int ref_idx) { return cur_field ? ref_idx >> 1 : ref_idx; }
+
+// POC of the picture a reference index names: for a field macroblock the field of entry
+// refIdx / 2 with the macroblock's parity for even refIdx and the other for odd (8.4.2.1)
+int ref_order(const RefEntry& r, int ref_idx) {
+  if (!cur_field) return order_of(r.parity, r.poc_top, r.poc_bottom);
+  return (cur_bottom ^ (ref_idx & 1)) ? r.poc_bottom : r.poc_top;
+}
+
 // Implicit weights of a reference pair (H.264 8.4.2.3.1 with DistScaleFactor of 8.4.1.2.3)
 void implicit_weights(const Slice& sl, int ref0, int ref1, int* w0, int* w1) {
-  const RefEntry& a = sl.ref[0][ref0];
-  const RefEntry& b = sl.ref[1][ref1];
-  int cur = order_of(pic_structure, pic_poc_top, pic_poc_bottom);
-  int poc0 = order_of(a.parity, a.poc_top, a.poc_bottom);
-  int poc1 = order_of(b.parity, b.poc_top, b.poc_bottom);
+  const RefEntry& a = sl.ref[0][entry_of(ref0)];
+  const RefEntry& b = sl.ref[1][entry_of(ref1)];
+  int cur = cur_field ? (cur_bottom ? pic_poc_bottom : pic_poc_top)
+                      : order_of(pic_structure, pic_poc_top, pic_poc_bottom);
+  int poc0 = ref_order(a, ref0);
+  int poc1 = ref_order(b, ref1);
   int tb = clip3(-128, 127, cur - poc0);
   int td = clip3(-128, 127, poc1 - poc0);
   *w0 = 32;
@@ -88,7 +99,8 @@ void add_partition(int block, int w, int h, int pred_flags) {
   const Slice& sl = slices[cur_slot];
   int ref_idx[2] = {0, 0};
   for (int list = 0; list < 2; list++)
-    if ((pred_flags >> list) & 1) ref_idx[list] = cur_conceal ? 0 : range(0, sl.refs - 1);
+    if ((pred_flags >> list) & 1)
+      ref_idx[list] = cur_conceal ? 0 : range(0, (cur_field ? 2 : 1) * sl.refs - 1);
   for (int list = 0; list < 2; list++) {
     if (!((pred_flags >> list) & 1)) continue;
     int mvx = int(rng() % 128) - 64;
@@ -142,7 +154,7 @@ void add_partition(int block, int w, int h, int pred_flags) {
     int log_wd = comp ? sl.chroma_denom : sl.luma_denom;
     int weight[2], offset[2];
     for (int list = 0; list < 2; list++) {
-      const WeightEntry& e = sl.weight[list][ref_idx[list]];
+      const WeightEntry& e = sl.weight[list][entry_of(ref_idx[list])];
       weight[list] = 1 << log_wd;
       offset[list] = 0;
       if (comp == 0 && e.luma_flag) {
@@ -197,6 +209,12 @@ void tb_seed(int seed) {
   pic_poc_bottom = pic_poc_top + range(-2, 2);
 }
 
+// An MBAFF frame: a frame picture whose field macroblocks read fields of its frame entries
+void tb_mbaff() {
+  pic_mbaff = 1;
+  pic_structure = 0;
+}
+
 void tb_pic(int* structure, int* poc_top, int* poc_bottom) {
   *structure = pic_structure;
   *poc_top = pic_poc_top;
@@ -211,7 +229,7 @@ void tb_new_slice(int slot, int kind) {
   sl.bipred_idc = kind == 3 ? 1 : (kind == 4 ? 2 : (sl.slice_type == 1 ? 0 : range(0, 2)));
   sl.luma_denom = range(0, 7);
   sl.chroma_denom = range(0, 7);
-  sl.refs = range(1, 32);
+  sl.refs = range(1, pic_mbaff ? 16 : 32);
   int cur = order_of(pic_structure, pic_poc_top, pic_poc_bottom);
   for (int list = 0; list < 2; list++)
     for (int i = 0; i < 32; i++) {
@@ -239,7 +257,7 @@ void tb_new_slice(int slot, int kind) {
       r.parity = pic_structure == 0 ? 0 : range(1, 2);
       r.poc_top = cur - distance + (r.parity == 2 ? range(-2, 2) : 0);
       r.poc_bottom = cur - distance + (r.parity == 1 ? range(-2, 2) : 0);
-      if (r.parity == 0) r.poc_bottom = r.poc_top + range(0, 2);
+      if (r.parity == 0) r.poc_bottom = r.poc_top + range(pic_mbaff ? -2 : 0, 2);
       r.long_term = range(0, 11) == 0;
     }
 }
@@ -278,11 +296,13 @@ void tb_weight(int slot, int list, int i, int* luma_weight, int* luma_offset, in
 int tb_count(int i) { return counts[i]; }
 
 // Build one macroblock: shape 0 16x16, 1 16x8, 2 8x16, 3 8x8, 4 4x4, 5 random sub-partitions.
-// A P slice or a concealed macroblock uses list 0 only.
-int tb_new_mb(int shape, int bi_all, int slot, int conceal) {
+// A P slice or a concealed macroblock uses list 0 only, and a concealed one is a frame macroblock.
+int tb_new_mb(int shape, int bi_all, int slot, int conceal, int field, int bottom) {
   windows.clear();
   cur_slot = slot;
   cur_conceal = conceal;
+  cur_field = pic_mbaff && field && !conceal;
+  cur_bottom = bottom;
   bool p_only = conceal || slices[slot].slice_type == 0;
   auto flags = [&]() { return p_only ? 1 : (bi_all ? 3 : int(1 + rng() % 3)); };
   switch (shape) {

@@ -7,8 +7,11 @@ module tb_inter;
     input int shape,
     input int bi_all,
     input int slot,
-    input int conceal
+    input int conceal,
+    input int field,
+    input int bottom
   );
+  import "DPI-C" function void tb_mbaff();
   import "DPI-C" function void tb_pic(
     output int structure,
     output int poc_top,
@@ -141,7 +144,8 @@ module tb_inter;
   end
 
   // Pulse one macroblock into step 4; the testbench drives on falling edges
-  task automatic pulse_mb(input bit inter_mb, input int slot, input bit conceal);
+  task automatic pulse_mb(input bit inter_mb, input int slot, input bit conceal, input bit field,
+                         input bit bottom);
     @(negedge clk);
     while (!sync.inter_ready) @(negedge clk);
     sync.pulse = 1'b1;
@@ -151,6 +155,8 @@ module tb_inter;
     sync.step_ctrl[4].rec.mb_class = !inter_mb ? MB_I4X4 : (conceal ? MB_P_SKIP : MB_INTER);
     sync.step_ctrl[4].slice_slot = 3'(slot);
     sync.step_ctrl[4].conceal = conceal ? CONCEAL_TEMPORAL : CONCEAL_NONE;
+    sync.step_ctrl[4].rec.field = field;
+    sync.step_ctrl[4].rec.mb_y = MB_POS_W'(bottom);
     bank = !bank;
   endtask
 
@@ -262,17 +268,20 @@ module tb_inter;
     int shape, count, start, cycles, mbs, worst, slot, structure, poc_top, poc_bottom;
     int flushes = 0;
     bit conceal;
+    bit field;
     int total[6];
     int runs[6];
     if (!$value$plusargs("case=%d", case_id)) case_id = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
     void'($urandom(seed));
+    if (case_id == 2) tb_mbaff();
     tb_pic(structure, poc_top, poc_bottom);
+    sync.pic.mbaff = (case_id == 2);
     sync.pic.structure = parity_e'(structure);
     sync.pic.poc_top = poc_top;
     sync.pic.poc_bottom = poc_bottom;
-    gaps = (case_id == 0);
+    gaps = (case_id != 1);
     for (int s = 0; s < 6; s++) begin
       total[s] = 0;
       runs[s]  = 0;
@@ -288,7 +297,7 @@ module tb_inter;
     for (int n = 0; n < 60; n++) begin
       // An intra macroblock needs no window
       if (n % 7 == 3) begin
-        pulse_mb(1'b0, 0, 1'b0);
+        pulse_mb(1'b0, 0, 1'b0, 1'b0, 1'b0);
         repeat (2) @(negedge clk);
         if (!sync.inter_ready) begin
           $display("inter: not ready for an intra macroblock");
@@ -303,14 +312,16 @@ module tb_inter;
       end else if ($urandom_range(0, 2) == 0) begin
         send_slice(slot, $urandom_range(0, 4));
       end
-      conceal = (case_id == 0) && ($urandom_range(0, 8) == 0);
+      conceal = (case_id != 1) && ($urandom_range(0, 8) == 0);
       shape   = (case_id == 1) ? 4 : n % 6;
-      count   = tb_new_mb(shape, (case_id == 1) || (n % 5 == 0), slot, conceal);
-      pulse_mb(1'b1, slot, conceal);
+      // Case 2 is an MBAFF frame whose pairs are field or frame pairs at random
+      if (n % 2 == 0) field = (case_id == 2) && ($urandom_range(0, 1) == 1);
+      count = tb_new_mb(shape, (case_id == 1) || (n % 5 == 0), slot, conceal, field, n % 2);
+      pulse_mb(1'b1, slot, conceal, field, 1'(n % 2));
       start = $time / 10;
 
       // Abandon some macroblocks halfway by a flush; the next one must decode exactly
-      if (case_id == 0 && n % 11 == 5) begin
+      if (case_id != 1 && n % 11 == 5) begin
         send_windows(count / 2);
         repeat ($urandom_range(0, 6)) @(negedge clk);
         sync.flush = 1'b1;

@@ -97,6 +97,13 @@ module ntv_inter
   mb_class_e step_class;
 
   assign step_class = sync.step_ctrl[INTER_STEP].rec.mb_class;
+
+  // Field macroblocks of MBAFF frames weight by field; concealment reads frames
+  logic field_mb;
+
+  assign field_mb = sync.pic.mbaff && (sync.pic.structure == FIELD_FRAME)
+      && sync.step_ctrl[INTER_STEP].rec.field
+      && (sync.step_ctrl[INTER_STEP].conceal == CONCEAL_NONE);
   assign needs_windows = sync.step_valid[INTER_STEP]
       && (step_class inside {MB_INTER, MB_P_SKIP, MB_B_SKIP, MB_B_DIRECT});
 
@@ -260,6 +267,8 @@ module ntv_inter
       .req_valid(first_beat),
       .req_slot(sync.step_ctrl[INTER_STEP].slice_slot),
       .req_conceal(sync.step_ctrl[INTER_STEP].conceal != CONCEAL_NONE),
+      .req_field(field_mb),
+      .req_bottom(sync.step_ctrl[INTER_STEP].rec.mb_y[0]),
       .req_chroma(win.chroma),
       .req_list(win.list),
       .req_pred_flags(win.pred_flags),

@@ -40,11 +40,14 @@ package ntv_inter_pkg;
   localparam int unsigned ENTRY_W = $bits(table_entry_t);
   localparam int unsigned ENTRIES_PER_WORD = 4;
 
-  // Implicit slices keep the picture order distance in the same place
+  // Implicit slices keep the picture order distances in the same place, each the current POC
+  // minus the reference POC, saturated. Field macroblocks of MBAFF frames use the field ones.
   typedef struct packed {
-    logic [ENTRY_W-DPOC_W-2:0] unused;
+    logic [ENTRY_W-3*DPOC_W-2:0] unused;
     logic long_term;
-    logic signed [DPOC_W-1:0] distance;  // current POC minus reference POC, saturated
+    logic signed [DPOC_W-1:0] bottom_distance;
+    logic signed [DPOC_W-1:0] top_distance;
+    logic signed [DPOC_W-1:0] distance;
   } order_entry_t;
 
   typedef enum logic [1:0] {

@@ -13,6 +13,8 @@ module ntv_inter_wprep
     input logic req_valid,
     input logic [SLICE_SLOT_W-1:0] req_slot,
     input logic req_conceal,
+    input logic req_field,  // field macroblock of an MBAFF frame
+    input logic req_bottom,  // its parity
     input logic req_chroma,
     input logic req_list,
     input logic [1:0] req_pred_flags,
@@ -122,6 +124,8 @@ module ntv_inter_wprep
         33'(current_poc) - 33'(order_of(
           ref_pair[e].parity, ref_pair[e].poc_top, ref_pair[e].poc_bottom))
       );
+      order_pair[e].top_distance = saturate(33'(current_poc) - 33'(ref_pair[e].poc_top));
+      order_pair[e].bottom_distance = saturate(33'(current_poc) - 33'(ref_pair[e].poc_bottom));
     end
   end
 
@@ -154,6 +158,13 @@ module ntv_inter_wprep
     end
   end
 
+  // Name the entry of a field macroblock's index, which is refIdx >> 1 (8.4.2.3)
+  logic [REF_IDX_W-1:0] req_entry;
+  logic req_ref_bottom;
+
+  assign req_entry = req_field ? (req_ref_idx[req_list] >> 1) : req_ref_idx[req_list];
+  assign req_ref_bottom = req_bottom ^ req_ref_idx[req_list][0];
+
   table_word_t read_word;
 
   ntv_ram_1r1w #(
@@ -165,7 +176,7 @@ module ntv_inter_wprep
       .wr_addr(write_addr),
       .wr_data(write_word),
       .rd_en(req_valid),
-      .rd_addr({req_slot, req_list, req_ref_idx[req_list][4:2]}),
+      .rd_addr({req_slot, req_list, req_entry[4:2]}),
       .rd_data(read_word)
   );
 
@@ -180,6 +191,9 @@ module ntv_inter_wprep
   logic s1_list;
   logic s1_bi;
   logic [1:0] s1_select;
+  logic s1_field;
+  logic s1_bottom;
+  logic s1_ref_bottom;
   table_entry_t s1_entry;
   table_entry_t list0_entry;
 
@@ -199,15 +213,51 @@ module ntv_inter_wprep
       s1_chroma <= req_chroma;
       s1_list <= req_list;
       s1_bi <= (req_pred_flags == 2'b11);
-      s1_select <= req_ref_idx[req_list][1:0];
+      s1_select <= req_entry[1:0];
+      s1_field <= req_field;
+      s1_bottom <= req_bottom;
+      s1_ref_bottom <= req_ref_bottom;
     end
   end
 
   assign s1_entry = read_word[s1_select];
 
+  // Pick the distance of the field a field macroblock reads
+  order_entry_t s1_order;
+  logic signed [DPOC_W-1:0] s1_distance;
+
+  assign s1_order = order_entry_t'(s1_entry);
+
+  always_comb begin
+    if (!s1_field) begin
+      s1_distance = s1_order.distance;
+    end else if (s1_ref_bottom) begin
+      s1_distance = s1_order.bottom_distance;
+    end else begin
+      s1_distance = s1_order.top_distance;
+    end
+  end
+
+  // Move tb from the frame's POC to the field of the macroblock's parity, which td does not need
+  // because the offset cancels
+  logic signed [DPOC_W-1:0] top_offset;
+  logic signed [DPOC_W-1:0] bottom_offset;
+  logic signed [DPOC_W:0] list0_distance;
+  logic signed [DPOC_W+1:0] list0_tb_distance;
+
+  assign top_offset = saturate(33'(pic.poc_top) - 33'(current_poc));
+  assign bottom_offset = saturate(33'(pic.poc_bottom) - 33'(current_poc));
+
   always_ff @(posedge clk) begin
     if (s1_valid && !s1_list) begin
       list0_entry <= s1_entry;
+      list0_distance <= (DPOC_W + 1)'(s1_distance);
+      if (!s1_field) begin
+        list0_tb_distance <= (DPOC_W + 2)'(s1_distance);
+      end else begin
+        list0_tb_distance <= (DPOC_W + 2)'(s1_distance)
+            + (DPOC_W + 2)'(s1_bottom ? bottom_offset : top_offset);
+      end
     end
   end
 
@@ -244,10 +294,10 @@ module ntv_inter_wprep
   logic signed [TX_W:0] tx;
   window_weight_t explicit_weight;
 
-  function automatic logic signed [7:0] clip_order(input logic signed [DPOC_W:0] value);
-    if (value > 17'sd127) begin
+  function automatic logic signed [7:0] clip_order(input logic signed [DPOC_W+1:0] value);
+    if (value > 18'sd127) begin
       return 8'sd127;
-    end else if (value < -17'sd128) begin
+    end else if (value < -18'sd128) begin
       return -8'sd128;
     end
     return value[7:0];
@@ -255,9 +305,9 @@ module ntv_inter_wprep
 
   assign order0 = order_entry_t'(list0_entry);
   assign order1 = order_entry_t'(s1_entry);
-  assign td_full = (DPOC_W + 1)'(order0.distance) - (DPOC_W + 1)'(order1.distance);
-  assign td = clip_order(td_full);
-  assign tb = clip_order((DPOC_W + 1)'(order0.distance));
+  assign td_full = list0_distance - (DPOC_W + 1)'(s1_distance);
+  assign td = clip_order((DPOC_W + 2)'(td_full));
+  assign tb = clip_order(list0_tb_distance);
   assign td_magnitude = td[7] ? 8'(-td) : 8'(td);
 
   always_comb begin
@@ -392,8 +442,9 @@ module ntv_inter_wprep
     recbc.last,
     list_index[5],
     weight_index[5:4],
-    order0.unused,
-    order1.unused,
+    order0,
+    order1,
+    s1_order,
     pic,
     weight_quad,
     ref_pair,
