@@ -211,7 +211,7 @@ Cache
 
 A line holds one 64-byte block of one reference picture. There are 8 banks of 16 sets of 4 ways, so the cache holds 512 lines (32 KB). Each bank is a single-port RAM of 64 x 512 bits (``ntv_ram_sp``), which maps onto two 64 x 256 macros, so the lines take 16 macros. A fill has the bank's port for one cycle, and a beat that needs that bank waits a cycle.
 
-The bank is the block column's low bit and the row phase. The set is two more column bits and two more row bits, XORed with the low bits of the slot and with the plane (``set = {col[2:1], high} ^ {slot[2:0], chroma} ^ {slot[4:3], 2'b00}``), so the same place in several references or in both planes spreads over the sets. The tag is the slot, the plane, the parity and the column and row bits above the set.
+The bank is the block column's low bit and the row phase. The set is two more column bits and two more row bits, XORed with the low bits of the slot and with the plane (``set = {col[2:1], high} ^ {slot[2:0], chroma} ^ {slot[4:3], 2'b00}``), so the same place in several references or in both planes spreads over the sets. The tag is the slot, the plane, the parity, a bit for field reads and the column and row bits above the set. An MBAFF frame reads the same block through parity-split reads (frame macroblocks) and field reads (field macroblocks), which map it to different banks and sets. The field bit keeps a block of one read from hitting the line of another block that has the same bank, set and row bits under the other read. Such a block can be held twice, which costs only reads.
 
 .. list-table::
    :header-rows: 1
@@ -225,11 +225,11 @@ The bank is the block column's low bit and the row phase. The set is two more co
      - block row mod 4
      - block row bits 3:2
    * - parity-split
-     - frame pictures, ``frame_mbs_only`` clear
+     - frame pictures and frame macroblocks of MBAFF frames, ``frame_mbs_only`` clear
      - parity, field block row mod 2
      - field block row bits 2:1
    * - field
-     - field pictures
+     - field pictures, field macroblocks of MBAFF frames
      - field block row mod 4
      - field block row bits 3:2
 
@@ -249,6 +249,8 @@ Addresses
 The block holding luma line y (within the picture) at column x is in page (y >> 5) * page_cols + (x >> 5) of the reference slot, where page_cols = (width_mbs + 1) >> 1. Its index in the page is block_row * 2 + ((x >> 4) & 1), with block_row = (y >> 2) & 7 in frame order and (y & 1) * 4 + ((y >> 3) & 3) in parity-split order. Chroma works the same with 16 lines and 16 pairs per page, 8 pairs per block, and 1024 added to the offset.
 
 A field picture reads the field of the parity given by the list entry (or by ``ref_pic`` of a conceal word). Field line y of parity p is frame line 2y + p. Its lines are clamped to the field (8 * height_mbs luma lines and 4 * height_mbs chroma lines, with ``height_mbs`` the frame height of the picture record), so no vector, however far outside, reads a line of the other parity or outside the slot. When the field reads the field of the other parity, the chroma vector is moved a quarter chroma line (H.264, Table 8-10): by -2 in a top field and by +2 in a bottom field, in eighth samples. The chroma window carries that vector in ``mv``, so ``ntv_inter`` takes its fraction from it.
+
+A field macroblock of an MBAFF frame (``mbaff`` in the picture record, ``field`` in the motion from ``ntv_mvp``, not concealed) reads one field of a frame entry. Index ``ref_idx`` names entry ``ref_idx >> 1`` of its list, and the field has the parity of the macroblock (bit 0 of ``mb_y``) for an even index and the other parity for an odd one (H.264, 8.4.2.1). The macroblock covers 16 lines of its parity in the pair's 32 frame lines, so its first luma line in the field is 16 * (``mb_y`` >> 1) and its first chroma line 8 * (``mb_y`` >> 1). From there it is read exactly as a field picture reads a field: field lines are clamped to the field, and the chroma vector is moved by a quarter chroma line when the field has the other parity, by -2 in a top macroblock and by +2 in a bottom one. Frame macroblocks and concealed macroblocks of an MBAFF frame read frames in parity-split order.
 
 Because every coordinate is clamped first, no motion vector makes a read leave the pages of the reference picture, and an assertion checks every read for this.
 
@@ -274,7 +276,7 @@ Macros
 Not built yet
 ~~~~~~~~~~~~~
 
-MBAFF field macroblocks are addressed as frame macroblocks. A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
+A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
 
 Measured results
 ~~~~~~~~~~~~~~~~

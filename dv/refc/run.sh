@@ -25,7 +25,7 @@ passed=0
 failed=0
 # case: name, seed, line order (1 frame, 0 parity-split), mode, macroblocks, percent of cycles
 # inter is ready, a flush (1) or reset (2) after a third and two thirds of the macroblocks, and
-# a field picture (1) that reads fields
+# a field picture (1) that reads fields, and an MBAFF frame (1) with random field and frame pairs
 # mode 0 random shapes and far vectors in a small picture, 1 a 1080p stream with coherent
 # motion, 2 sixteen bi-predicted 4x4 partitions per macroblock with random references and
 # vectors, 3 the same partitions with coherent motion in a 1080p stream, 4 the same partitions
@@ -39,11 +39,15 @@ for run in "random-frame 1 1 0 60 67" "random-field 2 0 0 60 67" "random-frame 3
            "oneset-frame 15 1 4 30 100" "oneset-frame 16 1 4 30 67" \
            "fieldpic-random 17 0 0 60 67 0 1" "fieldpic-random 18 0 0 60 67 0 1" \
            "fieldpic-stream 19 0 1 240 100 0 1" "fieldpic-worst 20 0 2 30 100 0 1" \
-           "fieldpic-flush 21 0 0 60 67 1 1"; do
+           "fieldpic-flush 21 0 0 60 67 1 1" \
+           "mbaff-random 22 0 0 60 67 0 0 1" "mbaff-random 23 0 0 60 67 0 0 1" \
+           "mbaff-random 24 0 0 60 67 0 0 1" "mbaff-stream 25 0 1 240 100 0 0 1" \
+           "mbaff-worst 26 0 2 30 100 0 0 1" "mbaff-coherent4x4 27 0 3 60 100 0 0 1" \
+           "mbaff-flush 28 0 0 60 67 1 0 1" "mbaff-reset 29 0 0 60 67 2 0 1"; do
   set -- $run
   id="refc-$1-seed$2"
   log="$build/$id.log"
-  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} +field_pic=${8:-0} \
+  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} +field_pic=${8:-0} +mbaff=${9:-0} \
     +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "refc: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, .* times)' "$log"))"

@@ -32,6 +32,8 @@ module tb_refc;
   int frame_order = 1;
   int field_pic = 0;  // the predicted picture is a field that reads fields
   int bottom_pic = 0;
+  int mbaff = 0;  // the predicted picture is an MBAFF frame with field and frame pairs
+  bit pair_field = 0;
   int gate = 0;  // cycles left before the next macroblock's windows are taken
   int mode = 0;
   int ready_pct = 67;
@@ -124,11 +126,12 @@ module tb_refc;
   endfunction
 
   // Chroma vector of a field that reads the other parity (Table 8-10)
-  function automatic mv_t chroma_mv(input mv_t mv, input int ref_bottom);
+  function automatic mv_t chroma_mv(input mv_t mv, input int ref_bottom, input int field_read,
+                                    input int cur_bottom);
     mv_t adjusted;
     adjusted = mv;
-    if (field_pic != 0 && ref_bottom != bottom_pic)
-      adjusted.y = mv.y + (bottom_pic ? 16'sd2 : -16'sd2);
+    if (field_read != 0 && ref_bottom != cur_bottom)
+      adjusted.y = mv.y + (cur_bottom ? 16'sd2 : -16'sd2);
     return adjusted;
   endfunction
 
@@ -198,6 +201,7 @@ module tb_refc;
       if (win.last) begin
         mb_motion_t m;
         int lines, bytes, w4, h4, slot, x0, y0, bad, ref_bottom;
+        int field_mb, field_read, cur_bottom, ref_idx, entry, row;
         mv_t mv;
         if (served.size() == 0) begin
           fail("window with no macroblock in service");
@@ -205,12 +209,20 @@ module tb_refc;
           m = served[0];
           w4 = int'(win.width4) + 1;
           h4 = int'(win.height4) + 1;
-          slot = (served_conceal[0] >= 0) ? served_conceal[0]
-              : int'(list_slot[win.list][m.blocks[win.block].ref_idx[win.list]]);
-          ref_bottom = (served_conceal[0] >= 0) ? served_bottom[0]
-              : int'(list_bottom[win.list][m.blocks[win.block].ref_idx[win.list]]);
-          mv = win.chroma ? chroma_mv(m.blocks[win.block].mv[win.list], ref_bottom) :
-              m.blocks[win.block].mv[win.list];
+          // Field macroblocks of an MBAFF frame take field ref_idx of entry ref_idx / 2 (8.4.2.1)
+          field_mb = int'(mbaff != 0 && m.field && served_conceal[0] < 0);
+          field_read = int'(field_pic != 0 || field_mb != 0);
+          cur_bottom = field_pic != 0 ? bottom_pic : (field_mb != 0 ? int'(m.mb_y[0]) : 0);
+          ref_idx = int'(m.blocks[win.block].ref_idx[win.list]);
+          entry = field_mb != 0 ? ref_idx / 2 : ref_idx;
+          row = field_mb != 0 ? int'(m.mb_y) / 2 : int'(m.mb_y);
+          slot = (served_conceal[0] >= 0) ? served_conceal[0] : int'(list_slot[win.list][entry]);
+          if (served_conceal[0] >= 0) ref_bottom = served_bottom[0];
+          else if (field_mb != 0) ref_bottom = cur_bottom ^ (ref_idx % 2);
+          else ref_bottom = int'(list_bottom[win.list][entry]);
+          mv = win.chroma ? chroma_mv(
+              m.blocks[win.block].mv[win.list], ref_bottom, field_read, cur_bottom
+          ) : m.blocks[win.block].mv[win.list];
           bad = 0;
           if (mv != win.mv || !m.blocks[win.block].pred_flags[win.list])
             fail($sformatf("window of block %0d list %0d has the wrong motion", win.block, win.list
@@ -223,10 +235,10 @@ module tb_refc;
             lines = 4 * h4 + 5;
             bytes = 4 * w4 + 5;
             x0 = 16 * int'(m.mb_x) + blk_x(int'(win.block)) + (int'(win.mv.x) >>> 2) - 2;
-            y0 = 16 * int'(m.mb_y) + blk_y(int'(win.block)) + (int'(win.mv.y) >>> 2) - 2;
+            y0 = 16 * row + blk_y(int'(win.block)) + (int'(win.mv.y) >>> 2) - 2;
             for (int r = 0; r < lines; r++)
             for (int c = 0; c < bytes; c++)
-            if (got[r][c] != (field_pic ? luma_field(
+            if (got[r][c] != (field_read ? luma_field(
                     slot, x0 + c, y0 + r, ref_bottom
                 ) : luma(
                     slot, x0 + c, y0 + r
@@ -236,10 +248,10 @@ module tb_refc;
             lines = 2 * h4 + 1;
             bytes = 2 * (2 * w4 + 1);
             x0 = 8 * int'(m.mb_x) + blk_x(int'(win.block)) / 2 + (int'(win.mv.x) >>> 3);
-            y0 = 8 * int'(m.mb_y) + blk_y(int'(win.block)) / 2 + (int'(mv.y) >>> 3);
+            y0 = 8 * row + blk_y(int'(win.block)) / 2 + (int'(mv.y) >>> 3);
             for (int r = 0; r < lines; r++)
             for (int c = 0; c < bytes; c++)
-            if (got[r][c] != (field_pic ? chroma_field(
+            if (got[r][c] != (field_read ? chroma_field(
                     slot, x0 + c / 2, y0 + r, c % 2, ref_bottom
                 ) : chroma(
                     slot, x0 + c / 2, y0 + r, c % 2
@@ -277,7 +289,7 @@ module tb_refc;
               if (covered[win.chroma][win.list][b]) fail($sformatf("block %0d served twice", b));
               covered[win.chroma][win.list][b] = 1'b1;
               if ((win.chroma ? chroma_mv(
-                      m.blocks[b].mv[win.list], ref_bottom
+                      m.blocks[b].mv[win.list], ref_bottom, field_read, cur_bottom
                   ) : m.blocks[b].mv[win.list]) != win.mv)
                 fail($sformatf("block %0d is inside a window of other motion", b));
             end
@@ -407,6 +419,7 @@ module tb_refc;
     void'($value$plusargs("mbs=%d", mbs));
     void'($value$plusargs("frame=%d", frame_order));
     void'($value$plusargs("field_pic=%d", field_pic));
+    void'($value$plusargs("mbaff=%d", mbaff));
     void'($value$plusargs("mode=%d", mode));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("disrupt=%d", disrupt));
@@ -427,6 +440,12 @@ module tb_refc;
       frame_order = 0;
       bottom_pic  = $urandom_range(0, 1);
     end
+    // An MBAFF frame has whole pairs and parity-split references
+    if (mbaff != 0) begin
+      height_mbs  = 2 * ((height_mbs + 1) / 2);
+      frame_order = 0;
+      start_addr  = 2 * start_addr;
+    end
     pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
     slot_bytes = pages * 2048 + 4096;
     dpb_base = addr_t'($urandom_range(1, 200)) << 28;
@@ -443,6 +462,7 @@ module tb_refc;
     sync.pic.width_mbs = 9'(width_mbs);
     sync.pic.height_mbs = 8'(height_mbs);
     sync.pic.frame_mbs_only = frame_order[0];
+    sync.pic.mbaff = mbaff != 0;
     sync.pic.chroma_format = 2'd1;
     sync.pic.structure = field_pic == 0 ? FIELD_FRAME : (bottom_pic ? FIELD_BOTTOM : FIELD_TOP);
     ctxtab.entry = '0;
@@ -455,9 +475,10 @@ module tb_refc;
       @(posedge clk);
       if (motion.ready || ref_rd.req_valid || win.valid) fail("a port is active in reset");
     end
-    $display("refc: %0dx%0d macroblocks, %s line order%s", width_mbs, height_mbs,
+    $display("refc: %0dx%0d macroblocks, %s line order%s%s", width_mbs, height_mbs,
              frame_order ? "frame" : "field",
-             field_pic == 0 ? "" : (bottom_pic ? ", bottom field" : ", top field"));
+             field_pic == 0 ? "" : (bottom_pic ? ", bottom field" : ", top field"),
+             mbaff == 0 ? "" : ", MBAFF frame");
     start_picture();
 
     for (int i = 0; i < mbs; i++) begin
@@ -472,6 +493,15 @@ module tb_refc;
       rec.mb_addr = 16'(addr);
       rec.mb_x = 8'(addr % width_mbs);
       rec.mb_y = 8'(addr / width_mbs);
+      // Place MBAFF macroblocks by pair, with a random field decoding flag per pair
+      if (mbaff != 0) begin
+        addr = (start_addr + i) % (width_mbs * height_mbs);
+        rec.mb_addr = 16'(addr);
+        rec.mb_x = 8'((addr / 2) % width_mbs);
+        rec.mb_y = 8'(2 * ((addr / 2) / width_mbs) + addr % 2);
+        if (addr % 2 == 0) pair_field = 1'($urandom_range(0, 1));
+        rec.field = pair_field;
+      end
       rec.mb_class = ($urandom_range(0, 5) == 0) ? MB_P_SKIP : MB_INTER;
       // Some macroblocks of the random cases are concealed from a picture outside the lists
       conceal = (mode == 0) && ($urandom_range(0, 7) == 0);
@@ -487,6 +517,7 @@ module tb_refc;
       m.mb_addr = rec.mb_addr;
       m.mb_x = rec.mb_x;
       m.mb_y = rec.mb_y;
+      m.field = rec.field;
       m.slice_slot = 3'd2;
       // Motion shared by the blocks of each partition
       for (int b = 0; b < 16; b++) begin
@@ -548,6 +579,7 @@ module tb_refc;
         word.mode = CONCEAL_TEMPORAL;
         word.ref_pic.valid = 1'b1;
         word.ref_pic.slot = slot_t'($urandom_range(0, SLOTS - 1));
+        m.field = 1'b0;
         word.ref_pic.parity = !field_pic ?
             FIELD_FRAME : ($urandom_range(0, 1) ? FIELD_BOTTOM : FIELD_TOP);
         served_conceal.push_back(int'(word.ref_pic.slot));

@@ -46,6 +46,7 @@ module ntv_refc
     logic [1:0][REF_IDX_W-1:0] ref_idx;
     mv_t mv;
     logic last_of_mb;
+    order_e order;
     logic parity;
     slot_t slot;
     scoord_t origin_x;
@@ -330,6 +331,21 @@ module ntv_refc
   order_e order;
   coord_t luma_max_y;
   coord_t chroma_max_y;
+  coord_t luma_field_max_y;
+  coord_t chroma_field_max_y;
+
+  // Field macroblocks of an MBAFF frame read one field of a frame entry
+  logic field_mb;
+  logic mb_bottom;
+  logic field_read;
+  logic [MB_POS_W-1:0] mb_row;
+
+  assign field_mb = !field_pic && sync.pic.mbaff && cur.field && !shape.conceal;
+  assign mb_bottom = field_pic ? bottom_pic : cur.mb_y[0];
+  assign field_read = field_pic || field_mb;
+  assign mb_row = field_mb ? (cur.mb_y >> 1) : cur.mb_y;
+  assign luma_field_max_y = COORD_W'(8 * sync.pic.height_mbs - 1);
+  assign chroma_field_max_y = COORD_W'(4 * sync.pic.height_mbs - 1);
 
   assign field_pic = (sync.pic.structure != FIELD_FRAME);
   assign bottom_pic = (sync.pic.structure == FIELD_BOTTOM);
@@ -345,17 +361,28 @@ module ntv_refc
       logic [3:0] size;
       logic ref_bottom;
       logic signed [16:0] chroma_y;
+      logic [REF_IDX_W-1:0] ref_idx;
+      logic [REF_IDX_W-1:0] entry;
       mv_t mv;
       raster = {found_index[5], found_index[3], found_index[4], found_index[2]};
       size = partition_size(shape, found_index[5:2]);
       mv = cur.blocks[found_index[5:2]].mv[found_index[0]];
-      ref_bottom = shape.conceal ? shape.conceal_bottom : ref_loc[cur.slice_slot][found_index[0]]
-          [cur.blocks[found_index[5:2]].ref_idx[found_index[0]]].bottom;
+
+      // Name the entry and field, where an even index keeps the macroblock's parity (8.4.2.1)
+      ref_idx = cur.blocks[found_index[5:2]].ref_idx[found_index[0]];
+      entry = field_mb ? (ref_idx >> 1) : ref_idx;
+      if (shape.conceal) begin
+        ref_bottom = shape.conceal_bottom;
+      end else if (field_mb) begin
+        ref_bottom = mb_bottom ^ ref_idx[0];
+      end else begin
+        ref_bottom = ref_loc[cur.slice_slot][found_index[0]][entry].bottom;
+      end
 
       // A field of the other parity sits a quarter chroma line away (Table 8-10)
       chroma_y = 17'(mv.y);
-      if (field_pic && ref_bottom != bottom_pic) begin
-        chroma_y = bottom_pic ? chroma_y + 17'sd2 : chroma_y - 17'sd2;
+      if (field_read && ref_bottom != mb_bottom) begin
+        chroma_y = mb_bottom ? chroma_y + 17'sd2 : chroma_y - 17'sd2;
       end
 
       a.chroma <= found_index[1];
@@ -366,37 +393,37 @@ module ntv_refc
       a.pred_flags <= cur.blocks[found_index[5:2]].pred_flags;
       a.ref_idx <= cur.blocks[found_index[5:2]].ref_idx;
       a.last_of_mb <= (found_index == last_index);
+      a.order <= field_mb ? ORDER_FIELD : order;
       a.parity <= ref_bottom;
       if (found_index[1]) begin
         a.mv <= '{x: mv.x, y: chroma_y[15:0]};
         a.lines <= 5'(2 * size[1:0] + 3);
         a.columns <= 5'(2 * size[3:2] + 3);
         a.max_x <= COORD_W'(8 * sync.pic.width_mbs - 1);
-        a.max_y <= chroma_max_y;
+        a.max_y <= field_mb ? chroma_field_max_y : chroma_max_y;
         a.origin_x <= $signed(
             {1'b0, COORD_W'(8 * cur.mb_x) + COORD_W'(2 * raster[1:0])}
         ) + scoord_t'(mv.x >>> 3);
         a.origin_y <= $signed(
-            {1'b0, COORD_W'(8 * cur.mb_y) + COORD_W'(2 * raster[3:2])}
+            {1'b0, COORD_W'(8 * mb_row) + COORD_W'(2 * raster[3:2])}
         ) + scoord_t'(chroma_y >>> 3);
       end else begin
         a.mv <= mv;
         a.lines <= 5'(4 * size[1:0] + 9);
         a.columns <= 5'(4 * size[3:2] + 9);
         a.max_x <= COORD_W'(16 * sync.pic.width_mbs - 1);
-        a.max_y <= luma_max_y;
+        a.max_y <= field_mb ? luma_field_max_y : luma_max_y;
         a.origin_x <= $signed(
             {1'b0, COORD_W'(16 * cur.mb_x) + COORD_W'(4 * raster[1:0])}
         ) + scoord_t'(mv.x >>> 2) - scoord_t'(2);
         a.origin_y <= $signed(
-            {1'b0, COORD_W'(16 * cur.mb_y) + COORD_W'(4 * raster[3:2])}
+            {1'b0, COORD_W'(16 * mb_row) + COORD_W'(4 * raster[3:2])}
         ) + scoord_t'(mv.y >>> 2) - scoord_t'(2);
       end
       if (shape.conceal) begin
         a.slot <= shape.conceal_slot;
       end else begin
-        a.slot <= ref_loc[cur.slice_slot][found_index[0]]
-            [cur.blocks[found_index[5:2]].ref_idx[found_index[0]]].slot;
+        a.slot <= ref_loc[cur.slice_slot][found_index[0]][entry].slot;
       end
     end
   end
@@ -439,7 +466,7 @@ module ntv_refc
       b.ref_idx <= a.ref_idx;
       b.mv <= a.mv;
       b.last_of_mb <= a.last_of_mb;
-      b.order <= order;
+      b.order <= a.order;
       b.parity <= a.parity;
       b.slot <= a.slot;
       b.base <= slot_base[a.slot];
@@ -525,7 +552,7 @@ module ntv_refc
       .rst_n(rst_n),
       .clear(clear),
       .width_mbs(sync.pic.width_mbs),
-      .height_mbs(field_pic ? (sync.pic.height_mbs >> 1) : sync.pic.height_mbs),
+      .height_mbs(sync.pic.height_mbs),
       .desc_valid(serve_desc_valid),
       .desc_ready(serve_desc_ready),
       .desc(serve_desc),

@@ -14,7 +14,7 @@ package ntv_refc_pkg;
   localparam int unsigned ROW_SLOTS = 8;
   localparam int unsigned COL_SLOTS = 3;
   localparam int unsigned KEY_W = 7;
-  localparam int unsigned TAG_W = SLOT_W + 1 + 1 + 5 + KEY_W;
+  localparam int unsigned TAG_W = SLOT_W + 1 + 1 + 1 + 5 + KEY_W;
   localparam int unsigned NUMBER_W = 8;
   localparam int unsigned WIN_BYTES = 24;
 

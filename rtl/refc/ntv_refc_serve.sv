@@ -7,7 +7,7 @@ module ntv_refc_serve
     input logic rst_n,
     input logic clear,
     input logic [MB_COLS_W-1:0] width_mbs,
-    input logic [MB_POS_W-1:0] height_mbs,  // of the picture being predicted, in its own lines
+    input logic [MB_POS_W-1:0] height_mbs,  // frame height
 
     // Windows with their ways, in window order
     input logic desc_valid,
@@ -104,7 +104,14 @@ module ntv_refc_serve
   assign lines = head.chroma ? 5'(2 * head.height4 + 3) : 5'(4 * head.height4 + 9);
   assign bytes = head.chroma ? 5'(4 * head.width4 + 6) : 5'(4 * head.width4 + 9);
   assign max_x = head.chroma ? COORD_W'(8 * width_mbs - 1) : COORD_W'(16 * width_mbs - 1);
-  assign max_y = head.chroma ? COORD_W'(8 * height_mbs - 1) : COORD_W'(16 * height_mbs - 1);
+  // Clamp field reads to the field, which has half the frame's lines
+  always_comb begin
+    if (head.order == ORDER_FIELD) begin
+      max_y = head.chroma ? COORD_W'(4 * height_mbs - 1) : COORD_W'(8 * height_mbs - 1);
+    end else begin
+      max_y = head.chroma ? COORD_W'(8 * height_mbs - 1) : COORD_W'(16 * height_mbs - 1);
+    end
+  end
   assign beats = (lines > 5'd18) ? 2'd2 : ((lines > 5'd9) ? 2'd1 : 2'd0);
   assign last_pass = pass || (head.columns != 2'd2);
 

@@ -247,6 +247,7 @@ module ntv_refc_tags
         cur.slot,
         cur.chroma,
         (cur.order != ORDER_FRAME) && parity,
+        cur.order == ORDER_FIELD,
         col[7:3],
         row_key(cur.order, row_index)
       };
