@@ -281,7 +281,7 @@ A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct su
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show.
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names.
 
 .. list-table::
    :header-rows: 1
@@ -313,6 +313,15 @@ The ``test-refc`` testbench checks every window sample against the clamped sampl
    * - the same in a field picture
      - 172
      - 1.68
+   * - 1080p MBAFF frame, random partitions, motion within 2 samples of a global vector, field and frame pairs at random
+     - 44
+     - 1.11
+   * - sixteen bi-predicted 4x4 partitions in the same MBAFF frame, coherent motion
+     - 116
+     - 0.77
+   * - sixteen bi-predicted 4x4 partitions in an MBAFF frame, random vectors and any of 32 field references
+     - 167
+     - 1.58
    * - sixteen bi-predicted 4x4 partitions, every luma window on the same three lines of one set, in up to eight references (``oneset`` cases)
      - 251 to 257
      - 0.42 to 0.43

@@ -244,6 +244,10 @@ The ``test-inter`` testbench compares every row of the pred buffer with the refe
      - 52 to 61 on average
    * - sixteen 4x4 partitions, mixed lists and weighting, idle beats (case 0)
      - 81 to 86 on average
+   * - 16x16, 16x8, 8x16 and 8x8 in an MBAFF frame with field and frame pairs, idle beats (case 2)
+     - 51 to 63 on average
+   * - sixteen 4x4 partitions in an MBAFF frame with field and frame pairs, idle beats (case 2)
+     - 78 to 86 on average
 
 A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats. The weighting adds one cycle to the latency of a block and none to its rate.
 
