@@ -145,7 +145,7 @@ module tb_inter;
 
   // Pulse one macroblock into step 4; the testbench drives on falling edges
   task automatic pulse_mb(input bit inter_mb, input int slot, input bit conceal, input bit field,
-                         input bit bottom);
+                          input bit bottom);
     @(negedge clk);
     while (!sync.inter_ready) @(negedge clk);
     sync.pulse = 1'b1;

@@ -220,9 +220,8 @@ module tb_refc;
           if (served_conceal[0] >= 0) ref_bottom = served_bottom[0];
           else if (field_mb != 0) ref_bottom = cur_bottom ^ (ref_idx % 2);
           else ref_bottom = int'(list_bottom[win.list][entry]);
-          mv = win.chroma ? chroma_mv(
-              m.blocks[win.block].mv[win.list], ref_bottom, field_read, cur_bottom
-          ) : m.blocks[win.block].mv[win.list];
+          mv = win.chroma ? chroma_mv(m.blocks[win.block].mv[win.list], ref_bottom, field_read,
+                                      cur_bottom) : m.blocks[win.block].mv[win.list];
           bad = 0;
           if (mv != win.mv || !m.blocks[win.block].pred_flags[win.list])
             fail($sformatf("window of block %0d list %0d has the wrong motion", win.block, win.list
@@ -475,10 +474,14 @@ module tb_refc;
       @(posedge clk);
       if (motion.ready || ref_rd.req_valid || win.valid) fail("a port is active in reset");
     end
-    $display("refc: %0dx%0d macroblocks, %s line order%s%s", width_mbs, height_mbs,
-             frame_order ? "frame" : "field",
-             field_pic == 0 ? "" : (bottom_pic ? ", bottom field" : ", top field"),
-             mbaff == 0 ? "" : ", MBAFF frame");
+    begin
+      string picture;
+      picture = "";
+      if (field_pic != 0) picture = bottom_pic ? ", bottom field" : ", top field";
+      if (mbaff != 0) picture = ", MBAFF frame";
+      $display("refc: %0dx%0d macroblocks, %s line order%s", width_mbs, height_mbs,
+               frame_order ? "frame" : "field", picture);
+    end
     start_picture();
 
     for (int i = 0; i < mbs; i++) begin

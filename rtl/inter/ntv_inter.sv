@@ -104,6 +104,7 @@ module ntv_inter
   assign field_mb = sync.pic.mbaff && (sync.pic.structure == FIELD_FRAME)
       && sync.step_ctrl[INTER_STEP].rec.field
       && (sync.step_ctrl[INTER_STEP].conceal == CONCEAL_NONE);
+
   assign needs_windows = sync.step_valid[INTER_STEP]
       && (step_class inside {MB_INTER, MB_P_SKIP, MB_B_SKIP, MB_B_DIRECT});
 

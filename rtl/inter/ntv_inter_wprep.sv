@@ -242,7 +242,7 @@ module ntv_inter_wprep
   // because the offset cancels
   logic signed [DPOC_W-1:0] top_offset;
   logic signed [DPOC_W-1:0] bottom_offset;
-  logic signed [DPOC_W:0] list0_distance;
+  logic signed [  DPOC_W:0] list0_distance;
   logic signed [DPOC_W+1:0] list0_tb_distance;
 
   assign top_offset = saturate(33'(pic.poc_top) - 33'(current_poc));

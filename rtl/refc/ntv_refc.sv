@@ -326,8 +326,8 @@ module ntv_refc
   end
 
   // Read fields in a field picture, which has half the frame's lines
-  logic   field_pic;
-  logic   bottom_pic;
+  logic field_pic;
+  logic bottom_pic;
   order_e order;
   coord_t luma_max_y;
   coord_t chroma_max_y;

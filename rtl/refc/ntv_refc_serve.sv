@@ -100,7 +100,7 @@ module ntv_refc_serve
   logic pend_advance;
   logic out_valid;
 
-  assign head = desc.req;
+  assign head  = desc.req;
   assign lines = head.chroma ? 5'(2 * head.height4 + 3) : 5'(4 * head.height4 + 9);
   assign bytes = head.chroma ? 5'(4 * head.width4 + 6) : 5'(4 * head.width4 + 9);
   assign max_x = head.chroma ? COORD_W'(8 * width_mbs - 1) : COORD_W'(16 * width_mbs - 1);
