@@ -24,7 +24,7 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Memories and macros
 export SYNTH_MEMORY_MAX_BITS = 4096
 export SYNTH_MOCK_LARGE_MEMORIES ?= 0
-export NTV_MACROS ?= fakeram7_64x256 fakeram7_256x32 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export NTV_MACROS ?= fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 fakeram7_256x256 fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(NTV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(NTV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

@@ -805,7 +805,7 @@ module tb_dbf;
       begin
         int concealed;
         concealed = 0;
-        for (int a = 0; a < width * height; a++) if (ctrls[a].rec.emap != EMAP_DECODED) concealed++;
+        for (int a = 0; a < width * height; a++) if (ctrls[a].rec.emap == EMAP_CONCEALED) concealed++;
         if (picdone_info.errmb != 32'(concealed) || picdone_info.slot != 5'(pic_slot) ||
             picdone_info.aborted || picdone_info.ctx != 4'd3 || picdone_info.serial != 16'(500 + p)) begin
           $display("ERROR: picture done fields: errmb %0d expected %0d, slot %0d", picdone_info.errmb,

@@ -16,7 +16,6 @@ module ntv_dbf
 
   localparam int unsigned DBF_STEP = 6;
   localparam int unsigned MB_ROWS = 24;
-  localparam int unsigned MOTION_W = $bits(mb_motion_t);
   localparam int unsigned MOTION_DEPTH = 8;
   localparam int unsigned INFO_W = $bits(edge_info_t);
   localparam int unsigned LINE_W = 2048 + INFO_W;
@@ -91,6 +90,7 @@ module ntv_dbf
   logic [2:0] motion_wr_ptr;
   logic [2:0] motion_rd_ptr;
   logic [3:0] motion_count;
+  mb_motion_t [MOTION_DEPTH-1:0] motion_queue;
   mb_motion_t motion_head;
 
   // Reference serials by slot, two entries per word
@@ -106,6 +106,7 @@ module ntv_dbf
   logic [1:0][3:0][SERIAL_W-1:0] part_serial;
 
   // Top line buffer
+  logic line_en;
   logic line_rd_en;
   logic line_valid;
   logic [LINE_W-1:0] line_rd_data;
@@ -235,18 +236,15 @@ module ntv_dbf
     end
   end
 
-  ntv_ram_1r1w #(
-      .WIDTH(MOTION_W),
-      .DEPTH(MOTION_DEPTH)
-  ) u_motion_ram (
-      .clk(clk),
-      .wr_en(motion_push),
-      .wr_addr(motion_wr_ptr),
-      .wr_data(motion.motion),
-      .rd_en(motion_pop),
-      .rd_addr(motion_rd_ptr),
-      .rd_data(motion_head)
-  );
+  // Keep the queue in flops because it is only eight entries deep
+  always_ff @(posedge clk) begin
+    if (motion_push) begin
+      motion_queue[motion_wr_ptr] <= motion.motion;
+    end
+    if (motion_pop) begin
+      motion_head <= motion_queue[motion_rd_ptr];
+    end
+  end
 
   // Reconstruction rows, bank written during the previous step
   always_ff @(posedge clk) begin
@@ -270,17 +268,19 @@ module ntv_dbf
       .rd_data(row_data)
   );
 
-  // Top line buffer: four bottom rows and edge facts per macroblock column
-  ntv_ram_1r1w #(
+  // Top line buffer: eight bottom rows and edge facts per macroblock column.
+  // It is read at the first load cycle and written after filtering, so one port serves both.
+  assign line_en = line_rd_en || line_wr_en;
+
+  ntv_ram_sp #(
       .WIDTH(LINE_W),
       .DEPTH(MAX_MB_COLS)
   ) u_line_ram (
       .clk(clk),
-      .wr_en(line_wr_en),
-      .wr_addr(line_wr_addr),
+      .en(line_en),
+      .wr(line_wr_en),
+      .addr(line_wr_en ? line_wr_addr : mb_x),
       .wr_data(line_wr_data),
-      .rd_en(line_rd_en),
-      .rd_addr(mb_x),
       .rd_data(line_rd_data)
   );
 
@@ -357,7 +357,7 @@ module ntv_dbf
         end
         S_LINE_PREV: begin
           state <= S_LINE_CUR;
-          if (rec.emap != EMAP_DECODED) begin
+          if (rec.emap == EMAP_CONCEALED) begin
             errmb <= errmb + 1'b1;
           end
         end

@@ -17,7 +17,9 @@ module ntv_dbf_check
     input logic req_last,
     input logic [5:0] outstanding,
     input logic rsp_valid,
-    input logic picdone
+    input logic picdone,
+    input logic line_rd_en,
+    input logic line_wr_en
 );
 
   // Pulses only come while the stage is ready
@@ -58,6 +60,10 @@ module ntv_dbf_check
   a_done_drained :
   assert property (@(posedge clk) disable iff (!rst_n) picdone |-> outstanding == '0 && !req_valid);
 
+  // The line buffer has one port
+  a_line_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(line_rd_en && line_wr_en));
+
 endmodule
 
 bind ntv_dbf ntv_dbf_check u_dbf_check (
@@ -76,5 +82,7 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .req_last(pix_wr.req_last),
     .outstanding(outstanding),
     .rsp_valid(pix_wr.rsp_valid),
-    .picdone(picdone.valid)
+    .picdone(picdone.valid),
+    .line_rd_en(line_rd_en),
+    .line_wr_en(line_wr_en)
 );
