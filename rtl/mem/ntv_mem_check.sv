@@ -55,6 +55,11 @@ module ntv_mem_check
     !m_axi_rready && !m_axi_bready && !m_axi_arvalid && !m_axi_awvalid && !m_axi_wvalid &&
     (rd_req_ready == '0) && (wr_req_ready == '0));
 
+  // Readies stay low in the first cycle after reset
+  a_reset_first_cycle :
+  assert property (@(posedge clk) $rose(rst_n) |->
+    !m_axi_rready && !m_axi_bready && (rd_req_ready == '0) && (wr_req_ready == '0));
+
   // AXI channels hold their payload until taken
   a_ar_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
