@@ -68,6 +68,36 @@ An edge is not filtered when:
 
 The filter offsets and the chroma QP offsets come from the current macroblock's slice. I_PCM macroblocks filter with QP 0.
 
+A macroblock loads its 24 reconstructed rows, one per cycle, together with its top line and the left columns kept from the previous macroblock. Filtering starts 15 cycles after the pulse, while the chroma rows are still loading, because a segment is only gathered two cycles after the last of its rows is read. An assertion in ``ntv_dbf_check`` holds this order.
+
+The storage of ``ntv_dbf`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Width x depth
+     - Kind
+     - Implementation
+   * - Top line buffer (``u_line_ram``)
+     - 2,452 x 256
+     - ``ntv_ram_sp``
+     - 10 ``fakeram7_256x256``
+   * - Reference serials (``u_serial_ram``)
+     - 32 x 256
+     - ``ntv_ram_1r1w``
+     - 2 ``fakeregfile_128x64``
+   * - Reconstruction rows (``u_recon_ram``)
+     - 128 x 64
+     - ``ntv_ram_1r1w``
+     - 2 ``fakeregfile_64x64``
+   * - Motion queue
+     - 1,253 x 8
+     - flops
+     - 8 registers
+
+The line buffer has one port. It is read in the first load cycle of a macroblock and written in the two cycles after its write-back, so a read and a write never meet. The motion queue is eight entries deep, so it is kept in flops instead of 28 regfile macros.
+
 Write-back
 ~~~~~~~~~~
 
@@ -110,7 +140,7 @@ Each macroblock writes, after its own filtering:
    * - Error map chunk of 64 bytes, with a strobe per collected byte
      - The next error map byte falls in another chunk, or last macroblock of the picture
 
-Every write is one 64-byte burst of two beats in the layout of the DPB slot. A field picture writes the lines of its own parity: field macroblock row ``y`` fills page row ``y``, in the block rows of its parity, and its error map byte is that of frame macroblock row 2y + parity, so the two fields of a frame fill the map once. The line buffer keeps, per macroblock column, the eight bottom luma rows and all chroma rows of the row above, after its right neighbor has filtered them, together with the neighbor facts. After the last macroblock of a picture ``ntv_dbf`` waits for every write response and raises ``ntv_picdone_if``. After a flush it issues no new burst, waits for the responses of the bursts already issued and raises ``ntv_picdone_if`` with ``aborted`` set.
+Every write is one 64-byte burst of two beats in the layout of the DPB slot. A field picture writes the lines of its own parity: field macroblock row ``y`` fills page row ``y``, in the block rows of its parity, and its error map byte is that of frame macroblock row 2y + parity, so the two fields of a frame fill the map once. The line buffer keeps, per macroblock column, the eight bottom luma rows and all chroma rows of the row above, after its right neighbor has filtered them, together with the neighbor facts. After the last macroblock of a picture ``ntv_dbf`` waits for every write response and raises ``ntv_picdone_if``. Its ``errmb`` counts the macroblocks of the picture whose error map byte is ``EMAP_CONCEALED``. After a flush it issues no new burst, waits for the responses of the bursts already issued and raises ``ntv_picdone_if`` with ``aborted`` set.
 
 Measured cycles
 ---------------
@@ -149,15 +179,15 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - 28
      - 28
    * - ``ntv_dbf``
-     - Mixed macroblocks, memory always ready
-     - 89
-     - 99
+     - Mixed macroblocks, memory always ready (``dbf_mixed_s4``)
+     - 78
+     - 88
    * - ``ntv_dbf``
-     - Mixed macroblocks, memory ready 70% of cycles
-     - 93
-     - 115
+     - Mixed macroblocks, memory ready 70% of cycles (``dbf_mixed_s1``)
+     - 83
+     - 105
 
-The last macroblock of a picture also waits for the responses of its picture's writes before ``ntv_dbf`` raises its ready (150 to 212 cycles with the testbench's response delay of 2 to 40 cycles).
+The last macroblock of a picture also waits for the responses of its picture's writes before ``ntv_dbf`` raises its ready (136 to 189 cycles with the testbench's response delay of 2 to 40 cycles).
 
 Limits
 ------

@@ -16,6 +16,7 @@ module ntv_dbf
 
   localparam int unsigned DBF_STEP = 6;
   localparam int unsigned MB_ROWS = 24;
+  localparam int unsigned LOAD_LEAD = 14;
   localparam int unsigned MOTION_DEPTH = 8;
   localparam int unsigned INFO_W = $bits(edge_info_t);
   localparam int unsigned LINE_W = 2048 + INFO_W;
@@ -80,6 +81,7 @@ module ntv_dbf
   logic row_rd_en;
   logic [4:0] row_index;
   logic [4:0] row_index_q;
+  logic loading;
   logic row_valid;
   logic [127:0] row_data;
 
@@ -307,7 +309,6 @@ module ntv_dbf
     if (!rst_n) begin
       state <= S_IDLE;
       ready_q <= 1'b0;
-      row_index <= '0;
       segment <= '0;
       burst <= B_TOP_P0;
       aborted <= 1'b0;
@@ -327,12 +328,10 @@ module ntv_dbf
           if (sync.pulse && sync.step_valid[DBF_STEP-1]) begin
             state <= S_LOAD;
             ready_q <= 1'b0;
-            row_index <= '0;
           end
         end
         S_LOAD: begin
-          row_index <= row_index + 1'b1;
-          if (row_index == 5'(MB_ROWS)) begin
+          if (row_index == 5'(LOAD_LEAD - 1)) begin
             state <= S_BS;
           end
         end
@@ -394,8 +393,27 @@ module ntv_dbf
           aborted: aborted
       };
 
-  // Load rows, the top line and the left columns
-  assign row_rd_en = state == S_LOAD && row_index < 5'(MB_ROWS);
+  // Load rows, the top line and the left columns. Filtering starts while the
+  // last rows load, because every segment is gathered after its rows arrive.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      loading   <= 1'b0;
+      row_index <= '0;
+    end else if (sync.flush) begin
+      loading <= 1'b0;
+    end else if (mb_start) begin
+      loading   <= 1'b1;
+      row_index <= '0;
+    end else if (loading) begin
+      if (row_index == 5'(MB_ROWS)) begin
+        loading <= 1'b0;
+      end else begin
+        row_index <= row_index + 1'b1;
+      end
+    end
+  end
+
+  assign row_rd_en = loading && row_index < 5'(MB_ROWS);
   assign line_rd_en = state == S_LOAD && row_index == '0;
 
   always_ff @(posedge clk) begin

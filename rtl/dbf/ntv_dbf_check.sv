@@ -19,7 +19,11 @@ module ntv_dbf_check
     input logic rsp_valid,
     input logic picdone,
     input logic line_rd_en,
-    input logic line_wr_en
+    input logic line_wr_en,
+    input logic loading,
+    input logic [4:0] row_index,
+    input logic gather_valid,
+    input logic [5:0] segment
 );
 
   // Pulses only come while the stage is ready
@@ -64,6 +68,13 @@ module ntv_dbf_check
   a_line_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_rd_en && line_wr_en));
 
+  // A segment is gathered only after its rows are in the window: luma row r
+  // is there two cycles after its read, and chroma rows follow the luma rows
+  a_rows_loaded :
+  assert property (@(posedge clk) disable iff (!rst_n) gather_valid && loading |->
+    ((segment < 6'd16) ? (row_index >= 5'(4 * segment[1:0] + 5)) :
+     (segment < 6'd32) ? (row_index >= 5'd17) : 1'b0));
+
 endmodule
 
 bind ntv_dbf ntv_dbf_check u_dbf_check (
@@ -84,5 +95,9 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .rsp_valid(pix_wr.rsp_valid),
     .picdone(picdone.valid),
     .line_rd_en(line_rd_en),
-    .line_wr_en(line_wr_en)
+    .line_wr_en(line_wr_en),
+    .loading(loading),
+    .row_index(row_index),
+    .gather_valid(gather_valid),
+    .segment(segment)
 );

@@ -65,9 +65,9 @@ module ntv_dbf_gather
       end else if (segment < 6'd32) begin
         line_bs[i] = bs_h[edge_index][seg];
       end else if (!segment[3]) begin
-        line_bs[i] = bs_v[{j[2], 1'b0}][(4*j[0]+i)/2];
+        line_bs[i] = bs_v[{j[2], 1'b0}][{j[0], i[1]}];
       end else begin
-        line_bs[i] = bs_h[{j[2], 1'b0}][(4*j[0]+i)/2];
+        line_bs[i] = bs_h[{j[2], 1'b0}][{j[0], i[1]}];
       end
       if (chroma && monochrome) begin
         line_bs[i] = 3'd0;
