@@ -21,7 +21,7 @@ VERILATOR_SIM_FLAGS := --binary --timing --assert -Wno-fatal -j $(JOBS) \
 TESTS :=
 LONG_TESTS :=
 
-.PHONY: all lint test elab mutants long clean help
+.PHONY: all lint test mutants long clean help
 all: lint test elab
 
 help:
@@ -40,31 +40,44 @@ lint:
 	$(SLANG) -f $(TOP_F) -f rtl/ntv_check.f --top ntv_top -Werror -q; \
 	echo "lint: passed"
 
-# Elaborate the whole design in Yosys and check for latches, loops and bad nets
-elab:
-	@mkdir -p $(BUILD)/elab
-	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
-	@scripts/check_elab.sh $(BUILD)/elab/yosys.log
-
 include $(sort $(wildcard dv/*/test.mk))
 include syn/synth.mk
+include syn/elab.mk
 
 test: $(TESTS)
 	@echo "test: all tests finished"
 
+# One seed per case in make test; make long runs ten
+test-host test-mem: export SEEDS ?= 1
+
 long: $(LONG_TESTS)
 
 mutants:
-	@scripts/run_mutants.sh
+	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_mutants.sh
 
 clean:
 	rm -rf $(BUILD)
 
+# Compiler cache for Verilator builds, shared with the mutant copies
+ifneq ($(shell command -v ccache),)
+export OBJCACHE ?= ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+export CCACHE_NOHASHDIR ?= 1
+endif
+
 # The README's test command: everything CI runs on each landing
 .PHONY: ci
 TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
+ELAB_JOBS ?= $(shell nproc)
 ci:
-	$(MAKE) lint
-	$(MAKE) -j$(TEST_JOBS) -O test JOBS=2
-	$(MAKE) elab
-	$(MAKE) mutants JOBS=$(TEST_JOBS)
+	@set -e; for stage in lint test elab mutants; do \
+	  start=$$(date +%s); \
+	  case $$stage in \
+	    lint) $(MAKE) --no-print-directory lint ;; \
+	    test) $(MAKE) --no-print-directory -j$(TEST_JOBS) -O test JOBS=2 ;; \
+	    elab) $(MAKE) --no-print-directory -j$(ELAB_JOBS) -O elab ;; \
+	    mutants) $(MAKE) --no-print-directory mutants JOBS=$(TEST_JOBS) ;; \
+	  esac; \
+	  echo "ci: $$stage took $$(( $$(date +%s) - start )) s"; \
+	done

@@ -58,58 +58,85 @@ only matters where two units chain such paths at the top level.
 Memories
 --------
 
-The flow refuses an inferred memory of more than 4,096 bits. The platform
-offers two kinds of macro:
+The flow refuses an inferred memory of more than 4,096 bits, so the RAM
+wrappers in ``rtl/lib`` decide at elaboration how an array is built. An array
+of at most 4,096 bits stays flops. A larger one is tiled onto one of the
+platform's macros: columns of the macro width side by side, and rows of the
+macro depth selected by the upper address bits. The wrapper takes the macro
+with the smallest total footprint, counting a 2 um placement halo around each
+macro (``ntv_ram_pkg``).
 
-==========================  =======================  ========================
-Macro                       Ports                    Used for
-==========================  =======================  ========================
-``fakeram7_64x256``         one read or write        ``ntv_ram_sp``, depth 64
-``fakeram7_256x32``         one read or write        ``ntv_ram_sp``, deeper
-``fakeregfile_32x46``       one read and one write   ``ntv_ram_1r1w``, depth 32
-``fakeregfile_64x64``       one read and one write   ``ntv_ram_1r1w``, depth 64
-``fakeregfile_128x64``      one read and one write   ``ntv_ram_1r1w``, deeper
-==========================  =======================  ========================
+==========================  =======================  ===========================
+Macro                       Ports                    Used by
+==========================  =======================  ===========================
+``fakeram7_256x32``         one read or write        ``ntv_ram_sp``
+``fakeram7_256x256``        one read or write        ``ntv_ram_sp``
+``fakeram7_128x64``         one read or write        ``ntv_ram_sp``
+``fakeram7_64x256``         one read or write        ``ntv_ram_sp``
+``fakeregfile_32x46``       one read and one write   ``ntv_ram_1r1w``
+``fakeregfile_64x64``       one read and one write   ``ntv_ram_1r1w``
+``fakeregfile_128x64``      one read and one write   ``ntv_ram_1r1w``
+==========================  =======================  ===========================
 
-All five are listed in ``NTV_MACROS`` in ``syn/config.mk``, which adds their
-LEF and Liberty views to the flow.
+A macro name gives depth then width. Every macro in ``NTV_MACROS`` of
+``syn/config.mk`` has its LEF and Liberty views added to the flow. The
+simulation model of each macro is in ``rtl/lib/sim`` and is listed in
+``rtl/ntv_lib.f``, so every testbench and the lint run the tiled wrappers. The
+slang frontend of the flow replaces a module that has the name of a Liberty
+cell by a black box, so the models never reach synthesis.
 
-The RAM wrappers in ``rtl/lib`` are behavioral, so every array above the
-limit stops synthesis. The arrays found in the working tree of commit
-``3b6eaac`` are listed below with the macros they would need if the wrappers
-tiled them onto the macros above (columns of the macro width, banks of the
-macro depth).
+The models have the behavior that the wrappers promise:
 
-==========  ===========================  ===========  =====  ==========================
-Unit        Instance                     Width x      Kind   Macros
-                                         depth
-==========  ===========================  ===========  =====  ==========================
-bectl       ``u_fetch.u_buf``            256 x 64     1r1w   4 regfile 64x64
-cabac       ``u_store.u_ram``            56 x 128     1r1w   1 regfile 128x64
-cabac       ``ntv_cabac_init_rom``       128 x 512    ROM    none (logic)
-dbf         ``u_serial_ram``             32 x 256     1r1w   2 regfile 128x64
-dbf         ``u_motion_ram``             1253 x 8     1r1w   28 regfile 32x46
-dbf         ``u_recon_ram``              128 x 64     1r1w   2 regfile 64x64
-dbf         ``u_line_ram``               2452 x 256   1r1w   78 regfile 128x64
-dpb         ``u_table``                  159 x 512    sp     10 SRAM 256x32
-intra       ``u_resid_ram``              256 x 96     1r1w   4 regfile 128x64
-intra       ``u_pred_ram``               128 x 64     1r1w   2 regfile 64x64
-intra       ``u_pcm_ram``                256 x 128    1r1w   4 regfile 128x64
-intra       ``u_line_ram``               264 x 256    1r1w   10 regfile 128x64
-itq         ``u_scaling_ram``            256 x 64     1r1w   4 regfile 64x64
-itq         ``u_coef_even_ram``          256 x 128    1r1w   4 regfile 128x64
-itq         ``u_coef_odd_ram``           256 x 128    1r1w   4 regfile 128x64
-mbsyn       ``u_mbctl.u_nbr.u_nbr_ram``  57 x 256     1r1w   2 regfile 128x64
-mbsyn       ``u_stage.u_ram``            256 x 128    1r1w   4 regfile 128x64
-mvp         ``u_records.u_ref_tab``      20 x 256     1r1w   2 regfile 128x64, twice
-mvp         ``u_line``                   320 x 256    1r1w   10 regfile 128x64
-nal         ``u_store.u_offsets``        256 x 64     1r1w   4 regfile 64x64
-refc        ``u_motion.u_ram``           1281 x 4     1r1w   28 regfile 32x46
-refc        ``u_desc.u_ram``             482 x 128    1r1w   8 regfile 128x64
-refc        ``u_serve.u_bank``           512 x 16     1r1w   12 regfile 32x46, 16 times
-==========  ===========================  ===========  =====  ==========================
+* Read data comes one cycle after the read enable and holds until the next read.
+* A ``fakeram7`` macro has one port and no write mask, and a write leaves its
+  read data unchanged.
+* A ``fakeregfile`` macro reads and writes in the same cycle. A read of the
+  word being written returns the old data. The write mask is tied to all ones.
 
-``ntv_host``, ``ntv_mem`` and ``ntv_inter`` have no array above the limit.
+Note that the Liberty views of the macros do not describe the read data on a
+write or a collision. The models assume the behavior above, and it must be
+checked against the real memories before a tape-out.
+
+The wrapper instances of the tree and the macros they take are listed below.
+Width and depth are those of the instance.
+
+==========  ===============================  ============  ======  ===========================
+Unit        Instance                         Width x       Kind    Macros
+                                             depth
+==========  ===============================  ============  ======  ===========================
+bectl       ``u_fetch.u_buf``                256 x 64      1r1w    4 ``fakeregfile_64x64``
+cabac       ``u_store.u_ram``                56 x 128      1r1w    1 ``fakeregfile_128x64``
+dbf         ``u_line_ram``                   2,452 x 256   sp      10 ``fakeram7_256x256``
+dbf         ``u_serial_ram``                 32 x 256      1r1w    2 ``fakeregfile_128x64``
+dbf         ``u_recon_ram``                  128 x 64      1r1w    2 ``fakeregfile_64x64``
+dpb         ``u_table``                      159 x 512     sp      10 ``fakeram7_256x32``
+intra       ``u_resid_ram``                  256 x 96      1r1w    4 ``fakeregfile_128x64``
+intra       ``u_pred_ram``                   128 x 64      1r1w    2 ``fakeregfile_64x64``
+intra       ``u_pcm_ram``                    256 x 128     1r1w    4 ``fakeregfile_128x64``
+intra       ``u_line_ram``                   264 x 256     1r1w    10 ``fakeregfile_128x64``
+itq         ``u_scaling_ram``                256 x 64      1r1w    4 ``fakeregfile_64x64``
+itq         ``u_coef_even_ram``              256 x 128     1r1w    4 ``fakeregfile_128x64``
+itq         ``u_coef_odd_ram``               256 x 128     1r1w    4 ``fakeregfile_128x64``
+mbsyn       ``u_mbctl.u_nbr.u_nbr_ram``      175 x 256     1r1w    6 ``fakeregfile_128x64``
+mbsyn       ``u_stage.u_ram``                256 x 128     1r1w    4 ``fakeregfile_128x64``
+mvp         ``u_records.u_ref_tab``, twice   20 x 256      1r1w    2 ``fakeregfile_128x64`` each
+mvp         ``u_line``                       320 x 256     1r1w    10 ``fakeregfile_128x64``
+nal         ``u_store.u_offsets``            256 x 64      1r1w    4 ``fakeregfile_64x64``
+refc        ``u_motion.u_ram``               1,281 x 4     1r1w    28 ``fakeregfile_32x46``
+refc        ``u_desc.u_ram``                 482 x 128     1r1w    8 ``fakeregfile_128x64``
+refc        ``u_serve.u_bank``, 16 times     512 x 16      1r1w    12 ``fakeregfile_32x46`` each
+==========  ===============================  ============  ======  ===========================
+
+The list was taken from the elaborated tree (``slang --ast-json``) with the
+choice rule of ``ntv_ram_pkg``. It adds up to 317 macros, 220 of them in
+``ntv_refc``, whose shallow and wide arrays fit the macros badly. ``ntv_host``,
+``ntv_mem`` and ``ntv_inter`` have no array above the limit.
+
+Two arrays above the limit are not behind a wrapper and stop the flow's
+memory check: the 65,536-bit context initialization table of ``ntv_cabac``,
+and any flop array of another unit that Yosys infers as a memory. A run of the
+whole top therefore needs ``SYNTH_MEMORY_MAX_BITS`` raised on the command line
+until those are split, and such a run builds them as logic.
 
 Results
 -------
@@ -170,10 +197,27 @@ layout at reduced size.
 Units not yet run
 -----------------
 
-``ntv_dbf``, ``ntv_dpb``, ``ntv_intra``, ``ntv_mbsyn``, ``ntv_mvp``, ``ntv_nal``,
-``ntv_refc`` and ``ntv_top`` have no figures for lack of time. The run of
-``ntv_dpb`` on the macro-mapped copy passed the memory check and was stopped
-during synthesis. With the RAM
-wrappers of the current tree, every one of them stops at the memory check of
-the flow. Runs of ``ntv_inter`` and ``ntv_itq`` take 35 to 65 minutes on two cores,
-most of it in ABC.
+``ntv_dbf``, ``ntv_dpb``, ``ntv_intra``, ``ntv_mbsyn``, ``ntv_mvp``,
+``ntv_nal``, ``ntv_refc`` and ``ntv_top`` have no figures yet. The rows above
+were measured before the wrappers were tiled, so the units they list need a
+new run on the current tree. Runs of ``ntv_inter`` and ``ntv_itq`` take 35 to
+65 minutes on two cores.
+
+A run of ``make synth`` on the whole design was started on the tree with the
+tiled wrappers, with ``SYNTH_MEMORY_MAX_BITS=131072`` on the command line for
+the arrays that are not behind a wrapper (see Memories). On a shared machine it
+had not finished synthesis after two hours, so the whole design has no cell
+count, macro count or slack yet.
+
+Sync pulse
+----------
+
+The sync pulse of ``ntv_bectl`` is the AND of the five stage readies with the
+state of its own record reader. Every ready is a register gated with
+``rst_n``, so the logic depth in front of the pulse is a few gates. Its load is
+large: the pulse enables the 7 x 262 bits of ``step_ctrl`` in ``ntv_bectl``
+and the step registers of every stage, and it reaches all five stages across
+the floorplan. Its delay at the top level is therefore set by the buffer tree
+and the wires, which only layout shows. If it fails there, the AND can be
+repeated inside each stage from the same registered inputs, so that every
+stage drives only its own enables and the long shared net goes away.

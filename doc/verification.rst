@@ -252,3 +252,121 @@ intra mode, integer, half and quarter luma positions, every bS value from 0
 to 4, a slice boundary inside a picture, and a PIC entry whose slot was
 written on an ID with a longer write-response delay than the completion
 ring's ID. They are not measured yet.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the tests use (``ffmpeg``,
+``python3-numpy``, ``g++``, ``make`` and ``ccache``), checks that the tools of
+the image are on ``PATH`` and runs ``make ci``. You can run the same command
+in a clone. It runs four stages in order and prints the time of each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Content
+     - Parallel jobs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Werror`` on ``rtl/ntv_top.f`` with the
+       checkers
+     - 1
+   * - ``make test``
+     - Every unit test and the top-level tests
+     - ``TEST_JOBS``, half the cores
+   * - ``make elab``
+     - The Yosys elaboration checks below
+     - ``ELAB_JOBS``, every core
+   * - ``make mutants``
+     - The planted-fault table below
+     - ``TEST_JOBS``
+
+When ``ccache`` is installed, the Makefile passes it to the Verilator builds
+(``OBJCACHE``) with its cache in ``$(BUILD)/ccache``. A mutant copy then
+recompiles only the C++ that its fault changes. Cases that take long and add
+little over the CI cases run with ``make long`` (more seeds of the host and
+memory port tests, every stream through the top, and the proofs).
+
+Elaboration checks
+~~~~~~~~~~~~~~~~~~
+
+``make elab`` reads the design with Yosys (``read_slang``) in jobs that run
+in parallel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Design
+     - What it finds
+   * - ``make elab-<unit>``
+     - One unit, flattened, with its interface ports as plain ports
+     - Latches, combinational loops, undriven and multiply driven nets inside
+       the unit
+   * - ``make elab-loops``
+     - ``ntv_top`` flattened
+     - Latches and undriven nets of the whole design, then combinational loops
+       and multiply driven nets once every register and memory write port is
+       removed
+
+A latch is a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell after ``proc``.
+In ``elab-loops`` an undriven net shows up as a new input port after
+``setundef -undriven -expose``. After ``proc`` a memory read is an
+asynchronous read port followed by a register, so removing the registers also
+cuts every memory. The outputs of the removed registers are then tied to 0, so what is left is the logic between the top-level ports and any
+loop, and ``check -assert`` on it is quick. A register that drives a net
+together with other logic is lost from that last check, which is why every
+unit is also checked whole, and why ``make lint`` keeps Verilator's
+``MULTIDRIVEN`` warning fatal. A job fails when Yosys stops, when its log is
+missing, or when ``check`` does not report 0 problems (``scripts/check_elab.sh``).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` lists one-line faults: an id, the unit, the file
+and line where the fault was drawn, the kind (control or data), the old text,
+the new text and the make target that must catch it. ``scripts/draw_mutants.sh``
+draws lines with ``shuf`` from a seeded stream and takes each fault from the
+fixed operator list in ``scripts/mutate_line.py``. The table is committed
+before a run, and a later draw only appends rows.
+
+``make mutants`` (``scripts/run_mutants.sh``) runs every row of a unit in
+``dv/mutants/units.txt`` in its own copy of the tree, several at a time
+(``JOBS``). For each row it:
+
+#. finds the old text at its line, or else at the nearest line of the same
+   file that holds it, or else in another file of the unit folder, because
+   files are split and edited after a draw,
+#. applies the new text and checks that the copy still compiles with slang,
+#. runs the row's make target and stops it at its first failing case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+     - Effect on the run
+   * - ``KILLED``
+     - A case failed, the testbench's cycle watchdog included
+     - Pass
+   * - ``SURVIVED``
+     - Every case passed
+     - Fails, unless the id is in ``waived.txt`` or ``known_survivors.txt``
+   * - ``TIMEOUT``
+     - The run passed the runner's limit (``MUTANT_TIMEOUT``, 1,200 s), or a
+       test script's own ``timeout`` expired
+     - Fails, because a wall-clock limit is not a kill
+   * - ``NORUN``
+     - The make target wrote nothing
+     - Fails
+   * - ``GONE``, ``NOBUILD``
+     - The old text is no longer in the unit, or the fault does not compile
+     - The row leaves the table, and the run says so
+
+The runner puts a ``timeout`` command in front of the copy's ``PATH`` that
+records each expiry, so a test script's wall-clock limit is told apart from a
+failure of its own checks. ``MUTANTS="M3 M21"`` runs only the listed rows.
+
+``waived.txt`` holds at most two survivors that were proved equivalent, each
+with its proof. ``known_survivors.txt`` lists survivors that still need a test,
+each with its reason, and every one of them is a known issue.
