@@ -436,6 +436,14 @@ void DecoderContext::field_mmco(const SliceHeader& sh, DpbFrame& current) {
         for (DpbFrame& f : dpb_)
           if (f.in_use && f.long_fields && int(f.long_term_frame_idx) > max_long_term_frame_idx_) f.long_fields = 0;
         break;
+      case 5:
+        for (DpbFrame& f : dpb_)
+          if (&f != &current) {
+            f.short_fields = 0;
+            f.long_fields = 0;
+          }
+        max_long_term_frame_idx_ = -1;
+        break;
       case 6: {
         release_index(m.long_term_frame_idx, &current);
         current.long_fields |= bit;
@@ -596,6 +604,12 @@ void DecoderContext::finish_picture() {
       sliding_window(sps);
       current.short_fields = current.fields;
     }
+  }
+
+  // A first field with memory_management_control_operation 5 pairs with a second field of frame_num 0
+  if (pic_.field && sh.nal_ref_idc != 0 && !sh.idr && sh.adaptive_marking && sh.has_mmco5()) {
+    mmco5 = true;
+    open_field_.frame_num = 0;
   }
 
   // A picture with memory_management_control_operation 5 restarts POC and frame_num
@@ -858,9 +872,10 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
   job_slices_++;
   pic_.slices++;
 
-  // Field slices with memory_management_control_operation 5 are not modelled
-  bool field_limit = sh.field_pic && sh.has_mmco5();
-  if (field_limit || sh.first_mb < pic_.covered_end || &store_.sps[pps.sps_id] != pic_.sps) {
+  // A second field with memory_management_control_operation 5 is not modelled
+  bool field_limit = sh.field_pic && sh.has_mmco5() && pic_.second_field;
+  unsigned first_addr = sh.first_mb * (sh.mbaff(sps) ? 2 : 1);
+  if (field_limit || first_addr < pic_.covered_end || &store_.sps[pps.sps_id] != pic_.sps) {
     log(field_limit ? "slice: this field slice is not supported by the model" : "slice: overlaps an earlier slice");
     if (field_limit) job_unsupported_slices_++;
     job_bad_slices_++;
@@ -868,7 +883,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
     job_concealed_ = true;
     return;
   }
-  if (sh.first_mb > pic_.covered_end) conceal_run(pic_.covered_end, sh.first_mb);
+  if (first_addr > pic_.covered_end) conceal_run(pic_.covered_end, first_addr);
 
   // Reference lists
   SliceRec rec;
@@ -918,7 +933,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
 
   // Slice record
   rec.slice_num = uint16_t(pic_.slices - 1);
-  rec.first_mb = uint16_t(sh.first_mb);
+  rec.first_mb = uint16_t(first_addr);
   rec.slice_type = uint8_t(sh.slice_type);
   rec.structure = sh.field_pic ? (sh.bottom_field ? FIELD_BOTTOM : FIELD_TOP) : FIELD_FRAME;
   rec.mbaff = sh.mbaff(sps);
@@ -987,7 +1002,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
     full << "ctx=" << ctx_ << " pic=" << pic_.serial << " " << line;
     if (sink_.mb_line) sink_.mb_line(full.str());
   });
-  pic_.covered_end = sh.first_mb + outcome.mb_count;
+  pic_.covered_end = first_addr + outcome.mb_count;
   if (sink_.bins && pps.entropy_coding_mode)
     sink_.bins("end bins=" + std::to_string(outcome.bins) + " residual_bins=" + std::to_string(outcome.residual_bins));
   if (outcome.bad) {

@@ -5,6 +5,7 @@ cd "$(dirname "$0")/../.."
 build="${1:-build/model}"
 jobs="${JOBS:-2}"
 mkdir -p "$build"
+build=$(realpath "$build")
 
 passed=0
 failed=0
@@ -90,7 +91,8 @@ if g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o "$build/ntv_stream_writer" \
   -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" \
   dv/model/stream_writer.cpp dv/model/cabac_engine.cpp dv/model/cavlc_tables.cpp >"$build/writer_build.log" 2>&1; then
   ok=0
-  for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking; do
+  for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking \
+    paff_mixed field_mmco5 mbaff_far paff_mbaff mbaff_weighted mbaff_cabac_pcm paff_mbaff_direct; do
     "$build/ntv_stream_writer" "${kind%_poc1}" "$build/written_$kind.264" &&
       cmp "$build/written_$kind.264" "dv/tests/cases/written_$kind.264" || ok=1
   done
@@ -123,24 +125,28 @@ streams=(
   written_fields
   written_b_fields
   written_field_marking
+  mbaff_cavlc_ip
+  mbaff_cabac_ip
+  mbaff_cavlc_b_spatial
+  mbaff_cavlc_b_temporal
+  mbaff_cabac_b_pyramid
+  mbaff_high_cabac_b_temporal
+  mbaff_high_cavlc_8x8
+  mbaff_constrained_intra
+  mbaff_implicit_fade
+  mbaff_cabac_slices
+  mbaff_cavlc_slices
+  mbaff_edges
+  mbaff_one_pair_row
+  written_paff_mixed
+  written_field_mmco5
+  written_mbaff_far
+  written_paff_mbaff
+  written_mbaff_weighted
+  written_mbaff_cabac_pcm
+  written_paff_mbaff_direct
 )
 
-# Field pictures are checked on luma only: the frame reconstruction that the model uses for fields
-# applies no chroma offset for references of the opposite parity
-luma_only=" written_fields written_b_fields written_field_marking "
-
-# Compare two 176x144 4:2:0 files on luma only
-same_luma() {
-  python3 -c "
-import sys
-a = open(sys.argv[1], 'rb').read()
-b = open(sys.argv[2], 'rb').read()
-size = 176 * 144 * 3 // 2
-ok = len(a) == len(b) and len(a) % size == 0 and len(a) > 0
-ok = ok and all(a[i:i + 176 * 144] == b[i:i + 176 * 144] for i in range(0, len(a), size))
-sys.exit(0 if ok else 1)
-" "$1" "$2"
-}
 for stream in "${streams[@]}"; do
   file="dv/tests/cases/$stream.264"
   out="$build/$stream"
@@ -162,13 +168,7 @@ for stream in "${streams[@]}"; do
   ok=1
   if "$model" "$out/commands.txt" "$out" >"$out/model.log" 2>&1 &&
     ffmpeg -v error -i "$file" -f rawvideo -pix_fmt yuv420p -y "$out/ffmpeg.yuv"; then
-    same=1
-    if [[ "$luma_only" == *" $stream "* ]]; then
-      same_luma "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" && same=0
-    else
-      cmp -s "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" && same=0
-    fi
-    if [ "$same" -eq 0 ] && grep -q "status=OK slices=[1-9]" "$out/completions.txt"; then
+    if cmp -s "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" && grep -q "status=OK slices=[1-9]" "$out/completions.txt"; then
       ok=0
     else
       cmp "$out/ffmpeg.yuv" "$out/output_ctx1.yuv" 2>&1 | head -n 1 | sed "s/^/model: $stream: /"
@@ -211,7 +211,7 @@ for stream in "${streams[@]}"; do
     mkdir -p "$out"
     python3 dv/streams/damage.py "dv/tests/cases/$stream.264" "$damaged" --seed "$seed" --rate 0.3 >/dev/null || ok=1
     printf 'OPEN ctx=0 dpb=0x8000_0000 slots=8 ibuf=0x9000_0000 ibuf_len=4M\nDECODE ctx=0 file=%s tag=1\nFLUSH ctx=0 tag=2\nCLOSE ctx=0 tag=3\n' \
-      "$PWD/$damaged" >"$out/commands.txt"
+      "$damaged" >"$out/commands.txt"
     runs=$((runs + 1))
     if ! timeout 60 "$model" "$out/commands.txt" "$out" >"$out/model.log" 2>&1 ||
       [ "$(grep -c '^DONE' "$out/completions.txt")" -ne 4 ] ||
@@ -257,7 +257,7 @@ DECODE ctx=7 file=$PWD/dv/tests/cases/qcif_main_refs_b.264 tag=20
 DECODE ctx=3 file=$PWD/dv/tests/cases/qcif_main_slices.264 tag=11
 DECODE ctx=5 file=$PWD/dv/tests/cases/qcif_cbp_ip.264 tag=30
 FLUSH ctx=3 tag=12
-DECODE ctx=7 file=$PWD/$out/empty.264 tag=23
+DECODE ctx=7 file=$out/empty.264 tag=23
 FLUSH ctx=7 tag=21
 CLOSE ctx=3 tag=13
 CLOSE ctx=7 tag=22
