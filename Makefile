@@ -27,7 +27,8 @@ all: lint test elab
 help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build"
 	@echo "make test     unit and top-level tests"
-	@echo "make elab     Yosys elaboration checks"
+	@echo "make elab     Yosys elaboration check of the whole design"
+	@echo "make long     long cases, proofs and the unit elaboration checks"
 	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
 	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 
@@ -69,14 +70,13 @@ endif
 # The README's test command: everything CI runs on each landing
 .PHONY: ci
 TEST_JOBS ?= $(shell n=$$(nproc); echo $$(( n > 3 ? n / 2 : 1 )))
-ELAB_JOBS ?= $(shell nproc)
 ci:
 	@set -e; for stage in lint test elab mutants; do \
 	  start=$$(date +%s); \
 	  case $$stage in \
 	    lint) $(MAKE) --no-print-directory lint ;; \
 	    test) $(MAKE) --no-print-directory -j$(TEST_JOBS) -O test JOBS=2 ;; \
-	    elab) $(MAKE) --no-print-directory -j$(ELAB_JOBS) -O elab ;; \
+	    elab) $(MAKE) --no-print-directory elab ;; \
 	    mutants) $(MAKE) --no-print-directory mutants JOBS=$(TEST_JOBS) ;; \
 	  esac; \
 	  echo "ci: $$stage took $$(( $$(date +%s) - start )) s"; \

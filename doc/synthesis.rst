@@ -132,11 +132,13 @@ choice rule of ``ntv_ram_pkg``. It adds up to 317 macros, 220 of them in
 ``ntv_refc``, whose shallow and wide arrays fit the macros badly. ``ntv_host``,
 ``ntv_mem`` and ``ntv_inter`` have no array above the limit.
 
-Two arrays above the limit are not behind a wrapper and stop the flow's
-memory check: the 65,536-bit context initialization table of ``ntv_cabac``,
-and any flop array of another unit that Yosys infers as a memory. A run of the
-whole top therefore needs ``SYNTH_MEMORY_MAX_BITS`` raised on the command line
-until those are split, and such a run builds them as logic.
+An array above the limit that is not behind a wrapper still stops the flow's
+memory check, which lists it. The 65,536-bit context initialization table of
+``ntv_cabac`` is one. A flop array that Yosys infers as a memory (an unpacked
+array written at a variable index) is another kind, and must either go behind
+a wrapper or be written as a packed array, as the motion queue of ``ntv_dbf``
+is. Until then a run of the whole top needs ``SYNTH_MEMORY_MAX_BITS`` raised on
+the command line, and such a run builds those arrays as logic.
 
 Results
 -------

@@ -282,8 +282,8 @@ in a clone. It runs four stages in order and prints the time of each:
      - Every unit test and the top-level tests
      - ``TEST_JOBS``, half the cores
    * - ``make elab``
-     - The Yosys elaboration checks below
-     - ``ELAB_JOBS``, every core
+     - The Yosys elaboration check below
+     - 1
    * - ``make mutants``
      - The planted-fault table below
      - ``TEST_JOBS``
@@ -291,41 +291,45 @@ in a clone. It runs four stages in order and prints the time of each:
 When ``ccache`` is installed, the Makefile passes it to the Verilator builds
 (``OBJCACHE``) with its cache in ``$(BUILD)/ccache``. A mutant copy then
 recompiles only the C++ that its fault changes. Cases that take long and add
-little over the CI cases run with ``make long`` (more seeds of the host and
-memory port tests, every stream through the top, and the proofs).
+little over the CI cases run with ``make long`` (ten seeds of the host and
+memory port tests, every stream through the top, the proofs and the unit
+elaboration checks).
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
 
-``make elab`` reads the design with Yosys (``read_slang``) in jobs that run
-in parallel:
+``make elab`` reads the whole design with Yosys (``read_slang``), flattened,
+in one job (``make elab-loops``). After ``proc`` it checks that no latch is
+left (a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell) and that no net is
+undriven: an undriven net shows up as a new input port after
+``setundef -undriven -expose``. It then removes every register and memory
+write port and ties the nets they drove to 0. After ``proc`` a memory read is
+an asynchronous read port followed by a register, so this also cuts every
+memory. What is left is the logic between the top-level ports and any
+combinational loop, and ``check -assert`` on it finds every loop and every
+net with two drivers among that logic. A net driven by a register and by
+other logic is not seen there, but slang stops ``make lint`` on it, because a
+variable written in ``always_ff`` may have no other driver.
+
+``make elab-units`` (in ``make long``) runs the full ``check`` on each unit
+flattened (``make elab-<unit>``), with its registers in place. It takes about
+three times the processor time of ``make elab``.
 
 .. list-table::
    :header-rows: 1
 
    * - Target
-     - Design
-     - What it finds
-   * - ``make elab-<unit>``
-     - One unit, flattened, with its interface ports as plain ports
-     - Latches, combinational loops, undriven and multiply driven nets inside
-       the unit
-   * - ``make elab-loops``
-     - ``ntv_top`` flattened
-     - Latches and undriven nets of the whole design, then combinational loops
-       and multiply driven nets once every register and memory write port is
-       removed
+     - Processor time
+     - Peak memory
+   * - ``make elab``
+     - 558 s
+     - 8.3 GB
+   * - ``make elab-units``, the slowest units (``ntv_inter``, ``ntv_dpb``, ``ntv_dbf``)
+     - 372 s, 264 s, 219 s
+     - 3.0 GB, 2.0 GB, 1.9 GB
 
-A latch is a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell after ``proc``.
-In ``elab-loops`` an undriven net shows up as a new input port after
-``setundef -undriven -expose``. After ``proc`` a memory read is an
-asynchronous read port followed by a register, so removing the registers also
-cuts every memory. The outputs of the removed registers are then tied to 0, so what is left is the logic between the top-level ports and any
-loop, and ``check -assert`` on it is quick. A register that drives a net
-together with other logic is lost from that last check, which is why every
-unit is also checked whole, and why ``make lint`` keeps Verilator's
-``MULTIDRIVEN`` warning fatal. A job fails when Yosys stops, when its log is
-missing, or when ``check`` does not report 0 problems (``scripts/check_elab.sh``).
+A job fails when Yosys stops, when its log is missing, or when ``check`` does
+not report 0 problems (``scripts/check_elab.sh``).
 
 Planted faults
 ~~~~~~~~~~~~~~

@@ -1,9 +1,9 @@
-# Yosys elaboration checks, split so that the jobs run in parallel
+# Yosys elaboration checks
 #
-# elab-<unit>  the unit flattened: latches, loops, undriven and multiply driven nets
 # elab-loops   the whole design flattened: latches and undriven nets, then loops and
 #              multiply driven nets once every register and memory write port is
-#              removed, which leaves the logic that can form a loop across units
+#              removed, which leaves only the logic that can form a loop (make elab)
+# elab-<unit>  one unit flattened with the full check (make elab-units, in make long)
 
 ELAB_UNITS := $(UNITS)
 ELAB_DIR = $(BUILD)/elab
@@ -14,10 +14,14 @@ ELAB_REGISTERS := t:\$$dff t:\$$dffe t:\$$sdff t:\$$sdffe t:\$$sdffce t:\$$adff 
 elab_sources = -f rtl/ntv_pkg.f -f rtl/ntv_if.f -f rtl/ntv_lib.f -f rtl/$(1)/ntv_$(1).f \
 	$(SYN_EXTRA_$(1))
 
-.PHONY: elab elab-loops $(addprefix elab-,$(ELAB_UNITS))
+.PHONY: elab elab-units elab-loops $(addprefix elab-,$(ELAB_UNITS))
 
-elab: $(addprefix elab-,$(ELAB_UNITS)) elab-loops
-	@echo "elab: every unit and the whole design are clean"
+elab: elab-loops
+
+elab-units: $(addprefix elab-,$(ELAB_UNITS))
+	@echo "elab: every unit is clean"
+
+LONG_TESTS += elab-units
 
 $(addprefix elab-,$(ELAB_UNITS)): elab-%:
 	@mkdir -p $(ELAB_DIR)
