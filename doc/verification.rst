@@ -312,8 +312,9 @@ other logic is not seen there, but slang stops ``make lint`` on it, because a
 variable written in ``always_ff`` may have no other driver.
 
 ``make elab-units`` (in ``make long``) runs the full ``check`` on each unit
-flattened (``make elab-<unit>``), with its registers in place. It takes about
-three times the processor time of ``make elab``.
+flattened (``make elab-<unit>``), with its registers in place. Together the
+units take more than twice the processor time of ``make elab``, most of it in
+``check``.
 
 .. list-table::
    :header-rows: 1
