@@ -1,7 +1,7 @@
 Pixel path
 ==========
 
-The pixel path is the last three stages of the back end pipeline. ``ntv_itq`` turns the coefficients of a macroblock into a residual in step 3, ``ntv_intra`` predicts and reconstructs it in step 5, and ``ntv_dbf`` deblocks it and writes it into the DPB slot in step 6. Each stage finishes its macroblock between two sync pulses and hands its result to the next stage through the next stage's banked buffer on ``ntv_mbbuf_if``. The cycle rules of ``ntv_sync_if`` and ``ntv_recbc_if`` are those of the back end pipeline page, and this page only adds what the three stages decide for themselves.
+The pixel path is the last four stages of the back end pipeline. ``ntv_inter`` predicts inter macroblocks in step 4, ``ntv_itq`` turns the coefficients of a macroblock into a residual in step 3, ``ntv_intra`` predicts and reconstructs it in step 5, and ``ntv_dbf`` deblocks it and writes it into the DPB slot in step 6. Each stage finishes its macroblock between two sync pulses and hands its result to the next stage through the next stage's banked buffer on ``ntv_mbbuf_if``. The cycle rules of ``ntv_sync_if`` and ``ntv_recbc_if`` are those of the back end pipeline page, and this page only adds what the four stages decide for themselves.
 
 Every stage lowers its ready on the pulse that brings it a valid macroblock and raises it again from a flop when the macroblock is done. Ready is gated with ``rst_n``, so it is low in every reset cycle, including the first one. On ``flush`` every stage drops its macroblock at once and issues no new write.
 
@@ -46,11 +46,56 @@ A macroblock goes through these phases. Loading runs from the pulse on, and ever
 #. Intra 4x4. Blocks are taken in decoding order, two cycles each: one to gather the edge from the reconstructed blocks, the left column, the top line and the top-right entry, and one to predict, add the residual and clip.
 #. Intra 8x8. Three cycles per block: gather, reference sample filtering (H.264, 8.3.2.2.1), and prediction with reconstruction.
 #. Rows. Intra 16x16 luma and all intra chroma are predicted a row per cycle from DC and plane parameters computed in one setup cycle.
-#. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the bottom row is written to the line buffer and the right column is kept for the next macroblock.
-
-Neighbor availability follows the current slice. A neighbor is available when it is inside the picture and its address is not below ``first_mb`` of the current macroblock's slice, which is exact because slices arrive in address order. With ``constrained_intra`` set, an inter neighbor is not available. The line buffer keeps an intra flag for this. The corner sample of a macroblock is the last sample of the top entry that the previous macroblock read, so the line buffer can be updated in place.
+#. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the last two rows and the right column are handed to the neighbor registers.
 
 The residual is saturated to 9 bits when it is loaded. The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
+
+Neighbors
+~~~~~~~~~
+
+The neighbor samples are kept in ``ntv_intra_nbr``. Its line buffer has one entry per macroblock column with the last two lines of the macroblock row above, unfiltered, and the intra flag of the macroblock that wrote each line. Lane 0 is the last line and lane 1 the line before it. The left registers hold the right column of the pair to the left, 32 luma and 16 chroma lines in frame order. Outside MBAFF every macroblock is handled as the top frame macroblock of a pair of one, so only lane 0 and the first 16 left lines are used. The corner samples are the last samples of the entry that the previous pair read, so the line buffer can be updated in place.
+
+A neighbor is available when it is inside the picture and its address is not below ``first_mb`` of the current macroblock's slice, which is exact because slices arrive in address order. In an MBAFF frame this is decided per pair, on the pair index (``mb_addr`` / 2), because both macroblocks of a pair are in one slice.
+
+In an MBAFF frame a frame macroblock takes its neighbors in frame lines and a field macroblock in the lines of its own parity, which gives the locations of H.264, 6.4.12.2 (Table 6-4). The lines of the pair to the left (luma numbering, chroma has half as many) and the lines above are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macroblock
+     - Left
+     - Above and above right
+     - Corner
+   * - Top frame
+     - Lines 0 to 15
+     - Lane 0 of the pairs above and above right
+     - Lane 0 of the pair above left
+   * - Bottom frame
+     - Lines 16 to 31
+     - Line 15 of its own top macroblock. Above right is not available.
+     - Line 15 of the pair to the left
+   * - Top field
+     - Even lines
+     - Lane 1 (line 30) of the pairs above and above right
+     - Lane 1 of the pair above left
+   * - Bottom field
+     - Odd lines
+     - Lane 0 (line 31) of the pairs above and above right
+     - Lane 0 of the pair above left
+
+The top macroblock of a pair keeps its right column and its last line until the bottom macroblock finishes. The column of the whole pair then goes into the left registers, and lines 30 and 31 of the pair go into the line buffer entry of its column. Line 30 of a field pair is the last line of the top macroblock. A concealed macroblock is always a frame macroblock, whatever its ``field`` bit.
+
+With ``constrained_intra`` set, a sample is available only when the macroblock that holds it is intra. The flag of that macroblock is kept with every lane of the line buffer and for both macroblocks of the left pair. The left edge has one flag for its upper eight lines (four in chroma) and one for its lower eight:
+
+* Beside a pair of its own kind, both come from the macroblock of the same position.
+* A frame macroblock beside a field pair takes lines of both macroblocks, so both flags need both macroblocks intra.
+* A field macroblock beside a frame pair takes its upper lines from the top macroblock and its lower lines from the bottom one.
+
+Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of a block in the left column. Intra 16x16 and the horizontal and plane chroma modes need both flags. Chroma DC uses the flag of each 4x4 block row on its own, as H.264, 8.3.4.1 to 8.3.4.3 decide per block.
+
+Rows leave for ``ntv_dbf`` in macroblock order. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock, and ``ntv_dbf`` places it. I_PCM samples are placed in the same rows as predicted samples, so an I_PCM field macroblock fills the lines of its parity.
+
+The neighbors are selected while the rows load, so MBAFF costs no cycles. The MBAFF cases of ``make test-intra`` (``intra_mbaff_*``) measure the same figures as frame pictures in the table under Measured cycles.
 
 ntv_dbf
 -------
@@ -142,6 +187,132 @@ Each macroblock writes, after its own filtering:
 
 Every write is one 64-byte burst of two beats in the layout of the DPB slot. A field picture writes the lines of its own parity: field macroblock row ``y`` fills page row ``y``, in the block rows of its parity, and its error map byte is that of frame macroblock row 2y + parity, so the two fields of a frame fill the map once. The line buffer keeps, per macroblock column, the eight bottom luma rows and all chroma rows of the row above, after its right neighbor has filtered them, together with the neighbor facts. After the last macroblock of a picture ``ntv_dbf`` waits for every write response and raises ``ntv_picdone_if``. Its ``errmb`` counts the macroblocks of the picture whose error map byte is ``EMAP_CONCEALED``. After a flush it issues no new burst, waits for the responses of the bursts already issued and raises ``ntv_picdone_if`` with ``aborted`` set.
 
+ntv_inter
+---------
+
+``ntv_inter`` predicts the macroblock in step 4. It takes the macroblock's windows from ``ntv_refc``, interpolates them, weights them and writes the prediction into the pred buffer of ``ntv_intra``. It takes windows only while its step holds an inter macroblock (``MB_INTER``, ``MB_P_SKIP``, ``MB_B_SKIP`` or ``MB_B_DIRECT``) and stops after the beat with ``last_of_mb``, so windows of the next macroblock wait in ``ntv_refc`` until the pulse. Its ready is high at once for any other macroblock and for a bubble.
+
+Each window is collected in one of two window buffers (21 rows of 24 bytes). While the next window fills the other buffer, the working window is cut into 4x4 blocks, one per cycle. A block then takes five cycles: the cut, two filter stages, the weighting multiply, and the shift, offset and clip. The luma filter computes all sixteen quarter-sample positions of a 4x4 block at once (H.264, 8.4.2.2.1), and the chroma filter computes a 4x4 block of Cb and of Cr together (8.4.2.2.2).
+
+The pred buffer takes whole 16-sample rows, so a row is written again from the macroblock image whenever a block changes it. Rows changed by list 1 blocks are written at once. Rows changed by list 0 blocks are written at the end of the macroblock unless a list 1 block has rewritten them, because in a bi-predicted partition the list 1 block follows. Ready rises when every row has been written.
+
+Weighted prediction
+~~~~~~~~~~~~~~~~~~~
+
+The weighting of a macroblock follows word 0 of its slice record. A concealed macroblock always takes default weighting.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Slice
+     - Weighting
+   * - P with ``weighted_pred`` set, B with ``weighted_bipred_idc`` 1
+     - explicit (H.264, 8.4.2.3.2), from the weight entries of words 40 to 55
+   * - B with ``weighted_bipred_idc`` 2
+     - implicit for bi-predicted partitions, default for partitions of one list
+   * - any other
+     - default (8.4.2.3.1)
+
+Every block goes through one formula in 32 lanes, which hold the 16 luma samples, or 16 Cb and 16 Cr samples:
+
+``pred = Clip1(((own * w_own + list0 * w_other + round) >> shift) + offset)``, with ``round = 1 << (shift - 1)`` when shift is above 0.
+
+``own`` is the block's own prediction and ``list0`` the unweighted list 0 prediction of the same samples. A list 0 block is written with the weighting of a single list, and its unweighted prediction is kept in a list 0 copy. In a bi-predicted partition the list 1 block then rewrites the samples from both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - shift
+     - w_own
+     - w_other
+     - offset
+   * - default, list 0 or single list 1
+     - 0
+     - 1
+     - 0
+     - 0
+   * - default, list 1 of a bi-predicted partition
+     - 1
+     - 1
+     - 1
+     - 0
+   * - explicit, list 0 or single list 1
+     - logWD
+     - w of the list
+     - 0
+     - o of the list
+   * - explicit, list 1 of a bi-predicted partition
+     - logWD + 1
+     - w1
+     - w0
+     - (o0 + o1 + 1) >> 1
+   * - implicit, list 1 of a bi-predicted partition
+     - 6
+     - w1
+     - w0
+     - 0
+
+logWD is ``luma_log2_denom`` or ``chroma_log2_denom``. An entry whose ``luma_flag`` or ``chroma_flag`` is clear has the weight 1 << logWD and the offset 0 for that plane.
+
+The weights of a window are prepared from its first beat, away from the sample lanes. The first beat reads the table word of its slice slot, list and reference index, and three cycles later the window's shift, weights and offsets are in a four-entry ring that the weighting stage reads by window. The list 0 entry of each partition is kept from its list 0 window for the list 1 window that follows. An assertion checks that a block never reaches the weighting stage before its window's weights.
+
+The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits, four 128 x 64 macros), addressed by slice slot, list and ``ref_idx >> 2``. It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word, and each entry holds the current POC minus the entry's POC, saturated to 16 bits, and the entry's long-term flag. The current POC is the field's own in a field picture and the smaller of the picture record's two POCs in a frame, and an entry's POC is chosen by its parity in the same way. A conforming stream keeps every POC difference within 16 bits (8.2.1).
+
+For a bi-predicted partition of an implicit slice, with d0 and d1 the stored differences of its two entries:
+
+#. tb = Clip3(-128, 127, d0) and td = Clip3(-128, 127, d0 - d1).
+#. tx comes from a 128-entry table of (16384 + Abs(td) / 2) / Abs(td), which the package computes during elaboration, with the sign of td.
+#. DistScaleFactor = Clip3(-1024, 1023, (tb * tx + 32) >> 6), the only multiply.
+#. w1 = DistScaleFactor >> 2 and w0 = 64 - w1, or 32 and 32 when td is 0, when either entry is long-term, or when w1 is below -64 or above 128.
+
+Window format
+~~~~~~~~~~~~~
+
+``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - ``block``, ``width4``, ``height4``
+     - first 4x4 block (luma4x4BlkIdx) and partition size in 4-sample units minus 1, the same for the luma and the chroma window
+   * - ``pred_flags``, ``ref_idx``
+     - lists that the partition uses (bit 1 for list 1) and its reference index in each list, the same in all of its windows
+   * - ``mv``
+     - motion vector in quarter luma samples. The low two bits give the luma fraction and the low three bits the chroma fraction. The chroma window of a field that reads the other parity carries the vector with the field offset already added.
+   * - ``row``
+     - first window row of the beat: 0, 9 or 18. A beat carries nine rows.
+   * - luma window
+     - (W + 5) x (H + 5) samples, whose sample (2, 2) is the integer position of the partition's top left sample
+   * - chroma window
+     - (W / 2 + 1) x (H / 2 + 1) CbCr pairs, Cb in the even byte, whose pair (0, 0) is the integer chroma position of the partition's top left sample
+
+Measured cycles
+~~~~~~~~~~~~~~~
+
+The ``test-inter`` testbench compares every row of the pred buffer with the reference model's interpolation and weighting functions, and abandons some macroblocks halfway by a flush. Slices of every kind are broadcast to random slice slots between macroblocks, with weights near 1 << logWD or anywhere in -128 to 127, offsets up to 127, entries without flags, long-term entries, equal POCs and POC distances up to 3,000, so that the implicit weights also fall back. It measures the cycles from the pulse to ready, with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Macroblock
+     - Cycles
+   * - sixteen bi-predicted 4x4 partitions, explicit and implicit weights, beats on every cycle (case 1)
+     - 83
+   * - 16x16, 16x8, 8x16 and 8x8, mixed lists and weighting, idle beats (case 0)
+     - 52 to 61 on average
+   * - sixteen 4x4 partitions, mixed lists and weighting, idle beats (case 0)
+     - 81 to 86 on average
+
+A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats. The weighting adds one cycle to the latency of a block and none to its rate.
+
+Not built yet
+~~~~~~~~~~~~~
+
+The field macroblocks of MBAFF frames need ``refIdx >> 1`` for their explicit weights and field POCs for their implicit weights. Neither is built, because MBAFF is not built.
+
 Measured cycles
 ---------------
 
@@ -192,6 +363,7 @@ The last macroblock of a picture also waits for the responses of its picture's w
 Limits
 ------
 
-* MBAFF is not built: ``ntv_intra`` has no field macroblock pairs and ``ntv_dbf`` has no mixed edges. The line buffers hold one macroblock row.
+* MBAFF is not built in ``ntv_dbf``, which has no mixed edges and whose line buffer holds one macroblock row.
+* A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. ``ntv_intra`` then gives the concealed bottom macroblock the last line of the field top macroblock as its line above, and the lines of the pair that no macroblock wrote keep what the left registers held before.
 * A field that never gets its second field writes only the lines and error map rows of its own parity. The other parity keeps what the slot held before.
 * ``ntv_dbf`` takes the chroma QP table from ``ntv_itq_pkg``, so its file list needs ``rtl/itq/ntv_itq.f`` first, as ``rtl/ntv_top.f`` has it.
