@@ -113,7 +113,8 @@ dpb         ``u_table``                      159 x 512     sp      10 ``fakeram7
 intra       ``u_resid_ram``                  256 x 96      1r1w    4 ``fakeregfile_128x64``
 intra       ``u_pred_ram``                   128 x 64      1r1w    2 ``fakeregfile_64x64``
 intra       ``u_pcm_ram``                    256 x 128     1r1w    4 ``fakeregfile_128x64``
-intra       ``u_line_ram``                   264 x 256     1r1w    10 ``fakeregfile_128x64``
+intra       ``u_nbr.u_line_ram``             514 x 256     1r1w    18 ``fakeregfile_128x64``
+inter       ``u_wprep.u_table``              212 x 128     1r1w    4 ``fakeregfile_128x64``
 itq         ``u_scaling_ram``                256 x 64      1r1w    4 ``fakeregfile_64x64``
 itq         ``u_coef_even_ram``              256 x 128     1r1w    4 ``fakeregfile_128x64``
 itq         ``u_coef_odd_ram``               256 x 128     1r1w    4 ``fakeregfile_128x64``
@@ -122,15 +123,14 @@ mbsyn       ``u_stage.u_ram``                256 x 128     1r1w    4 ``fakeregfi
 mvp         ``u_records.u_ref_tab``, twice   20 x 256      1r1w    2 ``fakeregfile_128x64`` each
 mvp         ``u_line``                       320 x 256     1r1w    10 ``fakeregfile_128x64``
 nal         ``u_store.u_offsets``            256 x 64      1r1w    4 ``fakeregfile_64x64``
-refc        ``u_motion.u_ram``               1,281 x 4     1r1w    28 ``fakeregfile_32x46``
-refc        ``u_desc.u_ram``                 482 x 128     1r1w    8 ``fakeregfile_128x64``
-refc        ``u_serve.u_bank``, 16 times     512 x 16      1r1w    12 ``fakeregfile_32x46`` each
+refc        ``u_desc.u_ram``                 178 x 128     1r1w    3 ``fakeregfile_128x64``
+refc        ``u_serve.g_bank[*].u_bank``     512 x 64      sp      2 ``fakeram7_64x256`` each
+            (8 banks)
 ==========  ===============================  ============  ======  ===========================
 
 The list was taken from the elaborated tree (``slang --ast-json``) with the
-choice rule of ``ntv_ram_pkg``. It adds up to 317 macros, 220 of them in
-``ntv_refc``, whose shallow and wide arrays fit the macros badly. ``ntv_host``,
-``ntv_mem`` and ``ntv_inter`` have no array above the limit.
+choice rule of ``ntv_ram_pkg``. It adds up to 120 macros. ``ntv_host`` and
+``ntv_mem`` have no array above the limit.
 
 An array above the limit that is not behind a wrapper still stops the flow's
 memory check, which lists it. The 65,536-bit context initialization table of
