@@ -132,6 +132,8 @@ build/model/streams/ntv_stream_writer paff_mbaff "$out/written_paff_mbaff.264"
 build/model/streams/ntv_stream_writer mbaff_weighted "$out/written_mbaff_weighted.264"
 build/model/streams/ntv_stream_writer mbaff_cabac_pcm "$out/written_mbaff_cabac_pcm.264"
 build/model/streams/ntv_stream_writer paff_mbaff_direct "$out/written_paff_mbaff_direct.264"
+build/model/streams/ntv_stream_writer bad_refs "$out/written_bad_refs.264"
+build/model/streams/ntv_stream_writer gap_one_ref "$out/written_gap_one_ref.264"
 
 ls -l "$out"/*.264
 echo "streams: done"
