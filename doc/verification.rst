@@ -355,3 +355,126 @@ intra mode, integer, half and quarter luma positions, every bS value from 0
 to 4, a slice boundary inside a picture, and a PIC entry whose slot was
 written on an ID with a longer write-response delay than the completion
 ring's ID. They are not measured yet.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the tests use (``ffmpeg``,
+``python3-numpy``, ``g++``, ``make`` and ``ccache``), checks that the tools of
+the image are on ``PATH`` and runs ``make ci``. You can run the same command
+in a clone. It runs four stages in order and prints the time of each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Content
+     - Parallel jobs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Werror`` on ``rtl/ntv_top.f`` with the
+       checkers
+     - 1
+   * - ``make test``
+     - Every unit test and the top-level tests
+     - ``TEST_JOBS``, half the cores
+   * - ``make elab``
+     - The Yosys elaboration check below
+     - 1
+   * - ``make mutants``
+     - The planted-fault table below
+     - ``TEST_JOBS``
+
+When ``ccache`` is installed, the Makefile passes it to the Verilator builds
+(``OBJCACHE``) with its cache in ``$(BUILD)/ccache``. A mutant copy then
+recompiles only the C++ that its fault changes. Cases that take long and add
+little over the CI cases run with ``make long`` (ten seeds of the host and
+memory port tests, every stream through the top, the proofs and the unit
+elaboration checks).
+
+Elaboration checks
+~~~~~~~~~~~~~~~~~~
+
+``make elab`` reads the whole design with Yosys (``read_slang``), flattened,
+in one job (``make elab-loops``). After ``proc`` it checks that no latch is
+left (a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell) and that no net is
+undriven: an undriven net shows up as a new input port after
+``setundef -undriven -expose``. It then removes every register and memory
+write port and ties the nets they drove to 0. After ``proc`` a memory read is
+an asynchronous read port followed by a register, so this also cuts every
+memory. What is left is the logic between the top-level ports and any
+combinational loop, and ``check -assert`` on it finds every loop and every
+net with two drivers among that logic. A net driven by a register and by
+other logic is not seen there, but slang stops ``make lint`` on it, because a
+variable written in ``always_ff`` may have no other driver.
+
+``make elab-units`` (in ``make long``) runs the full ``check`` on each unit
+flattened (``make elab-<unit>``), with its registers in place. Together the
+units take more than twice the processor time of ``make elab``, most of it in
+``check``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Processor time
+     - Peak memory
+   * - ``make elab``
+     - 558 s
+     - 8.3 GB
+   * - ``make elab-units``, the slowest units (``ntv_inter``, ``ntv_dpb``, ``ntv_dbf``)
+     - 372 s, 264 s, 219 s
+     - 3.0 GB, 2.0 GB, 1.9 GB
+
+A job fails when Yosys stops, when its log is missing, or when ``check`` does
+not report 0 problems (``scripts/check_elab.sh``).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` lists one-line faults: an id, the unit, the file
+and line where the fault was drawn, the kind (control or data), the old text,
+the new text and the make target that must catch it. ``scripts/draw_mutants.sh``
+draws lines with ``shuf`` from a seeded stream and takes each fault from the
+fixed operator list in ``scripts/mutate_line.py``. The table is committed
+before a run, and a later draw only appends rows.
+
+``make mutants`` (``scripts/run_mutants.sh``) runs every row of a unit in
+``dv/mutants/units.txt`` in its own copy of the tree, several at a time
+(``JOBS``). For each row it:
+
+#. finds the old text at its line, or else at the nearest line of the same
+   file that holds it, or else in another file of the unit folder, because
+   files are split and edited after a draw,
+#. applies the new text and checks that the copy still compiles with slang,
+#. runs the row's make target and stops it at its first failing case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+     - Effect on the run
+   * - ``KILLED``
+     - A case failed, the testbench's cycle watchdog included
+     - Pass
+   * - ``SURVIVED``
+     - Every case passed
+     - Fails, unless the id is in ``waived.txt`` or ``known_survivors.txt``
+   * - ``TIMEOUT``
+     - The run passed the runner's limit (``MUTANT_TIMEOUT``, 1,200 s), or a
+       test script's own ``timeout`` expired
+     - Fails, because a wall-clock limit is not a kill
+   * - ``NORUN``
+     - The make target wrote nothing
+     - Fails
+   * - ``GONE``, ``NOBUILD``
+     - The old text is no longer in the unit, or the fault does not compile
+     - The row leaves the table, and the run says so
+
+The runner puts a ``timeout`` command in front of the copy's ``PATH`` that
+records each expiry, so a test script's wall-clock limit is told apart from a
+failure of its own checks. ``MUTANTS="M3 M21"`` runs only the listed rows.
+
+``waived.txt`` holds at most two survivors that were proved equivalent, each
+with its proof. ``known_survivors.txt`` lists survivors that still need a test,
+each with its reason, and every one of them is a known issue.
