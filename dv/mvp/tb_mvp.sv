@@ -2,18 +2,50 @@
 module tb_mvp;
   import ntv_pkg::*;
 
-  import "DPI-C" function int tb_mvp_setup(input int seed, input int picture);
+  import "DPI-C" function int tb_mvp_setup(
+    input int seed,
+    input int picture
+  );
   import "DPI-C" function void tb_mvp_pic(output bit [255:0] word);
   import "DPI-C" function int tb_mvp_word_count(input int mb);
   import "DPI-C" function void tb_mvp_word(
-    input int mb, input int i, output int kind, output int index, output int slot,
-    output int last, output bit [255:0] data);
+    input int mb,
+    input int i,
+    output int kind,
+    output int index,
+    output int slot,
+    output int last,
+    output bit [255:0] data
+  );
   import "DPI-C" function void tb_mvp_ctrl(
-    input int mb, output bit [255:0] header, output int slot, output int conceal);
+    input int mb,
+    output bit [255:0] header,
+    output int slot,
+    output int conceal
+  );
   import "DPI-C" function void tb_mvp_expect(
-    input int mb, input int block, output int flags, output int ref0, output int ref1,
-    output int mv0, output int mv1);
-  import "DPI-C" function void tb_mvp_store(input int mb, input int beat, output bit [255:0] data);
+    input  int mb,
+    input  int block,
+    output int flags,
+    output int ref0,
+    output int ref1,
+    output int mv0,
+    output int mv1
+  );
+  import "DPI-C" function void tb_mvp_store(
+    input int mb,
+    input int beat,
+    output bit [255:0] data
+  );
+  import "DPI-C" function int tb_mvp_kind(input int mb);
+  import "DPI-C" function int tb_mvp_store_offset(input int mb);
+  import "DPI-C" function void tb_mvp_col_errors(input int enable);
+  import "DPI-C" function int tb_mvp_run_kind();
+  import "DPI-C" function void tb_mvp_col_beat(
+    input int slot,
+    input int offset,
+    output bit [255:0] data
+  );
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -64,19 +96,28 @@ module tb_mvp;
   mb_ctrl_t ctrl_of[$];
   int rsp_due[$];
   longint cycle = 0;
+  int period = 0;
+  int col_latency = 120;
+  int col_error = 0;
+  int col_wait = 0;
+  int col_reads = 0;
+  int kind_now = 0;
+  int kind_next = 0;
+  int kind_sum[3] = '{0, 0, 0};
+  int kind_worst[3] = '{0, 0, 0};
+  int kind_count[3] = '{0, 0, 0};
+  longint last_pulse = 0;
+  addr_t run_base;
+  longint col_due[$];
+  addr_t col_addr_q[$];
 
-  // Unused ports and the step inputs of other stages
-  assign col_rd.req_ready = 1'b0;
-  assign col_rd.rsp_valid = 1'b0;
-  assign col_rd.rsp_data = '0;
-  assign col_rd.rsp_last = 1'b0;
-  assign col_rd.rsp_err = 1'b0;
-  assign ctxtab.cpl_base = '0;
+  // Step inputs of other stages
+  assign ctxtab.cpl_base  = '0;
   assign ctxtab.cpl_bytes = '0;
   assign sync.inter_ready = 1'b1;
-  assign sync.itq_ready = 1'b1;
+  assign sync.itq_ready   = 1'b1;
   assign sync.intra_ready = 1'b1;
-  assign sync.dbf_ready = 1'b1;
+  assign sync.dbf_ready   = 1'b1;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -85,10 +126,80 @@ module tb_mvp;
     if (errors < 20) $display("mvp: %0d: %s", cycle, what);
   endtask
 
+  // Co-located reads: fixed latency plus a little jitter, answered in order from slot memory
+  always @(posedge clk) begin
+    col_rd.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    col_rd.rsp_valid <= 1'b0;
+    col_rd.rsp_last  <= 1'b0;
+    col_rd.rsp_err   <= 1'b0;
+    if (!rst_n) begin
+      col_due.delete();
+      col_addr_q.delete();
+    end else begin
+      if (col_rd.req_valid && col_rd.req_ready) begin
+        col_due.push_back(cycle + longint'(col_latency) + longint'($urandom_range(0, 8)));
+        col_addr_q.push_back(col_rd.req_addr);
+        col_due.push_back(cycle + longint'(col_latency) + longint'($urandom_range(0, 8)));
+        col_addr_q.push_back(col_rd.req_addr + 40'd32);
+        col_reads++;
+        if (col_rd.req_ctx != pic.ctx || col_rd.req_job != pic.job)
+          fail("co-located read context or job");
+      end
+      if (col_due.size() != 0 && col_due[0] <= cycle) begin
+        bit [255:0] data;
+        addr_t offset;
+        int slot;
+        offset = col_addr_q[0] - run_base;
+        slot   = int'(offset / addr_t'(ctxtab.entry[pic.ctx].slot_bytes));
+        offset = offset % addr_t'(ctxtab.entry[pic.ctx].slot_bytes);
+        tb_mvp_col_beat(slot, int'(offset), data);
+        col_rd.rsp_valid <= 1'b1;
+        col_rd.rsp_data  <= data;
+        col_rd.rsp_last  <= col_addr_q[0][5];
+        col_rd.rsp_err   <= (col_error != 0);
+        void'(col_due.pop_front());
+        void'(col_addr_q.pop_front());
+      end
+    end
+  end
+
+  // Direct macroblocks by mode and whether they found co-located motion
+  int direct_spatial = 0;
+  int direct_temporal = 0;
+  int direct_col_used = 0;
+  int direct_frame_to_field = 0;
+
+  int early_confirmed = 0;
+  int early_orphaned = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_col.spec_confirm) early_confirmed++;
+    if (rst_n && u_dut.u_col.orphan_pop) early_orphaned++;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.direct_start) begin
+      if (u_dut.param.direct_spatial) direct_spatial++;
+      else direct_temporal++;
+      if (u_dut.col_use) direct_col_used++;
+      if (u_dut.col_use && u_dut.col_frame) direct_frame_to_field++;
+    end
+  end
+
+  // Cycles that step 1 waits for co-located motion
+  always @(posedge clk) begin
+    if (rst_n && u_dut.col_waiting && u_dut.col_take) begin
+      col_wait++;
+      if (period != 0) begin
+        $display("mvp: %0d: step 1 waits for co-located motion of macroblock %0d", cycle, exp_refc);
+      end
+    end
+  end
+
   // Random ready on both motion ports
   always @(posedge clk) begin
     to_refc.ready <= rst_n && ($urandom_range(0, 3) != 0);
-    to_dbf.ready  <= rst_n && ($urandom_range(0, 2) != 0);
+    to_dbf.ready <= rst_n && ($urandom_range(0, 2) != 0);
     motion_wr.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
   end
 
@@ -110,10 +221,23 @@ module tb_mvp;
       if (int'(m.blocks[k].pred_flags) != flags || int'(m.blocks[k].ref_idx[0]) != ref0
           || int'(m.blocks[k].ref_idx[1]) != ref1 || m.blocks[k].mv[0] != mv0
           || m.blocks[k].mv[1] != mv1)
-        fail($sformatf("%s macroblock %0d class %0d block %0d: got flags %0d ref %0d/%0d mv %h/%h, model flags %0d ref %0d/%0d mv %h/%h",
-                       port, mb, rec.mb_class, k, m.blocks[k].pred_flags, m.blocks[k].ref_idx[0],
-                       m.blocks[k].ref_idx[1], m.blocks[k].mv[0], m.blocks[k].mv[1], flags, ref0,
-                       ref1, mv0, mv1));
+        fail($sformatf(
+             "%s macroblock %0d class %0d block %0d: got flags %0d ref %0d/%0d mv %h/%h, model flags %0d ref %0d/%0d mv %h/%h",
+             port,
+             mb,
+             rec.mb_class,
+             k,
+             m.blocks[k].pred_flags,
+             m.blocks[k].ref_idx[0],
+             m.blocks[k].ref_idx[1],
+             m.blocks[k].mv[0],
+             m.blocks[k].mv[1],
+             flags,
+             ref0,
+             ref1,
+             mv0,
+             mv1
+             ));
     end
   endtask
 
@@ -142,20 +266,27 @@ module tb_mvp;
       bit [255:0] expect_data;
       int slot, conceal;
       mb_rec_t rec;
-      addr_t expect_addr;
-      int page_cols;
+      addr_t   expect_addr;
       tb_mvp_ctrl(wr_mb, header, slot, conceal);
       rec = mb_rec_t'(header);
-      page_cols = (int'(pic.width_mbs) + 1) / 2;
-      expect_addr = slot_base + addr_t'(((int'(rec.mb_y) / 2) * page_cols + int'(rec.mb_x) / 2) * 2048)
-          + addr_t'(1536 + 128 * ((int'(rec.mb_y) % 2) * 2 + int'(rec.mb_x) % 2) + 64 * (wr_beat / 2));
+      expect_addr = slot_base + addr_t'(tb_mvp_store_offset(wr_mb)) + addr_t'(64 * (wr_beat / 2));
       tb_mvp_store(wr_mb, wr_beat, expect_data);
       if (motion_wr.req_addr != expect_addr)
-        fail($sformatf("motion store of macroblock %0d beat %0d at %h, expected %h", wr_mb, wr_beat,
-                       motion_wr.req_addr, expect_addr));
+        fail($sformatf(
+             "motion store of macroblock %0d beat %0d at %h, expected %h",
+             wr_mb,
+             wr_beat,
+             motion_wr.req_addr,
+             expect_addr
+             ));
       if (motion_wr.req_data != expect_data)
-        fail($sformatf("motion store of macroblock %0d beat %0d: %h, expected %h", wr_mb, wr_beat,
-                       motion_wr.req_data, expect_data));
+        fail($sformatf(
+             "motion store of macroblock %0d beat %0d: %h, expected %h",
+             wr_mb,
+             wr_beat,
+             motion_wr.req_data,
+             expect_data
+             ));
       if (motion_wr.req_last != wr_beat[0] || motion_wr.req_strb != '1)
         fail("motion store burst framing");
       if (motion_wr.req_ctx != pic.ctx || motion_wr.req_job != pic.job)
@@ -178,6 +309,9 @@ module tb_mvp;
         cycles_sum += cycles_now;
         cycles_count++;
         if (cycles_now > cycles_worst) cycles_worst = cycles_now;
+        kind_sum[kind_now] += cycles_now;
+        kind_count[kind_now]++;
+        if (cycles_now > kind_worst[kind_now]) kind_worst[kind_now] = cycles_now;
         if (sync.step_ctrl[1].last_in_pic && (rsp_pending != 0 || rsp_due.size() != 0))
           fail("ready for the last macroblock before its motion writes were answered");
       end
@@ -188,7 +322,9 @@ module tb_mvp;
     int kind, index, slot, last;
     bit [255:0] data;
     for (int i = 0; i < tb_mvp_word_count(mb); i++) begin
-      while ($urandom_range(0, 3) == 0) begin
+      while ($urandom_range(
+          0, 3
+      ) == 0) begin
         recbc.valid <= 1'b0;
         @(posedge clk);
       end
@@ -204,14 +340,17 @@ module tb_mvp;
     recbc.valid <= 1'b0;
   endtask
 
-  task automatic pulse(input bit valid, input mb_ctrl_t ctrl);
+  task automatic pulse(input bit valid, input mb_ctrl_t ctrl, input int kind);
     // Sample ready after the edge, as the combinational pulse of ntv_bectl does
     #1;
-    while (!sync.mvp_ready) begin
+    while (!sync.mvp_ready || cycle < last_pulse + longint'(period)) begin
       @(posedge clk);
       #1;
     end
     repeat ($urandom_range(0, 2)) @(posedge clk);
+    last_pulse = cycle;
+    kind_now   = sync.step_valid[0] ? kind_next : 0;
+    kind_next  = kind;
     sync.pulse <= 1'b1;
     @(posedge clk);
     sync.pulse <= 1'b0;
@@ -226,6 +365,10 @@ module tb_mvp;
     void'($value$plusargs("seed=%d", seed));
     void'($value$plusargs("pictures=%d", pictures));
     void'($value$plusargs("disrupt=%d", disrupt));
+    void'($value$plusargs("period=%d", period));
+    void'($value$plusargs("col_latency=%d", col_latency));
+    void'($value$plusargs("col_error=%d", col_error));
+    tb_mvp_col_errors(col_error);
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
     sync.pulse = 1'b0;
@@ -247,8 +390,14 @@ module tb_mvp;
       n = tb_mvp_setup(seed, p);
       tb_mvp_pic(word);
       pic = pic_rec_t'(word);
+      if (p == 0) begin
+        run_base = addr_t'($urandom_range(1, 255)) << 32;
+        $display(
+            "mvp: run of %s pictures",
+            (tb_mvp_run_kind() == 2) ? "frame and field" : (tb_mvp_run_kind() == 1) ? "field" : "frame");
+      end
       ctxtab.entry[pic.ctx].open <= 1'b1;
-      ctxtab.entry[pic.ctx].dpb_base <= addr_t'($urandom_range(1, 255)) << 32;
+      ctxtab.entry[pic.ctx].dpb_base <= run_base;
       ctxtab.entry[pic.ctx].slot_bytes <= 32'(2048 * ((int'(pic.width_mbs) + 1) / 2)
                                               * ((int'(pic.height_mbs) + 1) / 2) + 4096);
       @(posedge clk);
@@ -265,13 +414,14 @@ module tb_mvp;
       release_reset = 1'b0;
       disrupted = 1'b0;
       recbc.valid <= 1'b1;
-      recbc.kind <= BC_PIC;
+      recbc.kind  <= BC_PIC;
       recbc.index <= '0;
-      recbc.data <= word;
+      recbc.data  <= word;
       @(posedge clk);
       sync.pic_start <= 1'b0;
       recbc.valid <= 1'b0;
-      $display("mvp: picture %0d, %0dx%0d macroblocks", p, pic.width_mbs, pic.height_mbs);
+      $display("mvp: picture %0d, %0dx%0d macroblocks, structure %0d", p, pic.width_mbs,
+               pic.height_mbs, pic.structure);
       for (int i = 0; i < n + BE_STEPS; i++) begin
         ctrl = '0;
         if (i < n) begin
@@ -284,7 +434,7 @@ module tb_mvp;
           ctrl.conceal = conceal_e'(conceal);
           ctrl.last_in_pic = (i == n - 1);
         end
-        pulse(i < n, ctrl);
+        pulse(i < n, ctrl, (i < n) ? tb_mvp_kind(i) : 0);
         // Abandon every picture after the first halfway, by a flush or by a reset
         if (p >= 1 && disrupt != 0 && i == n / 2) begin
           // Half of the time hit a motion store burst in progress
@@ -321,13 +471,34 @@ module tb_mvp;
       end
       repeat (80) @(posedge clk);
       if (!disrupted && (exp_refc != n || exp_dbf != n || wr_mb != n))
-        fail($sformatf("picture %0d: %0d macroblocks, %0d to ntv_refc, %0d to ntv_dbf, %0d stored",
-                       p, n, exp_refc, exp_dbf, wr_mb));
+        fail($sformatf(
+             "picture %0d: %0d macroblocks, %0d to ntv_refc, %0d to ntv_dbf, %0d stored",
+             p,
+             n,
+             exp_refc,
+             exp_dbf,
+             wr_mb
+             ));
       mb_total += n;
     end
 
     $display("mvp: %0d macroblocks, average %0d cycles, worst %0d cycles", mb_total,
              cycles_sum / (cycles_count > 0 ? cycles_count : 1), cycles_worst);
+    $display("mvp: direct macroblocks %0d, average %0d cycles, worst %0d cycles", kind_count[1],
+             kind_sum[1] / (kind_count[1] > 0 ? kind_count[1] : 1), kind_worst[1]);
+    $display("mvp: B_8x8 of bi-predicted 4x4 blocks %0d, average %0d cycles, worst %0d cycles",
+             kind_count[2], kind_sum[2] / (kind_count[2] > 0 ? kind_count[2] : 1), kind_worst[2]);
+    $display(
+        "mvp: direct derivations %0d spatial, %0d temporal, %0d with co-located motion, %0d of it from a frame into a field",
+        direct_spatial, direct_temporal, direct_col_used, direct_frame_to_field);
+    $display("mvp: early reads for the first macroblock of a slice: %0d confirmed, %0d orphaned",
+             early_confirmed, early_orphaned);
+    $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
+             col_reads, col_latency, col_wait);
+    if (period != 0 && col_wait != 0)
+      fail($sformatf(
+           "co-located reads held step 1 for %0d cycles at a pulse period of %0d", col_wait, period
+           ));
     if (errors == 0) $display("mvp: seed %0d passed", seed);
     else $display("mvp: seed %0d failed with %0d errors", seed, errors);
     $finish;
