@@ -414,7 +414,7 @@ module ntv_mbsyn_tb;
   longint unsigned residual_bins;
   logic residual_busy;
 
-  assign residual_busy = u_dut.u_mbctl.cabac_mode && (u_dut.u_mbctl.u_cabac.kind == EL_BLOCK) &&
+  assign residual_busy = u_dut.u_mbctl.cabac_mode && (u_dut.u_mbctl.u_cabac.pos_q.kind == EL_BLOCK) &&
       (u_dut.u_mbctl.u_cabac.state != 0);
 
   always @(posedge clk) begin

@@ -47,19 +47,12 @@ module ntv_mbsyn_cabac
   } e_state_e;
 
   e_state_e state;
-  el_kind_e kind;
-  logic [6:0] bin_index;
-  logic [15:0] hist;
-  cabac_op_e op;
-  cabac_ctx_t ctx;
+  el_kind_e init_kind;
+  seq_t pos_q;
+  seq_req_t req_q;
+  seq_req_t next_req;
   logic [6:0] coef_total;
   logic [3:0] cat;
-  logic suffix;  // intra mb_type after a P or B prefix
-  cabac_ctx_t suffix_base;
-  logic [4:0] code_offset;
-  logic mvd_y;
-  logic [15:0] mvd_abs;
-  cabac_ctx_t mvd_base;
 
   // Residual block categories
   function automatic logic [6:0] cat_max_coef(input logic [3:0] value);
@@ -120,94 +113,99 @@ module ntv_mbsyn_cabac
     endcase
   end
 
-  // Outcome of a bin: the element ends, or the next bin's request
-  logic bin;
-  logic [15:0] hist_now;
-  logic finish;
-  logic [16:0] code;
-  logic [3:0] bits;
-  cabac_op_e next_op;
-  cabac_ctx_t next_ctx;
-  logic [1:0] i16_chroma;
-  logic [1:0] i16_pred;
-  logic [3:0] luma_bins;
-  logic [1:0] chroma_inc;
-  logic cond_a;
-  logic cond_b;
+  // Outcome of one bin: the element ends, or the position of the next bin
+  function automatic seq_adv_t advance(input seq_t pos, input logic bin, input cabac_nbr_t nbr_in,
+                                       input logic mono_in);
+    seq_adv_t result;
+    logic [15:0] hist_now;
+    logic [1:0] i16_chroma;
+    logic [1:0] i16_pred;
+    logic [3:0] luma_bins;
+    logic [1:0] chroma_inc;
+    logic cond_a;
+    logic cond_b;
+    logic [6:0] index;
+    cabac_ctx_t base;
 
-  assign bin = cabac.rsp_bins[0];
-  assign mvd_base = CABAC_CTX_W'(mvd_y ? 10'd47 : 10'd40);
-
-  always_comb begin
-    hist_now = hist;
-    hist_now[bin_index[3:0]] = bin;
-    finish = 1'b0;
-    code = 17'(bin_index);
-    bits = '0;
-    next_op = CABAC_DECISION;
-    next_ctx = '0;
+    index = pos.bin_index;
+    hist_now = pos.hist;
+    hist_now[index[3:0]] = bin;
+    result = '0;
+    result.next = pos;
+    result.next.hist = hist_now;
+    result.next.bin_index = index + 7'd1;
+    result.next.op = CABAC_DECISION;
+    result.next.ctx = '0;
+    result.code = 17'(index);
     i16_chroma = hist_now[3] ? (2'd1 + 2'(hist_now[4])) : 2'd0;
     i16_pred = hist_now[3] ? {hist_now[5], hist_now[6]} : {hist_now[4], hist_now[5]};
     luma_bins = hist_now[3:0];
     cond_a = 1'b0;
     cond_b = 1'b0;
     chroma_inc = '0;
-    case (kind)
+    base = pos.suffix_base;
+    case (pos.kind)
       // I mb_type, alone in an I slice (offset 3) or after a P or B prefix (offset 17)
       EL_MB_TYPE_I: begin
-        case (bin_index)
+        case (index)
           7'd0: begin
-            finish = !bin;
-            code = 17'(code_offset);
-            next_op = CABAC_TERMINATE;
+            result.finish = !bin;
+            result.code = 17'(pos.code_offset);
+            result.next.op = CABAC_TERMINATE;
           end
           7'd1: begin
-            finish = bin;
-            code = 17'(code_offset) + 17'd25;
-            next_ctx = suffix ? (suffix_base + CABAC_CTX_W'(1)) : CABAC_CTX_W'(10'd6);
+            result.finish = bin;
+            result.code = 17'(pos.code_offset) + 17'd25;
+            result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(1)) : CABAC_CTX_W'(10'd6);
           end
-          7'd2: next_ctx = suffix ? (suffix_base + CABAC_CTX_W'(2)) : CABAC_CTX_W'(10'd7);
+          7'd2: result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(2)) : CABAC_CTX_W'(10'd7);
           7'd3: begin
-            if (suffix) begin
-              next_ctx = suffix_base + CABAC_CTX_W'(bin ? 2 : 3);
+            if (pos.suffix) begin
+              result.next.ctx = base + CABAC_CTX_W'(bin ? 2 : 3);
             end else begin
-              next_ctx = CABAC_CTX_W'(bin ? 10'd8 : 10'd9);
+              result.next.ctx = CABAC_CTX_W'(bin ? 10'd8 : 10'd9);
             end
           end
           7'd4: begin
-            if (suffix) begin
-              next_ctx = suffix_base + CABAC_CTX_W'(3);
+            if (pos.suffix) begin
+              result.next.ctx = base + CABAC_CTX_W'(3);
             end else begin
-              next_ctx = CABAC_CTX_W'(hist_now[3] ? 10'd9 : 10'd10);
+              result.next.ctx = CABAC_CTX_W'(hist_now[3] ? 10'd9 : 10'd10);
             end
           end
           7'd5: begin
-            finish   = !hist_now[3];
-            next_ctx = suffix ? (suffix_base + CABAC_CTX_W'(3)) : CABAC_CTX_W'(10'd10);
+            result.finish = !hist_now[3];
+            result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(3)) : CABAC_CTX_W'(10'd10);
           end
-          default: finish = 1'b1;
+          default: result.finish = 1'b1;
         endcase
-        if (bin_index >= 7'd5) begin
-          code = 17'(code_offset) + 17'd1 + 17'(i16_pred) + 17'(i16_chroma) * 17'd4 +
+        if (index >= 7'd5) begin
+          result.code = 17'(pos.code_offset) + 17'd1 + 17'(i16_pred) + 17'(i16_chroma) * 17'd4 +
               (hist_now[2] ? 17'd12 : 17'd0);
         end
       end
 
       // P mb_type prefix of Table 9-37; a 1 starts the intra suffix
       EL_MB_TYPE_P: begin
-        case (bin_index)
+        case (index)
           7'd0: begin
-            next_ctx = CABAC_CTX_W'(bin ? 10'd17 : 10'd15);
+            result.next.ctx = CABAC_CTX_W'(bin ? 10'd17 : 10'd15);
+            if (bin) begin
+              result.next.kind = EL_MB_TYPE_I;
+              result.next.suffix = 1'b1;
+              result.next.suffix_base = CABAC_CTX_W'(10'd17);
+              result.next.code_offset = 5'd5;
+              result.next.bin_index = '0;
+              result.next.hist = '0;
+            end
           end
-          7'd1: begin
-            next_ctx = CABAC_CTX_W'(bin ? 10'd17 : 10'd16);
-          end
+          7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd17 : 10'd16);
           default: begin
-            finish = 1'b1;
+            result.finish = 1'b1;
             if (hist_now[1]) begin
-              code = bin ? 17'd1 : 17'd2;
+              result.code = bin ? 17'd1 : 17'd2;
             end else begin
-              code = bin ? 17'd3 : 17'd0;
+              result.code = bin ? 17'd3 : 17'd0;
             end
           end
         endcase
@@ -215,138 +213,142 @@ module ntv_mbsyn_cabac
 
       // B mb_type of Table 9-37; bins 2 to 5 after a 1 in bin 1 form a 4-bit index
       EL_MB_TYPE_B: begin
-        case (bin_index)
+        case (index)
           7'd0: begin
-            finish   = !bin;
-            code     = '0;
-            next_ctx = CABAC_CTX_W'(10'd30);
+            result.finish = !bin;
+            result.code = '0;
+            result.next.ctx = CABAC_CTX_W'(10'd30);
           end
-          7'd1: begin
-            next_ctx = CABAC_CTX_W'(bin ? 10'd31 : 10'd32);
-          end
+          7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd31 : 10'd32);
           7'd2: begin
-            finish   = !hist_now[1];
-            code     = 17'd1 + 17'(bin);
-            next_ctx = CABAC_CTX_W'(10'd32);
+            result.finish = !hist_now[1];
+            result.code = 17'd1 + 17'(bin);
+            result.next.ctx = CABAC_CTX_W'(10'd32);
           end
-          7'd3, 7'd4: next_ctx = CABAC_CTX_W'(10'd32);
+          7'd3, 7'd4: result.next.ctx = CABAC_CTX_W'(10'd32);
           7'd5: begin
-            next_ctx = CABAC_CTX_W'(10'd32);
+            result.next.ctx = CABAC_CTX_W'(10'd32);
             if (!hist_now[2]) begin
-              finish = 1'b1;
-              code   = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5]}) + 17'd3;
+              result.finish = 1'b1;
+              result.code = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5]}) + 17'd3;
             end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b110) begin
-              finish = 1'b1;
-              code   = 17'd11;
+              result.finish = 1'b1;
+              result.code = 17'd11;
             end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b111) begin
-              finish = 1'b1;
-              code   = 17'd22;
+              result.finish = 1'b1;
+              result.code = 17'd22;
+            end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b101) begin
+              result.next.kind = EL_MB_TYPE_I;
+              result.next.suffix = 1'b1;
+              result.next.suffix_base = CABAC_CTX_W'(10'd32);
+              result.next.code_offset = 5'd23;
+              result.next.bin_index = '0;
+              result.next.hist = '0;
             end
           end
           default: begin
-            finish = 1'b1;
-            code   = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5], hist_now[6]}) - 17'd4;
+            result.finish = 1'b1;
+            result.code = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5], hist_now[6]}) -
+                17'd4;
           end
         endcase
       end
 
       EL_SUB_B: begin
-        next_ctx = CABAC_CTX_W'(10'd39);
-        case (bin_index)
+        result.next.ctx = CABAC_CTX_W'(10'd39);
+        case (index)
           7'd0: begin
-            finish   = !bin;
-            code     = '0;
-            next_ctx = CABAC_CTX_W'(10'd37);
+            result.finish = !bin;
+            result.code = '0;
+            result.next.ctx = CABAC_CTX_W'(10'd37);
           end
-          7'd1: begin
-            next_ctx = CABAC_CTX_W'(bin ? 10'd38 : 10'd39);
-          end
+          7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd38 : 10'd39);
           7'd2: begin
-            finish = !hist_now[1];
-            code   = 17'd1 + 17'(bin);
+            result.finish = !hist_now[1];
+            result.code = 17'd1 + 17'(bin);
           end
           7'd3: begin
           end
           7'd4: begin
-            finish = !hist_now[2] || hist_now[3];
+            result.finish = !hist_now[2] || hist_now[3];
             if (!hist_now[2]) begin
-              code = 17'd3 + 17'({hist_now[3], bin});
+              result.code = 17'd3 + 17'({hist_now[3], bin});
             end else begin
-              code = 17'd11 + 17'(bin);
+              result.code = 17'd11 + 17'(bin);
             end
           end
           default: begin
-            finish = 1'b1;
-            code   = 17'd7 + 17'({hist_now[4], bin});
+            result.finish = 1'b1;
+            result.code = 17'd7 + 17'({hist_now[4], bin});
           end
         endcase
       end
 
       EL_SUB_P: begin
-        next_ctx = CABAC_CTX_W'(10'd22 + 10'(bin_index));
-        finish   = ((bin_index == 7'd0) && bin) || ((bin_index == 7'd1) && !bin) || (bin_index == 7'd2);
-        if (bin_index == 7'd0) begin
-          code = '0;
-        end else if (bin_index == 7'd1) begin
-          code = 17'd1;
+        result.next.ctx = CABAC_CTX_W'(10'd22 + 10'(index));
+        result.finish = ((index == 7'd0) && bin) || ((index == 7'd1) && !bin) || (index == 7'd2);
+        if (index == 7'd0) begin
+          result.code = '0;
+        end else if (index == 7'd1) begin
+          result.code = 17'd1;
         end else begin
-          code = bin ? 17'd2 : 17'd3;
+          result.code = bin ? 17'd2 : 17'd3;
         end
       end
 
-      EL_SKIP: begin
-        finish = 1'b1;
-        code   = 17'(bin);
+      EL_SKIP, EL_T8, EL_END: begin
+        result.finish = 1'b1;
+        result.code = 17'(bin);
       end
 
       // Unary ref_idx
       EL_REF: begin
-        next_ctx = CABAC_CTX_W'((bin_index == 7'd0) ? 10'd58 : 10'd59);
-        finish   = !bin || (bin_index == 7'd31);
-        code     = 17'(bin_index) + 17'(bin);
+        result.next.ctx = CABAC_CTX_W'((index == 7'd0) ? 10'd58 : 10'd59);
+        result.finish = !bin || (index == 7'd31);
+        result.code = 17'(index) + 17'(bin);
       end
 
-      // mvd prefix, TU with cMax 9
+      // mvd prefix, TU with cMax 9, then the suffix and the sign in bypass bins
       EL_MVD: begin
-        case (bin_index)
-          7'd0: next_ctx = mvd_base + CABAC_CTX_W'(3);
-          7'd1: next_ctx = mvd_base + CABAC_CTX_W'(4);
-          7'd2: next_ctx = mvd_base + CABAC_CTX_W'(5);
-          default: next_ctx = mvd_base + CABAC_CTX_W'(6);
+        base = CABAC_CTX_W'(pos.mvd_y ? 10'd47 : 10'd40);
+        case (index)
+          7'd0: result.next.ctx = base + CABAC_CTX_W'(3);
+          7'd1: result.next.ctx = base + CABAC_CTX_W'(4);
+          7'd2: result.next.ctx = base + CABAC_CTX_W'(5);
+          default: result.next.ctx = base + CABAC_CTX_W'(6);
         endcase
-        finish = (bin_index == 7'd0) && !bin;
-        code = '0;
-        next_op = (!bin || (bin_index == 7'd8)) ? (((bin_index == 7'd8) && bin) ? CABAC_UEG_SUFFIX :
-            CABAC_BYPASS) : CABAC_DECISION;
-      end
-
-      EL_T8: begin
-        finish = 1'b1;
-        code   = 17'(bin);
+        result.finish = (index == 7'd0) && !bin;
+        result.code = '0;
+        result.next.mvd_abs = pos.mvd_abs + 16'(bin);
+        if (!bin) begin
+          result.next.op = CABAC_BYPASS;
+        end else if (index == 7'd8) begin
+          result.next.op = CABAC_UEG_SUFFIX;
+        end
       end
 
       // Flag, then three bins of rem_intra_pred_mode, low bit first
       EL_PRED_MODE: begin
-        next_ctx = CABAC_CTX_W'(10'd69);
-        finish   = ((bin_index == 7'd0) && bin) || (bin_index == 7'd3);
-        bits     = (bin_index == 7'd0) ? 4'b1000 : {1'b0, hist_now[3:1]};
+        result.next.ctx = CABAC_CTX_W'(10'd69);
+        result.finish = ((index == 7'd0) && bin) || (index == 7'd3);
+        result.bits = (index == 7'd0) ? 4'b1000 : {1'b0, hist_now[3:1]};
       end
 
       EL_CHROMA_MODE: begin
-        next_ctx = CABAC_CTX_W'(10'd67);
-        finish   = !bin || (bin_index == 7'd2);
-        code     = 17'(bin_index) + 17'((bin_index == 7'd2) && bin);
+        result.next.ctx = CABAC_CTX_W'(10'd67);
+        result.finish = !bin || (index == 7'd2);
+        result.code = 17'(index) + 17'((index == 7'd2) && bin);
       end
 
       // Four luma bins, then the chroma bins of coded_block_pattern
       EL_CBP: begin
-        case (bin_index)
+        case (index)
           7'd0: begin
             cond_a = !luma_bins[0];
-            cond_b = !(!nbr.top_avail || nbr.top.cbp[3]);
+            cond_b = !(!nbr_in.top_avail || nbr_in.top.cbp[3]);
           end
           7'd1: begin
-            cond_a = !(!nbr.left_avail || nbr.left.cbp[3]);
+            cond_a = !(!nbr_in.left_avail || nbr_in.left.cbp[3]);
             cond_b = !luma_bins[0];
           end
           7'd2: begin
@@ -356,44 +358,125 @@ module ntv_mbsyn_cabac
           default: begin
           end
         endcase
-        if (bin_index <= 7'd2) begin
-          next_ctx = CABAC_CTX_W'(10'd73 + 10'(cond_a) + 10'(cond_b) * 10'd2);
-        end else if (bin_index == 7'd3) begin
+        if (index <= 7'd2) begin
+          result.next.ctx = CABAC_CTX_W'(10'd73 + 10'(cond_a) + 10'(cond_b) * 10'd2);
+        end else if (index == 7'd3) begin
           chroma_inc = {
-            nbr.top_avail && (nbr.top.cbp[5:4] != 2'd0),
-            nbr.left_avail && (nbr.left.cbp[5:4] != 2'd0)
+            nbr_in.top_avail && (nbr_in.top.cbp[5:4] != 2'd0),
+            nbr_in.left_avail && (nbr_in.left.cbp[5:4] != 2'd0)
           };
-          next_ctx = CABAC_CTX_W'(10'd77 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
+          result.next.ctx = CABAC_CTX_W'(10'd77 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
         end else begin
-          chroma_inc = {nbr.top_avail && nbr.top.cbp[5], nbr.left_avail && nbr.left.cbp[5]};
-          next_ctx   = CABAC_CTX_W'(10'd81 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
+          chroma_inc = {nbr_in.top_avail && nbr_in.top.cbp[5], nbr_in.left_avail && nbr_in.left.cbp[5]};
+          result.next.ctx = CABAC_CTX_W'(10'd81 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
         end
-        finish = ((bin_index == 7'd3) && mono) || ((bin_index == 7'd4) && !bin) ||
-            (bin_index == 7'd5);
-        code = {11'd0, (bin_index == 7'd5) ? (2'd1 + 2'(bin)) : 2'd0, luma_bins};
+        result.finish = ((index == 7'd3) && mono_in) || ((index == 7'd4) && !bin) ||
+            (index == 7'd5);
+        result.code = {11'd0, (index == 7'd5) ? (2'd1 + 2'(bin)) : 2'd0, luma_bins};
       end
 
       // Unary mb_qp_delta
       EL_QP: begin
-        next_ctx = CABAC_CTX_W'((bin_index == 7'd0) ? 10'd62 : 10'd63);
-        finish   = !bin || (bin_index == 7'd63);
-        code     = 17'(bin_index) + 17'(bin);
-      end
-
-      EL_END: begin
-        finish = 1'b1;
-        code   = 17'(bin);
+        result.next.ctx = CABAC_CTX_W'((index == 7'd0) ? 10'd62 : 10'd63);
+        result.finish = !bin || (index == 7'd63);
+        result.code = 17'(index) + 17'(bin);
       end
 
       // coded_block_flag; a zero ends the block
       EL_BLOCK: begin
-        finish  = !bin;
-        code    = '0;
-        next_op = CABAC_RESIDUAL;
+        result.finish = !bin;
+        result.code = '0;
+        result.next.op = CABAC_RESIDUAL;
       end
 
-      default: finish = 1'b1;
+      default: result.finish = 1'b1;
     endcase
+    return result;
+  endfunction
+
+  // Request for a position: the second bin is taken whenever the first leaves the element open
+  // at another decision
+  function automatic seq_req_t request(input seq_t pos, input cabac_nbr_t nbr_in,
+                                       input logic mono_in);
+    seq_req_t result;
+    // Only the context and the end of the element are used from each outcome
+    /* verilator lint_off UNUSEDSIGNAL */
+    seq_adv_t after0;
+    seq_adv_t after1;
+    /* verilator lint_on UNUSEDSIGNAL */
+    after0 = advance(pos, 1'b0, nbr_in, mono_in);
+    after1 = advance(pos, 1'b1, nbr_in, mono_in);
+    result.op = pos.op;
+    result.ctx0 = pos.ctx;
+    result.ctx1_if0 = after0.next.ctx;
+    result.ctx1_if1 = after1.next.ctx;
+    result.two_if0 = (pos.op == CABAC_DECISION) && !after0.finish &&
+        (after0.next.op == CABAC_DECISION);
+    result.two_if1 = (pos.op == CABAC_DECISION) && !after1.finish &&
+        (after1.next.op == CABAC_DECISION);
+    return result;
+  endfunction
+
+  // Position and request of an element's first bin
+  seq_t first_pos;
+  seq_req_t first_req;
+
+  always_comb begin
+    first_pos = '0;
+    first_pos.kind = el_kind;
+    first_pos.mvd_y = mvd_vertical;
+    first_pos.op = first_op;
+    first_pos.ctx = first_ctx;
+    first_req = request(first_pos, nbr, mono);
+  end
+
+  // Prepare every outcome of the request in flight, two bins deep
+  seq_adv_t [1:0] one_bin;
+  seq_cand_t [3:0] cand_d;
+  seq_cand_t [3:0] cand_q;
+  logic [1:0] current_two;
+
+  always_comb begin
+    seq_adv_t second;
+    for (int first = 0; first < 2; first++) begin
+      one_bin[first] = advance(pos_q, first[0], nbr, mono);
+    end
+    current_two = {one_bin[1].next.op == CABAC_DECISION, one_bin[0].next.op == CABAC_DECISION} &
+        ~{one_bin[1].finish, one_bin[0].finish} & {2{pos_q.op == CABAC_DECISION}};
+    for (int outcome = 0; outcome < 4; outcome++) begin
+      second = advance(one_bin[outcome/2].next, outcome[0], nbr, mono);
+      if (current_two[outcome/2]) begin
+        cand_d[outcome].adv = second;
+      end else begin
+        cand_d[outcome].adv = one_bin[outcome/2];
+      end
+      cand_d[outcome].req = request(cand_d[outcome].adv.next, nbr, mono);
+    end
+  end
+
+  // Response of the request in flight
+  seq_cand_t taken;
+  logic decision_rsp;
+  logic chain;
+
+  assign taken = cand_q[{cabac.rsp_bins[0], cabac.rsp_bins[1]}];
+  assign decision_rsp = (state == E_WAIT) && cabac.rsp_valid && (pos_q.op != CABAC_BYPASS) &&
+      (pos_q.op != CABAC_UEG_SUFFIX);
+
+  // The next request goes out in the cycle of the response
+  always_comb begin
+    chain = 1'b0;
+    next_req = req_q;
+    if ((state == E_WAIT) && cabac.rsp_valid) begin
+      if (pos_q.op == CABAC_UEG_SUFFIX) begin
+        chain = 1'b1;
+        next_req = '0;
+        next_req.op = CABAC_BYPASS;
+      end else if (decision_rsp && !taken.adv.finish) begin
+        chain = 1'b1;
+        next_req = taken.req;
+      end
+    end
   end
 
   // Requests
@@ -402,15 +485,15 @@ module ntv_mbsyn_cabac
   assign cabac.init_slice_type = slice_type;
   assign cabac.init_idc = init_idc;
   assign cabac.init_qp = slice_qp;
-  assign cabac.init_engine_only = (kind == EL_REINIT);
-  assign cabac.req_valid = (state == E_REQ);
-  assign cabac.req_op = op;
-  assign cabac.req_ctx0 = ctx;
-  assign cabac.req_ctx1_if0 = ctx;
-  assign cabac.req_ctx1_if1 = ctx;
-  assign cabac.req_two_if0 = 1'b0;
-  assign cabac.req_two_if1 = 1'b0;
-  assign cabac.req_count = (op == CABAC_UEG_SUFFIX) ? 5'd3 : 5'd1;
+  assign cabac.init_engine_only = (init_kind == EL_REINIT);
+  assign cabac.req_valid = (state == E_REQ) || chain;
+  assign cabac.req_op = next_req.op;
+  assign cabac.req_ctx0 = next_req.ctx0;
+  assign cabac.req_ctx1_if0 = next_req.ctx1_if0;
+  assign cabac.req_ctx1_if1 = next_req.ctx1_if1;
+  assign cabac.req_two_if0 = next_req.two_if0;
+  assign cabac.req_two_if1 = next_req.two_if1;
+  assign cabac.req_count = (next_req.op == CABAC_UEG_SUFFIX) ? 5'd3 : 5'd1;
   assign cabac.req_block_cat = cat;
   assign cabac.req_max_coef = cat_max_coef(cat);
   assign cabac.req_field = field_pic;
@@ -426,17 +509,17 @@ module ntv_mbsyn_cabac
 
   always_comb begin
     el_done = 1'b0;
-    el_code = code;
-    el_bits = bits;
+    el_code = taken.adv.code;
+    el_bits = taken.adv.bits;
     case (state)
       E_INIT: el_done = cabac.init_ready;
       E_WAIT: begin
-        if ((kind == EL_MVD) && (op == CABAC_BYPASS)) begin
+        if (pos_q.op == CABAC_BYPASS) begin
           // Sign of a nonzero mvd, mapped like se(v)
           el_done = cabac.rsp_valid;
-          el_code = bin ? {mvd_abs, 1'b0} : ({mvd_abs, 1'b0} - 17'd1);
+          el_code = cabac.rsp_bins[0] ? {pos_q.mvd_abs, 1'b0} : ({pos_q.mvd_abs, 1'b0} - 17'd1);
         end else begin
-          el_done = cabac.rsp_valid && finish && (op != CABAC_UEG_SUFFIX);
+          el_done = decision_rsp && taken.adv.finish;
         end
       end
       E_COEF: begin
@@ -451,112 +534,78 @@ module ntv_mbsyn_cabac
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state <= E_IDLE;
-      kind <= EL_END;
-      bin_index <= '0;
-      hist <= '0;
-      op <= CABAC_DECISION;
-      ctx <= '0;
+      init_kind <= EL_INIT;
+      pos_q <= '0;
+      req_q <= '0;
+      cand_q <= '0;
       coef_total <= '0;
       cat <= '0;
-      suffix <= 1'b0;
-      suffix_base <= '0;
-      code_offset <= '0;
-      mvd_y <= 1'b0;
-      mvd_abs <= '0;
-    end else if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
-      state <= E_IDLE;
     end else begin
-      case (state)
-        E_IDLE: begin
-          if (el_req) begin
-            kind <= el_kind;
-            suffix <= 1'b0;
-            suffix_base <= '0;
-            code_offset <= '0;
-            mvd_y <= mvd_vertical;
-            mvd_abs <= '0;
-            bin_index <= '0;
-            hist <= '0;
-            op <= first_op;
-            ctx <= first_ctx;
-            cat <= block_cat;
-            coef_total <= '0;
-            state <= ((el_kind == EL_INIT) || (el_kind == EL_REINIT)) ? E_INIT : E_REQ;
-          end
-        end
-
-        E_INIT: begin
-          if (cabac.init_ready) begin
-            state <= E_IDLE;
-          end
-        end
-
-        E_REQ: begin
-          if (cabac.req_ready) begin
-            state <= (op == CABAC_RESIDUAL) ? E_COEF : E_WAIT;
-          end
-        end
-
-        E_WAIT: begin
-          if (cabac.rsp_valid) begin
-            hist <= hist_now;
-            bin_index <= bin_index + 7'd1;
-            op <= next_op;
-            ctx <= next_ctx;
-            state <= finish ? E_IDLE : E_REQ;
-            // Intra prefix of a P or B mb_type
-            if ((kind == EL_MB_TYPE_P) && (bin_index == 7'd0) && bin) begin
-              kind <= EL_MB_TYPE_I;
-              suffix <= 1'b1;
-              suffix_base <= CABAC_CTX_W'(10'd17);
-              code_offset <= 5'd5;
-              bin_index <= '0;
-              hist <= '0;
-            end
-            if ((kind == EL_MB_TYPE_B) && (bin_index == 7'd5) && hist_now[2] &&
-                ({hist_now[3], hist_now[4], hist_now[5]} == 3'b101)) begin
-              kind <= EL_MB_TYPE_I;
-              suffix <= 1'b1;
-              suffix_base <= CABAC_CTX_W'(10'd32);
-              code_offset <= 5'd23;
-              bin_index <= '0;
-              hist <= '0;
-              ctx <= CABAC_CTX_W'(10'd32);
-            end
-            // mvd: count prefix ones, add the suffix, then read the sign
-            if (kind == EL_MVD) begin
-              if (op == CABAC_DECISION) begin
-                mvd_abs <= mvd_abs + 16'(bin);
-              end else if (op == CABAC_UEG_SUFFIX) begin
-                mvd_abs <= mvd_abs + cabac.rsp_value;
-                op <= CABAC_BYPASS;
-              end
-              if (op == CABAC_BYPASS) begin
-                state <= E_IDLE;
-              end else if (op == CABAC_UEG_SUFFIX) begin
-                state <= E_REQ;
-              end else if (!bin && (bin_index == 7'd0)) begin
-                state <= E_IDLE;
-              end
+      cand_q <= cand_d;
+      if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
+        state <= E_IDLE;
+      end else begin
+        case (state)
+          E_IDLE: begin
+            if (el_req) begin
+              init_kind <= el_kind;
+              pos_q <= first_pos;
+              req_q <= first_req;
+              cat <= block_cat;
+              coef_total <= '0;
+              state <= ((el_kind == EL_INIT) || (el_kind == EL_REINIT)) ? E_INIT : E_REQ;
             end
           end
-        end
 
-        E_COEF: begin
-          if (cabac.coef_valid) begin
-            coef_total <= coef_total + 7'd1;
-            if (cabac.coef_last) begin
+          E_INIT: begin
+            if (cabac.init_ready) begin
               state <= E_IDLE;
             end
           end
-        end
 
-        default: state <= E_IDLE;
-      endcase
+          E_REQ: begin
+            if (cabac.req_ready) begin
+              state <= (req_q.op == CABAC_RESIDUAL) ? E_COEF : E_WAIT;
+            end
+          end
+
+          E_WAIT: begin
+            if (cabac.rsp_valid) begin
+              if (chain) begin
+                req_q <= next_req;
+                if (pos_q.op == CABAC_UEG_SUFFIX) begin
+                  pos_q.mvd_abs <= pos_q.mvd_abs + cabac.rsp_value;
+                  pos_q.op <= CABAC_BYPASS;
+                end else begin
+                  pos_q <= taken.adv.next;
+                end
+                if (!cabac.req_ready) begin
+                  state <= E_REQ;
+                end else if (next_req.op == CABAC_RESIDUAL) begin
+                  state <= E_COEF;
+                end
+              end else begin
+                state <= E_IDLE;
+              end
+            end
+          end
+
+          E_COEF: begin
+            if (cabac.coef_valid) begin
+              coef_total <= coef_total + 7'd1;
+              if (cabac.coef_last) begin
+                state <= E_IDLE;
+              end
+            end
+          end
+
+          default: state <= E_IDLE;
+        endcase
+      end
     end
   end
 
   logic unused;
-  assign unused = ^cabac.rsp_bins[15:1] ^ (^cabac.rsp_count) ^ (^cabac.rsp_value);
+  assign unused = ^cabac.rsp_bins[15:2] ^ (^cabac.rsp_count);
 
 endmodule

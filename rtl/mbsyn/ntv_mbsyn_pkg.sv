@@ -74,6 +74,44 @@ package ntv_mbsyn_pkg;
 
   localparam int unsigned MVD_SUM_W = 6;  // absMvdComp saturated at 33
 
+  // CABAC element sequencer position, with the bins of the element so far
+  typedef struct packed {
+    el_kind_e kind;
+    logic [6:0] bin_index;
+    logic [15:0] hist;
+    logic suffix;  // intra mb_type after a P or B prefix
+    cabac_ctx_t suffix_base;
+    logic [4:0] code_offset;
+    logic mvd_y;
+    logic [15:0] mvd_abs;
+    cabac_op_e op;
+    cabac_ctx_t ctx;
+  } seq_t;
+
+  // One ntv_cabac request
+  typedef struct packed {
+    cabac_op_e op;
+    cabac_ctx_t ctx0;
+    cabac_ctx_t ctx1_if0;
+    cabac_ctx_t ctx1_if1;
+    logic two_if0;
+    logic two_if1;
+  } seq_req_t;
+
+  // Outcome of one bin
+  typedef struct packed {
+    seq_t next;
+    logic finish;
+    logic [16:0] code;
+    logic [3:0] bits;
+  } seq_adv_t;
+
+  // Outcome of a response, with the request that follows it
+  typedef struct packed {
+    seq_adv_t adv;
+    seq_req_t req;
+  } seq_cand_t;
+
   // Neighbor facts for CABAC context increments
   typedef struct packed {
     logic skip;
