@@ -13,6 +13,7 @@ import sys
 
 WORD_BYTES = 32
 REC_PIC, REC_SLICE, REC_MB, REC_END = 1, 2, 3, 5
+END_MB_SHIFT, END_MB_VALID_SHIFT = 139, 155
 
 
 def nal_units(data):
@@ -105,6 +106,9 @@ def main():
     parser.add_argument("--ctx", type=int, default=0)
     parser.add_argument("--job", type=int, default=1)
     parser.add_argument("--split-seed", type=int, help="send data words of random sizes")
+    parser.add_argument("--end-mb", choices=["next", "short"],
+                        help="set end_mb of each slice to the next slice's first macroblock, or "
+                        "one macroblock short of the slice's end in every other slice")
     args = parser.parse_args()
 
     with open(args.stream, "rb") as handle:
@@ -174,11 +178,38 @@ def main():
             recw_lines.append("{} {} {} {} {:064x}".format(args.ctx, job, int(index == 0),
                                                            int(index == len(words) - 1), word))
 
+    # Macroblocks of each slice record in the model's output
+    mb_counts = []
+    for kind, words in records:
+        if kind == REC_SLICE:
+            mb_counts.append(0)
+        elif kind == REC_MB:
+            mb_counts[-1] += 1
+
+    # end_mb per slice record; a short slice loses its last macroblock record and turns bad
+    ends = [None] * len(keep)
+    if args.end_mb:
+        for number, index in enumerate(keep):
+            first_mb, size = all_spans[index]
+            following = expect_slices[number][0] + expect_slices[number][2]
+            if args.end_mb == "next" and following < size:
+                ends[number] = following
+            elif args.end_mb == "short" and number % 2 == 0 and mb_counts[number] >= 2:
+                ends[number] = first_mb + mb_counts[number] - 1
+    short = [args.end_mb == "short" and end is not None for end in ends]
+
     job = args.job
     counts = []
     bad_per_picture = []
     slice_picture = []
+    slice_number = -1
     for kind, words in records:
+        if kind == REC_SLICE:
+            slice_number += 1
+            if ends[slice_number] is not None:
+                words = [words[0] | (1 << END_MB_VALID_SHIFT) | (ends[slice_number] << END_MB_SHIFT)] + words[1:]
+        if kind == REC_MB and short[slice_number] and counts[-1] + 1 >= mb_counts[slice_number]:
+            continue
         if kind == REC_END:
             bad_per_picture.append((words[0] >> 64) & 0xFFFF)
         for word in words:
@@ -210,6 +241,8 @@ def main():
     expect_slices = [(first_mb, expected_bad(short, picture), count)
                      for (first_mb, _, _), count, short, picture in
                      zip(expect_slices, counts, early, slice_picture)]
+    expect_slices = [(first_mb, 1 if cut else bad, count)
+                     for (first_mb, bad, count), cut in zip(expect_slices, short)]
 
     with open(args.out + "/recw.hex", "w") as handle:
         handle.write("\n".join(recw_lines) + "\n")

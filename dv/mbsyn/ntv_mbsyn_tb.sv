@@ -424,6 +424,19 @@ module ntv_mbsyn_tb;
     end
   end
 
+  // Cycles and committed macroblocks per slice type, counted while a slice is decoded
+  longint unsigned type_cycles[3];
+  longint unsigned type_mbs[3];
+
+  always @(posedge clk) begin
+    if (profile && rst_n && (u_dut.u_mbctl.state != M_IDLE)) begin
+      type_cycles[int'(u_dut.u_mbctl.slice_type)] += 1;
+      if (u_dut.u_mbctl.commit) begin
+        type_mbs[int'(u_dut.u_mbctl.slice_type)] += 1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (profile && rst_n) begin
       state_cycles[u_dut.u_mbctl.state.name()] += 1;
@@ -537,18 +550,19 @@ module ntv_mbsyn_tb;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
-    // Stop the run in mid-traffic, then decode everything again from the start
+    // Stop the run in mid-traffic, then decode everything again from the start. Drive the reset
+  // and the fence with nonblocking assignments so that the design sees them one edge later.
     if (restart_at != 0) begin
       repeat (restart_at) @(posedge clk);
       if (restart_kind == "reset") begin
         $display("tb: reset at cycle %0d", cycle);
-        rst_n = 1'b0;
+        rst_n <= 1'b0;
         repeat (3) @(posedge clk);
-        rst_n = 1'b1;
+        rst_n <= 1'b1;
       end else begin
         $display("tb: context reset fence at cycle %0d", cycle);
         fencing = 1'b1;
-        fence_req = 1'b1;
+        fence_req <= 1'b1;
         fence_wait = 0;
         while (!ctxrst.mbsyn_done && (fence_wait < 100000)) begin
           @(posedge clk);
@@ -564,7 +578,7 @@ module ntv_mbsyn_tb;
           errors++;
         end
         $display("tb: fence acknowledged after %0d cycles", fence_wait);
-        fence_req = 1'b0;
+        fence_req <= 1'b0;
         fencing   = 1'b0;
         tb_clear  = 1'b1;
         @(posedge clk);
@@ -597,6 +611,10 @@ module ntv_mbsyn_tb;
       foreach (state_cycles[name]) $display("profile: %s %0d", name, state_cycles[name]);
       $display("profile: waiting for bits %0d", starved_cycles);
       $display("profile: CABAC residual bins %0d in %0d cycles", residual_bins, residual_cycles);
+      for (int kind = 0; kind < 3; kind++) begin
+        $display("profile: slice type %0d macroblocks %0d cycles %0d", kind, type_mbs[kind],
+                 type_cycles[kind]);
+      end
     end
     $display("tb: %0d cycles", cycle);
     if (errors == 0) begin

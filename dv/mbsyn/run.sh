@@ -161,6 +161,23 @@ else
   record mbsyn-cabac-fence 0
 fi
 
+# Slice records with end_mb: at the next slice, and one macroblock short in every other slice
+for name in qcif_main_slices qcif_high_cabac_slices; do
+  for mode in next short; do
+    id="mbsyn-end_mb-$name-$mode"
+    echo "test-mbsyn: case end_mb $mode in $name"
+    dir="$build/cases/end_mb_${name}_$mode"
+    mkdir -p "$dir"
+    if [ -s "$build/cases/$name/records_ctx0.bin" ] &&
+      python3 dv/mbsyn/make_vectors.py "dv/tests/cases/$name.264" "$dir" --end-mb "$mode" \
+        --records "$build/cases/$name/records_ctx0.bin" >"$dir/vectors.log" 2>&1; then
+      simulate "$id" "end_mb_${name}_$mode" 7 +ring_bytes=4096 +reader=20
+    else
+      record "$id" 0
+    fi
+  done
+done
+
 # Directed streams written by dv/mbsyn/write_stream.py
 # ffmpeg must decode each one without a complaint, as a check of the writer
 for kind in pcm pcm_mono escape noise; do

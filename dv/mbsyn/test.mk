@@ -7,3 +7,8 @@ LONG_TESTS += formal-mbsyn
 .PHONY: formal-mbsyn
 formal-mbsyn:
 	@dv/mbsyn/formal/run.sh $(BUILD)/mbsyn
+
+LONG_TESTS += perf-mbsyn
+.PHONY: perf-mbsyn
+perf-mbsyn:
+	@JOBS=$(JOBS) dv/mbsyn/perf.sh $(BUILD)/mbsyn_perf

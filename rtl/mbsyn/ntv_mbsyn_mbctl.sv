@@ -57,6 +57,9 @@ module ntv_mbsyn_mbctl
   logic [MB_COLS_W-1:0] width_mbs;
   logic [MB_ADDR_W:0] pic_size;
   mb_addr_t first_mb;
+  logic end_mb_valid;
+  mb_addr_t end_mb;
+  logic overrun;
   logic bad_slice;
   logic cabac_mode;
   logic [1:0] cabac_init_idc;
@@ -504,6 +507,9 @@ module ntv_mbsyn_mbctl
   // Block a macroblock start until its staging bank is free
   assign bank_ready = !bank_busy[bank];
 
+  // A slice that goes on past the first macroblock of the next slice is bad
+  assign overrun = end_mb_valid && (mb_addr >= end_mb);
+
   always_comb begin
     rd_start = start && (state == M_IDLE);
     rd_flush = 1'b0;
@@ -521,7 +527,7 @@ module ntv_mbsyn_mbctl
     finish = 1'b0;
     case (state)
       M_SKIP_MB: begin
-        if (bank_ready) begin
+        if (bank_ready && !overrun) begin
           stage_we = 1'b1;
           commit   = 1'b1;
           nbr_we   = 1'b1;
@@ -603,6 +609,8 @@ module ntv_mbsyn_mbctl
       width_mbs <= '0;
       pic_size <= '0;
       first_mb <= '0;
+      end_mb_valid <= 1'b0;
+      end_mb <= '0;
       bad_slice <= 1'b0;
       cabac_mode <= 1'b0;
       cabac_init_idc <= '0;
@@ -667,6 +675,8 @@ module ntv_mbsyn_mbctl
                   ((pic.structure != FIELD_FRAME) ? ((MB_ADDR_W + 1)'(pic.height_mbs) >> 1) :
                   (MB_ADDR_W + 1)'(pic.height_mbs)));
               first_mb <= slice.first_mb;
+              end_mb_valid <= slice.end_mb_valid;
+              end_mb <= slice.end_mb;
               mb_addr <= slice.first_mb;
               locate_rest <= {1'b0, slice.first_mb};
               mb_x <= '0;
@@ -731,7 +741,9 @@ module ntv_mbsyn_mbctl
 
           // Write one skipped macroblock per free bank
           M_SKIP_MB: begin
-            if (bank_ready) begin
+            if (overrun) begin
+              state <= M_ERROR;
+            end else if (bank_ready) begin
               dqp_prev <= 1'b0;
               bank <= !bank;
               mb_count <= mb_count + 17'd1;
@@ -750,7 +762,7 @@ module ntv_mbsyn_mbctl
           end
 
           M_MB_START: begin
-            if ({1'b0, mb_addr} >= pic_size) begin
+            if (({1'b0, mb_addr} >= pic_size) || overrun) begin
               state <= M_ERROR;
             end else if (bank_ready) begin
               state <= M_MB_TOP;
