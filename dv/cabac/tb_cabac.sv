@@ -86,6 +86,14 @@ module tb_cabac;
     cabac.window = cabac_tb_window(pos);
     cabac.window_count = 6'(count);
     cabac.window_end = (pos + count == seg_end);
+
+    // Zero the bits past the count and place the stop bit after the data, as the reader does
+    if (count < 32) begin
+      cabac.window = cabac.window & ~(32'hFFFF_FFFF >> count);
+      if (cabac.window_end) begin
+        cabac.window = cabac.window | (32'h8000_0000 >> count);
+      end
+    end
     cabac.coef_ready = stalls ? ($urandom_range(0, 3) != 0) : 1'b1;
     #1;
     cycles++;

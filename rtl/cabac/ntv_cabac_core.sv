@@ -56,25 +56,31 @@ module ntv_cabac_core
   logic [4:0] rsp_count_q;
   logic [15:0] rsp_value_q;
 
-  // Bit window with the removed stop bit restored
-  logic [31:0] bits;
+  // Bit window. The reader leaves bits past window_count at zero and places the stop bit after the
+  // last bit of the slice data, so that no shift on window_count sits in front of the decision.
+  logic [31:16] bits;
   logic [6:0] bits_avail;
   logic bits_ok;
 
-  always_comb begin
-    logic [31:0] valid_mask;
-    valid_mask = (cabac.window_count >= 6'd32) ? '1 : ~(32'hFFFF_FFFF >> cabac.window_count);
-    bits = cabac.window;
-    if (cabac.window_end) begin
-      bits = cabac.window & valid_mask;
-      if (!stop_taken_q && (cabac.window_count < 6'd32)) begin
-        bits = bits | (32'h8000_0000 >> cabac.window_count);
-      end
-    end
-  end
+  assign bits = cabac.window[31:16];
 
+  // A step reads at most 16 bits
+  logic unused_window;
+  assign unused_window = ^cabac.window[15:0];
   assign bits_avail = {1'b0, cabac.window_count} + 7'(cabac.window_end && !stop_taken_q);
   assign bits_ok = cabac.window_end || (cabac.window_count >= 6'(WINDOW_NEED));
+
+  // Decode the bit counts that fit the window ahead of the step, so that the late step result
+  // only selects
+  logic [31:0] fits_count;
+  logic [31:0] fits_avail;
+
+  always_comb begin
+    for (int amount = 0; amount < 32; amount++) begin
+      fits_count[amount] = (6'(amount) <= cabac.window_count);
+      fits_avail[amount] = (7'(amount) <= bits_avail);
+    end
+  end
 
   // Cache row lookup
   function automatic logic cache_hit(logic [ROW_ADDR_W-1:0] row);
@@ -589,10 +595,10 @@ module ntv_cabac_core
     end
 
     // Stop at a read past the end of the slice data
-    if (7'(used) > bits_avail) begin
+    if (!fits_avail[used]) begin
       fail = 1'b1;
     end
-    if ({1'b0, cabac.window_count} < 7'(used)) begin
+    if (!fits_count[used]) begin
       stop_taken_d = 1'b1;
     end
   end
@@ -600,7 +606,7 @@ module ntv_cabac_core
   // A failing step changes no context
   assign update_en = fail || ceiling_hit ? 2'b00 : step_update_en;
 
-  assign cabac.consume = (7'(used) > {1'b0, cabac.window_count}) ? cabac.window_count : 6'(used);
+  assign cabac.consume = fits_count[used] ? 6'(used) : cabac.window_count;
 
   // Bin ceiling per macroblock
   logic [BIN_COUNT_W-1:0] coef_bins_d;

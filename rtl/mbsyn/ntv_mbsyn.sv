@@ -324,8 +324,9 @@ module ntv_mbsyn
       !(slice_pending && (slice_ctx == ctxrst.ctx)) && stage_empty && ctx_idle[ctxrst.ctx];
   assign clear = ctxrst.mbsyn_done;
 
-  // Bit window for the CABAC engine
-  assign cabac.window = window[WIN_BITS-1-:32];
+  // Place the removed rbsp_stop_one_bit after the last data bit for the engine
+  assign cabac.window = window[WIN_BITS-1-:32] |
+      ((ended && (avail < WIN_COUNT_W'(32))) ? (32'h8000_0000 >> avail) : 32'h0);
   assign cabac.window_count = (avail > WIN_COUNT_W'(32)) ? 6'd32 : avail[5:0];
   assign cabac.window_end = ended && (avail <= WIN_COUNT_W'(32));
 
