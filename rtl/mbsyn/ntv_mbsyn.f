@@ -9,6 +9,8 @@ rtl/mbsyn/ntv_mbsyn_mbinfo.sv
 rtl/mbsyn/ntv_mbsyn_field.sv
 rtl/mbsyn/ntv_mbsyn_cabac.sv
 rtl/mbsyn/ntv_mbsyn_mvdctx.sv
+rtl/mbsyn/ntv_mbsyn_mbfields.sv
+rtl/mbsyn/ntv_mbsyn_mbfsm.sv
 rtl/mbsyn/ntv_mbsyn_mbctl.sv
 rtl/mbsyn/ntv_mbsyn_stage.sv
 rtl/mbsyn/ntv_mbsyn_ringwr.sv

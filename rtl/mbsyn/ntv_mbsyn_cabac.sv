@@ -174,7 +174,7 @@ module ntv_mbsyn_cabac
             end
           end
           7'd5: begin
-            result.finish = !hist_now[3];
+            result.finish   = !hist_now[3];
             result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(3)) : CABAC_CTX_W'(10'd10);
           end
           default: result.finish = 1'b1;
@@ -230,13 +230,13 @@ module ntv_mbsyn_cabac
             result.next.ctx = CABAC_CTX_W'(10'd32);
             if (!hist_now[2]) begin
               result.finish = 1'b1;
-              result.code = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5]}) + 17'd3;
+              result.code   = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5]}) + 17'd3;
             end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b110) begin
               result.finish = 1'b1;
-              result.code = 17'd11;
+              result.code   = 17'd11;
             end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b111) begin
               result.finish = 1'b1;
-              result.code = 17'd22;
+              result.code   = 17'd22;
             end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b101) begin
               result.next.kind = EL_MB_TYPE_I;
               result.next.suffix = 1'b1;
@@ -265,7 +265,7 @@ module ntv_mbsyn_cabac
           7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd38 : 10'd39);
           7'd2: begin
             result.finish = !hist_now[1];
-            result.code = 17'd1 + 17'(bin);
+            result.code   = 17'd1 + 17'(bin);
           end
           7'd3: begin
           end
@@ -279,14 +279,14 @@ module ntv_mbsyn_cabac
           end
           default: begin
             result.finish = 1'b1;
-            result.code = 17'd7 + 17'({hist_now[4], bin});
+            result.code   = 17'd7 + 17'({hist_now[4], bin});
           end
         endcase
       end
 
       EL_SUB_P: begin
         result.next.ctx = CABAC_CTX_W'(10'd22 + 10'(index));
-        result.finish = ((index == 7'd0) && bin) || ((index == 7'd1) && !bin) || (index == 7'd2);
+        result.finish   = ((index == 7'd0) && bin) || ((index == 7'd1) && !bin) || (index == 7'd2);
         if (index == 7'd0) begin
           result.code = '0;
         end else if (index == 7'd1) begin
@@ -298,7 +298,7 @@ module ntv_mbsyn_cabac
 
       EL_SKIP, EL_T8, EL_END: begin
         result.finish = 1'b1;
-        result.code = 17'(bin);
+        result.code   = 17'(bin);
       end
 
       // Unary ref_idx
@@ -367,7 +367,9 @@ module ntv_mbsyn_cabac
           };
           result.next.ctx = CABAC_CTX_W'(10'd77 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
         end else begin
-          chroma_inc = {nbr_in.top_avail && nbr_in.top.cbp[5], nbr_in.left_avail && nbr_in.left.cbp[5]};
+          chroma_inc = {
+            nbr_in.top_avail && nbr_in.top.cbp[5], nbr_in.left_avail && nbr_in.left.cbp[5]
+          };
           result.next.ctx = CABAC_CTX_W'(10'd81 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
         end
         result.finish = ((index == 7'd3) && mono_in) || ((index == 7'd4) && !bin) ||
