@@ -8,7 +8,7 @@ module ntv_cabac
     ntv_cabac_if.engine cabac
 );
 
-  localparam int unsigned LINES = 16;
+  localparam int unsigned LINES = 32;
   localparam int unsigned ROW_ADDR_W = $clog2(ROWS);
 
   logic store_init_start;

@@ -25,6 +25,12 @@ module ntv_mbsyn_cabac
     input logic [1:0] ref_inc,
     input logic [1:0] mvd_inc,
     input logic mvd_vertical,
+
+    // Next residual block, requested at once when the current one is empty
+    input logic ahead_valid,
+    input logic [3:0] ahead_cat,
+    input logic [1:0] ahead_cbf_inc,
+    output logic ahead_taken,
     output logic el_done,
     output logic [16:0] el_code,
     output logic [3:0] el_bits,
@@ -456,6 +462,21 @@ module ntv_mbsyn_cabac
     end
   end
 
+  // coded_block_flag request of the next block, ready before the current flag is known
+  logic ahead_valid_q;
+  logic [3:0] ahead_cat_q;
+  seq_t ahead_pos;
+  seq_t ahead_pos_q;
+  seq_req_t ahead_req_q;
+
+  always_comb begin
+    ahead_pos = '0;
+    ahead_pos.kind = EL_BLOCK;
+    ahead_pos.op = CABAC_DECISION;
+    ahead_pos.ctx = cat_cbf_base(ahead_cat) + CABAC_CTX_W'(ahead_cbf_inc[0]) +
+        CABAC_CTX_W'({ahead_cbf_inc[1], 1'b0});
+  end
+
   // Response of the request in flight
   seq_cand_t taken;
   logic decision_rsp;
@@ -469,6 +490,7 @@ module ntv_mbsyn_cabac
   always_comb begin
     chain = 1'b0;
     next_req = req_q;
+    ahead_taken = 1'b0;
     if ((state == E_WAIT) && cabac.rsp_valid) begin
       if (pos_q.op == CABAC_UEG_SUFFIX) begin
         chain = 1'b1;
@@ -477,6 +499,10 @@ module ntv_mbsyn_cabac
       end else if (decision_rsp && !taken.adv.finish) begin
         chain = 1'b1;
         next_req = taken.req;
+      end else if (decision_rsp && (pos_q.kind == EL_BLOCK) && ahead_valid_q) begin
+        chain = 1'b1;
+        ahead_taken = 1'b1;
+        next_req = ahead_req_q;
       end
     end
   end
@@ -542,8 +568,16 @@ module ntv_mbsyn_cabac
       cand_q <= '0;
       coef_total <= '0;
       cat <= '0;
+      ahead_valid_q <= 1'b0;
+      ahead_cat_q <= '0;
+      ahead_pos_q <= '0;
+      ahead_req_q <= '0;
     end else begin
       cand_q <= cand_d;
+      ahead_valid_q <= ahead_valid;
+      ahead_cat_q <= ahead_cat;
+      ahead_pos_q <= ahead_pos;
+      ahead_req_q <= request(ahead_pos, nbr, mono);
       if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
         state <= E_IDLE;
       end else begin
@@ -578,6 +612,10 @@ module ntv_mbsyn_cabac
                 if (pos_q.op == CABAC_UEG_SUFFIX) begin
                   pos_q.mvd_abs <= pos_q.mvd_abs + cabac.rsp_value;
                   pos_q.op <= CABAC_BYPASS;
+                end else if (ahead_taken) begin
+                  pos_q <= ahead_pos_q;
+                  cat <= ahead_cat_q;
+                  coef_total <= '0;
                 end else begin
                   pos_q <= taken.adv.next;
                 end

@@ -180,6 +180,11 @@ module ntv_mbsyn_mbctl
   logic [1:0][15:0][1:0][MVD_SUM_W-1:0] mvd_abs;  // raster order
   logic [1:0] ref_inc;
   logic [1:0] mvd_inc;
+  logic [4:0] ahead_step;
+  logic ahead_valid;
+  logic ahead_taken;
+  logic [3:0] ahead_cat;
+  logic [1:0] ahead_cbf_inc;
 
   // Residual blocks
 
@@ -212,6 +217,9 @@ module ntv_mbsyn_mbctl
       .cabac_coef_scan(cabac_coef_scan),
       .cabac_coef_level(cabac_coef_level),
       .dc_cbf(dc_cbf),
+      .ahead_step(ahead_step),
+      .ahead_valid(ahead_valid),
+      .ahead_taken(ahead_taken),
       .seq_step(seq_step),
       .seq_present(seq_present),
       .seq_block(seq_block),
@@ -264,6 +272,9 @@ module ntv_mbsyn_mbctl
       .cabac_nbr(cabac_nbr),
       .block_cat(block_cat),
       .cbf_inc(cbf_inc),
+      .ahead_step(ahead_step),
+      .ahead_cat(ahead_cat),
+      .ahead_cbf_inc(ahead_cbf_inc),
       .mode_bits(mode_bits),
       .mode_raster(mode_raster),
       .mode_final(mode_final),
@@ -525,6 +536,10 @@ module ntv_mbsyn_mbctl
       .ref_inc(ref_inc),
       .mvd_inc(mvd_inc),
       .mvd_vertical(component),
+      .ahead_valid(ahead_valid),
+      .ahead_cat(ahead_cat),
+      .ahead_cbf_inc(ahead_cbf_inc),
+      .ahead_taken(ahead_taken),
       .el_done(el_done),
       .el_code(el_code),
       .el_bits(el_bits),

@@ -41,6 +41,11 @@ module ntv_mbsyn_nbr
     output logic [3:0] block_cat,
     output logic [1:0] cbf_inc,
 
+    // The same for the next coded block, with the current one still empty
+    input  logic [4:0] ahead_step,
+    output logic [3:0] ahead_cat,
+    output logic [1:0] ahead_cbf_inc,
+
     // Intra mode of the block at step from prev_intra_pred_mode_flag and rem_intra_pred_mode
     input  logic [3:0] mode_bits,
     output logic [3:0] mode_raster,
@@ -160,6 +165,86 @@ module ntv_mbsyn_nbr
           top: top.cabac
       };
 
+  // ctxBlockCat, and coded_block_flag of the neighbors of the block at a sequence step; a missing
+  // neighbor counts as coded for an intra macroblock
+  function automatic logic [5:0] block_context(input logic [4:0] at);
+    logic [3:0] cat;
+    logic [1:0] inc;
+    logic [3:0] block;
+    logic [3:0] raster;
+    logic chroma;
+    logic cr;
+    logic [1:0] index;
+    logic coded_a;
+    logic coded_b;
+    logic avail_a;
+    logic avail_b;
+
+    block = 4'(at - 5'd1);
+    chroma = (at > SEQ_CR_DC);
+    cr = (at > 5'd22);
+    index = 2'(at - 5'd19);
+    raster = blk_to_raster((at == SEQ_LUMA_DC) ? 4'd0 : block);
+    avail_a = 1'b1;
+    avail_b = 1'b1;
+
+    // Neighbor blocks A and B
+    if (chroma) begin
+      if (index[0]) begin
+        coded_a = (cr ? total_cr[index-2'd1] : total_cb[index-2'd1]) != '0;
+      end else begin
+        coded_a = (cr ? left.total_cr[index[1]] : left.total_cb[index[1]]) != '0;
+        avail_a = left_avail;
+      end
+      if (index[1]) begin
+        coded_b = (cr ? total_cr[index-2'd2] : total_cb[index-2'd2]) != '0;
+      end else begin
+        coded_b = (cr ? top.total_cr[index[0]] : top.total_cb[index[0]]) != '0;
+        avail_b = top_avail;
+      end
+    end else begin
+      if (raster[1:0] != 2'd0) begin
+        coded_a = (total_luma[raster-4'd1] != '0);
+      end else begin
+        coded_a = (left.total_luma[raster[3:2]] != '0);
+        avail_a = left_avail;
+      end
+      if (raster[3:2] != 2'd0) begin
+        coded_b = (total_luma[raster-4'd4] != '0);
+      end else begin
+        coded_b = (top.total_luma[raster[1:0]] != '0);
+        avail_b = top_avail;
+      end
+    end
+
+    // Category and increment
+    if (at == SEQ_LUMA_DC) begin
+      cat = 4'd0;
+      inc = {
+        top_avail ? top.cabac.dc_cbf[0] : !own_bottom.inter,
+        left_avail ? left.cabac.dc_cbf[0] : !own_bottom.inter
+      };
+    end else if ((at == SEQ_CB_DC) || (at == SEQ_CR_DC)) begin
+      cat = 4'd3;
+      inc = {
+        top_avail ? top.cabac.dc_cbf[(at==SEQ_CR_DC)?2 : 1] : !own_bottom.inter,
+        left_avail ? left.cabac.dc_cbf[(at==SEQ_CR_DC)?2 : 1] : !own_bottom.inter
+      };
+    end else begin
+      if (chroma) begin
+        cat = 4'd4;
+      end else if (mb_class == MB_I16X16) begin
+        cat = 4'd1;
+      end else begin
+        cat = transform_8x8 ? 4'd5 : 4'd2;
+      end
+      inc = {avail_b ? coded_b : !own_bottom.inter, avail_a ? coded_a : !own_bottom.inter};
+    end
+    return {cat, inc};
+  endfunction
+
+  assign {ahead_cat, ahead_cbf_inc} = block_context(ahead_step);
+
   // Residual block at each sequence step
   logic [3:0] seq_raster;
   logic [5:0] seq_na;
@@ -250,34 +335,7 @@ module ntv_mbsyn_nbr
       resid_req.interleave = seq_block[1:0];
     end
 
-    // ctxBlockCat, and coded_block_flag of the neighbors; a missing neighbor counts as coded
-    // for an intra macroblock
-    cbf_inc = '0;
-    if (seq_step == SEQ_LUMA_DC) begin
-      block_cat = 4'd0;
-      cbf_inc = {
-        top_avail ? top.cabac.dc_cbf[0] : !own_bottom.inter,
-        left_avail ? left.cabac.dc_cbf[0] : !own_bottom.inter
-      };
-    end else if ((seq_step == SEQ_CB_DC) || (seq_step == SEQ_CR_DC)) begin
-      block_cat = 4'd3;
-      cbf_inc = {
-        top_avail ? top.cabac.dc_cbf[(seq_step==SEQ_CR_DC)?2 : 1] : !own_bottom.inter,
-        left_avail ? left.cabac.dc_cbf[(seq_step==SEQ_CR_DC)?2 : 1] : !own_bottom.inter
-      };
-    end else begin
-      if (seq_chroma) begin
-        block_cat = 4'd4;
-      end else if (mb_class == MB_I16X16) begin
-        block_cat = 4'd1;
-      end else begin
-        block_cat = transform_8x8 ? 4'd5 : 4'd2;
-      end
-      cbf_inc = {
-        seq_avail_b ? (seq_nb != '0) : !own_bottom.inter,
-        seq_avail_a ? (seq_na != '0) : !own_bottom.inter
-      };
-    end
+    {block_cat, cbf_inc} = block_context(seq_step);
 
     if (seq_step == SEQ_LUMA_DC) begin
       handoff_block = BLK_LUMA_DC;

@@ -38,6 +38,11 @@ module ntv_mbsyn_rsdctl
     input logic signed [15:0] cabac_coef_level,
     output logic [2:0] dc_cbf,
 
+    // Next coded block, asked for in the cycle in which the current one ends empty
+    output logic [4:0] ahead_step,
+    output logic ahead_valid,
+    input logic ahead_taken,
+
     // Block at each sequence step, from the neighbor context
     output logic [4:0] seq_step,
     input logic seq_present,
@@ -185,6 +190,11 @@ module ntv_mbsyn_rsdctl
 
   // Start a block once the previous one leaves the collect buffer; an empty 4x4 block needs no handoff
   assign can_start = !pend || handoff_ready;
+
+  // An 8x8 block has no coded_block_flag, so it always starts from the sequence step
+  assign ahead_step = next_step;
+  assign ahead_valid = cabac && (state == Q_WAIT) && next_found && can_start &&
+      !(transform_8x8 && (next_step != SEQ_LUMA_DC) && (next_step <= 5'd16));
   assign complete = !resid_req.eight || (seq_block[1:0] == 2'd3) || cabac;
   assign done = (((state == Q_NEXT) && !present && !next_found) || (state == Q_FINISH)) && can_start;
 
@@ -280,7 +290,11 @@ module ntv_mbsyn_rsdctl
               pend_scan <= handoff_scan;
             end
             seq_step <= next_found ? next_step : seq_step;
-            state <= next_found ? Q_NEXT : Q_FINISH;
+            if (ahead_taken) begin
+              state <= Q_WAIT;
+            end else begin
+              state <= next_found ? Q_NEXT : Q_FINISH;
+            end
           end
         end
 
