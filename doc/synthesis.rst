@@ -167,6 +167,8 @@ a negative hold slack. ``ntv_host``, ``ntv_inter``, ``ntv_cabac`` and
 above the 40,000 cells that one layout run can take, so they must go through
 layout at reduced size.
 
+A second run of ``make synth-cabac`` (``SYN_MOCK=1``, which replaces the 7,168-bit context RAM with the flow's stand-in, and no other change to the tree) was made after ``ntv_cabac`` took its window unmasked, decoded ``window_count`` ahead of the step, split the context-init table into 4,096-bit parts and grew the context cache to 32 rows. It has 116,592 cells and 12,788 um2 of cell area. The floorplan-stage report (``2_floorplan_final.rpt``) gives a worst slack of -103 ps and a total of -91 ns, so the unit still misses 3.125 ns. The worst path now starts at the input ``cabac.window[31]``, whose bits enter the offset after the first bin, and runs through the second bin and its renormalization to the output ``cabac.consume[1]``. It is an input-to-output path, held to 1,250 ps by the port delays. The ``window_count`` paths of the first run no longer appear at the top of the report. The timing report of ``syn/timing.tcl`` with the register paths was not waited for.
+
 Units not yet run
 -----------------
 
