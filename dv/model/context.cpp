@@ -816,7 +816,84 @@ void DecoderContext::modify_list(const SliceHeader& sh, unsigned list, std::vect
   parities.resize(active);
 }
 
-void DecoderContext::handle_slice(const NalUnit& nal) {
+// Header fields of the next slice NAL unit that tell whether it belongs to the same picture
+struct SliceStart {
+  bool valid = false;
+  bool idr = false;
+  unsigned first_mb = 0;
+  unsigned pps_id = 0;
+  unsigned frame_num = 0;
+  bool field_pic = false;
+  bool bottom_field = false;
+};
+
+static SliceStart peek_slice_start(const NalUnit& nal, const ParamStore& store) {
+  SliceStart start;
+  try {
+    BitReader bits(nal.rbsp.data(), nal.rbsp_bits);
+    start.idr = nal.nal_unit_type == 5;
+    start.first_mb = bits.ue_max(36863, "first_mb_in_slice");
+    bits.ue_max(9, "slice_type");
+    start.pps_id = bits.ue_max(255, "pic_parameter_set_id");
+    const Pps& pps = store.pps[start.pps_id];
+    if (!pps.valid || !store.sps[pps.sps_id].valid) return start;
+    const Sps& sps = store.sps[pps.sps_id];
+    start.frame_num = bits.u(sps.log2_max_frame_num);
+    if (!sps.frame_mbs_only) {
+      start.field_pic = bits.flag();
+      if (start.field_pic) start.bottom_field = bits.flag();
+    }
+    start.valid = true;
+  } catch (const SyntaxError&) {
+    start.valid = false;
+  }
+  return start;
+}
+
+// An IDR picture that activates the id of a pending SPS takes the pending contents first
+void DecoderContext::activate_pending_sps(const NalUnit& nal) {
+  if (!pending_sps_valid_) return;
+  unsigned pps_id = 0;
+  try {
+    BitReader bits(nal.rbsp.data(), nal.rbsp_bits);
+    bits.ue_max(36863, "first_mb_in_slice");
+    bits.ue_max(9, "slice_type");
+    pps_id = bits.ue_max(255, "pic_parameter_set_id");
+  } catch (const SyntaxError&) {
+    return;
+  }
+  const Pps& pps = store_.pps[pps_id];
+  if (!pps.valid || pps.sps_id != pending_sps_.id) return;
+  finish_picture();
+  store_.sps[pending_sps_.id] = pending_sps_;
+  sps_rbsp_[pending_sps_.id] = pending_sps_rbsp_;
+  pending_sps_valid_ = false;
+  log("sps " + std::to_string(pending_sps_.id) + ": pending contents take effect at this IDR picture");
+}
+
+// A changed SPS with the active id waits for the next IDR picture, H.264 7.4.1.2.1
+void DecoderContext::take_sps(const NalUnit& nal) {
+  Sps sps = parse_sps(nal, nullptr);
+  std::vector<uint8_t> rbsp(nal.rbsp.begin(), nal.rbsp.end());
+  if (int(sps.id) == active_sps_id_) {
+    if (rbsp == sps_rbsp_[sps.id]) {
+      if (pending_sps_valid_) log("sps " + std::to_string(sps.id) + ": repeat of the active SPS cancels the pending one");
+      pending_sps_valid_ = false;
+    } else {
+      pending_sps_ = sps;
+      pending_sps_rbsp_ = rbsp;
+      pending_sps_valid_ = true;
+      log("sps " + std::to_string(sps.id) + ": changed while active, kept until the next IDR picture");
+    }
+    return;
+  }
+  if (pending_sps_valid_ && pending_sps_.id == sps.id) pending_sps_valid_ = false;
+  store_.sps[sps.id] = sps;
+  sps_rbsp_[sps.id] = rbsp;
+  if (!sps.usable) log("sps " + std::to_string(sps.id) + ": " + sps.unusable_reason);
+}
+
+void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice) {
   SliceHeader sh;
   try {
     sh = parse_slice_header(nal, store_, nullptr);
@@ -834,6 +911,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
     return;
   }
   if (sh.redundant_pic_cnt > 0) return;
+  active_sps_id_ = int(store_.pps[sh.pps_id].sps_id);
 
   // An SPS is usable only if its references and slot size fit the context
   const Sps& active_sps = store_.sps[store_.pps[sh.pps_id].sps_id];
@@ -906,6 +984,7 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
         refs[list][i] = substitute_frame();
         sub = true;
       }
+      if (sub) job_concealed_ = true;
       uint8_t parity = sh.field_pic && i < parities[list].size() && !sub ? parities[list][i] : uint8_t(FIELD_FRAME);
       if (sh.field_pic && parity == FIELD_FRAME) parity = sh.bottom_field ? FIELD_BOTTOM : FIELD_TOP;
       rec.list[list][i] = ref_entry(refs[list][i], sub, parity);
@@ -938,6 +1017,14 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
   rec.weighted_bipred_idc = uint8_t(pps.weighted_bipred_idc);
   rec.num_ref_l0 = uint8_t(sh.num_ref_idx_active[0]);
   rec.num_ref_l1 = uint8_t(sh.num_ref_idx_active[1]);
+  if (next_slice) {
+    SliceStart next = peek_slice_start(*next_slice, store_);
+    if (next.valid && next.idr == sh.idr && next.pps_id == sh.pps_id && next.frame_num == sh.frame_num &&
+        next.field_pic == sh.field_pic && next.bottom_field == sh.bottom_field && next.first_mb > sh.first_mb) {
+      rec.end_mb_valid = true;
+      rec.end_mb = uint16_t(next.first_mb * (sh.mbaff(sps) ? 2 : 1));
+    }
+  }
   ScalingMatrices scaling = resolve_scaling(sps, pps);
   for (unsigned i = 0; i < 6; i++) std::copy(scaling.list4[i].begin(), scaling.list4[i].end(), rec.scaling4[i].begin());
   for (unsigned i = 0; i < 2; i++) std::copy(scaling.list8[i].begin(), scaling.list8[i].end(), rec.scaling8[i].begin());
@@ -968,6 +1055,8 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
   context.width_mbs = pic_.width_mbs;
   context.height_mbs = pic_.height_mbs / (pic_.field ? 2 : 1);
   context.mbs = &pic_.mbs;
+  context.end_mb = rec.end_mb_valid ? rec.end_mb : 0;
+  context.end_mb_valid = rec.end_mb_valid;
   if (sink_.bins && pps.entropy_coding_mode) {
     std::ostringstream head;
     head << "slice ctx=" << ctx_ << " pic=" << pic_.serial << " first_mb=" << sh.first_mb << " type=" << sh.slice_type
@@ -982,7 +1071,6 @@ void DecoderContext::handle_slice(const NalUnit& nal) {
   }
   SliceOutcome outcome = decode_slice_data(nal, context, [&](const MbRec& mb, const std::string& line) {
     sink_.record(pack_mb(mb));
-    if (mb.emap != EMAP_DECODED) pic_.errmb++;
     std::ostringstream full;
     full << "ctx=" << ctx_ << " pic=" << pic_.serial << " " << line;
     if (sink_.mb_line) sink_.mb_line(full.str());
@@ -1009,19 +1097,24 @@ void DecoderContext::decode(const std::vector<uint8_t>& bytes, uint32_t tag, uns
   job_unsupported_slices_ = 0;
   job_concealed_ = false;
 
-  for (const NalUnit& nal : split_annexb(bytes)) {
+  std::vector<NalUnit> nals = split_annexb(bytes);
+  for (std::size_t index = 0; index < nals.size(); index++) {
+    const NalUnit& nal = nals[index];
     try {
       switch (nal.nal_unit_type) {
         case 1:
-        case 5:
-          handle_slice(nal);
-          break;
-        case 7: {
-          Sps sps = parse_sps(nal, nullptr);
-          store_.sps[sps.id] = sps;
-          if (!sps.usable) log("sps " + std::to_string(sps.id) + ": " + sps.unusable_reason);
+        case 5: {
+          // Look ahead for the next slice NAL unit of the same buffer
+          const NalUnit* next = nullptr;
+          for (std::size_t k = index + 1; k < nals.size() && !next; k++)
+            if (nals[k].nal_unit_type == 1 || nals[k].nal_unit_type == 5) next = &nals[k];
+          if (nal.nal_unit_type == 5) activate_pending_sps(nal);
+          handle_slice(nal, next);
           break;
         }
+        case 7:
+          take_sps(nal);
+          break;
         case 8: {
           Pps pps = parse_pps(nal, store_, nullptr);
           store_.pps[pps.id] = pps;
@@ -1031,10 +1124,8 @@ void DecoderContext::decode(const std::vector<uint8_t>& bytes, uint32_t tag, uns
         case 2:
         case 3:
         case 4:
-          job_slices_++;
-          job_bad_slices_++;
-          job_unsupported_slices_++;
-          log("data partitioning is not supported");
+          // Data partitions are ignored, so the macroblocks they carry are concealed
+          log("data partition NAL unit ignored");
           break;
         default:
           break;

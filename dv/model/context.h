@@ -100,7 +100,9 @@ class DecoderContext {
     int slot = -1;
   };
 
-  void handle_slice(const NalUnit& nal);
+  void handle_slice(const NalUnit& nal, const NalUnit* next_slice);
+  void take_sps(const NalUnit& nal);
+  void activate_pending_sps(const NalUnit& nal);
   bool new_picture(const SliceHeader& sh) const;
   void start_picture(const SliceHeader& sh);
   void finish_picture();
@@ -154,6 +156,13 @@ class DecoderContext {
   int32_t frame_num_offset_ = 0;
   int max_long_term_frame_idx_ = -1;
   bool sequence_started_ = false;
+
+  // SPS of the coded video sequence, and a changed copy that waits for the next IDR picture
+  int active_sps_id_ = -1;
+  bool pending_sps_valid_ = false;
+  Sps pending_sps_;
+  std::vector<uint8_t> pending_sps_rbsp_;
+  std::array<std::vector<uint8_t>, 32> sps_rbsp_;
 };
 
 }  // namespace ntv

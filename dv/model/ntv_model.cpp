@@ -1,4 +1,5 @@
 // Reference model command-driven top
+#include <algorithm>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -361,6 +362,13 @@ int main(int argc, char** argv) {
         return 2;
       }
       std::vector<uint8_t> bytes((std::istreambuf_iterator<char>(in)), std::istreambuf_iterator<char>());
+
+      // Take one part of the file when offset= and len= are given
+      if (fields.count("offset") || fields.count("len")) {
+        uint64_t offset = std::min<uint64_t>(number("offset", 0, false), bytes.size());
+        uint64_t length = std::min<uint64_t>(number("len", bytes.size(), false), bytes.size() - offset);
+        bytes = std::vector<uint8_t>(bytes.begin() + long(offset), bytes.begin() + long(offset + length));
+      }
       c.decoder->decode(bytes, tag, command_job);
     } else if (verb == "FLUSH") {
       if (!c.open) {

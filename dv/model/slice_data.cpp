@@ -1144,9 +1144,14 @@ SliceOutcome MacroblockDecoder::run(const NalUnit& nal,
       engine_.start(bits_.position());
       bits_ = BitReader(nal.rbsp.data(), nal.rbsp.size() * 8);
     }
+    // A slice that continues past the next slice's first macroblock is bad
+    auto check_end = [&]() {
+      if (context_.end_mb_valid && addr >= context_.end_mb) throw SyntaxError("slice runs into the next slice");
+    };
     bool more = true;
     while (more) {
       if (addr >= pic_mbs) throw SyntaxError("macroblock address past the end of the picture");
+      check_end();
       if (cabac_) {
         bool skip = false;
         if (header_.slice_type != 2) {
@@ -1174,6 +1179,7 @@ SliceOutcome MacroblockDecoder::run(const NalUnit& nal,
       if (header_.slice_type != 2) {
         unsigned run = bits_.ue_max(pic_mbs - addr, "mb_skip_run");
         for (unsigned i = 0; i < run; i++) {
+          check_end();
           begin_mb(addr);
           skip_mb();
           finish(emit, header_.slice_type == 1 ? "B_Skip" : "P_Skip");
@@ -1184,6 +1190,7 @@ SliceOutcome MacroblockDecoder::run(const NalUnit& nal,
         if (!more) break;
       }
       if (addr >= pic_mbs) throw SyntaxError("macroblock address past the end of the picture");
+      check_end();
       begin_mb(addr);
       macroblock_layer();
       finish(emit, finish_name_);

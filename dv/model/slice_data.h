@@ -45,6 +45,9 @@ struct SliceContext {
   unsigned width_mbs = 0;
   unsigned height_mbs = 0;  // of the picture being decoded (field rows in a field)
   std::vector<MbInfo>* mbs = nullptr;
+  // First macroblock of the next slice of the picture, when the lookahead found it
+  unsigned end_mb = 0;
+  bool end_mb_valid = false;
   // Optional CABAC bin listener, see CabacEngine::trace, with the syntax element of the bin
   std::function<void(char kind, unsigned ctx_idx, int bin, const char* element)> bins;
   // Substitute and error flags of the slice's list entries, for emap

@@ -1087,6 +1087,9 @@ void Recon::deblock_mb(int mb_x, int mb_y) {
     if (nx < 0 || ny < 0) return false;
     const MbState& p = current_.mbs[ny * width + nx];
     if (!p.decoded) return false;
+
+    // Skip an edge between a decoded and a concealed macroblock, so concealment never spreads
+    if ((p.emap == EMAP_CONCEALED) != (q.emap == EMAP_CONCEALED)) return false;
     return slice_rec.disable_deblocking != 2 || p.slice == q.slice;
   };
   bool left_edge = edge_allowed(mb_x - 1, mb_y);
