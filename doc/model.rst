@@ -31,8 +31,8 @@ Each line holds one verb and its fields. Numbers may be decimal or hexadecimal, 
      - ``ctx``, ``dpb``, ``slots``, ``ibuf``, ``ibuf_len``, optional ``slot_size`` and ``tag``
      - Opens the context with no parameter sets and an empty DPB. A context that is already open, ``slots`` outside 3 to 32 or an ``ibuf_len`` below 320 KiB give BAD_COMMAND.
    * - ``DECODE``
-     - ``ctx``, ``file``, ``tag``
-     - Decodes the whole access units in the file. A relative path is tried from the working folder, then from the script's folder.
+     - ``ctx``, ``file``, ``tag``, optional ``offset`` and ``len``
+     - Decodes the whole access units in the file, or in the ``len`` bytes from byte ``offset`` when either is given. A relative path is tried from the working folder, then from the script's folder.
    * - ``FLUSH``
      - ``ctx``, optional ``tag``
      - Outputs every waiting picture in POC order and empties the DPB.
@@ -93,7 +93,11 @@ Records follow the packed structs of ``ntv_pkg`` and the macroblock record rules
    * - Conceal runs
      - Written before the slice that follows a gap and before the end record. The reference is the decoded reference frame with the highest serial number, with ``CONCEAL_TEMPORAL``, or none with ``CONCEAL_SPATIAL``. A run longer than 65,535 macroblocks is split.
    * - ``emap`` of a macroblock
-     - ``EMAP_SUBSTITUTED`` when an inter partition uses a substituted list entry, ``EMAP_ERROR_REF`` when it uses an entry whose picture had errors, otherwise ``EMAP_DECODED``
+     - ``EMAP_SUBSTITUTED`` when an inter partition uses a substituted list entry, ``EMAP_ERROR_REF`` when it uses an entry whose picture had errors, otherwise ``EMAP_DECODED``. A picture has errors when it has a concealed macroblock, or when it is a non-existing frame of a gap that ``gaps_in_frame_num_value_allowed_flag`` does not allow.
+   * - ``errmb`` of end records, PIC entries and descriptors
+     - The number of concealed macroblocks only, as the interface specification counts it
+   * - ``end_mb_valid`` and ``end_mb`` of a slice record
+     - Set by the lookahead of the design notes (Errors and concealment): the next NAL unit of type 1 or 5 in the same DECODE buffer is read up to ``bottom_field_flag`` with the parameter sets stored at that time. A header that cannot be read that far or names a PPS or SPS that is not stored gives no end.
 
 Picture management follows 8.2.1 (POC types 0 to 2), 8.2.4 (list initialization for P and B frames and modification), 8.2.5 (sliding window, MMCO 1 to 6 and frame_num gaps) and the bumping process of C.4.5.3 with a DPB of min(dpb_size, slots - 2) frames. A non-reference picture that comes first in output order is output without being stored, and this is checked again after every bump. A frame_num gap inserts non-existing frames that point at the slot of the decoded reference frame with the highest serial number. A list entry that names a missing picture gets that same frame with ``substitute`` set. A new picture gets the free slot that was output longest ago, a slot never output counting as oldest and the lowest number winning a tie. A slot is free when no DPB frame that is a reference or waits for output points at it.
 
@@ -102,7 +106,11 @@ Field pictures (PAFF) are decoded unless they use MMCO 5. A field is the second 
 Errors
 ------
 
-The model applies the range checks of the NAL parser document (section Range checks) to slice headers and those of the macroblock syntax decoder document (section Errors) to the macroblock layer, including the limits of 16 leading zeros for Exp-Golomb codes in slice data and 17 for level_prefix. A slice ends at the first failing macroblock, and only the macroblocks before it have records. In a CABAC slice a macroblock is committed before its end_of_slice_flag is decoded. A parameter set with a value out of range is dropped, and one that asks for an unsupported tool (a profile other than 66, 77 and 100, 4:2:2 or 4:4:4, more than 8 bits, lossless bypass, more than 16 reference frames, a picture beyond the limits, slice groups) is stored as unusable, so that slices that activate it are bad. A NAL unit with forbidden_zero_bit set is dropped. An SPS is also refused for a context when max_num_ref_frames + 2 exceeds its slots or the slot size it needs exceeds ``slot_size``.
+The model applies the range checks of the NAL parser document (section Range checks) to slice headers and those of the macroblock syntax decoder document (section Errors) to the macroblock layer, including the limits of 16 leading zeros for Exp-Golomb codes in slice data and 17 for level_prefix. A slice ends at the first failing macroblock, and only the macroblocks before it have records. In a CABAC slice a macroblock is committed before its end_of_slice_flag is decoded. A parameter set with a value out of range is dropped, and one that asks for an unsupported tool (a profile other than 66, 77 and 100, 4:2:2 or 4:4:4, more than 8 bits, lossless bypass, more than 16 reference frames, a picture beyond the limits, slice groups) is stored as unusable, so that slices that activate it are bad. A NAL unit with forbidden_zero_bit set is dropped. Data partition NAL units (types 2 to 4) are ignored and are not counted as slices, so the macroblocks they carry are concealed. A slice whose record has ``end_mb_valid`` set is bad when it continues past macroblock ``end_mb`` - 1, and the macroblocks up to that one keep their records. An SPS is also refused for a context when max_num_ref_frames + 2 exceeds its slots or the slot size it needs exceeds ``slot_size``.
+
+An SPS that arrives with the id of the active SPS and other contents (compared as RBSP bytes) is kept as pending and replaces the stored one at the next IDR slice whose PPS names that id, after the picture before it is finished. A repeat equal to the active SPS cancels the pending one, and so does an SPS of the same id received while another id is active. The active SPS is the one of the last slice whose header was read. Because equal parsed values are equal in effect, the byte comparison behaves as the hash comparison of the NAL parser.
+
+A job ends CONCEALED when a macroblock was concealed, a slice was bad, a list entry had no picture and was substituted, a list modification named a missing picture, a frame_num gap was not allowed by the SPS, or an MMCO named a missing picture, or the slot allocation had to unmark a picture. Macroblocks marked ``EMAP_SUBSTITUTED`` or ``EMAP_ERROR_REF`` alone do not make a job CONCEALED.
 
 Tables
 ------

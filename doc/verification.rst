@@ -60,8 +60,13 @@ Concealed macroblocks are reconstructed with the controls that ``ntv_bectl``
 stages for them (``doc/backend.rst``): a temporal run as P_Skip macroblocks
 that read the conceal record's reference picture, a spatial run as intra
 16x16 DC with chroma DC, both in the latest slice and with the QP of the
-macroblock before them. The motion of a temporal run follows the P_Skip rule,
-which must be checked against the ``ntv_mvp`` description once it is written.
+macroblock before them. The motion of a temporal run follows the P_Skip rule
+with the neighbour availability of the ``ntv_mvp`` description: concealed
+macroblocks belong to the latest slice, and those before the first slice
+record of a picture to a slice of their own. The deblocking filter skips every
+edge between a concealed macroblock and a macroblock decoded from the stream
+(any other error map value), and filters an edge between two concealed
+macroblocks with the parameters of the latest slice.
 
 ``dv/model/ntv_model.cpp`` runs both halves from a file of command verbs
 (``OPEN``, ``DECODE ... file=``, ``FLUSH``, ``CLOSE``) and writes the ring
@@ -224,24 +229,180 @@ Design review coverage
        and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b`` for
        the design
 
-Planned damaged-input cases
----------------------------
+Damaged input
+-------------
 
-These cases come from the design review and need parts that are not built yet. Each becomes a top-level case when its part lands.
+The damaged-input run sends small damaged streams through ``ntv_top`` and
+compares the result with ffmpeg and with the reference model. ``make damage``
+runs 2,000 streams sharded over the machine's cores (``DAMAGE_JOBS``, all
+cores by default), and ``make test-damage``, part of ``make test``, runs the
+first 20 of the same streams. ``dv/damage/run.py`` does the work, and
+``dv/damage/run.sh BUILD --count N`` runs the first N streams. Every stream is
+made in the build folder and nothing is committed.
+
+The clean streams are encoded with libx264 from ffmpeg's synthetic sources,
+with ``weightp=0``, because weighted prediction is not built yet, and, in B
+streams, ``direct=none`` and ``weightb=0``, because B direct prediction and
+implicit weights are not built yet.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stream
+     - Content
+   * - ``qcif_cavlc_ip``
+     - Constrained Baseline, 6 frames, IDR every 3, three slices per picture
+   * - ``qcif_cabac_ip``
+     - Main, CABAC, 6 frames, IDR every 3, two references, three slices
+   * - ``qcif_cavlc_ipb``
+     - Main, CAVLC, 7 frames, one B picture between references, two slices
+   * - ``qcif_cabac_ipb``
+     - Main, CABAC, as ``qcif_cavlc_ipb``
+   * - ``qcif_cavlc_i_slices8``
+     - High, CAVLC, all intra with 8x8 transforms, eight slices per picture
+   * - ``qcif_cabac_i``
+     - High, CABAC, all intra at QP 20, four slices
+   * - ``cif_cavlc_ip``
+     - Constrained Baseline, CIF, 3 frames, four slices
+   * - ``cif_cabac_ipb``
+     - High, CABAC, CIF, 4 frames with one B picture, four slices
+
+Stream n of the run is clean stream n mod 8, damaged in round
+r = n div 8 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
+access unit whose index plus r is not a multiple of 3, with the amount
+1,500 + (389 r mod 3,500), so about one byte in that many is changed,
+parameter sets and start codes included. Even rounds use
+``dv/streams/damage.py`` with seed r and a rate of 0.15, which flips bits in,
+truncates or drops slice NAL units. The case of stream n is named
+``damage.<clean stream>.<noise or mixed><r>``.
+
+The testbench (``+test=damage``) opens context 2 with 16 slots and sends one
+DECODE per access unit of the clean stream, tagged 100 plus the access unit's
+index, then FLUSH and CLOSE. An access unit that lost every byte gets no
+DECODE. At the write response of each PIC entry it writes the picture and its
+error map to a file. The run script then checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Every job retires
+     - Every command gets its DONE within 200,000 + 25,000 x PicSizeInMbs
+       cycles of its fetch, or of the DONE before it when that is later
+       (``ntv_tb_bus_check``). No DECODE ends TIMEOUT, ABORTED, BUS_ERROR or
+       BAD_COMMAND, and OPEN, FLUSH and CLOSE end OK.
+   * - No write leaves its buffers
+     - ``ntv_tb_bus_check`` (below)
+   * - Clean slices match ffmpeg
+     - At least 99% of the slices in the clean set, defined below, equal
+       ffmpeg's decode of the clean stream, over the whole run.
+   * - Pictures equal the model
+     - Every PIC entry has the tag, POC and errmb of the model's, and its
+       picture equals the model's decode of the same damaged stream. The ring
+       words are compared with the model's as in the clean tests.
+
+``make test-damage`` fails a case on any failed check, any miss and any
+difference from the model. ``make damage`` reports the model and ring
+differences as figures and fails when a job does not retire, a write leaves
+its buffers, or fewer than 99% of the clean slices match.
+
+Clean set
+~~~~~~~~~
+
+A slice of the clean stream is in the clean set when all of these hold:
+
+#. Its NAL unit, its own start code and the start code of the NAL unit after
+   it are unchanged in the damaged stream.
+#. No SPS or PPS NAL unit up to its access unit was changed or dropped, and no
+   NAL unit of the damaged stream up to its access unit that is not an exact
+   copy of a clean one has nal_unit_type 7 or 8.
+#. Since the last IDR access unit before it, no reference picture lost or
+   changed a slice NAL unit, and no NAL unit of the damaged stream that is not
+   an exact copy has nal_unit_type 5, or 1 with a nonzero nal_ref_idc. An IDR
+   access unit starts the count again.
+
+A slice covers the macroblocks from its first_mb_in_slice to the first
+macroblock of the next slice of the clean picture. Its samples are compared
+with ffmpeg's decode of the clean stream, in the output picture with the same
+tag. Where one of its macroblocks shares an edge with a macroblock of the same
+picture that is not in the set, the three luma samples and the one chroma
+sample next to that edge are left out. Deblocking changes these samples from
+the other side of the edge, which was decoded from damaged data, or was
+concealed and so is not filtered against. The filter of the inner edges can
+carry such a difference further in rare cases, and such a slice counts as a
+miss. When damage splits the picture into several output pictures with the
+same tag, the slice matches when one of them matches.
+
+Each miss is printed as ``damage: miss <case>: picture <k> (poc <p>) slice at
+macroblock <m>: <n> samples differ``, with the first differing sample, and
+each case ends with a line that counts its clean slices, matches and pictures
+equal to the model.
+
+Bus invariants
+~~~~~~~~~~~~~~
+
+``dv/top/ntv_tb_bus_check.sv`` is bound into ``ntv_top`` in every top-level
+test. It learns the ring placement from the register writes and every command
+from the command entries that the decoder reads, applies the refusal rules of
+the command table, and registers the buffers of every valid OPEN until the
+DONE of its CLOSE. It asserts:
+
+* every write of the completion client falls in the completion ring, every
+  parameter set write in the first 0x4_0000 bytes of an open context's
+  intermediate buffer, every ring record write in the rest of it, and every
+  motion, pixel, error map and descriptor write in an open context's DPB,
+* command entries are read in ring order,
+* every DONE written belongs to the oldest command without one, with its ctx
+  byte and tag, so every command retires exactly once and in ring order, and
+  it carries BAD_COMMAND exactly when the command breaks a refusal rule,
+* the oldest command retires within the cycle bound (``+job_cycles``, 2,000,000
+  unless set).
+
+The completion monitor of the testbench checks the same order and statuses
+from the completion ring, as software sees it.
+
+Directed damaged cases
+~~~~~~~~~~~~~~~~~~~~~~
+
+These cases come from the design review and the requirements. The ones not
+marked as run still need a test to be written.
 
 .. list-table::
    :header-rows: 1
 
    * - Case
      - Expected outcome
-   * - A CABAC slice damaged so that it decodes past the first macroblock of the next, undamaged slice
-     - The next slice decodes exactly and matches ffmpeg; the damaged slice counts as bad.
-   * - A damaged repeat of the active SPS (chroma_format_idc 3, or another width) between two non-IDR pictures
-     - Every later slice decodes with the active SPS until the next IDR picture.
-   * - max_num_ref_frames 1, three slots, a frame_num gap, then three non-reference pictures predicting from the gap entry
-     - The substitute slot is never allocated while the gap entry is a reference, and every picture matches the model.
+   * - A CABAC slice damaged so that it decodes past the first macroblock of
+       the next, undamaged slice
+     - The next slice decodes exactly and matches ffmpeg, and the damaged
+       slice counts as bad. Reached by the damage run.
+   * - A damaged repeat of the active SPS between two non-IDR pictures
+     - Every later slice decodes with the active SPS until the next IDR
+       picture. Run by ``dpb.damaged_sps``.
+   * - A slice ended by a value out of range, a read past the end of the NAL
+       unit, the bin ceiling or the front end watchdog, then a good slice
+     - The next slice decodes exactly. The first two are reached by the damage
+       run. The bin ceiling and the watchdog need written streams and are not
+       run yet.
+   * - A large single-slice picture damaged near its start
+     - The back end watchdog does not fire, the job does not end TIMEOUT and
+       later pictures decode. Not run yet.
    * - An all-intra stream with eight slices per picture, one slice dropped
-     - The slices next to the lost one match ffmpeg exactly, because no edge between a decoded and a concealed macroblock is filtered.
+     - The slices above and below the lost one match ffmpeg exactly, because no
+       edge between a decoded and a concealed macroblock is filtered. Reached
+       by the damage run on ``qcif_cavlc_i_slices8``.
+   * - SLVERR and DECERR on each memory client, the back end one picture
+       behind and two other contexts decoding
+     - The job ends BUS_ERROR, only its context is reset, the other contexts'
+       pictures stay exact, its later jobs end ABORTED and an OPEN after it
+       works. Not run yet.
+   * - A frame_num gap, a missing reference, a bad MMCO, and a gap with an
+       MMCO 5 that empties the DPB
+     - The nearest decoded picture is substituted and flagged. The gap is
+       reached by the damage run when a reference picture is dropped. The
+       others are not run at the top level yet.
 
 Cover points
 ------------

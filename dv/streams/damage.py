@@ -31,7 +31,22 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--mode", choices=["noise", "drop", "truncate", "mixed"], default="mixed")
     parser.add_argument("--rate", type=float, default=0.2, help="share of slice NAL units damaged")
+    parser.add_argument("--drop", type=int, action="append", default=[], metavar="NAL",
+                        help="drop this NAL unit and damage nothing at random")
+    parser.add_argument("--truncate", action="append", default=[], metavar="NAL:BYTES",
+                        help="cut this NAL unit to this many bytes and damage nothing at random")
+    parser.add_argument("--flip", action="append", default=[], metavar="NAL:BYTE:BIT",
+                        help="flip one bit of this NAL unit and damage nothing at random")
     args = parser.parse_args()
+    directed = {}
+    for index in args.drop:
+        directed[index] = ("drop", 0, 0)
+    for item in args.truncate:
+        index, cut = (int(v) for v in item.split(":"))
+        directed[index] = ("truncate", cut, 0)
+    for item in args.flip:
+        index, position, bit = (int(v) for v in item.split(":"))
+        directed[index] = ("flip", position, bit)
 
     rng = random.Random(args.seed)
     data = open(args.input, "rb").read()
@@ -42,8 +57,21 @@ def main():
         nal_type = unit[0] & 31
         action = "clean"
 
+        # Apply the damage named on the command line
+        if directed:
+            kind, value, bit = directed.get(index, ("clean", 0, 0))
+            if kind == "drop":
+                action = "drop"
+                unit = None
+            elif kind == "truncate":
+                unit = unit[:value]
+                action = f"truncate {value}"
+            elif kind == "flip":
+                unit[value] ^= 1 << bit
+                action = "noise 1"
+
         # Damage slices only, so that the parameter sets stay usable
-        if nal_type in (1, 5) and len(unit) > 8 and rng.random() < args.rate:
+        elif nal_type in (1, 5) and len(unit) > 8 and rng.random() < args.rate:
             mode = args.mode if args.mode != "mixed" else rng.choice(["noise", "drop", "truncate"])
             if mode == "drop":
                 action = "drop"

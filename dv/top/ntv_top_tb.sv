@@ -418,7 +418,11 @@ module ntv_top_tb;
       while (drv_pics.size() > pics_checked) begin
         drv_pic_t pic;
         frame_t   frame;
-        pic   = drv_pics[pics_checked];
+        pic = drv_pics[pics_checked];
+        if (test_name == "damage") begin
+          pics_checked++;
+          continue;
+        end
         frame = read_slot(pic.slot);
         checks++;
         $display("tb_top: picture %0d in slot %0d poc %0d", pics_checked, pic.slot, pic.poc);
@@ -522,6 +526,10 @@ module ntv_top_tb;
             int unsigned slot;
             slot = int'(u_axi_mem.mem_read8(entry + 3));
             checks++;
+            if (test_name == "damage") begin
+              dump_picture(slot, entry);
+              continue;
+            end
             check_slot_tail($sformatf(
                             "slot %0d at the response of PIC entry %0d", slot, pics_visible), slot,
                             int'(u_axi_mem.mem_read32(entry + 8)));
@@ -903,12 +911,112 @@ module ntv_top_tb;
       fail($sformatf("%0d AXI protocol errors", u_axi_mem.protocol_errors));
     if (drv_errors != 0) fail($sformatf("%0d completion ring errors", drv_errors));
     if (u_axil.errors != 0) fail($sformatf("%0d register access errors", u_axil.errors));
+    if (u_dut.u_tb_bus_check.errors != 0)
+      fail($sformatf("%0d bus invariant errors", u_dut.u_tb_bus_check.errors));
+    if (u_dut.u_tb_bus_check.commands.size() != 0)
+      fail($sformatf("%0d commands fetched but not retired", u_dut.u_tb_bus_check.commands.size()));
+    if (test_name == "damage") damage_summary();
     if (checks == 0) fail("nothing was compared");
     $display("tb_top: %s: %0d cycles, %0d pictures, %0d checks, %0d errors", test_name, cycle,
              pics_checked, checks, errors);
     $display("RESULT: %s", errors == 0 ? "PASS" : "FAIL");
     $finish;
   endtask
+
+  // Bus invariants: writes inside the current jobs' buffers, every command retired once in order
+  bind ntv_top ntv_tb_bus_check u_tb_bus_check (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_axil_awvalid(s_axil_awvalid),
+      .s_axil_awready(s_axil_awready),
+      .s_axil_awaddr(s_axil_awaddr),
+      .s_axil_wvalid(s_axil_wvalid),
+      .s_axil_wready(s_axil_wready),
+      .s_axil_wdata(s_axil_wdata),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid(m_axi_awid),
+      .m_axi_awaddr(m_axi_awaddr),
+      .m_axi_wvalid(m_axi_wvalid),
+      .m_axi_wready(m_axi_wready),
+      .m_axi_wdata(m_axi_wdata),
+      .m_axi_wstrb(m_axi_wstrb),
+      .m_axi_wlast(m_axi_wlast),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid(m_axi_arid),
+      .m_axi_araddr(m_axi_araddr),
+      .m_axi_rvalid(m_axi_rvalid),
+      .m_axi_rready(m_axi_rready),
+      .m_axi_rid(m_axi_rid),
+      .m_axi_rdata(m_axi_rdata),
+      .m_axi_rlast(m_axi_rlast)
+  );
+
+  // Damaged input: one DECODE per access unit from a job list, and every output picture written
+  // to a dump file at the response of its PIC entry, for dv/damage/check.py
+  string jobs_path;
+  string dump_path;
+  int dump_fd = 0;
+  int unsigned dumped = 0;
+  int unsigned status_count[8];
+
+  function automatic void dump_picture(int unsigned slot, longint unsigned entry);
+    frame_t frame;
+    longint unsigned map;
+    int unsigned pages;
+    if (dump_fd == 0) return;
+    frame = read_slot(slot);
+    pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
+    map = DPB_BASE + longint'(slot) * slot_bytes + longint'(pages) * PAGE_BYTES;
+    $fwrite(dump_fd, "pic %0d tag %0d poc %0d slot %0d errmb %0d\nemap ", dumped,
+            u_axi_mem.mem_read32(entry + 4), int'(u_axi_mem.mem_read32(entry + 8)), slot,
+            u_axi_mem.mem_read32(entry + 12));
+    for (int unsigned mb = 0; mb < width_mbs * height_mbs; mb++)
+      $fwrite(dump_fd, "%02x", u_axi_mem.mem_read8(map + longint'(mb)));
+    $fwrite(dump_fd, "\nyuv ");
+    foreach (frame[i]) $fwrite(dump_fd, "%02x", frame[i]);
+    $fwrite(dump_fd, "\n");
+    dumped++;
+  endfunction
+
+  task automatic damage_commands();
+    int fd;
+    int unsigned offset;
+    int unsigned length;
+    int unsigned tag;
+    if (!$value$plusargs("jobs=%s", jobs_path)) jobs_path = "";
+    if (!$value$plusargs("dump=%s", dump_path)) dump_path = "";
+    fd = $fopen(jobs_path, "r");
+    dump_fd = $fopen(dump_path, "w");
+    if (fd == 0 || dump_fd == 0) begin
+      fail($sformatf("cannot open the job list '%s' or the dump file '%s'", jobs_path, dump_path));
+      finish_test();
+    end
+    cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
+    while ($fscanf(fd, "%d %d %d", offset, length, tag) == 3)
+      cmd_decode(CTX, STREAM_BASE + longint'(offset), length, tag, -1);
+    $fclose(fd);
+    cmd_flush(CTX, 2, ST_OK);
+    cmd_close(CTX, 3, ST_OK);
+  endtask
+
+  // Print the DONE statuses; a decode must end OK, CONCEALED or UNSUPPORTED
+  function automatic void damage_summary();
+    string line;
+    foreach (drv_dones[i]) begin
+      status_count[drv_dones[i].status%8]++;
+      if (drv_dones[i].status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_BAD_COMMAND})
+        fail($sformatf("DONE tag=%0d status %s on damaged input", drv_dones[i].tag,
+                       drv_status_name(drv_dones[i].status)));
+    end
+    line = "tb_top: damage: statuses";
+    for (int status = 0; status < 7; status++)
+      line = {line, $sformatf(" %s=%0d", drv_status_name(status), status_count[status])};
+    $display("%s, %0d pictures dumped", line, dumped);
+    if (dump_fd != 0) $fclose(dump_fd);
+    checks += dumped;
+  endfunction
 
   // Test sequence
   initial begin
@@ -936,7 +1044,7 @@ module ntv_top_tb;
 
     // Expected pictures
     frame_bytes = width * height * 3 / 2;
-    if (load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
+    if (test_name != "damage" && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
       fail($sformatf("cannot read ffmpeg frames from '%s'", ffmpeg_path));
     if (model_path != "" && load_frames(model_path, frame_bytes, model_frames) <= 0)
       fail($sformatf("cannot read model frames from '%s'", model_path));
@@ -994,15 +1102,19 @@ module ntv_top_tb;
     fork
       drv_cpl_monitor();
     join_none
-    cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
-    cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
-    cmd_flush(CTX, 78, ST_OK);
-    cmd_close(CTX, 79, ST_OK);
+    if (test_name == "damage") begin
+      damage_commands();
+    end else begin
+      cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
+      cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
+      cmd_flush(CTX, 78, ST_OK);
+      cmd_close(CTX, 79, ST_OK);
+    end
     drv_wait_done(timeout_cycles, ok);
 
     // Let the monitor take the last entries
     repeat (2 * drv_poll_cycles) @(posedge clk);
-    if (pics_checked != ffmpeg_frames.size())
+    if (test_name != "damage" && pics_checked != ffmpeg_frames.size())
       fail($sformatf("%0d pictures output, ffmpeg has %0d", pics_checked, ffmpeg_frames.size()));
     finish_test();
   end

@@ -1,0 +1,334 @@
+#!/usr/bin/env python3
+"""Damaged streams through ntv_top."""
+import argparse
+import concurrent.futures
+import os
+import shutil
+import subprocess
+import sys
+import threading
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
+sys.path.insert(0, HERE)
+import check  # noqa: E402
+
+# Clean streams: name, lavfi source, size, frames, profile, x264 options
+CLEAN = [
+    ("qcif_cavlc_ip", "testsrc2", 176, 144, 6, "baseline",
+     "keyint=3:ref=1:qp=28:bframes=0:slices=3:cabac=0"),
+    ("qcif_cabac_ip", "mandelbrot", 176, 144, 6, "main",
+     "keyint=3:ref=2:qp=26:bframes=0:slices=3"),
+    ("qcif_cavlc_ipb", "testsrc2", 176, 144, 7, "main",
+     "keyint=4:ref=2:qp=28:bframes=1:b-pyramid=none:direct=none:weightb=0:slices=2:cabac=0"),
+    ("qcif_cabac_ipb", "mandelbrot", 176, 144, 7, "main",
+     "keyint=4:ref=2:qp=27:bframes=1:b-pyramid=none:direct=none:weightb=0:slices=2"),
+    ("qcif_cavlc_i_slices8", "testsrc2", 176, 144, 3, "high",
+     "keyint=1:qp=24:slices=8:cabac=0:8x8dct=1"),
+    ("qcif_cabac_i", "mandelbrot", 176, 144, 3, "high",
+     "keyint=1:qp=20:slices=4:8x8dct=1"),
+    ("cif_cavlc_ip", "testsrc2", 352, 288, 3, "baseline",
+     "keyint=2:ref=1:qp=30:bframes=0:slices=4:cabac=0"),
+    ("cif_cabac_ipb", "mandelbrot", 352, 288, 4, "high",
+     "keyint=4:ref=2:qp=30:bframes=1:b-pyramid=none:direct=none:weightb=0:slices=4:8x8dct=1"),
+]
+
+# Clean streams of the directed cases only
+EXTRA = [
+    ("hd_cabac_i_single", "testsrc2", 1280, 720, 2, "main",
+     "keyint=1:qp=12:slices=1"),
+]
+
+# Directed cases: name, clean stream, damage.py options
+DIRECTED = [
+    ("damage.i_slices8_drop", "qcif_cavlc_i_slices8", ["--drop", "15"]),
+    ("damage.cabac_truncate", "qcif_cabac_ip", ["--truncate", "6:40"]),
+    ("damage.cavlc_gap", "qcif_cavlc_ip", ["--drop", "6", "--drop", "7", "--drop", "8"]),
+    ("damage.hd_single_slice", "hd_cabac_i_single", ["--flip", "3:40:3"]),
+]
+
+# Buffers of the testbench's context, as the model is told
+SLOTS = 16
+IBUF_BYTES = "4M"
+JOB_CYCLES_BASE = 200_000
+JOB_CYCLES_PER_MB = 25_000
+
+print_lock = threading.Lock()
+
+
+def say(text):
+    with print_lock:
+        print(text, flush=True)
+
+
+def run(command, log, timeout):
+    with open(log, "w") as out:
+        try:
+            return subprocess.run(command, stdout=out, stderr=subprocess.STDOUT, timeout=timeout,
+                                  cwd=ROOT).returncode
+        except subprocess.TimeoutExpired:
+            out.write("\nwall-clock time-out\n")
+            return -1
+
+
+def slot_bytes(width, height):
+    return ((width + 31) // 32) * ((height + 31) // 32) * 2048 + 65536
+
+
+def model_commands(path, stream, jobs, width, height):
+    with open(path, "w") as f:
+        f.write(f"OPEN ctx=2 dpb=0x8000_0000 slots={SLOTS} slot_size={slot_bytes(width, height)} "
+                f"ibuf=0x9000_0000 ibuf_len={IBUF_BYTES} tag=1\n")
+        for tag, start, stop in jobs:
+            f.write(f"DECODE ctx=2 file={stream} offset={start} len={stop - start} tag={tag}\n")
+        f.write("FLUSH ctx=2 tag=2\nCLOSE ctx=2 tag=3\n")
+
+
+def read_pics(path):
+    pics = []
+    for line in open(path):
+        if line.startswith("PIC "):
+            fields = dict(item.split("=", 1) for item in line.split()[1:])
+            pics.append({"tag": int(fields["tag"]), "poc": int(fields["poc"]),
+                         "errmb": int(fields["errmb"])})
+    return pics
+
+
+def read_frames(path, frame_bytes):
+    data = open(path, "rb").read() if os.path.exists(path) else b""
+    return [data[i:i + frame_bytes] for i in range(0, len(data) - frame_bytes + 1, frame_bytes)]
+
+
+def prepare_clean(build, entry, model):
+    """Encode one clean stream and decode it with ffmpeg and the model; returns its facts."""
+    name, source, width, height, frames, profile, options = entry
+    folder = os.path.join(build, "clean", name)
+    os.makedirs(folder, exist_ok=True)
+    stream = os.path.join(folder, name + ".264")
+    subprocess.run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-f", "lavfi", "-i",
+                    f"{source}=size={width}x{height}:rate=25", "-frames:v", str(frames),
+                    "-c:v", "libx264", "-threads", "1", "-pix_fmt", "yuv420p", "-profile:v", profile,
+                    "-x264-params", f"threads=1:weightp=0:{options}", "-f", "h264", stream],
+                   check=True)
+    subprocess.run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-i", stream, "-f",
+                    "rawvideo", "-pix_fmt", "yuv420p", os.path.join(folder, "ffmpeg.yuv")],
+                   check=True)
+    data = open(stream, "rb").read()
+    _, units, ranges = check.access_units(data)
+    jobs = [(100 + k, start, stop) for k, (start, stop) in enumerate(ranges)]
+    model_commands(os.path.join(folder, "commands.txt"), stream, jobs, width, height)
+    if run([model, os.path.join(folder, "commands.txt"), folder],
+           os.path.join(folder, "model.log"), 600) != 0:
+        raise RuntimeError(f"the model cannot decode the clean stream {name}")
+    frame_bytes = width * height * 3 // 2
+    expected = read_frames(os.path.join(folder, "ffmpeg.yuv"), frame_bytes)
+    tags = [p["tag"] - 100 for p in read_pics(os.path.join(folder, "completions.txt"))]
+    if len(tags) != len(expected):
+        raise RuntimeError(f"{name}: the model outputs {len(tags)} pictures, ffmpeg {len(expected)}")
+    say(f"damage: clean stream {name}, {len(units)} access units, {len(data)} bytes")
+    return {"name": name, "width": width, "height": height, "data": data, "path": stream,
+            "expected": dict(zip(tags, expected))}
+
+
+def make_damaged(clean, seed, method, folder, options=None):
+    """Damage one clean stream; returns the damaged bytes and the damage.py report, if any."""
+    out = os.path.join(folder, "damaged.264")
+    if options:
+        subprocess.run([sys.executable, os.path.join(ROOT, "dv", "streams", "damage.py"), clean["path"],
+                        out, "--seed", "0"] + options, check=True, stdout=subprocess.DEVNULL)
+        return open(out, "rb").read(), check.read_report(os.path.join(folder, "damaged.txt"))
+    if method == "noise":
+        amount = 1500 + (seed * 389) % 3500
+        expression = f"if(eq(mod(n+{seed}\\,3)\\,0)\\,0\\,{amount})"
+        subprocess.run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-i", clean["path"],
+                        "-c", "copy", "-bsf:v", f"noise=amount={expression}", "-f", "h264", out],
+                       check=True)
+        return open(out, "rb").read(), None
+    subprocess.run([sys.executable, os.path.join(ROOT, "dv", "streams", "damage.py"), clean["path"],
+                    out, "--seed", str(seed), "--rate", "0.15"], check=True, stdout=subprocess.DEVNULL)
+    return open(out, "rb").read(), check.read_report(os.path.join(folder, "damaged.txt"))
+
+
+def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
+    case_id = f"damage.{clean['name']}.{method}{seed}"
+    folder = os.path.join(build, "runs", f"{index:04d}_{clean['name']}_{method}{seed}")
+    if directed:
+        case_id = directed[0]
+        folder = os.path.join(build, "runs", case_id)
+    os.makedirs(folder, exist_ok=True)
+    width, height = clean["width"], clean["height"]
+    pic_mbs = (width // 16) * (height // 16)
+    result = {"id": case_id, "checked": 0, "matched": 0, "misses": [], "failures": [],
+              "pictures": 0, "model_equal": 0}
+    try:
+        damaged, report = make_damaged(clean, seed, method, folder, directed[1] if directed else None)
+        checked, jobs = check.checked_slices(clean["data"], damaged, pic_mbs, report)
+        jobs = [(100 + k, start, stop) for k, start, stop in jobs]
+        stream = os.path.join(folder, "damaged.264")
+        with open(os.path.join(folder, "jobs.txt"), "w") as f:
+            for tag, start, stop in jobs:
+                f.write(f"{start} {stop - start} {tag}\n")
+
+        # Reference model on the damaged stream
+        model_commands(os.path.join(folder, "commands.txt"), stream, jobs, width, height)
+        if run([model, os.path.join(folder, "commands.txt"), folder],
+               os.path.join(folder, "model.log"), 600) != 0:
+            result["failures"].append("the reference model failed")
+
+        # The design through ntv_top
+        job_cycles = JOB_CYCLES_BASE + JOB_CYCLES_PER_MB * pic_mbs
+        tb_log = os.path.join(folder, "tb.log")
+        status = run([tb, "+verilator+error+limit+100000", "+verilator+rand+reset+2",
+                      f"+verilator+seed+{seed}", "+test=damage", f"+stream={stream}",
+                      f"+jobs={os.path.join(folder, 'jobs.txt')}",
+                      f"+dump={os.path.join(folder, 'dut.txt')}", f"+width={width}", f"+height={height}",
+                      f"+ring={os.path.join(folder, 'records_ctx2.bin')}", f"+job_cycles={job_cycles}",
+                      f"+timeout={job_cycles * (len(jobs) + 3)}"], tb_log, 3600)
+        log = open(tb_log, errors="replace").read()
+        if status == -1:
+            result["failures"].append("wall-clock time-out of the simulation")
+        for line in log.splitlines():
+            if "ERROR" in line or "Assertion failed" in line or "%Error" in line:
+                result["failures"].append(line.strip())
+        if "RESULT: " not in log:
+            result["failures"].append("the testbench did not finish")
+        result["retired"] = not any(w in log for w in ("not retired", "did not retire", "watchdog:",
+                                                       "TIMEOUT", "ABORTED"))
+        result["inside"] = "outside" not in log
+
+        # Clean slices against ffmpeg's decode of the clean stream
+        frame_bytes = width * height * 3 // 2
+        pictures = check.read_dump(os.path.join(folder, "dut.txt")) if os.path.exists(
+            os.path.join(folder, "dut.txt")) else []
+        result["pictures"] = len(pictures)
+        for k, slices in sorted(checked.items()):
+            in_set = [False] * pic_mbs
+            for first, end in slices:
+                for mb in range(first, end):
+                    in_set[mb] = True
+            expected = clean["expected"].get(k)
+            candidates = [p for p in pictures if p["tag"] == 100 + k and len(p.get("yuv", b"")) == frame_bytes]
+            for first, end in slices:
+                result["checked"] += 1
+                if expected is None:
+                    result["misses"].append(f"picture {k} slice at macroblock {first}: ffmpeg has no such picture")
+                    continue
+                if not candidates:
+                    result["misses"].append(f"picture {k} slice at macroblock {first}: not output")
+                    continue
+                best = None
+                for p in candidates:
+                    count, where = check.compare_slice(p["yuv"], expected, width, height, first, end, in_set)
+                    if best is None or count < best[0]:
+                        best = (count, where, p)
+                if best[0] == 0:
+                    result["matched"] += 1
+                else:
+                    plane, x, y, got, want = best[1]
+                    result["misses"].append(
+                        f"picture {k} (poc {best[2]['poc']}) slice at macroblock {first}: {best[0]} samples "
+                        f"differ, first plane {plane} x={x} y={y} got {got} expected {want}")
+
+        # Every output picture against the model's decode of the same damaged stream
+        model_pics = read_pics(os.path.join(folder, "completions.txt"))
+        model_frames = read_frames(os.path.join(folder, "output_ctx2.yuv"), frame_bytes)
+        for i, p in enumerate(pictures):
+            if i < len(model_pics) and i < len(model_frames) and p["tag"] == model_pics[i]["tag"] and \
+                    p["poc"] == model_pics[i]["poc"] and p["errmb"] == model_pics[i]["errmb"] and \
+                    p.get("yuv") == model_frames[i]:
+                result["model_equal"] += 1
+        result["model_pictures"] = len(model_pics)
+    except Exception as exc:  # a case that cannot run fails
+        result["failures"].append(f"case could not run: {exc}")
+        result.setdefault("retired", False)
+        result.setdefault("inside", False)
+        result.setdefault("model_pictures", 0)
+    if not keep and not result["failures"] and not result["misses"]:
+        shutil.rmtree(folder, ignore_errors=True)
+    return result
+
+
+def main():
+    parser = argparse.ArgumentParser(description="Run damaged streams through ntv_top.")
+    parser.add_argument("build")
+    parser.add_argument("--count", type=int, default=20)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--keep", action="store_true", help="keep the files of passing cases")
+    parser.add_argument("--directed", action="store_true", help="run the directed cases as well")
+    parser.add_argument("--strict", action="store_true",
+                        help="fail a case on any miss or model difference, as make test does")
+    args = parser.parse_args()
+    build = os.path.abspath(args.build)
+    tb = os.path.join(build, "obj", "tb_top")
+    model = os.path.join(build, "ntv_model")
+    xfail = set()
+    for line in open(os.path.join(ROOT, "dv", "xfail.txt")):
+        if line.strip() and not line.startswith("#"):
+            xfail.add(line.split()[0])
+
+    cleans = [prepare_clean(build, entry, model) for entry in CLEAN]
+    by_name = {c["name"]: c for c in cleans}
+    if args.directed:
+        for entry in EXTRA:
+            by_name[entry[0]] = prepare_clean(build, entry, model)
+
+    # Stream n: clean stream n mod 8, then ffmpeg's noise filter and damage.py by turns
+    cases = []
+    for n in range(args.count):
+        round_number = n // len(cleans)
+        method = "noise" if round_number % 2 == 0 else "mixed"
+        cases.append((n, cleans[n % len(cleans)], round_number + 1, method))
+
+    totals = {"checked": 0, "matched": 0, "pictures": 0, "model_equal": 0, "model_pictures": 0}
+    passed = failed = known = 0
+    not_retired = outside = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
+                   for n, clean, seed, method in cases]
+        if args.directed:
+            futures += [pool.submit(run_case, build, tb, model, by_name[clean], 0, 0, "directed", args.keep,
+                                    (name, options)) for name, clean, options in DIRECTED]
+        for future in concurrent.futures.as_completed(futures):
+            r = future.result()
+            for key in totals:
+                totals[key] += r.get(key, 0)
+            not_retired += 0 if r["retired"] else 1
+            outside += 0 if r["inside"] else 1
+            for miss in r["misses"]:
+                say(f"damage: miss {r['id']}: {miss}")
+            for failure in r["failures"][:5]:
+                say(f"damage: {r['id']}: {failure}")
+            bad = bool(r["failures"]) or (args.strict and (r["misses"] or r["model_equal"] != r["pictures"]
+                                                           or r["pictures"] != r.get("model_pictures", 0)))
+            line = (f"{r['id']}: {r['matched']} of {r['checked']} clean slices match ffmpeg, "
+                    f"{r['model_equal']} of {r['pictures']} pictures equal the model's "
+                    f"{r.get('model_pictures', 0)}")
+            if not bad:
+                say(f"damage: {line}, passed")
+                passed += 1
+            elif r["id"] in xfail:
+                say(f"damage: {line}, failed, listed as a known issue")
+                known += 1
+            else:
+                say(f"damage: {line}, failed")
+                failed += 1
+
+    share = 100.0 * totals["matched"] / totals["checked"] if totals["checked"] else 0.0
+    say(f"damage: {args.count} streams, {not_retired} with a job that did not retire or ended "
+        f"TIMEOUT or ABORTED, {outside} with a write outside its buffers")
+    say(f"damage: {totals['matched']} of {totals['checked']} clean slices match ffmpeg ({share:.2f}%), "
+        f"{totals['model_equal']} of {totals['pictures']} output pictures equal the model")
+    if totals["checked"] == 0:
+        say("damage: no clean slice was checked")
+        failed += 1
+    elif share < 99.0:
+        say("damage: below the 99% target")
+        failed += 1
+    if known:
+        say(f"{known} known issues failed as listed")
+    say(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,11 @@
+TESTS += test-damage
+LONG_TESTS += damage
+
+# Twenty damaged streams, every miss and model difference a failure
+test-damage:
+	@dv/damage/run.sh $(BUILD)/damage --count 20 --directed --strict
+
+# The 2,000-stream run, sharded over the machine's cores
+DAMAGE_JOBS ?= $(shell nproc)
+damage:
+	@JOBS=$(DAMAGE_JOBS) dv/damage/run.sh $(BUILD)/damage-long --count 2000

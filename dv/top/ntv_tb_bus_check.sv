@@ -1,0 +1,278 @@
+// Testbench bus invariants on the ntv_top ports
+module ntv_tb_bus_check
+  import ntv_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic s_axil_awvalid,
+    input logic s_axil_awready,
+    input logic [AXIL_ADDR_W-1:0] s_axil_awaddr,
+    input logic s_axil_wvalid,
+    input logic s_axil_wready,
+    input logic [AXIL_DATA_W-1:0] s_axil_wdata,
+    input logic m_axi_awvalid,
+    input logic m_axi_awready,
+    input logic [AXI_ID_W-1:0] m_axi_awid,
+    input logic [AXI_ADDR_W-1:0] m_axi_awaddr,
+    input logic m_axi_wvalid,
+    input logic m_axi_wready,
+    input logic [AXI_DATA_W-1:0] m_axi_wdata,
+    input logic [AXI_STRB_W-1:0] m_axi_wstrb,
+    input logic m_axi_wlast,
+    input logic m_axi_arvalid,
+    input logic m_axi_arready,
+    input logic [AXI_ID_W-1:0] m_axi_arid,
+    input logic [AXI_ADDR_W-1:0] m_axi_araddr,
+    input logic m_axi_rvalid,
+    input logic m_axi_rready,
+    input logic [AXI_ID_W-1:0] m_axi_rid,
+    input logic [AXI_DATA_W-1:0] m_axi_rdata,
+    input logic m_axi_rlast
+);
+
+  localparam longint unsigned ADDRESS_LIMIT = 64'h100_0000_0000;
+  localparam longint unsigned IBUF_MIN_BYTES = 64'h5_0000;
+
+  typedef struct {
+    bit open;
+    longint unsigned dpb_base;
+    longint unsigned dpb_bytes;
+    longint unsigned ibuf_base;
+    longint unsigned ibuf_bytes;
+  } buffers_t;
+
+  typedef struct {
+    int opcode;
+    int ctx;
+    int unsigned tag;
+    bit refused;
+  } command_t;
+
+  // Ring placement from the register writes
+  longint unsigned cmd_base = 0;
+  longint unsigned cpl_base = 0;
+  int unsigned cmd_entries;
+  int unsigned cpl_entries;
+
+  // Contexts as the command order defines them, and the buffers that writes may use
+  bit ordered_open[NUM_CTX];
+  buffers_t buffers[NUM_CTX];
+  command_t commands[$];
+  int unsigned next_fetch = 0;
+
+  // Cycle bound per command, counted from its fetch or the DONE before it
+  longint unsigned job_cycle_limit = 2_000_000;
+  longint unsigned oldest_age = 0;
+  int unsigned errors = 0;
+  int unsigned retired = 0;
+
+  function automatic void report(string message);
+    errors++;
+    if (errors <= 20) $display("tb_bus_check: ERROR %s", message);
+  endfunction
+
+  initial begin
+    void'($value$plusargs("job_cycles=%d", job_cycle_limit));
+    cmd_entries = 0;
+    cpl_entries = 0;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      ordered_open[ctx] = 0;
+      buffers[ctx] = '{default: 0};
+    end
+  end
+
+  // Apply the refusal rules of the command table to one fetched command
+  function automatic void take_command(logic [511:0] entry);
+    command_t command;
+    logic [7:0] opcode;
+    int ctx;
+    longint unsigned addr0;
+    longint unsigned addr1;
+    longint unsigned len0;
+    longint unsigned len1;
+    longint unsigned len2;
+    opcode = entry[7:0];
+    ctx = int'(entry[15:8]);
+    addr0 = entry[127:64];
+    addr1 = entry[191:128];
+    len0 = longint'(entry[223:192]);
+    len1 = longint'(entry[255:224]);
+    len2 = longint'(entry[287:256]);
+    command.opcode = int'(opcode);
+    command.ctx = ctx;
+    command.tag = entry[63:32];
+    command.refused = ctx >= NUM_CTX || !(opcode inside {OP_OPEN, OP_DECODE, OP_FLUSH, OP_CLOSE});
+    if (!command.refused) begin
+      case (opcode)
+        OP_OPEN: begin
+          command.refused = ordered_open[ctx] || len0 < 3 || len0 > 32 || len1 == 0 ||
+              len1 % 64 != 0 || addr0 % 64 != 0 || addr1 % 64 != 0 || addr0 >= ADDRESS_LIMIT ||
+              addr1 >= ADDRESS_LIMIT || len2 < IBUF_MIN_BYTES || len2 % 64 != 0 ||
+              addr0 + len0 * len1 > ADDRESS_LIMIT || addr1 + len2 > ADDRESS_LIMIT;
+          if (!command.refused) begin
+            ordered_open[ctx] = 1;
+            buffers[ctx].open = 1;
+            buffers[ctx].dpb_base = addr0;
+            buffers[ctx].dpb_bytes = len0 * len1;
+            buffers[ctx].ibuf_base = addr1;
+            buffers[ctx].ibuf_bytes = len2;
+          end
+        end
+        OP_DECODE: begin
+          command.refused = !ordered_open[ctx] || addr0 >= ADDRESS_LIMIT ||
+              addr0 + len0 > ADDRESS_LIMIT;
+        end
+        OP_FLUSH: command.refused = !ordered_open[ctx];
+        default: begin
+          command.refused = !ordered_open[ctx];
+          if (!command.refused) ordered_open[ctx] = 0;
+        end
+      endcase
+    end
+    if (commands.size() == 0) oldest_age = 0;
+    commands.push_back(command);
+  endfunction
+
+  // Collect command entries from the fetch reads of the command ring
+  longint unsigned fetch_addresses[$];
+  logic [511:0] fetch_entry;
+  int unsigned fetch_beat = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fetch_addresses.delete();
+      fetch_beat = 0;
+    end else begin
+      // Take the ring placement from register writes
+      if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
+        case (s_axil_awaddr)
+          REG_CMD_BASE_LO: cmd_base[31:0] = {s_axil_wdata[31:6], 6'b0};
+          REG_CMD_BASE_HI: cmd_base[39:32] = s_axil_wdata[7:0];
+          REG_CMD_SIZE: begin
+            cmd_entries = s_axil_wdata;
+            next_fetch = 0;
+          end
+          REG_CPL_BASE_LO: cpl_base[31:0] = {s_axil_wdata[31:6], 6'b0};
+          REG_CPL_BASE_HI: cpl_base[39:32] = s_axil_wdata[7:0];
+          REG_CPL_SIZE: cpl_entries = s_axil_wdata;
+          default: ;
+        endcase
+      end
+
+      if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_HOST_CMD)
+        fetch_addresses.push_back(longint'(m_axi_araddr));
+      if (m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == RD_HOST_CMD) begin
+        fetch_entry[fetch_beat*256+:256] = m_axi_rdata;
+        fetch_beat = m_axi_rlast ? 0 : 1;
+        if (m_axi_rlast && fetch_addresses.size() > 0) begin
+          longint unsigned address;
+          int unsigned index;
+          address = fetch_addresses.pop_front();
+          if (cmd_entries != 0 && address >= cmd_base && address < cmd_base + cmd_entries * 64) begin
+            index = int'((address - cmd_base) / 64);
+
+            // A repeated read of the entry just taken is ignored, and any other order is an error
+            if (index == next_fetch) begin
+              take_command(fetch_entry);
+              next_fetch = (next_fetch + 1) % cmd_entries;
+            end else if (index != (next_fetch + cmd_entries - 1) % cmd_entries) begin
+              report($sformatf("command entry %0d fetched, expected entry %0d", index, next_fetch));
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // Writes of each client must stay inside the buffers of its kind
+  function automatic bit inside_buffers(int unsigned id, longint unsigned address);
+    longint unsigned last;
+    last = address + longint'(BURST_BYTES);
+    if (id == WR_HOST_CPL)
+      return cpl_entries != 0 && address >= cpl_base && last <= cpl_base + cpl_entries * 32;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (!buffers[ctx].open) continue;
+      case (id)
+        WR_NAL_PS: begin
+          if (address >= buffers[ctx].ibuf_base &&
+              last <= buffers[ctx].ibuf_base + longint'(IBUF_RING_OFFSET))
+            return 1;
+        end
+        WR_MBSYN_REC: begin
+          if (address >= buffers[ctx].ibuf_base + longint'(IBUF_RING_OFFSET) &&
+              last <= buffers[ctx].ibuf_base + buffers[ctx].ibuf_bytes)
+            return 1;
+        end
+        default: begin
+          if (address >= buffers[ctx].dpb_base &&
+              last <= buffers[ctx].dpb_base + buffers[ctx].dpb_bytes)
+            return 1;
+        end
+      endcase
+    end
+    return 0;
+  endfunction
+
+  logic aw_inside;
+  always_comb aw_inside = inside_buffers(int'(m_axi_awid), longint'(m_axi_awaddr));
+
+  always @(posedge clk) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready && !aw_inside)
+      report($sformatf("write of ID %0d to 0x%0h outside the buffers of the current jobs",
+                       m_axi_awid, m_axi_awaddr));
+  end
+
+  // Retire commands from the DONE entries written into the completion ring
+  int unsigned write_ids[$];
+  function automatic void take_done(logic [255:0] entry);
+    command_t command;
+    int unsigned status;
+    status = int'(entry[23:16]);
+    if (commands.size() == 0) begin
+      report($sformatf("DONE ctx=%0d tag=%0d without a command waiting for it", entry[15:8],
+                       entry[63:32]));
+      return;
+    end
+    command = commands.pop_front();
+    oldest_age = 0;
+    retired++;
+    if (int'(entry[15:8]) != command.ctx || entry[63:32] != command.tag)
+      report($sformatf("DONE ctx=%0d tag=%0d out of order, the oldest command is ctx=%0d tag=%0d",
+                       entry[15:8], entry[63:32], command.ctx, command.tag));
+    else if (command.refused != (status == int'(ST_BAD_COMMAND)))
+      report($sformatf("DONE ctx=%0d tag=%0d status %0d, the command is %s", command.ctx,
+                       command.tag, status, command.refused ? "refused" : "valid"));
+
+    // A closed context's buffers stay legal until the DONE of its CLOSE
+    if (command.opcode == int'(OP_CLOSE) && !command.refused) buffers[command.ctx].open = 0;
+  endfunction
+
+  // Write data follows the order of the write addresses, so the head ID owns each beat
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      write_ids.delete();
+    end else begin
+      if (commands.size() > 0) oldest_age++;
+      if (m_axi_awvalid && m_axi_awready) write_ids.push_back(int'(m_axi_awid));
+      if (m_axi_wvalid && m_axi_wready && write_ids.size() > 0) begin
+        if (write_ids[0] == WR_HOST_CPL && m_axi_wstrb != '0 && m_axi_wdata[7:0] == CPL_DONE)
+          take_done(m_axi_wdata);
+        if (m_axi_wlast) void'(write_ids.pop_front());
+      end
+    end
+  end
+
+  // Concurrent forms of the invariants
+  property write_inside;
+    @(posedge clk) disable iff (!rst_n) m_axi_awvalid |-> aw_inside;
+  endproperty
+  property command_retires;
+    @(posedge clk) disable iff (!rst_n) oldest_age < job_cycle_limit;
+  endproperty
+
+  assert property (write_inside)
+  else $error("tb_bus_check: write outside the buffers of the current jobs");
+  assert property (command_retires)
+  else $error("tb_bus_check: a command did not retire within %0d cycles", job_cycle_limit);
+
+endmodule
