@@ -15,6 +15,20 @@ module                    function
 ``ntv_nal_store``         parameter set records in memory and their on-chip copies
 ========================  ==========================================================
 
+NAL unit types
+--------------
+
+=================  ============================================================
+nal_unit_type      handling
+=================  ============================================================
+1, 5               slices
+7, 8               SPS and PPS
+2, 3, 4            data partitions, which are not supported: ignored and not
+                   counted as slices, so the macroblocks they carry are
+                   concealed
+any other          ignored
+=================  ============================================================
+
 Byte path
 ---------
 
