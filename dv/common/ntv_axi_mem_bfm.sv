@@ -69,6 +69,9 @@ module ntv_axi_mem_bfm #(
   longint unsigned err_lo = 0;
   longint unsigned err_hi = 0;
   logic [1:0] err_range_resp = 2'b10;
+  bit [NUM_IDS-1:0] err_range_read_ids = '1;  // IDs whose reads the range fails
+  bit [NUM_IDS-1:0] err_range_write_ids = '1;
+  bit err_range_once = 0;  // disarm the range after its first failed burst
   int unsigned err_nth_read = 0;  // 1-based; 0 disables
   int unsigned err_nth_write = 0;
   logic [1:0] err_nth_resp = 2'b10;
@@ -171,10 +174,14 @@ module ntv_axi_mem_bfm #(
   endfunction
 
   // Pick the response code of a new transaction
-  function automatic logic [1:0] pick_resp(longint unsigned addr, bit is_write);
+  function automatic logic [1:0] pick_resp(longint unsigned addr, bit is_write, int unsigned id);
     logic [1:0] resp;
     resp = 2'b00;
-    if (err_range_en && addr + 63 >= err_lo && addr <= err_hi) resp = err_range_resp;
+    if (err_range_en && addr + 63 >= err_lo && addr <= err_hi &&
+        (is_write ? err_range_write_ids[id] : err_range_read_ids[id])) begin
+      resp = err_range_resp;
+      if (err_range_once) err_range_en = 0;
+    end
     if (!is_write && err_nth_read != 0 && reads_accepted == err_nth_read) resp = err_nth_resp;
     if (is_write && err_nth_write != 0 && writes_accepted == err_nth_write) resp = err_nth_resp;
     return resp;
@@ -252,7 +259,7 @@ module ntv_axi_mem_bfm #(
         txn.addr  = longint'(araddr);
         txn.beats = int'(arlen) + 1;
         txn.due   = cycle + pick_latency();
-        txn.resp  = pick_resp(txn.addr, 0);
+        txn.resp  = pick_resp(txn.addr, 0, int'(arid));
         rd_queue[arid].push_back(txn);
         rd_outstanding++;
         if (rd_outstanding > max_reads_outstanding) max_reads_outstanding = rd_outstanding;
@@ -266,7 +273,7 @@ module ntv_axi_mem_bfm #(
         txn.addr  = longint'(awaddr);
         txn.beats = int'(awlen) + 1;
         txn.due   = 0;
-        txn.resp  = pick_resp(txn.addr, 1);
+        txn.resp  = pick_resp(txn.addr, 1, int'(awid));
         // The ID rides in the low bits of due until the burst is complete
         txn.due   = longint'(awid);
         aw_queue.push_back(txn);

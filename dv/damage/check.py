@@ -183,13 +183,62 @@ def read_dump(path):
             continue
         if fields[0] == "pic":
             current = {"tag": int(fields[3]), "poc": int(fields[5]), "slot": int(fields[7]),
-                       "errmb": int(fields[9])}
+                       "errmb": int(fields[9]), "ctx": int(fields[11]) if len(fields) > 11 else 2}
             pictures.append(current)
         elif fields[0] == "emap" and current is not None:
             current["emap"] = bytes.fromhex(fields[1]) if len(fields) > 1 else b""
         elif fields[0] == "yuv" and current is not None:
             current["yuv"] = bytes.fromhex(fields[1]) if len(fields) > 1 else b""
     return pictures
+
+
+def read_dump_ring(path):
+    """Ring words the front end wrote, as integers with byte 0 in bits 7 to 0."""
+    for line in open(path):
+        if line.startswith("ring"):
+            return [int(word, 16) for word in line.split()[1:]]
+    return []
+
+
+# Slice record word 0: end_mb_valid in bit 155 and end_mb in bits 154 to 139
+END_MB_MASK = ((1 << 17) - 1) << 139
+KINDS = {1: "picture", 2: "slice", 3: "macroblock", 4: "conceal run", 5: "end", 6: "abort"}
+
+
+def ring_difference(model_path, words):
+    """Compare the front end's ring words with the model's record stream, leaving aside the
+    end_mb fields of slice records. Returns (slice records whose end_mb differs, first other
+    difference as text or None)."""
+    data = open(model_path, "rb").read()
+    expected = [int.from_bytes(data[i:i + 32], "little") for i in range(0, len(data) - 31, 32)]
+    end_mb_only = 0
+    record = 0
+    start = 0
+    for index, want in enumerate(expected):
+        if index == start:
+            head = want
+            record += 1
+            start = index + max(1, (want >> 8) & 0xFF)
+        if index >= len(words):
+            return end_mb_only, f"the front end wrote {len(words)} ring words, the model {len(expected)}"
+        got = words[index]
+        kind = head & 0xFF
+        if got != want and kind == 2 and index == start - ((head >> 8) & 0xFF):
+            if (got ^ want) & ~END_MB_MASK == 0:
+                end_mb_only += 1
+                continue
+        if got != want:
+            # Job numbers of picture records are not compared, as in the clean tests
+            if kind == 1 and (got ^ want) & ~(0xF << 56) == 0:
+                continue
+            where = f"record {record} ({KINDS.get(kind, kind)})"
+            if kind == 3:
+                where += f" of macroblock {(head >> 16) & 0xFFFF}"
+            return end_mb_only, (f"ring word {index}, {where} word {index - (start - ((head >> 8) & 0xFF))}: "
+                                 f"front end {got:064x}, model {want:064x}")
+    if len(words) > len(expected):
+        return end_mb_only, f"the front end wrote {len(words)} ring words, the model {len(expected)}"
+    return end_mb_only, None
 
 
 def compare_slice(actual, expected, width, height, first, end, in_set):

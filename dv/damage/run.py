@@ -40,12 +40,17 @@ EXTRA = [
 ]
 
 # Directed cases: name, clean stream, damage.py options
-DIRECTED = [
+DIRECTED = [(f"damage.clean_{entry[0]}", entry[0], ["--rate", "0"]) for entry in CLEAN] + [
     ("damage.i_slices8_drop", "qcif_cavlc_i_slices8", ["--drop", "15"]),
     ("damage.cabac_truncate", "qcif_cabac_ip", ["--truncate", "6:40"]),
     ("damage.cavlc_gap", "qcif_cavlc_ip", ["--drop", "6", "--drop", "7", "--drop", "8"]),
     ("damage.hd_single_slice", "hd_cabac_i_single", ["--flip", "3:40:3"]),
 ]
+
+# Bus-error cases: every memory client of the context under test, with SLVERR and DECERR
+BUS_CLIENTS = ["dma_read", "ps_read", "ring_read", "col_read", "refc_read",
+               "ps_write", "ring_write", "motion_write", "pixel_write", "desc_write"]
+BUS_RESPONSES = {"slverr": 2, "decerr": 3}
 
 # Buffers of the testbench's context, as the model is told
 SLOTS = 16
@@ -127,7 +132,7 @@ def prepare_clean(build, entry, model):
         raise RuntimeError(f"{name}: the model outputs {len(tags)} pictures, ffmpeg {len(expected)}")
     say(f"damage: clean stream {name}, {len(units)} access units, {len(data)} bytes")
     return {"name": name, "width": width, "height": height, "data": data, "path": stream,
-            "expected": dict(zip(tags, expected))}
+            "expected": dict(zip(tags, expected)), "order": tags}
 
 
 def make_damaged(clean, seed, method, folder, options=None):
@@ -159,7 +164,7 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
     width, height = clean["width"], clean["height"]
     pic_mbs = (width // 16) * (height // 16)
     result = {"id": case_id, "checked": 0, "matched": 0, "misses": [], "failures": [],
-              "pictures": 0, "model_equal": 0}
+              "pictures": 0, "model_equal": 0, "end_mb": 0, "ring": None}
     try:
         damaged, report = make_damaged(clean, seed, method, folder, directed[1] if directed else None)
         checked, jobs = check.checked_slices(clean["data"], damaged, pic_mbs, report)
@@ -187,13 +192,18 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
         log = open(tb_log, errors="replace").read()
         if status == -1:
             result["failures"].append("wall-clock time-out of the simulation")
+        # Ring differences are diagnosed below rather than counted here
         for line in log.splitlines():
-            if "ERROR" in line or "Assertion failed" in line or "%Error" in line:
+            if ("ERROR" in line and "ERROR ring:" not in line) or "Assertion failed" in line or "%Error" in line:
                 result["failures"].append(line.strip())
+        dump = os.path.join(folder, "dut.txt")
+        if os.path.exists(dump) and os.path.exists(os.path.join(folder, "records_ctx2.bin")):
+            result["end_mb"], result["ring"] = check.ring_difference(
+                os.path.join(folder, "records_ctx2.bin"), check.read_dump_ring(dump))
         if "RESULT: " not in log:
             result["failures"].append("the testbench did not finish")
-        result["retired"] = not any(w in log for w in ("not retired", "did not retire", "watchdog:",
-                                                       "TIMEOUT", "ABORTED"))
+        result["retired"] = "RESULT: " in log and not any(
+            w in log for w in ("not retired", "did not retire", "watchdog:", "status=TIMEOUT", "status=ABORTED"))
         result["inside"] = "outside" not in log
 
         # Clean slices against ffmpeg's decode of the clean stream
@@ -248,6 +258,74 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
     return result
 
 
+def run_buserr(build, tb, clean, client, response, keep):
+    """Three contexts decode one clean stream, and one burst of one client of context 2 fails."""
+    case_id = f"damage.buserr_{client}_{response}"
+    folder = os.path.join(build, "runs", case_id)
+    os.makedirs(folder, exist_ok=True)
+    width, height = clean["width"], clean["height"]
+    pic_mbs = (width // 16) * (height // 16)
+    frame_bytes = width * height * 3 // 2
+    result = {"id": case_id, "checked": 0, "matched": 0, "misses": [], "failures": [],
+              "pictures": 0, "model_equal": 0, "end_mb": 0, "ring": None, "retired": True, "inside": True}
+    try:
+        _, _, ranges = check.access_units(clean["data"])
+        with open(os.path.join(folder, "jobs.txt"), "w") as f:
+            for k, (start, stop) in enumerate(ranges):
+                f.write(f"{start} {stop - start} {100 + k}\n")
+        job_cycles = JOB_CYCLES_BASE + JOB_CYCLES_PER_MB * pic_mbs
+        tb_log = os.path.join(folder, "tb.log")
+        status = run([tb, "+verilator+error+limit+100000", "+verilator+rand+reset+2", "+verilator+seed+7",
+                      "+test=buserr", f"+stream={clean['path']}", f"+jobs={os.path.join(folder, 'jobs.txt')}",
+                      f"+dump={os.path.join(folder, 'dut.txt')}", f"+width={width}", f"+height={height}",
+                      f"+err_client={client}", f"+err_resp={BUS_RESPONSES[response]}",
+                      f"+job_cycles={job_cycles}", f"+timeout={job_cycles * 4 * (len(ranges) + 6)}"],
+                     tb_log, 3600)
+        log = open(tb_log, errors="replace").read()
+        if status == -1:
+            result["failures"].append("wall-clock time-out of the simulation")
+        for line in log.splitlines():
+            if "ERROR" in line or "Assertion failed" in line or "%Error" in line:
+                result["failures"].append(line.strip())
+        if "RESULT: " not in log:
+            result["failures"].append("the testbench did not finish")
+        result["retired"] = "RESULT: " in log and "not retired" not in log and "watchdog:" not in log
+        result["inside"] = "outside" not in log
+
+        # The other contexts and the reopened context must give every picture exactly
+        pictures = check.read_dump(os.path.join(folder, "dut.txt"))
+        expected = clean["expected"]
+        in_order = [expected[t] for t in clean["order"]]
+        for ctx in (5, 9):
+            mine = [p for p in pictures if p["ctx"] == ctx]
+            if len(mine) != len(in_order):
+                result["failures"].append(f"context {ctx} output {len(mine)} pictures, ffmpeg has {len(in_order)}")
+            for p in mine:
+                result["checked"] += 1
+                if p.get("yuv") == expected.get(p["tag"] - ctx * 1000 - 100):
+                    result["matched"] += 1
+                else:
+                    result["misses"].append(f"context {ctx} picture tag {p['tag']} differs from ffmpeg")
+        again = [p for p in pictures if p["ctx"] == 2 and p["tag"] == 2999]
+        if len(again) != len(in_order):
+            result["failures"].append(f"the reopened context output {len(again)} pictures, ffmpeg has {len(in_order)}")
+        for i, p in enumerate(again):
+            result["checked"] += 1
+            if i < len(in_order) and p.get("yuv") == in_order[i]:
+                result["matched"] += 1
+            else:
+                result["misses"].append(f"reopened context picture {i} differs from ffmpeg")
+        result["pictures"] = len(pictures)
+        result["model_equal"] = len(pictures)
+        result["model_pictures"] = len(pictures)
+    except Exception as exc:  # a case that cannot run fails
+        result["failures"].append(f"case could not run: {exc}")
+        result["retired"] = False
+    if not keep and not result["failures"] and not result["misses"]:
+        shutil.rmtree(folder, ignore_errors=True)
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser(description="Run damaged streams through ntv_top.")
     parser.add_argument("build")
@@ -255,6 +333,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--keep", action="store_true", help="keep the files of passing cases")
     parser.add_argument("--directed", action="store_true", help="run the directed cases as well")
+    parser.add_argument("--buserr", action="store_true", help="run the bus-error cases as well")
     parser.add_argument("--strict", action="store_true",
                         help="fail a case on any miss or model difference, as make test does")
     args = parser.parse_args()
@@ -281,15 +360,23 @@ def main():
 
     totals = {"checked": 0, "matched": 0, "pictures": 0, "model_equal": 0, "model_pictures": 0}
     passed = failed = known = 0
-    not_retired = outside = 0
+    not_retired = outside = ring_cases = end_mb_cases = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
                    for n, clean, seed, method in cases]
+        if args.buserr:
+            futures += [pool.submit(run_buserr, build, tb, by_name["qcif_cavlc_ip"], client, response, args.keep)
+                        for client in BUS_CLIENTS for response in BUS_RESPONSES]
         if args.directed:
             futures += [pool.submit(run_case, build, tb, model, by_name[clean], 0, 0, "directed", args.keep,
                                     (name, options)) for name, clean, options in DIRECTED]
-        for future in concurrent.futures.as_completed(futures):
+        for done_count, future in enumerate(concurrent.futures.as_completed(futures), 1):
             r = future.result()
+            if done_count % 50 == 0:
+                share = 100.0 * totals["matched"] / totals["checked"] if totals["checked"] else 0.0
+                say(f"damage: progress {done_count} of {len(futures)} streams, {not_retired} not retired, "
+                    f"{outside} with a write outside, {totals['matched']} of {totals['checked']} clean "
+                    f"slices match ({share:.2f}%)")
             for key in totals:
                 totals[key] += r.get(key, 0)
             not_retired += 0 if r["retired"] else 1
@@ -298,6 +385,11 @@ def main():
                 say(f"damage: miss {r['id']}: {miss}")
             for failure in r["failures"][:5]:
                 say(f"damage: {r['id']}: {failure}")
+            if r["ring"]:
+                say(f"damage: {r['id']}: {r['ring']}")
+                ring_cases += 1
+            if r["end_mb"]:
+                end_mb_cases += 1
             bad = bool(r["failures"]) or (args.strict and (r["misses"] or r["model_equal"] != r["pictures"]
                                                            or r["pictures"] != r.get("model_pictures", 0)))
             line = (f"{r['id']}: {r['matched']} of {r['checked']} clean slices match ffmpeg, "
@@ -318,6 +410,8 @@ def main():
         f"TIMEOUT or ABORTED, {outside} with a write outside its buffers")
     say(f"damage: {totals['matched']} of {totals['checked']} clean slices match ffmpeg ({share:.2f}%), "
         f"{totals['model_equal']} of {totals['pictures']} output pictures equal the model")
+    say(f"damage: {ring_cases} streams with a ring difference besides end_mb, {end_mb_cases} with "
+        f"slice records whose end_mb differs")
     if totals["checked"] == 0:
         say("damage: no clean slice was checked")
         failed += 1

@@ -13,6 +13,8 @@ module ntv_top_tb;
   localparam int unsigned CTX = 2;
   localparam int unsigned CMD_ENTRIES = 16;
   localparam int unsigned CPL_ENTRIES = 64;
+  longint unsigned slot_dpb_base = DPB_BASE;
+  bit dump_mode = 0;
 
   logic clk;
   logic rst_n;
@@ -303,7 +305,7 @@ module ntv_top_tb;
     coded_width = width_mbs * 16;
     coded_height = height_mbs * 16;
     luma_bytes = coded_width * coded_height;
-    base = DPB_BASE + longint'(slot) * slot_bytes;
+    base = slot_dpb_base + longint'(slot) * slot_bytes;
     frame = new[luma_bytes * 3 / 2];
     for (int unsigned y = 0; y < coded_height; y++) begin
       for (int unsigned x = 0; x < coded_width; x++) begin
@@ -419,7 +421,7 @@ module ntv_top_tb;
         drv_pic_t pic;
         frame_t   frame;
         pic = drv_pics[pics_checked];
-        if (test_name == "damage") begin
+        if (dump_mode) begin
           pics_checked++;
           continue;
         end
@@ -459,7 +461,7 @@ module ntv_top_tb;
 
   // Every write must fall in_buffer the rings and buffers the test registered
   always @(posedge clk) begin
-    if (rst_n && m_axi_awvalid && m_axi_awready) begin
+    if (rst_n && m_axi_awvalid && m_axi_awready && test_name != "buserr") begin
       longint unsigned address;
       bit in_buffer;
       address = longint'(m_axi_awaddr);
@@ -526,7 +528,7 @@ module ntv_top_tb;
             int unsigned slot;
             slot = int'(u_axi_mem.mem_read8(entry + 3));
             checks++;
-            if (test_name == "damage") begin
+            if (dump_mode) begin
               dump_picture(slot, entry);
               continue;
             end
@@ -915,7 +917,8 @@ module ntv_top_tb;
       fail($sformatf("%0d bus invariant errors", u_dut.u_tb_bus_check.errors));
     if (u_dut.u_tb_bus_check.commands.size() != 0)
       fail($sformatf("%0d commands fetched but not retired", u_dut.u_tb_bus_check.commands.size()));
-    if (test_name == "damage") damage_summary();
+    if (dump_mode) damage_summary();
+    if (test_name == "buserr") buserr_summary();
     if (checks == 0) fail("nothing was compared");
     $display("tb_top: %s: %0d cycles, %0d pictures, %0d checks, %0d errors", test_name, cycle,
              pics_checked, checks, errors);
@@ -965,19 +968,32 @@ module ntv_top_tb;
     frame_t frame;
     longint unsigned map;
     int unsigned pages;
+    int unsigned ctx;
     if (dump_fd == 0) return;
+    ctx = int'(u_axi_mem.mem_read8(entry + 1));
+    slot_dpb_base = dpb_of(ctx);
     frame = read_slot(slot);
+    slot_dpb_base = DPB_BASE;
     pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
-    map = DPB_BASE + longint'(slot) * slot_bytes + longint'(pages) * PAGE_BYTES;
-    $fwrite(dump_fd, "pic %0d tag %0d poc %0d slot %0d errmb %0d\nemap ", dumped,
+    map = dpb_of(ctx) + longint'(slot) * slot_bytes + longint'(pages) * PAGE_BYTES;
+    $fwrite(dump_fd, "pic %0d tag %0d poc %0d slot %0d errmb %0d ctx %0d\nemap ", dumped,
             u_axi_mem.mem_read32(entry + 4), int'(u_axi_mem.mem_read32(entry + 8)), slot,
-            u_axi_mem.mem_read32(entry + 12));
+            u_axi_mem.mem_read32(entry + 12), ctx);
     for (int unsigned mb = 0; mb < width_mbs * height_mbs; mb++)
       $fwrite(dump_fd, "%02x", u_axi_mem.mem_read8(map + longint'(mb)));
     $fwrite(dump_fd, "\nyuv ");
     foreach (frame[i]) $fwrite(dump_fd, "%02x", frame[i]);
     $fwrite(dump_fd, "\n");
     dumped++;
+  endfunction
+
+  // Buffers of every context: the context under test keeps the single-context addresses
+  function automatic longint unsigned dpb_of(int unsigned ctx);
+    return ctx == CTX ? DPB_BASE : DPB_BASE + longint'(ctx) * 64'h40_0000;
+  endfunction
+
+  function automatic longint unsigned ibuf_of(int unsigned ctx);
+    return ctx == CTX ? IBUF_BASE : IBUF_BASE + longint'(ctx) * longint'(IBUF_BYTES);
   endfunction
 
   task automatic damage_commands();
@@ -1001,12 +1017,161 @@ module ntv_top_tb;
     cmd_close(CTX, 3, ST_OK);
   endtask
 
+  // Bus errors: contexts 5 and 9 decode the stream beside the context under test, which reads
+  // its own copy of it. One burst of the chosen client of that context is answered with an
+  // error once its back end starts its third picture (parameter set writes from the start,
+  // because the stream carries its parameter sets only once). Then the context is closed,
+  // opened again and decodes the whole stream.
+  localparam longint unsigned BUSERR_STREAM = STREAM_BASE + 64'h100_0000;
+  localparam int OTHER_CTX[2] = '{5, 9};
+  string err_client;
+  int unsigned err_resp = 2;
+  int unsigned buserr_cycle = 0;
+
+  task automatic buserr_inject(int unsigned length);
+    longint unsigned low;
+    longint unsigned high;
+    bit is_write;
+    int unsigned id;
+    low = dpb_of(CTX);
+    high = dpb_of(CTX) + longint'(SLOTS) * slot_bytes - 1;
+    is_write = 0;
+    case (err_client)
+      "dma_read": begin
+        id = RD_HOST_DMA;
+        low = BUSERR_STREAM;
+        high = BUSERR_STREAM + longint'(length) - 1;
+      end
+      "ps_read", "ps_write": begin
+        id = err_client == "ps_read" ? RD_NAL_PS : WR_NAL_PS;
+        is_write = err_client == "ps_write";
+        low = ibuf_of(CTX);
+        high = ibuf_of(CTX) + longint'(IBUF_RING_OFFSET) - 1;
+      end
+      "ring_read", "ring_write": begin
+        id = err_client == "ring_read" ? RD_BECTL_REC : WR_MBSYN_REC;
+        is_write = err_client == "ring_write";
+        low = ibuf_of(CTX) + longint'(IBUF_RING_OFFSET);
+        high = ibuf_of(CTX) + longint'(IBUF_BYTES) - 1;
+      end
+      "col_read": id = RD_MVP_COL;
+      "refc_read": id = RD_REFC;
+      "motion_write": begin
+        id = WR_MVP_MOTION;
+        is_write = 1;
+      end
+      "pixel_write": begin
+        id = WR_DBF_PIXEL;
+        is_write = 1;
+      end
+      "desc_write": begin
+        id = WR_DPB_DESC;
+        is_write = 1;
+      end
+      default: begin
+        fail($sformatf("unknown +err_client=%s", err_client));
+        return;
+      end
+    endcase
+
+    // Wait for the back end to start the third picture of the context under test
+    if (err_client != "ps_write") begin
+      do @(posedge clk);
+      while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == CTX &&
+               u_dut.sync.pic.serial >= 3));
+    end
+    u_axi_mem.err_lo = low;
+    u_axi_mem.err_hi = high;
+    u_axi_mem.err_range_resp = 2'(err_resp);
+    u_axi_mem.err_range_read_ids = '0;
+    u_axi_mem.err_range_write_ids = '0;
+    if (is_write) u_axi_mem.err_range_write_ids[id] = 1'b1;
+    else u_axi_mem.err_range_read_ids[id] = 1'b1;
+    u_axi_mem.err_range_once = 1;
+    u_axi_mem.err_range_en = 1;
+    buserr_cycle = int'(cycle);
+    $display("tb_top: buserr: %s of context %0d armed with response %0d at cycle %0d", err_client,
+             CTX, err_resp, cycle);
+  endtask
+
+  task automatic buserr_commands(int length);
+    int fd;
+    int unsigned offset;
+    int unsigned size;
+    int unsigned tag;
+    int unsigned offsets[$];
+    int unsigned sizes[$];
+    int unsigned tags[$];
+    if (!$value$plusargs("jobs=%s", jobs_path)) jobs_path = "";
+    if (!$value$plusargs("dump=%s", dump_path)) dump_path = "";
+    if (!$value$plusargs("err_client=%s", err_client)) err_client = "";
+    void'($value$plusargs("err_resp=%d", err_resp));
+    fd = $fopen(jobs_path, "r");
+    dump_fd = $fopen(dump_path, "w");
+    if (fd == 0 || dump_fd == 0) begin
+      fail($sformatf("cannot open the job list '%s' or the dump file '%s'", jobs_path, dump_path));
+      finish_test();
+    end
+    while ($fscanf(fd, "%d %d %d", offset, size, tag) == 3) begin
+      offsets.push_back(offset);
+      sizes.push_back(size);
+      tags.push_back(tag);
+    end
+    $fclose(fd);
+    for (int i = 0; i < length; i++)
+      u_axi_mem.mem_write8(BUSERR_STREAM + longint'(i), u_axi_mem.mem_read8(STREAM_BASE + longint'(i)));
+
+    // Three contexts, one access unit of each in turn
+    cmd_open(CTX, dpb_of(CTX), SLOTS, slot_bytes, ibuf_of(CTX), IBUF_BYTES, 2001, ST_OK);
+    foreach (OTHER_CTX[i])
+      cmd_open(OTHER_CTX[i], dpb_of(OTHER_CTX[i]), SLOTS, slot_bytes, ibuf_of(OTHER_CTX[i]),
+               IBUF_BYTES, OTHER_CTX[i] * 1000 + 1, ST_OK);
+    fork
+      buserr_inject(length);
+    join_none
+    foreach (offsets[k]) begin
+      foreach (OTHER_CTX[i])
+        cmd_decode(OTHER_CTX[i], STREAM_BASE + longint'(offsets[k]), sizes[k],
+                   OTHER_CTX[i] * 1000 + tags[k], ST_OK);
+      cmd_decode(CTX, BUSERR_STREAM + longint'(offsets[k]), sizes[k], CTX * 1000 + tags[k], -1);
+    end
+
+    // The context works again after CLOSE and OPEN
+    cmd_close(CTX, 2002, ST_OK);
+    cmd_open(CTX, dpb_of(CTX), SLOTS, slot_bytes, ibuf_of(CTX), IBUF_BYTES, 2003, ST_OK);
+    cmd_decode(CTX, BUSERR_STREAM, length, 2999, ST_OK);
+    cmd_flush(CTX, 2004, ST_OK);
+    foreach (OTHER_CTX[i]) cmd_flush(OTHER_CTX[i], OTHER_CTX[i] * 1000 + 2, ST_OK);
+    cmd_close(CTX, 2005, ST_OK);
+    foreach (OTHER_CTX[i]) cmd_close(OTHER_CTX[i], OTHER_CTX[i] * 1000 + 3, ST_OK);
+  endtask
+
+  // Exactly one job of the context under test ends BUS_ERROR, and none after it ends OK
+  function automatic void buserr_summary();
+    int errors_seen;
+    int aborted;
+    errors_seen = 0;
+    aborted = 0;
+    foreach (drv_dones[i]) begin
+      if (drv_dones[i].ctx != CTX || drv_dones[i].tag < 2100 || drv_dones[i].tag >= 2999) continue;
+      if (drv_dones[i].status == ST_BUS_ERROR) errors_seen++;
+      else if (errors_seen > 0 && drv_dones[i].status == ST_ABORTED) aborted++;
+      else if (errors_seen > 0 && drv_dones[i].status == ST_OK)
+        fail($sformatf("DONE tag=%0d OK after the context was reset", drv_dones[i].tag));
+    end
+    if (errors_seen != 1)
+      fail($sformatf("%0d jobs of context %0d ended BUS_ERROR, expected 1", errors_seen, CTX));
+    $display("tb_top: buserr: %0d BUS_ERROR and %0d ABORTED jobs of context %0d", errors_seen,
+             aborted, CTX);
+  endfunction
+
   // Print the DONE statuses; a decode must end OK, CONCEALED or UNSUPPORTED
   function automatic void damage_summary();
     string line;
     foreach (drv_dones[i]) begin
       status_count[drv_dones[i].status%8]++;
-      if (drv_dones[i].status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_BAD_COMMAND})
+      if (test_name == "damage" &&
+          drv_dones[i].status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_ABORTED, ST_BAD_COMMAND})
         fail($sformatf("DONE tag=%0d status %s on damaged input", drv_dones[i].tag,
                        drv_status_name(drv_dones[i].status)));
     end
@@ -1014,7 +1179,12 @@ module ntv_top_tb;
     for (int status = 0; status < 7; status++)
       line = {line, $sformatf(" %s=%0d", drv_status_name(status), status_count[status])};
     $display("%s, %0d pictures dumped", line, dumped);
-    if (dump_fd != 0) $fclose(dump_fd);
+    if (dump_fd != 0) begin
+      $fwrite(dump_fd, "ring");
+      foreach (ring_words[i]) $fwrite(dump_fd, " %h", ring_words[i]);
+      $fwrite(dump_fd, "\n");
+      $fclose(dump_fd);
+    end
     checks += dumped;
   endfunction
 
@@ -1044,7 +1214,8 @@ module ntv_top_tb;
 
     // Expected pictures
     frame_bytes = width * height * 3 / 2;
-    if (test_name != "damage" && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
+    dump_mode = test_name == "damage" || test_name == "buserr";
+    if (!dump_mode && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
       fail($sformatf("cannot read ffmpeg frames from '%s'", ffmpeg_path));
     if (model_path != "" && load_frames(model_path, frame_bytes, model_frames) <= 0)
       fail($sformatf("cannot read model frames from '%s'", model_path));
@@ -1104,6 +1275,8 @@ module ntv_top_tb;
     join_none
     if (test_name == "damage") begin
       damage_commands();
+    end else if (test_name == "buserr") begin
+      buserr_commands(length);
     end else begin
       cmd_open(CTX, DPB_BASE, SLOTS, slot_bytes, IBUF_BASE, IBUF_BYTES, 1, ST_OK);
       cmd_decode(CTX, STREAM_BASE, length, 77, ST_OK);
@@ -1114,7 +1287,7 @@ module ntv_top_tb;
 
     // Let the monitor take the last entries
     repeat (2 * drv_poll_cycles) @(posedge clk);
-    if (test_name != "damage" && pics_checked != ffmpeg_frames.size())
+    if (!dump_mode && pics_checked != ffmpeg_frames.size())
       fail($sformatf("%0d pictures output, ffmpeg has %0d", pics_checked, ffmpeg_frames.size()));
     finish_test();
   end
