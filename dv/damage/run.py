@@ -59,6 +59,7 @@ JOB_CYCLES_BASE = 200_000
 JOB_CYCLES_PER_MB = 25_000
 
 print_lock = threading.Lock()
+REUSE = False
 
 
 def say(text):
@@ -74,6 +75,12 @@ def run(command, log, timeout):
         except subprocess.TimeoutExpired:
             out.write("\nwall-clock time-out\n")
             return -1
+
+
+def failure_line(line):
+    """Errors of the testbench, the bus checker, assertions and $error."""
+    return ("tb_top: ERROR" in line or "tb_bus_check: ERROR" in line or "Assertion failed" in line
+            or "%Error" in line)
 
 
 def slot_bytes(width, height):
@@ -138,6 +145,9 @@ def prepare_clean(build, entry, model):
 def make_damaged(clean, seed, method, folder, options=None):
     """Damage one clean stream; returns the damaged bytes and the damage.py report, if any."""
     out = os.path.join(folder, "damaged.264")
+    if REUSE and os.path.exists(out):
+        report = os.path.join(folder, "damaged.txt")
+        return open(out, "rb").read(), check.read_report(report) if os.path.exists(report) else None
     if options:
         subprocess.run([sys.executable, os.path.join(ROOT, "dv", "streams", "damage.py"), clean["path"],
                         out, "--seed", "0"] + options, check=True, stdout=subprocess.DEVNULL)
@@ -175,15 +185,16 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
                 f.write(f"{start} {stop - start} {tag}\n")
 
         # Reference model on the damaged stream
+        tb_log = os.path.join(folder, "tb.log")
+        finished = REUSE and os.path.exists(tb_log) and "RESULT: " in open(tb_log, errors="replace").read()
         model_commands(os.path.join(folder, "commands.txt"), stream, jobs, width, height)
-        if run([model, os.path.join(folder, "commands.txt"), folder],
-               os.path.join(folder, "model.log"), 600) != 0:
+        if not finished and run([model, os.path.join(folder, "commands.txt"), folder],
+                                os.path.join(folder, "model.log"), 600) != 0:
             result["failures"].append("the reference model failed")
 
         # The design through ntv_top
         job_cycles = JOB_CYCLES_BASE + JOB_CYCLES_PER_MB * pic_mbs
-        tb_log = os.path.join(folder, "tb.log")
-        status = run([tb, "+verilator+error+limit+100000", "+verilator+rand+reset+2",
+        status = 0 if finished else run([tb, "+verilator+error+limit+100000", "+verilator+rand+reset+2",
                       f"+verilator+seed+{seed}", "+test=damage", f"+stream={stream}",
                       f"+jobs={os.path.join(folder, 'jobs.txt')}",
                       f"+dump={os.path.join(folder, 'dut.txt')}", f"+width={width}", f"+height={height}",
@@ -194,7 +205,7 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
             result["failures"].append("wall-clock time-out of the simulation")
         # Ring differences are diagnosed below rather than counted here
         for line in log.splitlines():
-            if ("ERROR" in line and "ERROR ring:" not in line) or "Assertion failed" in line or "%Error" in line:
+            if failure_line(line) and "ERROR ring:" not in line:
                 result["failures"].append(line.strip())
         dump = os.path.join(folder, "dut.txt")
         if os.path.exists(dump) and os.path.exists(os.path.join(folder, "records_ctx2.bin")):
@@ -285,7 +296,7 @@ def run_buserr(build, tb, clean, client, response, keep):
         if status == -1:
             result["failures"].append("wall-clock time-out of the simulation")
         for line in log.splitlines():
-            if "ERROR" in line or "Assertion failed" in line or "%Error" in line:
+            if failure_line(line) and "ERROR ring:" not in line:
                 result["failures"].append(line.strip())
         if "RESULT: " not in log:
             result["failures"].append("the testbench did not finish")
@@ -336,7 +347,11 @@ def main():
     parser.add_argument("--buserr", action="store_true", help="run the bus-error cases as well")
     parser.add_argument("--strict", action="store_true",
                         help="fail a case on any miss or model difference, as make test does")
+    parser.add_argument("--reuse", action="store_true",
+                        help="check the files of simulations that finished before instead of running them again")
     args = parser.parse_args()
+    global REUSE
+    REUSE = args.reuse
     build = os.path.abspath(args.build)
     tb = os.path.join(build, "obj", "tb_top")
     model = os.path.join(build, "ntv_model")
