@@ -121,5 +121,6 @@ These rules hold for damaged input:
 
   The lookahead takes the next NAL unit of type 1 or 5 in the same DECODE buffer and reads its header up to frame_num (and field_pic_flag and bottom_field_flag where present). That header belongs to the same picture when its IdrPicFlag, pic_parameter_set_id, frame_num, field_pic_flag and bottom_field_flag equal the current slice's and its first_mb_in_slice is greater than the current slice's. The slice record then carries ``end_mb_valid`` 1 and ``end_mb``, the next slice's first macroblock address (first_mb_in_slice times 1 + MbaffFrameFlag). Otherwise both are 0 and the slice may run to the end of the picture. The header is read with the parameter sets stored at that time, and a header that cannot be read as far as these fields, or that names a PPS or SPS that is not stored, gives no end. ``ntv_mbsyn`` ends the slice as bad when its macroblock at ``end_mb`` - 1 is not the last of the slice. The reference model writes the same two fields.
 * An SPS that arrives with the id of the active SPS but other content is kept apart and takes effect only at the next IDR picture that activates it, because H.264 does not allow the active SPS to change inside a coded video sequence. A damaged repeat therefore never disables a stream that decodes.
+* A damaged slice can carry an intra prediction mode (Intra4x4, Intra8x8, Intra16x16 or chroma) that needs a neighbour that is not available, which H.264 8.3 does not allow. The front end treats such a mode as a value out of range, so the slice ends at that macroblock and the back end never predicts from missing samples.
 * A slot counts as referenced while any DPB entry marked as reference points at it, a non-existing frame from a frame_num gap included. Substitutes for missing references are chosen before the current picture's slot is allocated and are never that slot.
 * ``ntv_dbf`` does not filter an edge between a decoded macroblock and a concealed one, so that concealed pixels never spread into undamaged slices. A macroblock counts as decoded for any error map value other than concealed. An edge between two concealed macroblocks is filtered as usual, with the parameters of the slice whose slot the concealed macroblocks carry. The reference model follows the same rules.
