@@ -143,6 +143,7 @@ class MacroblockDecoder {
   void skip_mb();
   void macroblock_layer();
   void intra_modes_nxn(const std::array<bool, 16>& prev, const std::array<uint8_t, 16>& rem, bool t8x8);
+  void check_intra_neighbors(bool intra16);
   void inter_pred(const InterType& type);
   void sub_mb_pred(bool ref0);
   void residual(bool intra16);
@@ -796,6 +797,41 @@ void MacroblockDecoder::residual(bool intra16) {
       }
 }
 
+// A mode that predicts from a neighbour that is not available cannot come from a legal stream,
+// so it ends the slice like a value out of range
+void MacroblockDecoder::check_intra_neighbors(bool intra16) {
+  auto available = [&](int dx, int dy) {
+    int addr = neighbor_mb(dx, dy);
+    return addr >= 0 && (!pps_.constrained_intra_pred || mbs_[addr].intra);
+  };
+  bool left = available(-1, 0);
+  bool top = available(0, -1);
+  bool top_left = available(-1, -1);
+
+  // Neighbours a mode reads: bit 0 left, bit 1 top, bit 2 top-left
+  static const uint8_t kNxN[9] = {2, 1, 0, 2, 7, 7, 7, 2, 1};
+  static const uint8_t k16x16[4] = {2, 1, 0, 7};
+  static const uint8_t kChroma[4] = {0, 1, 2, 7};
+  auto check = [](unsigned needs, bool l, bool t, bool tl) {
+    if (((needs & 1) && !l) || ((needs & 2) && !t) || ((needs & 4) && !tl))
+      throw SyntaxError("intra prediction mode needs a neighbour that is not available");
+  };
+  if (sps_.chroma_format_idc != 0) check(kChroma[rec_.intra_chroma_mode & 3], left, top, top_left);
+  if (intra16) {
+    check(k16x16[rec_.intra16_mode & 3], left, top, top_left);
+    return;
+  }
+  unsigned step = rec_.transform_8x8 ? 4 : 1;
+  for (unsigned blk = 0; blk < 16; blk += step) {
+    unsigned x = block_x(blk);
+    unsigned y = block_y(blk);
+    bool block_left = x > 0 || left;
+    bool block_top = y > 0 || top;
+    bool block_top_left = (x > 0 && y > 0) || (x == 0 && y > 0 ? left : (y == 0 && x > 0 ? top : top_left));
+    check(kNxN[info_.intra_modes[blk] % 9], block_left, block_top, block_top_left);
+  }
+}
+
 // Intra4x4PredMode and Intra8x8PredMode, 8.3.1.1 and 8.3.2.1
 void MacroblockDecoder::intra_modes_nxn(const std::array<bool, 16>& prev, const std::array<uint8_t, 16>& rem,
                                         bool t8x8) {
@@ -1090,6 +1126,7 @@ void MacroblockDecoder::macroblock_layer() {
       info_.intra_nxn = true;
       intra_modes_nxn(prev, rem, rec_.transform_8x8);
     }
+    check_intra_neighbors(intra16);
   } else if (b_direct16) {
     rec_.mb_class = MB_B_DIRECT;
     info_.direct16 = true;
