@@ -1,8 +1,11 @@
 #!/usr/bin/env python3
 """Clean-slice comparison of a damaged stream."""
 
-# Luma and chroma samples next to an edge that deblocking of that edge can change
-LUMA_BAND = 3
+# Samples next to an edge with a macroblock outside the clean set that are not compared. The
+# luma filter changes three samples and its inner edges can carry that further, so the whole
+# macroblock is left out in that direction. The chroma filter changes one sample and its inner
+# edge does not read it.
+LUMA_BAND = 16
 CHROMA_BAND = 1
 
 
@@ -243,11 +246,13 @@ def ring_difference(model_path, words):
 
 def compare_slice(actual, expected, width, height, first, end, in_set):
     """Count differing samples of macroblocks first to end - 1, leaving out the bands next to
-    edges shared with macroblocks outside the checked set. Returns (count, first difference)."""
+    edges shared with macroblocks outside the checked set. Returns (count, first difference,
+    samples compared)."""
     width_mbs = width // 16
     height_mbs = height // 16
     luma = width * height
     count = 0
+    compared = 0
     where = None
     for mb in range(first, end):
         mb_x = mb % width_mbs
@@ -269,9 +274,10 @@ def compare_slice(actual, expected, width, height, first, end, in_set):
                 for x in range(size):
                     if (outside["left"] and x < band) or (outside["right"] and x >= size - band):
                         continue
+                    compared += 1
                     if actual[row + x] != expected[row + x]:
                         if where is None:
                             where = (plane, mb_x * size + x, mb_y * size + y, actual[row + x],
                                      expected[row + x])
                         count += 1
-    return count, where
+    return count, where, compared

@@ -188,8 +188,7 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
         tb_log = os.path.join(folder, "tb.log")
         finished = REUSE and os.path.exists(tb_log) and "RESULT: " in open(tb_log, errors="replace").read()
         model_commands(os.path.join(folder, "commands.txt"), stream, jobs, width, height)
-        if not finished and run([model, os.path.join(folder, "commands.txt"), folder],
-                                os.path.join(folder, "model.log"), 600) != 0:
+        if run([model, os.path.join(folder, "commands.txt"), folder], os.path.join(folder, "model.log"), 600) != 0:
             result["failures"].append("the reference model failed")
 
         # The design through ntv_top
@@ -230,16 +229,21 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
             expected = clean["expected"].get(k)
             candidates = [p for p in pictures if p["tag"] == 100 + k and len(p.get("yuv", b"")) == frame_bytes]
             for first, end in slices:
-                result["checked"] += 1
                 if expected is None:
+                    result["checked"] += 1
                     result["misses"].append(f"picture {k} slice at macroblock {first}: ffmpeg has no such picture")
                     continue
+
+                # A slice whose every sample lies next to damage has nothing to compare
+                if check.compare_slice(expected, expected, width, height, first, end, in_set)[2] == 0:
+                    continue
+                result["checked"] += 1
                 if not candidates:
                     result["misses"].append(f"picture {k} slice at macroblock {first}: not output")
                     continue
                 best = None
                 for p in candidates:
-                    count, where = check.compare_slice(p["yuv"], expected, width, height, first, end, in_set)
+                    count, where, _ = check.compare_slice(p["yuv"], expected, width, height, first, end, in_set)
                     if best is None or count < best[0]:
                         best = (count, where, p)
                 if best[0] == 0:
