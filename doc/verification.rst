@@ -327,13 +327,17 @@ A slice covers the macroblocks from its first_mb_in_slice to the first
 macroblock of the next slice of the clean picture. Its samples are compared
 with ffmpeg's decode of the clean stream, in the output picture with the same
 tag. Where one of its macroblocks shares an edge with a macroblock of the same
-picture that is not in the set, the three luma samples and the one chroma
-sample next to that edge are left out. Deblocking changes these samples from
-the other side of the edge, which was decoded from damaged data, or was
-concealed and so is not filtered against. The filter of the inner edges can
-carry such a difference further in rare cases, and such a slice counts as a
-miss. When damage splits the picture into several output pictures with the
-same tag, the slice matches when one of them matches.
+picture that is not in the set, deblocking of that edge changes samples from
+the other side, which was decoded from damaged data, or was concealed and so
+is not filtered against. The comparison therefore leaves out the luma of that
+macroblock (all 16 rows or columns, because the filter changes three samples
+and the inner edges of a 4x4 transform can carry the change further) and the
+one chroma row or column next to the edge (the chroma filter changes one
+sample, and its inner edge does not read it). A slice with no sample left to
+compare is not in the set. A difference carried across a whole macroblock by
+the inner edges is possible in principle and counts as a miss. When damage
+splits the picture into several output pictures with the same tag, the slice
+matches when one of them matches.
 
 Each miss is printed as ``damage: miss <case>: picture <k> (poc <p>) slice at
 macroblock <m>: <n> samples differ``, with the first differing sample, and
