@@ -1,5 +1,5 @@
 TESTS += test-damage
-LONG_TESTS += damage
+LONG_TESTS += damage damage-bus
 
 # Twenty damaged streams, every miss and model difference a failure
 test-damage:
@@ -9,3 +9,7 @@ test-damage:
 DAMAGE_JOBS ?= $(shell nproc)
 damage:
 	@JOBS=$(DAMAGE_JOBS) dv/damage/run.sh $(BUILD)/damage-long --count 2000
+
+# SLVERR and DECERR on every memory client of one of three decoding contexts
+damage-bus:
+	@JOBS=$(DAMAGE_JOBS) dv/damage/run.sh $(BUILD)/damage-bus --count 0 --buserr --strict

@@ -1175,6 +1175,9 @@ module ntv_top_tb;
         fail($sformatf("DONE tag=%0d status %s on damaged input", drv_dones[i].tag,
                        drv_status_name(drv_dones[i].status)));
     end
+    $display("tb_top: fence: req %0d ctx %0d, done from nal %0d dpb %0d mbsyn %0d back end %0d",
+             u_dut.ctxrst.req, u_dut.ctxrst.ctx, u_dut.ctxrst.nal_done, u_dut.ctxrst.dpb_done,
+             u_dut.ctxrst.mbsyn_done, u_dut.ctxrst.be_done);
     line = "tb_top: damage: statuses";
     for (int status = 0; status < 7; status++)
       line = {line, $sformatf(" %s=%0d", drv_status_name(status), status_count[status])};
