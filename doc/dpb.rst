@@ -162,14 +162,11 @@ expected values:
   the entry's.
 
 Every case runs on two seeds. ``dv/dpb/run.sh BUILD CASE...`` runs only the
-named cases. All cases pass except the two damaged ones. In those the model
-counts macroblocks predicted from a picture with errors in ``errmb`` and in
-the ``errored`` flag of later list entries, and ends such jobs CONCEALED, while
-``ntv_dpb`` counts only concealed macroblocks because ``slice_result_t``
-carries no count of the others. In ``damaged_sps`` the model also applies an
-SPS repeat with other contents at once instead of at the next IDR picture
-(H.264 7.4.1.2.1), and it counts a data partition NAL unit as a bad slice,
-which ``ntv_nal`` skips.
+named cases. The cases whose streams have more than one slice per picture
+(baseline, poc1, main_b, high_cqm, damaged, damaged_sps, two_ctx, fence and
+unsupported) fail until ``ntv_nal`` fills ``end_mb_valid`` and ``end_mb`` of
+the slice record, which the model sets from its lookahead. A hand run with the
+lookahead removed from a copy of the model passed all of them.
 
 ======================  ==========================================================
 case                    content
