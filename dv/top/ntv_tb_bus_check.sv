@@ -46,6 +46,7 @@ module ntv_tb_bus_check
     int ctx;
     int unsigned tag;
     bit refused;
+    int unsigned generation;  // OPEN count of the context when the command was fetched
   } command_t;
 
   // Ring placement from the register writes
@@ -56,6 +57,7 @@ module ntv_tb_bus_check
 
   // Contexts as the command order defines them, and the buffers that writes may use
   bit ordered_open[NUM_CTX];
+  int unsigned open_count[NUM_CTX];
   buffers_t buffers[NUM_CTX];
   command_t commands[$];
   int unsigned next_fetch = 0;
@@ -77,6 +79,7 @@ module ntv_tb_bus_check
     cpl_entries = 0;
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       ordered_open[ctx] = 0;
+      open_count[ctx] = 0;
       buffers[ctx] = '{default: 0};
     end
   end
@@ -111,6 +114,7 @@ module ntv_tb_bus_check
               addr0 + len0 * len1 > ADDRESS_LIMIT || addr1 + len2 > ADDRESS_LIMIT;
           if (!command.refused) begin
             ordered_open[ctx] = 1;
+            open_count[ctx]++;
             buffers[ctx].open = 1;
             buffers[ctx].dpb_base = addr0;
             buffers[ctx].dpb_bytes = len0 * len1;
@@ -129,6 +133,7 @@ module ntv_tb_bus_check
         end
       endcase
     end
+    command.generation = ctx < NUM_CTX ? open_count[ctx] : 0;
     if (commands.size() == 0) oldest_age = 0;
     commands.push_back(command);
   endfunction
@@ -243,8 +248,11 @@ module ntv_tb_bus_check
       report($sformatf("DONE ctx=%0d tag=%0d status %0d, the command is %s", command.ctx,
                        command.tag, status, command.refused ? "refused" : "valid"));
 
-    // A closed context's buffers stay legal until the DONE of its CLOSE
-    if (command.opcode == int'(OP_CLOSE) && !command.refused) buffers[command.ctx].open = 0;
+    // A closed context's buffers stay legal until the DONE of its CLOSE, unless an OPEN of the
+    // same context was fetched after the CLOSE
+    if (command.opcode == int'(OP_CLOSE) && !command.refused &&
+        open_count[command.ctx] == command.generation)
+      buffers[command.ctx].open = 0;
   endfunction
 
   // Write data follows the order of the write addresses, so the head ID owns each beat
