@@ -236,23 +236,27 @@ void DecoderContext::frame_num_gap(const SliceHeader& sh, const Sps& sps) {
   }
   unsigned missing = (prev_ref_frame_num_ + 1) % max_frame_num;
   unsigned count = 0;
+
+  // Take the picture the gap frames point at before the sliding window can unmark it
+  int source = substitute_frame();
+  DpbFrame nearest = source >= 0 ? dpb_[source] : DpbFrame{};
   while (missing != sh.frame_num && count < max_frame_num) {
     for (DpbFrame& f : dpb_)
       if (f.in_use && f.short_ref())
         f.frame_num_wrap = f.frame_num > missing ? int(f.frame_num) - int(max_frame_num) : int(f.frame_num);
     sliding_window(sps);
     remove_unused();
-    int source = substitute_frame();
     DpbFrame gap;
     gap.in_use = true;
     gap.non_existing = true;
+    gap.errored = !sps.gaps_allowed;
     gap.short_fields = 3;
     gap.frame_num = missing;
     gap.frame_num_wrap = int(missing);
-    gap.slot = source >= 0 ? dpb_[source].slot : 0;
-    gap.serial = source >= 0 ? dpb_[source].serial : 0;
-    gap.poc_top = source >= 0 ? dpb_[source].poc_top : 0;
-    gap.poc_bottom = source >= 0 ? dpb_[source].poc_bottom : 0;
+    gap.slot = source >= 0 ? nearest.slot : 0;
+    gap.serial = source >= 0 ? nearest.serial : 0;
+    gap.poc_top = source >= 0 ? nearest.poc_top : 0;
+    gap.poc_bottom = source >= 0 ? nearest.poc_bottom : 0;
     unsigned size = dpb_size(sps);
     auto fullness = [&]() {
       unsigned n = 0;
