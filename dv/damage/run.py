@@ -42,7 +42,7 @@ EXTRA = [
 # Directed cases: name, clean stream, damage.py options
 DIRECTED = [(f"damage.clean_{entry[0]}", entry[0], ["--rate", "0"]) for entry in CLEAN] + [
     ("damage.i_slices8_drop", "qcif_cavlc_i_slices8", ["--drop", "15"]),
-    ("damage.cabac_truncate", "qcif_cabac_ip", ["--truncate", "6:40"]),
+    ("damage.cabac_truncate", "qcif_cabac_ip", ["--truncate", "4:600"]),
     ("damage.cavlc_gap", "qcif_cavlc_ip", ["--drop", "6", "--drop", "7", "--drop", "8"]),
     ("damage.hd_single_slice", "hd_cabac_i_single", ["--flip", "3:40:3"]),
 ]

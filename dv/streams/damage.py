@@ -65,7 +65,7 @@ def main():
                 unit = None
             elif kind == "truncate":
                 unit = unit[:value]
-                action = f"truncate {value}"
+                action = f"truncate {len(unit)}"
             elif kind == "flip":
                 unit[value] ^= 1 << bit
                 action = "noise 1"
