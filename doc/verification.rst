@@ -370,43 +370,61 @@ from the completion ring, as software sees it.
 Directed damaged cases
 ~~~~~~~~~~~~~~~~~~~~~~
 
-These cases come from the design review and the requirements. The ones not
-marked as run still need a test to be written.
+``make test-damage`` also runs the directed cases below, and ``make damage-bus``
+(outside CI) runs the bus-error cases. Every case is compared with the model
+and ffmpeg as above. The ``damage.clean_<stream>`` cases send each clean stream
+undamaged through the same path, so that a damaged case that fails can be told
+apart from a feature that is missing.
 
 .. list-table::
    :header-rows: 1
+   :widths: 28 36 36
 
    * - Case
+     - Stimulus
      - Expected outcome
-   * - A CABAC slice damaged so that it decodes past the first macroblock of
-       the next, undamaged slice
-     - The next slice decodes exactly and matches ffmpeg, and the damaged
-       slice counts as bad. Reached by the damage run.
-   * - A damaged repeat of the active SPS between two non-IDR pictures
-     - Every later slice decodes with the active SPS until the next IDR
-       picture. Run by ``dpb.damaged_sps``.
-   * - A slice ended by a value out of range, a read past the end of the NAL
-       unit, the bin ceiling or the front end watchdog, then a good slice
-     - The next slice decodes exactly. The first two are reached by the damage
-       run. The bin ceiling and the watchdog need written streams and are not
-       run yet.
-   * - A large single-slice picture damaged near its start
-     - The back end watchdog does not fire, the job does not end TIMEOUT and
-       later pictures decode. Not run yet.
-   * - An all-intra stream with eight slices per picture, one slice dropped
+   * - ``damage.i_slices8_drop``
+     - ``qcif_cavlc_i_slices8`` with slice 4 of picture 1 dropped
      - The slices above and below the lost one match ffmpeg exactly, because no
-       edge between a decoded and a concealed macroblock is filtered. Reached
-       by the damage run on ``qcif_cavlc_i_slices8``.
-   * - SLVERR and DECERR on each memory client, the back end one picture
-       behind and two other contexts decoding
-     - The job ends BUS_ERROR, only its context is reset, the other contexts'
-       pictures stay exact, its later jobs end ABORTED and an OPEN after it
-       works. Not run yet.
-   * - A frame_num gap, a missing reference, a bad MMCO, and a gap with an
-       MMCO 5 that empties the DPB
-     - The nearest decoded picture is substituted and flagged. The gap is
-       reached by the damage run when a reference picture is dropped. The
-       others are not run at the top level yet.
+       edge between a decoded and a concealed macroblock is filtered
+       (design review finding 16).
+   * - ``damage.cabac_truncate``
+     - ``qcif_cabac_ip`` with the second slice of the IDR picture cut to 600
+       bytes
+     - The slice ends at the read past the end of its data and the next slice
+       decodes exactly.
+   * - ``damage.cavlc_gap``
+     - ``qcif_cavlc_ip`` with the whole second access unit (a reference P
+       picture) dropped
+     - A frame_num gap that the SPS does not allow: the gap frame points at the
+       IDR picture and is flagged errored, list entries that name it are
+       substituted, and every picture equals the model's.
+   * - ``damage.hd_single_slice``
+     - A 1280x720 CABAC intra picture of one slice with one bit flipped near
+       its start, then a clean picture
+     - The back end watchdog does not fire, the job ends CONCEALED and not
+       TIMEOUT, and the second picture matches ffmpeg (design review
+       finding 1).
+   * - ``damage.buserr_<client>_<slverr or decerr>``
+     - Contexts 2, 5 and 9 decode ``qcif_cavlc_ip`` one access unit at a
+       time. One burst of one client of context 2 (bitstream, parameter set,
+       ring and co-located reads, reference reads, and parameter set, ring,
+       motion, pixel and descriptor writes) is answered SLVERR or DECERR once
+       the back end starts the context's third picture. Parameter set writes
+       are failed from the start, because the stream carries its parameter
+       sets only at its IDR pictures. Then context 2 is closed, opened again
+       and decodes the whole stream.
+     - Exactly one job of context 2 ends BUS_ERROR, none after it ends OK,
+       contexts 5 and 9 end every job OK with every picture equal to ffmpeg's,
+       and the reopened context decodes every picture exactly.
+
+Cases not written yet: a slice ended by the bin ceiling or by the front end
+watchdog (both need written streams), a missing reference named by list
+modification and a bad MMCO at the top level, and a frame_num gap together
+with an MMCO 5 in damage mode (``written_gap_mmco5`` runs clean in
+``make test-top-long`` only). The damage run reaches values out of range and
+reads past the end of the NAL unit in every round, and CABAC slices that
+decode past the first macroblock of the next slice (design review case 13).
 
 Cover points
 ------------
