@@ -174,7 +174,7 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
     width, height = clean["width"], clean["height"]
     pic_mbs = (width // 16) * (height // 16)
     result = {"id": case_id, "checked": 0, "matched": 0, "misses": [], "failures": [],
-              "pictures": 0, "model_equal": 0, "end_mb": 0, "ring": None}
+              "pictures": 0, "model_equal": 0, "end_mb": 0, "ring": None, "done": None}
     try:
         damaged, report = make_damaged(clean, seed, method, folder, directed[1] if directed else None)
         checked, jobs = check.checked_slices(clean["data"], damaged, pic_mbs, report)
@@ -263,6 +263,15 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
                     p.get("yuv") == model_frames[i]:
                 result["model_equal"] += 1
         result["model_pictures"] = len(model_pics)
+
+        # Every DONE with its status and slice counts against the model's
+        got_done = [line.split("] ", 1)[1].strip() for line in log.splitlines() if "] DONE " in line]
+        want_done = [line.strip() for line in open(os.path.join(folder, "completions.txt")) if line.startswith("DONE")]
+        if got_done != want_done:
+            for got, want in zip(got_done + [""] * len(want_done), want_done + [""] * len(got_done)):
+                if got != want:
+                    result["done"] = f"{got or 'no DONE'} where the model has {want or 'no DONE'}"
+                    break
     except Exception as exc:  # a case that cannot run fails
         result["failures"].append(f"case could not run: {exc}")
         result.setdefault("retired", False)
@@ -409,8 +418,11 @@ def main():
                 ring_cases += 1
             if r["end_mb"]:
                 end_mb_cases += 1
+            if r.get("done"):
+                say(f"damage: {r['id']}: {r['done']}")
             bad = bool(r["failures"]) or (args.strict and (r["misses"] or r["model_equal"] != r["pictures"]
-                                                           or r["pictures"] != r.get("model_pictures", 0)))
+                                                           or r["pictures"] != r.get("model_pictures", 0)
+                                                           or r["ring"] or r.get("done")))
             line = (f"{r['id']}: {r['matched']} of {r['checked']} clean slices match ffmpeg, "
                     f"{r['model_equal']} of {r['pictures']} pictures equal the model's "
                     f"{r.get('model_pictures', 0)}")
@@ -431,12 +443,13 @@ def main():
         f"{totals['model_equal']} of {totals['pictures']} output pictures equal the model")
     say(f"damage: {ring_cases} streams with a ring difference besides end_mb, {end_mb_cases} with "
         f"slice records whose end_mb differs")
+    # The share is the target of the whole run; make test judges its cases one by one
     if totals["checked"] == 0:
         say("damage: no clean slice was checked")
         failed += 1
     elif share < 99.0:
         say("damage: below the 99% target")
-        failed += 1
+        failed += 0 if args.strict else 1
     if known:
         say(f"{known} known issues failed as listed")
     say(f"{passed} passed, {failed} failed")
