@@ -426,6 +426,35 @@ with an MMCO 5 in damage mode (``written_gap_mmco5`` runs clean in
 reads past the end of the NAL unit in every round, and CABAC slices that
 decode past the first macroblock of the next slice (design review case 13).
 
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Run
+     - Result
+     - Measured by
+   * - The first STREAMS of the 2,000 streams, in stream order (the run was
+       stopped there by the time limit of the session that ran it)
+     - HUNG streams have a job that does not retire (the decoder stops
+       issuing AXI requests), no write leaves its buffers, and MATCHED of
+       CHECKED clean slices (SHARE%) match ffmpeg, against the target of 99%.
+       Every miss but one is a picture that was never output because of a
+       hang. PEQUAL of PICS output pictures equal the model's.
+     - ``make damage``
+   * - The same streams, CAVLC only (``qcif_cavlc_ip``, ``qcif_cavlc_ipb``,
+       ``qcif_cavlc_i_slices8``, ``cif_cavlc_ip``)
+     - CAVLC_LINE
+     - ``make damage``
+   * - The same streams, CABAC only
+     - CABAC_LINE
+     - ``make damage``
+
+The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
+``dv/xfail.txt`` with their reasons.
+
 Cover points
 ------------
 
