@@ -411,12 +411,14 @@ apart from a feature that is missing.
        ring and co-located reads, reference reads, and parameter set, ring,
        motion, pixel and descriptor writes) is answered SLVERR or DECERR once
        the back end starts the context's third picture. Parameter set writes
-       are failed from the start, because the stream carries its parameter
-       sets only at its IDR pictures. Then context 2 is closed, opened again
-       and decodes the whole stream.
-     - Exactly one job of context 2 ends BUS_ERROR, none after it ends OK,
-       contexts 5 and 9 end every job OK with every picture equal to ffmpeg's,
-       and the reopened context decodes every picture exactly.
+       are failed from the start, because a repeat equal to the stored
+       parameter set need not be written. Then context 2 is closed, opened
+       again and decodes the whole stream.
+     - Exactly one job of context 2 ends BUS_ERROR, contexts 5 and 9 end every
+       job OK with every picture equal to ffmpeg's, and the reopened context
+       decodes every picture exactly. Jobs of context 2 after the error may
+       end OK once the stream sends its parameter sets again with an IDR
+       picture.
 
 Cases not written yet: a slice ended by the bin ceiling or by the front end
 watchdog (both need written streams), a missing reference named by list

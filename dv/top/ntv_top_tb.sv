@@ -1020,8 +1020,8 @@ module ntv_top_tb;
   // Bus errors: contexts 5 and 9 decode the stream beside the context under test, which reads
   // its own copy of it. One burst of the chosen client of that context is answered with an
   // error once its back end starts its third picture (parameter set writes from the start,
-  // because the stream carries its parameter sets only once). Then the context is closed,
-  // opened again and decodes the whole stream.
+  // because a repeat equal to the stored parameter set need not be written). Then the context
+  // is closed, opened again and decodes the whole stream.
   localparam longint unsigned BUSERR_STREAM = STREAM_BASE + 64'h100_0000;
   localparam int OTHER_CTX[2] = '{5, 9};
   string err_client;
@@ -1146,7 +1146,8 @@ module ntv_top_tb;
     foreach (OTHER_CTX[i]) cmd_close(OTHER_CTX[i], OTHER_CTX[i] * 1000 + 3, ST_OK);
   endtask
 
-  // Exactly one job of the context under test ends BUS_ERROR, and none after it ends OK
+  // Exactly one job of the context under test ends BUS_ERROR. A later job may end OK, because
+  // the stream repeats its parameter sets at every IDR picture.
   function automatic void buserr_summary();
     int errors_seen;
     int aborted;
@@ -1156,8 +1157,6 @@ module ntv_top_tb;
       if (drv_dones[i].ctx != CTX || drv_dones[i].tag < 2100 || drv_dones[i].tag >= 2999) continue;
       if (drv_dones[i].status == ST_BUS_ERROR) errors_seen++;
       else if (errors_seen > 0 && drv_dones[i].status == ST_ABORTED) aborted++;
-      else if (errors_seen > 0 && drv_dones[i].status == ST_OK)
-        fail($sformatf("DONE tag=%0d OK after the context was reset", drv_dones[i].tag));
     end
     if (errors_seen != 1)
       fail($sformatf("%0d jobs of context %0d ended BUS_ERROR, expected 1", errors_seen, CTX));
