@@ -438,20 +438,24 @@ Results
    * - Run
      - Result
      - Measured by
-   * - The first STREAMS of the 2,000 streams, in stream order (the run was
-       stopped there by the time limit of the session that ran it)
-     - HUNG streams have a job that does not retire (the decoder stops
-       issuing AXI requests), no write leaves its buffers, and MATCHED of
-       CHECKED clean slices (SHARE%) match ffmpeg, against the target of 99%.
-       Every miss but one is a picture that was never output because of a
-       hang. PEQUAL of PICS output pictures equal the model's.
+   * - 291 of the 2,000 streams, the lowest-numbered ones taken six at a time
+       (the run was stopped after them, so the 2,000-stream figure is not
+       measured yet)
+     - 72 streams have a job that does not retire (the decoder stops
+       issuing AXI requests), no write leaves its buffers, and 2,548 of
+       2,863 clean slices (89.0%) match ffmpeg, against the target of 99%.
+       All but three misses are pictures that were never output because of a
+       hang, and the three are pictures abandoned by the back end watchdog.
+       997 of 1,156 output pictures equal the model's.
      - ``make damage``
    * - The same streams, CAVLC only (``qcif_cavlc_ip``, ``qcif_cavlc_ipb``,
        ``qcif_cavlc_i_slices8``, ``cif_cavlc_ip``)
-     - CAVLC_LINE
+     - 147 streams, 6 with a job that does not retire, 1,644 of 1,674 clean
+       slices (98.2%) match ffmpeg
      - ``make damage``
    * - The same streams, CABAC only
-     - CABAC_LINE
+     - 144 streams, 66 with a job that does not retire, 904 of 1,189 clean
+       slices (76.0%) match ffmpeg
      - ``make damage``
 
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
