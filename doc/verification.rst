@@ -61,8 +61,13 @@ Concealed macroblocks are reconstructed with the controls that ``ntv_bectl``
 stages for them (``doc/backend.rst``): a temporal run as P_Skip macroblocks
 that read the conceal record's reference picture, a spatial run as intra
 16x16 DC with chroma DC, both in the latest slice and with the QP of the
-macroblock before them. The motion of a temporal run follows the P_Skip rule,
-which must be checked against the ``ntv_mvp`` description once it is written.
+macroblock before them. The motion of a temporal run follows the P_Skip rule
+with the neighbour availability of the ``ntv_mvp`` description: concealed
+macroblocks belong to the latest slice, and those before the first slice
+record of a picture to a slice of their own. The deblocking filter skips every
+edge between a concealed macroblock and a macroblock decoded from the stream
+(any other error map value), and filters an edge between two concealed
+macroblocks with the parameters of the latest slice.
 
 ``dv/model/ntv_model.cpp`` runs both halves from a file of command verbs
 (``OPEN``, ``DECODE ... file=``, ``FLUSH``, ``CLOSE``) and writes the ring
@@ -327,24 +332,237 @@ Design review coverage
    * - 9, 10 and 11, CABAC rate, prediction reads and memory latency
      - ``make perf``
 
-Planned damaged-input cases
----------------------------
+Damaged input
+-------------
 
-These cases come from the design review and need parts that are not built yet. Each becomes a top-level case when its part lands.
+The damaged-input run sends small damaged streams through ``ntv_top`` and
+compares the result with ffmpeg and with the reference model. ``make damage``
+runs 2,000 streams sharded over the machine's cores (``DAMAGE_JOBS``, all
+cores by default), and ``make test-damage``, part of ``make test``, runs the
+first 20 of the same streams. ``dv/damage/run.py`` does the work, and
+``dv/damage/run.sh BUILD --count N`` runs the first N streams. Every stream is
+made in the build folder and nothing is committed.
+
+The clean streams are encoded with libx264 from ffmpeg's synthetic sources,
+with ``weightp=0``, because weighted prediction is not built yet, and, in B
+streams, ``direct=none`` and ``weightb=0``, because B direct prediction and
+implicit weights are not built yet.
 
 .. list-table::
    :header-rows: 1
 
+   * - Stream
+     - Content
+   * - ``qcif_cavlc_ip``
+     - Constrained Baseline, 6 frames, IDR every 3, three slices per picture
+   * - ``qcif_cabac_ip``
+     - Main, CABAC, 6 frames, IDR every 3, two references, three slices
+   * - ``qcif_cavlc_ipb``
+     - Main, CAVLC, 7 frames, one B picture between references, two slices
+   * - ``qcif_cabac_ipb``
+     - Main, CABAC, as ``qcif_cavlc_ipb``
+   * - ``qcif_cavlc_i_slices8``
+     - High, CAVLC, all intra with 8x8 transforms, eight slices per picture
+   * - ``qcif_cabac_i``
+     - High, CABAC, all intra at QP 20, four slices
+   * - ``cif_cavlc_ip``
+     - Constrained Baseline, CIF, 3 frames, four slices
+   * - ``cif_cabac_ipb``
+     - High, CABAC, CIF, 4 frames with one B picture, four slices
+
+Stream n of the run is clean stream n mod 8, damaged in round
+r = n div 8 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
+access unit whose index plus r is not a multiple of 3, with the amount
+1,500 + (389 r mod 3,500), so about one byte in that many is changed,
+parameter sets and start codes included. Even rounds use
+``dv/streams/damage.py`` with seed r and a rate of 0.15, which flips bits in,
+truncates or drops slice NAL units. The case of stream n is named
+``damage.<clean stream>.<noise or mixed><r>``.
+
+The testbench (``+test=damage``) opens context 2 with 16 slots and sends one
+DECODE per access unit of the clean stream, tagged 100 plus the access unit's
+index, then FLUSH and CLOSE. An access unit that lost every byte gets no
+DECODE. At the write response of each PIC entry it writes the picture and its
+error map to a file. The run script then checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Every job retires
+     - Every command gets its DONE within 200,000 + 25,000 x PicSizeInMbs
+       cycles of its fetch, or of the DONE before it when that is later
+       (``ntv_tb_bus_check``). No DECODE ends TIMEOUT, ABORTED, BUS_ERROR or
+       BAD_COMMAND, and OPEN, FLUSH and CLOSE end OK.
+   * - No write leaves its buffers
+     - ``ntv_tb_bus_check`` (below)
+   * - Clean slices match ffmpeg
+     - At least 99% of the slices in the clean set, defined below, equal
+       ffmpeg's decode of the clean stream, over the whole run.
+   * - Pictures equal the model
+     - Every PIC entry has the tag, POC and errmb of the model's, and its
+       picture equals the model's decode of the same damaged stream. The ring
+       words are compared with the model's as in the clean tests.
+
+``make test-damage`` fails a case on any failed check, any miss and any
+difference from the model. ``make damage`` reports the model and ring
+differences as figures and fails when a job does not retire, a write leaves
+its buffers, or fewer than 99% of the clean slices match.
+
+Clean set
+~~~~~~~~~
+
+A slice of the clean stream is in the clean set when all of these hold:
+
+#. Its NAL unit, its own start code and the start code of the NAL unit after
+   it are unchanged in the damaged stream.
+#. No SPS or PPS NAL unit up to its access unit was changed or dropped, and no
+   NAL unit of the damaged stream up to its access unit that is not an exact
+   copy of a clean one has nal_unit_type 7 or 8.
+#. Since the last IDR access unit before it, no reference picture lost or
+   changed a slice NAL unit, and no NAL unit of the damaged stream that is not
+   an exact copy has nal_unit_type 5, or 1 with a nonzero nal_ref_idc. An IDR
+   access unit starts the count again.
+
+A slice covers the macroblocks from its first_mb_in_slice to the first
+macroblock of the next slice of the clean picture. Its samples are compared
+with ffmpeg's decode of the clean stream, in the output picture with the same
+tag. Where one of its macroblocks shares an edge with a macroblock of the same
+picture that is not in the set, deblocking of that edge changes samples from
+the other side, which was decoded from damaged data, or was concealed and so
+is not filtered against. The comparison therefore leaves out the luma of that
+macroblock (all 16 rows or columns, because the filter changes three samples
+and the inner edges of a 4x4 transform can carry the change further) and the
+one chroma row or column next to the edge (the chroma filter changes one
+sample, and its inner edge does not read it). A slice with no sample left to
+compare is not in the set. A difference carried across a whole macroblock by
+the inner edges is possible in principle and counts as a miss. When damage
+splits the picture into several output pictures with the same tag, the slice
+matches when one of them matches.
+
+Each miss is printed as ``damage: miss <case>: picture <k> (poc <p>) slice at
+macroblock <m>: <n> samples differ``, with the first differing sample, and
+each case ends with a line that counts its clean slices, matches and pictures
+equal to the model.
+
+Bus invariants
+~~~~~~~~~~~~~~
+
+``dv/top/ntv_tb_bus_check.sv`` is bound into ``ntv_top`` in every top-level
+test. It learns the ring placement from the register writes and every command
+from the command entries that the decoder reads, applies the refusal rules of
+the command table, and registers the buffers of every valid OPEN until the
+DONE of its CLOSE. It asserts:
+
+* every write of the completion client falls in the completion ring, every
+  parameter set write in the first 0x4_0000 bytes of an open context's
+  intermediate buffer, every ring record write in the rest of it, and every
+  motion, pixel, error map and descriptor write in an open context's DPB,
+* command entries are read in ring order,
+* every DONE written belongs to the oldest command without one, with its ctx
+  byte and tag, so every command retires exactly once and in ring order, and
+  it carries BAD_COMMAND exactly when the command breaks a refusal rule,
+* the oldest command retires within the cycle bound (``+job_cycles``, 2,000,000
+  unless set).
+
+The completion monitor of the testbench checks the same order and statuses
+from the completion ring, as software sees it.
+
+Directed damaged cases
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-damage`` also runs the directed cases below, and ``make damage-bus``
+(outside CI) runs the bus-error cases. Every case is compared with the model
+and ffmpeg as above. The ``damage.clean_<stream>`` cases send each clean stream
+undamaged through the same path, so that a damaged case that fails can be told
+apart from a feature that is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
    * - Case
+     - Stimulus
      - Expected outcome
-   * - A CABAC slice damaged so that it decodes past the first macroblock of the next, undamaged slice
-     - The next slice decodes exactly and matches ffmpeg; the damaged slice counts as bad.
-   * - A damaged repeat of the active SPS (chroma_format_idc 3, or another width) between two non-IDR pictures
-     - Every later slice decodes with the active SPS until the next IDR picture.
-   * - max_num_ref_frames 1, three slots, a frame_num gap, then three non-reference pictures predicting from the gap entry
-     - The substitute slot is never allocated while the gap entry is a reference, and every picture matches the model.
-   * - An all-intra stream with eight slices per picture, one slice dropped
-     - The slices next to the lost one match ffmpeg exactly, because no edge between a decoded and a concealed macroblock is filtered.
+   * - ``damage.i_slices8_drop``
+     - ``qcif_cavlc_i_slices8`` with slice 4 of picture 1 dropped
+     - The slices above and below the lost one match ffmpeg exactly, because no
+       edge between a decoded and a concealed macroblock is filtered
+       (design review finding 16).
+   * - ``damage.cabac_truncate``
+     - ``qcif_cabac_ip`` with the second slice of the IDR picture cut to 600
+       bytes
+     - The slice ends at the read past the end of its data and the next slice
+       decodes exactly.
+   * - ``damage.cavlc_gap``
+     - ``qcif_cavlc_ip`` with the whole second access unit (a reference P
+       picture) dropped
+     - A frame_num gap that the SPS does not allow: the gap frame points at the
+       IDR picture and is flagged errored, list entries that name it are
+       substituted, and every picture equals the model's.
+   * - ``damage.hd_single_slice``
+     - A 1280x720 CABAC intra picture of one slice with one bit flipped near
+       its start, then a clean picture
+     - The back end watchdog does not fire, the job ends CONCEALED and not
+       TIMEOUT, and the second picture matches ffmpeg (design review
+       finding 1).
+   * - ``damage.buserr_<client>_<slverr or decerr>``
+     - Contexts 2, 5 and 9 decode ``qcif_cavlc_ip`` one access unit at a
+       time. One burst of one client of context 2 (bitstream, parameter set,
+       ring and co-located reads, reference reads, and parameter set, ring,
+       motion, pixel and descriptor writes) is answered SLVERR or DECERR once
+       the back end starts the context's third picture. Parameter set writes
+       are failed from the start, because a repeat equal to the stored
+       parameter set need not be written. Then context 2 is closed, opened
+       again and decodes the whole stream.
+     - Exactly one job of context 2 ends BUS_ERROR, contexts 5 and 9 end every
+       job OK with every picture equal to ffmpeg's, and the reopened context
+       decodes every picture exactly. Jobs of context 2 after the error may
+       end OK once the stream sends its parameter sets again with an IDR
+       picture.
+
+Cases not written yet: a slice ended by the bin ceiling or by the front end
+watchdog (both need written streams), a missing reference named by list
+modification and a bad MMCO at the top level, and a frame_num gap together
+with an MMCO 5 in damage mode (``written_gap_mmco5`` runs clean in
+``make test-top-long`` only). The damage run reaches values out of range and
+reads past the end of the NAL unit in every round, and CABAC slices that
+decode past the first macroblock of the next slice (design review case 13).
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Run
+     - Result
+     - Measured by
+   * - 291 of the 2,000 streams, the lowest-numbered ones taken six at a time
+       (the run was stopped after them, so the 2,000-stream figure is not
+       measured yet)
+     - 72 streams have a job that does not retire (the decoder stops
+       issuing AXI requests), no write leaves its buffers, and 2,548 of
+       2,863 clean slices (89.0%) match ffmpeg, against the target of 99%.
+       All but three misses are pictures that were never output because of a
+       hang, and the three are pictures abandoned by the back end watchdog.
+       997 of 1,156 output pictures equal the model's.
+     - ``make damage``
+   * - The same streams, CAVLC only (``qcif_cavlc_ip``, ``qcif_cavlc_ipb``,
+       ``qcif_cavlc_i_slices8``, ``cif_cavlc_ip``)
+     - 147 streams, 6 with a job that does not retire, 1,644 of 1,674 clean
+       slices (98.2%) match ffmpeg
+     - ``make damage``
+   * - The same streams, CABAC only
+     - 144 streams, 66 with a job that does not retire, 904 of 1,189 clean
+       slices (76.0%) match ffmpeg
+     - ``make damage``
+
+The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
+``dv/xfail.txt`` with their reasons.
 
 Cover points
 ------------
