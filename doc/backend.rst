@@ -1,7 +1,7 @@
 Back end pipeline
 =================
 
-The back end is a synchronized macroblock pipeline (High-Performance Video Codec Chip Architecture Design, section 3.3.3). ``ntv_bectl`` reads the syntax ring, broadcasts record words to every stage on ``ntv_recbc_if`` and moves every stage to its next macroblock on one sync pulse on ``ntv_sync_if``. ``ntv_refc`` is the memory stage and runs ahead of the pulse. This page gives the cycle-level rules that every stage is built to, then the design of ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc`` and ``ntv_inter``.
+The back end is a synchronized macroblock pipeline (High-Performance Video Codec Chip Architecture Design, section 3.3.3). ``ntv_bectl`` reads the syntax ring, broadcasts record words to every stage on ``ntv_recbc_if`` and moves every stage to its next macroblock on one sync pulse on ``ntv_sync_if``. ``ntv_refc`` is the memory stage and runs ahead of the pulse. This page gives the cycle-level rules that every stage is built to, then the design of ``ntv_bectl``, ``ntv_mvp`` and ``ntv_refc``. ``ntv_inter`` is described with the pixel path.
 
 Steps
 -----
@@ -132,14 +132,17 @@ During a context reset (``ntv_ctxrst_if``), picture queue entries of that contex
 ntv_mvp
 -------
 
-``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
+``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, derives the motion of B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks (8.4.1.2), sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
 
-The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity and long-term flag of each referenced picture are read for the motion store.
+The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity, long-term flag and PicOrderCnt of each referenced picture are read. Per slice slot, registers keep the slice type, direct_spatial_mv_pred_flag, direct_8x8_inference_flag, the number of list 0 entries and the whole RefPicList1[0] entry.
 
 A macroblock goes through these steps:
 
 #. Read the top and top-right entries of the top line buffer (256 macroblocks, one RAM entry each holding the bottom row of four 4x4 blocks in both lists and the slice number). The top-left neighbour is the top entry that the previous macroblock read.
-#. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one.
+#. Take the macroblock's co-located entry. For a direct macroblock, load the co-located motion into registers (four cycles).
+#. For a temporal direct macroblock whose slice has no list 0 table yet, build it (about 20 cycles, once per slice).
+#. For a direct macroblock, derive the direct motion of all sixteen 4x4 blocks (about 20 cycles).
+#. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one. When the walk reaches a direct 8x8 block of B_8x8, it copies that block's direct motion, so later partitions see it as a neighbour. B_Skip and B_Direct_16x16 skip the walk.
 #. Write the bottom row to the line buffer and keep the right column as the next macroblock's left neighbour.
 #. Look up the reference facts of the four 8x8 blocks.
 #. Offer the motion on both ports and write the two 64-byte bursts of the motion store.
@@ -148,10 +151,44 @@ Neighbour availability follows the slice of each macroblock. Slice slots are reu
 
 ``mvp_ready`` rises when both ports have taken the motion and both bursts are accepted. For the macroblock with ``last_in_pic`` it also waits until every motion write of the picture has its response. On ``flush`` a burst already started is finished and nothing else is written.
 
+Direct prediction
+~~~~~~~~~~~~~~~~~
+
+Direct prediction applies only in B slices. The co-located macroblock is the macroblock at the same address in the picture of RefPicList1[0], and with direct_8x8_inference_flag each 8x8 block takes the motion of its corner 4x4 block (luma4x4BlkIdx 0, 5, 10 and 15). The co-located vector is the list 0 vector of the co-located block, or its list 1 vector when list 0 was not used, and refIdxCol is the matching reference index. An intra co-located macroblock has no vector and refIdxCol -1.
+
+In spatial direct mode, the reference index of each list is MinPositive over neighbours A, B and C (D when C is not available) of the whole macroblock, and each list with a reference index of 0 or more is predicted with the median predictor of a 16x16 partition. When both indices are negative, both lists use index 0 with zero vectors. A list with index 0 also takes a zero vector in every 4x4 block whose co-located block has colZeroFlag set, that is RefPicList1[0] is a short-term picture, refIdxCol is 0 and both vector components lie in -1 to 1.
+
+A field picture can also take a frame as its co-located picture, when RefPicList1[0] is a field of a frame that was coded as a frame (Table 8-6). The co-located macroblocks are then frame macroblocks 2y and 2y + 1 of the field macroblock's column (Table 8-8). The upper 8x8 blocks take the corner blocks of row 0 of macroblock 2y, and the lower 8x8 blocks those of row 2 of macroblock 2y + 1. For temporal direct the vertical component of the co-located vector is halved, rounding toward zero, and the picture it refers to is matched by the field of the current picture's parity. colZeroFlag uses the vector as stored.
+
+In temporal direct mode, refIdxL1 is 0 and refIdxL0 is the lowest list 0 index whose entry has the serial number of the picture that the co-located 8x8 block refers to (and, in field pictures, its parity). When no entry matches, or the co-located block has no motion, refIdxL0 is 0. The vectors are scaled as in 8.4.1.2.3. mvL0 is mvCol and mvL1 is 0 when the list 0 entry is a long-term picture or td is 0.
+
+td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant table indexed by |td| - 1 and takes the sign of td. The list 0 table holds, for each of the 32 list 0 entries, the serial number, parity and DistScaleFactor (or the long-term case). It is built from the reference RAMs two entries per cycle in a three-stage pipeline at the first temporal direct macroblock of a slice, and kept until another slice record takes the slot. The four co-located 8x8 blocks are matched against all 32 entries in one cycle. Each 4x4 block then takes one cycle in a three-stage pipeline with one multiply per vector component.
+
+Co-located read
+~~~~~~~~~~~~~~~
+
+The co-located motion comes from the motion store of the slot that RefPicList1[0] names, through ``col_rd`` (``RD_MVP_COL``). A frame picture reads the macroblock's own 128-byte entry as two 64-byte bursts. A field picture reads both entries of its page row as four bursts, because they hold either the two fields or frame macroblocks 2y and 2y + 1, and the stored structure decides which. Every macroblock header and conceal word that is broadcast takes an entry in an eight-entry queue, so the queue runs in step order. A direct macroblock in a B slice whose RefPicList1[0] is valid issues its bursts when its header is broadcast, while the macroblock two places before it is in step 1. The data go to a 64 x 256-bit buffer that holds eight beats for each entry, so space for a read is always reserved before it is issued.
+
+The first macroblock of a slice is broadcast behind the 56 words of its slice record. Its bursts are therefore issued earlier, when the first list 1 word of a B slice is broadcast, for the position that the next macroblock must have. If the next word is that macroblock's header, the entry is kept, and its data are used if the macroblock is direct. If a conceal word or another slice comes first, the entry is left as an orphan and dropped from the queue when its data arrive. A macroblock that is not direct takes its entry without data, except after such an early read, when it waits for the data before it drops them.
+
+Step 1 loads a co-located entry only when all four beats are in. Responses of bursts issued before ``pic_start`` or ``flush`` are counted and dropped.
+
+Missing co-located picture
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Bytes 97 to 99 of each motion store entry name the picture that wrote it. The co-located macroblock is taken as intra (no vector, refIdxCol -1) when any of these holds:
+
+* RefPicList1[0] is not valid, or the slice has no list 1 entries.
+* The entry's serial number differs from the serial number that RefPicList1[0] names, for example because the picture was abandoned before that macroblock was stored or the slot was reused.
+* In a frame picture, the entry was not written by a frame. In a field picture, the two entries of the page row are not both frame macroblocks of that serial number, and the entry of RefPicList1[0]'s parity was not written by that field.
+* A read of the entry returned an error response.
+
+A substituted RefPicList1[0] (``substitute`` set by ``ntv_dpb``) names the slot and serial number of the substitute picture, so its motion is used as it is. In spatial mode a co-located intra macroblock means that no 4x4 block has colZeroFlag set. In temporal mode it gives refIdxL0 0 and zero vectors in both lists.
+
 Motion store
 ~~~~~~~~~~~~
 
-Each macroblock has 128 bytes at page offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_x & 1)), written as two bursts.
+Each macroblock has 128 bytes in a page, written as two bursts. In a frame picture the macroblock is in page row mb_y >> 1 at offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_x & 1)). In a field picture it is in page row mb_y (of the field) at offset 1536 + 128 * (bottom * 2 + (mb_x & 1)), where bottom is 1 for the bottom field, so the two fields of a frame use separate entries.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +207,11 @@ Each macroblock has 128 bytes at page offset 1536 + 128 * ((mb_y & 1) * 2 + (mb_
      - 0
    * - 96
      - bit 0 intra macroblock, bit 1 field decoding flag
-   * - 97 to 127
+   * - 97
+     - structure of the picture that wrote the entry (``parity_e``)
+   * - 98 and 99
+     - serial number of the picture that wrote the entry
+   * - 100 to 127
      - 0
 
 An 8x8 block without motion has bytes 64 + 8 * n to 71 + 8 * n all 0.
@@ -178,69 +219,120 @@ An 8x8 block without motion has bytes 64 + 8 * n to 71 + 8 * n all 0.
 Not built yet
 ~~~~~~~~~~~~~
 
-B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks get no motion, and ``col_rd`` stays idle. Neighbours are taken as in frame pictures, so field and MBAFF neighbour rules (6.4.12.2) are not applied, and a field picture writes its motion store at the address of its field macroblock row.
+A frame picture whose RefPicList1[0] was coded as two fields takes its co-located macroblock as intra, so the field-to-frame case of Table 8-8 is not applied. The field macroblock pairs of an MBAFF co-located frame are read as frame macroblocks, and MBAFF pictures and their neighbour rules (6.4.12.2) are not built. Implicit weights are not derived here.
 
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench feeds random P and B macroblocks of every partition shape, P_Skip, intra and concealed macroblocks in random slices and compares both ports and the motion store with the reference model. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice.
+
+In the period cases, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 
 .. list-table::
    :header-rows: 1
 
-   * - Measure
-     - Cycles
-   * - average from the pulse into step 1 to ready
-     - 43 to 49
-   * - worst, including the wait for write responses at the end of a picture
+   * - Macroblocks
+     - Average
+     - Worst
+   * - B_8x8 with four bi-predicted 4x4 sub-partitions
+     - 83 to 86
      - 132
+   * - direct (B_Skip, B_Direct_16x16, B_8x8 with a direct sub-macroblock)
+     - 47 to 62
+     - 116
+   * - all
+     - 49 to 56
+     - 145
+
+Worst cases include the list 0 table of a new slice and, for the last macroblock of a picture, the wait for write responses. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
 
 ntv_refc
 --------
 
 ``ntv_refc`` serves the windows of each macroblock from a block cache. Its stages run independently of the pulse and hand on to each other through ready handshakes:
 
-#. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``.
-#. The walk lists the windows in order, with the reference slot from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the picture, before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
-#. The tag stage looks up as many as three block rows of up to three block columns per cycle, pins each line, allocates a line for each miss and queues its read. A third row joins only when its bank differs from those of the other two.
-#. A descriptor queue of 128 windows (in a RAM) holds each window with the bank and way of its lines.
-#. The serve stage sends the window beats once every line of the head window has its data, and releases the window's pins when ``ntv_inter`` takes its last beat.
+#. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``. The queue is four entries of flops.
+#. The walk lists the windows in order, with the reference slot and parity from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the reference picture before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
+#. The tag stage looks up as many as four block rows of two block columns per cycle, pins each line, allocates a line for each miss and queues its read.
+#. A descriptor queue of 128 windows (in a RAM) holds each window with the way of each of its lines.
+#. The serve stage sends the window beats once every line of the beat has its data, and releases the window when ``ntv_inter`` takes its last beat.
 
 Cache
 ~~~~~
 
-A line holds one 64-byte block of one reference picture. The tag is the slot, the plane, the block column and the block row (in field order the field block row and its parity). There are 16 banks of 16 ways, so the cache holds 16 KB. The lines are in 16 RAMs of 16 x 512 bits. The tags, pins and ages are registers, because a lookup compares all 16 ways of its bank in one cycle.
+A line holds one 64-byte block of one reference picture. There are 8 banks of 16 sets of 4 ways, so the cache holds 512 lines (32 KB). Each bank is a single-port RAM of 64 x 512 bits (``ntv_ram_sp``), which maps onto two 64 x 256 macros, so the lines take 16 macros. A fill has the bank's port for one cycle, and a beat that needs that bank waits a cycle.
+
+The bank is the block column's low bit and the row phase. The set is two more column bits and two more row bits, XORed with the low bits of the slot and with the plane (``set = {col[2:1], high} ^ {slot[2:0], chroma} ^ {slot[4:3], 2'b00}``), so the same place in several references or in both planes spreads over the sets. The tag is the slot, the plane, the parity, a bit for field reads and the column and row bits above the set. An MBAFF frame reads the same block through parity-split reads (frame macroblocks) and field reads (field macroblocks), which map it to different banks and sets. The field bit keeps a block of one read from hitting the line of another block that has the same bank, set and row bits under the other read. Such a block can be held twice, which costs only reads.
 
 .. list-table::
    :header-rows: 1
 
-   * - Line order
-     - Bank
-   * - frame (``frame_mbs_only``)
-     - block column mod 4, block row mod 4
+   * - Read
+     - Used for
+     - Row phase
+     - Row bits of the set
+   * - frame
+     - frame pictures, ``frame_mbs_only`` set
+     - block row mod 4
+     - block row bits 3:2
    * - parity-split
-     - block column mod 4, parity, field block row mod 2
+     - frame pictures and frame macroblocks of MBAFF frames, ``frame_mbs_only`` clear
+     - parity, field block row mod 2
+     - field block row bits 2:1
+   * - field
+     - field pictures, field macroblocks of MBAFF frames
+     - field block row mod 4
+     - field block row bits 3:2
 
-A window is at most 24 bytes wide, so it spans at most three block columns, each with its own column phase. The nine lines of a beat span at most three frame block rows, or at most two field block rows of each parity, so every line that a beat needs sits in a different bank. The serve stage therefore reads a whole beat, any unaligned 16x8 luma window included, in one cycle, and sends one beat per cycle.
+A beat holds nine window rows of 24 bytes. Nine lines span at most three frame block rows, two field block rows of each parity, or three field block rows of one parity, and those rows have distinct phases. A window of up to 17 luma samples or 9 CbCr pairs spans at most two block columns, which differ in their low bit. Every line of such a beat therefore sits in its own bank, and the serve stage reads any unaligned 16x8 luma window, frame or field, in one cycle. Only the 21-byte luma window of a 16-wide partition can span three block columns. Its outer columns share a bank, so each of its beats takes two passes of one cycle, and ``ntv_inter`` still spends more cycles on the window's sixteen 4x4 blocks than the serve stage does.
 
-A line is pinned once for each window that uses it. Windows are served and released in the order in which they were pinned, so the oldest window can always be served and a tag stage that finds no free way only waits. When a macroblock's windows need more ways of a bank than there are, the tag stage waits until ``ntv_inter`` has consumed the earlier windows of the same macroblock, so the overflow is served in passes within its step. The victim of each bank is picked a cycle ahead: an empty way, else the least recently used way without pins. A victim that has been pinned in the meantime makes the rows wait one cycle.
+A window never has two lines in one set of one bank, because rows four block rows apart differ in the set's row bits and columns two apart differ in its column bits. A window therefore needs one way of any set, which is what makes the passes below always finish.
 
-``pic_start`` and ``flush`` clear the tags, pins, queue and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
+Every window gets a number when its last lookup commits, and the serve stage releases windows in the same order. Each line keeps the number of the last window that used it and a hold bit. A line is pinned while its hold bit is set and its number lies between the oldest unreleased window and the current one. A scrubber clears the hold bit of one set of every bank per cycle once the line's windows have all been released, so every line is visited every 16 cycles, long before its 8-bit number could wrap into the range in flight, which an assertion keeps below 160 windows. The victim of a miss is an empty way, else the least recently used way without a pin (2-bit ranks per set). When all four ways of a set are pinned the tag stage waits. The oldest pinned window can always be served, so the wait ends once ``ntv_inter`` consumes earlier windows of the same macroblock, and a macroblock whose windows overflow a set is served in passes within its own step.
+
+The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro.
+
+``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
 
 Addresses
 ~~~~~~~~~
 
-The block holding luma line y (within the picture) at column x is in page (y >> 5) * page_cols + (x >> 5) of the reference slot, where page_cols = (width_mbs + 1) >> 1. Its index in the page is block_row * 2 + ((x >> 4) & 1), with block_row = (y >> 2) & 7 in frame order and (y & 1) * 4 + ((y >> 3) & 3) in parity-split order. Chroma works the same with 16 lines and 16 pairs per page, 8 pairs per block, and 1024 added to the offset. Because every coordinate is clamped first, no motion vector makes a read leave the pages of the reference picture, and an assertion checks every read for this.
+The block holding luma line y (within the picture) at column x is in page (y >> 5) * page_cols + (x >> 5) of the reference slot, where page_cols = (width_mbs + 1) >> 1. Its index in the page is block_row * 2 + ((x >> 4) & 1), with block_row = (y >> 2) & 7 in frame order and (y & 1) * 4 + ((y >> 3) & 3) in parity-split order. Chroma works the same with 16 lines and 16 pairs per page, 8 pairs per block, and 1024 added to the offset.
+
+A field picture reads the field of the parity given by the list entry (or by ``ref_pic`` of a conceal word). Field line y of parity p is frame line 2y + p. Its lines are clamped to the field (8 * height_mbs luma lines and 4 * height_mbs chroma lines, with ``height_mbs`` the frame height of the picture record), so no vector, however far outside, reads a line of the other parity or outside the slot. When the field reads the field of the other parity, the chroma vector is moved a quarter chroma line (H.264, Table 8-10): by -2 in a top field and by +2 in a bottom field, in eighth samples. The chroma window carries that vector in ``mv``, so ``ntv_inter`` takes its fraction from it.
+
+A field macroblock of an MBAFF frame (``mbaff`` in the picture record, ``field`` in the motion from ``ntv_mvp``, not concealed) reads one field of a frame entry. Index ``ref_idx`` names entry ``ref_idx >> 1`` of its list, and the field has the parity of the macroblock (bit 0 of ``mb_y``) for an even index and the other parity for an odd one (H.264, 8.4.2.1). The macroblock covers 16 lines of its parity in the pair's 32 frame lines, so its first luma line in the field is 16 * (``mb_y`` >> 1) and its first chroma line 8 * (``mb_y`` >> 1). From there it is read exactly as a field picture reads a field: field lines are clamped to the field, and the chroma vector is moved by a quarter chroma line when the field has the other parity, by -2 in a top macroblock and by +2 in a bottom one. Frame macroblocks and concealed macroblocks of an MBAFF frame read frames in parity-split order.
+
+Because every coordinate is clamped first, no motion vector makes a read leave the pages of the reference picture, and an assertion checks every read for this.
+
+Macros
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Shape
+     - Macros
+   * - cache lines
+     - 8 x single-port 64 x 512
+     - 16 (64 x 256)
+   * - descriptor queue
+     - one-read one-write 128 x 178
+     - 3 (128 x 64)
+   * - motion queue, tags, line state, list slots, slot bases
+     - flops
+     - none
 
 Not built yet
 ~~~~~~~~~~~~~
 
-References of field pictures and of MBAFF field macroblocks are addressed as frames, and the vertical chroma offset between fields (8.4.1.4) is not applied. A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
+A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
 
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show.
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names.
 
 .. list-table::
    :header-rows: 1
@@ -250,75 +342,44 @@ The ``test-refc`` testbench checks every window sample against the clamped sampl
      - Read bytes per sample used
    * - 1080p, random partitions, motion within 2 samples of a global vector, frame order
      - 43
-     - 1.12
+     - 1.11
    * - the same in parity-split order
-     - 53
+     - 49
+     - 1.42
+   * - the same in a field picture
+     - 49
      - 1.37
    * - sixteen bi-predicted 4x4 partitions, coherent motion, frame order
-     - 80
-     - 0.40
+     - 88
+     - 0.39
    * - the same in parity-split order
-     - 119
+     - 99
      - 0.76
    * - sixteen bi-predicted 4x4 partitions, random vectors and any of 32 references, frame order
-     - 150
-     - 1.40
+     - 148
+     - 1.41
    * - the same in parity-split order
+     - 164
+     - 1.58
+   * - the same in a field picture
      - 172
-     - 1.59
+     - 1.68
+   * - 1080p MBAFF frame, random partitions, motion within 2 samples of a global vector, field and frame pairs at random
+     - 44
+     - 1.11
+   * - sixteen bi-predicted 4x4 partitions in the same MBAFF frame, coherent motion
+     - 116
+     - 0.77
+   * - sixteen bi-predicted 4x4 partitions in an MBAFF frame, random vectors and any of 32 field references
+     - 167
+     - 1.58
+   * - sixteen bi-predicted 4x4 partitions, every luma window on the same three lines of one set, in up to eight references (``oneset`` cases)
+     - 251 to 257
+     - 0.42 to 0.43
 
-``ntv_inter`` takes a beat on every cycle in these runs. With random vectors and references most blocks miss, and 69 to 79 reads a macroblock keep the read port busy for 138 to 158 cycles, which is the limit. In parity-split order a 4x4 luma window touches two blocks of each parity in a block column instead of three frame blocks, so it needs more reads.
-
-ntv_inter
----------
-
-``ntv_inter`` takes the windows of the macroblock in step 4 from ``ntv_refc``, interpolates them and writes the prediction into the pred buffer of ``ntv_intra``. It takes windows only while its step holds an inter macroblock (``MB_INTER``, ``MB_P_SKIP``, ``MB_B_SKIP`` or ``MB_B_DIRECT``) and stops after the beat with ``last_of_mb``, so windows of the next macroblock wait in ``ntv_refc`` until the pulse. Its ready is high at once for any other macroblock and for a bubble.
-
-Each window is collected in one of two window buffers (21 rows of 24 bytes). While the next window fills the other buffer, the working window is cut into 4x4 blocks, one per cycle, and each block goes through a three-cycle filter pipeline. The luma filter computes all sixteen quarter-sample positions of a 4x4 block in one cycle (H.264 8.4.2.2.1), and the chroma filter computes a 4x4 block of Cb and of Cr together (8.4.2.2.2). A list 0 block is written to the macroblock image and kept in a list 0 copy. A list 1 block is averaged with the list 0 copy when list 0 covered the same block (8.4.2.3.1), and is written as it is otherwise. Explicit and implicit weights are not built yet, and they will be applied at this point from the slice record's weight words.
-
-The pred buffer takes whole 16-sample rows, so a row is written again from the macroblock image whenever a block changes it. Rows changed by list 1 blocks are written at once. Rows changed by list 0 blocks are written at the end of the macroblock unless a list 1 block has rewritten them, because in a bi-predicted partition the list 1 block follows. Ready rises when every row has been written.
-
-Window format
-~~~~~~~~~~~~~
-
-``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Field
-     - Meaning
-   * - ``block``, ``width4``, ``height4``
-     - first 4x4 block (luma4x4BlkIdx) and partition size in 4-sample units minus 1, the same for the luma and the chroma window
-   * - ``mv``
-     - luma motion vector in quarter samples. The low two bits give the luma fraction and the low three bits the chroma fraction.
-   * - ``row``
-     - first window row of the beat: 0, 9 or 18. A beat carries nine rows.
-   * - luma window
-     - (W + 5) x (H + 5) samples, whose sample (2, 2) is the integer position of the partition's top left sample
-   * - chroma window
-     - (W / 2 + 1) x (H / 2 + 1) CbCr pairs, Cb in the even byte, whose pair (0, 0) is the integer chroma position of the partition's top left sample
-
-Measured cycles
-~~~~~~~~~~~~~~~
-
-The ``test-inter`` testbench measures the cycles from the pulse to ready with one window beat offered on every cycle (case 1) or on two thirds of the cycles (case 0).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Macroblock
-     - Cycles
-   * - sixteen bi-predicted 4x4 partitions, beats on every cycle
-     - 82
-   * - 16x16, 16x8, 8x16 and 8x8, mixed lists, idle beats
-     - 48 to 62 on average
-   * - sixteen 4x4 partitions, mixed lists, idle beats
-     - 81 to 83 on average
-
-A 4x4 luma window has nine rows and fits one beat, so the bi-predicted 4x4 macroblock needs 64 beats.
+With random vectors and references most blocks miss, and the read port, at two cycles a read, is the limit. The ``oneset`` cases are the failing case of design review finding 4. A set has four ways, so the windows of at most four references hold their lines at once, and each further window waits until ``ntv_inter`` has taken an earlier one and its own block has been read. The macroblock decodes exactly and never hangs, but takes well over the back end budget.
 
 Measured back end control
-~~~~~~~~~~~~~~~~~~~~~~~~~
+-------------------------
 
 The ``test-bectl`` testbench (case 4) runs small pictures with 19 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.

@@ -50,9 +50,10 @@ slice boundaries, filter offsets and both chroma QP offsets. A field picture
 is reconstructed at half height and written into the even or odd lines of
 its slot's frame, and a reference field is read from the lines of its
 parity, with the chroma vector offset of Table 8-10 between fields of
-opposite parity. Direct prediction in a field picture needs a co-located
-picture that was also coded as fields. MBAFF pictures are reported as model
-errors and are not reconstructed yet. No stream reaches explicit weighted
+opposite parity. MBAFF frames are reconstructed with field macroblocks in a
+half-height view of their parity, MBAFF direct prediction and mixed-edge
+deblocking included, and direct prediction works across frames, MBAFF
+frames and field pairs (``doc/model.rst``, section MBAFF frames). No stream reaches explicit weighted
 bi-prediction or concealment yet, so those paths have not been compared with
 ffmpeg.
 
@@ -60,8 +61,13 @@ Concealed macroblocks are reconstructed with the controls that ``ntv_bectl``
 stages for them (``doc/backend.rst``): a temporal run as P_Skip macroblocks
 that read the conceal record's reference picture, a spatial run as intra
 16x16 DC with chroma DC, both in the latest slice and with the QP of the
-macroblock before them. The motion of a temporal run follows the P_Skip rule,
-which must be checked against the ``ntv_mvp`` description once it is written.
+macroblock before them. The motion of a temporal run follows the P_Skip rule
+with the neighbour availability of the ``ntv_mvp`` description: concealed
+macroblocks belong to the latest slice, and those before the first slice
+record of a picture to a slice of their own. The deblocking filter skips every
+edge between a concealed macroblock and a macroblock decoded from the stream
+(any other error map value), and filters an edge between two concealed
+macroblocks with the parameters of the latest slice.
 
 ``dv/model/ntv_model.cpp`` runs both halves from a file of command verbs
 (``OPEN``, ``DECODE ... file=``, ``FLUSH``, ``CLOSE``) and writes the ring
@@ -176,7 +182,9 @@ Tests
        half, and the frames in POC order are compared with ffmpeg's decode by
        ``dv/scripts/compare_ffmpeg.py``. The streams are the clean frame
        streams of ``dv/tests/cases``, its written field streams (P and B
-       field pairs) and I_PCM in CABAC, and ten more that the script encodes with libx264
+       field pairs, field marking, field pairs between frames, MBAFF frames
+       beside field pairs), its MBAFF streams and I_PCM in CABAC, and ten
+       more that the script encodes with libx264
        into the build folder: explicit weighted P, temporal direct, implicit
        bi-prediction, a B pyramid with 8x8 transforms, a 200x120 picture with
        cropping, 4:0:0, constrained intra prediction with filter offsets, a
@@ -186,7 +194,9 @@ Tests
        picture of each stream is intra, so its pixels before deblocking are
        also compared with ffmpeg's decode without the loop filter, except
        when it is a field pair, whose second field predicts from the
-       deblocked first field.
+       deblocked first field. The player orders frames by POC between IDR
+       pictures, so streams with MMCO 5 are compared in ``make test-model``
+       only, where the completion entries give the output order.
    * - ``top.selfcheck``, ``top.selfcheck_field``
      - The testbench untiles a slot image that ``dv/top/tile_frame.py``
        tiled independently, in both layouts, and must find exactly one
@@ -198,13 +208,107 @@ Tests
      - The same stream with write responses delayed by a different amount
        for every AXI ID (up to 600 cycles), so a PIC entry that overtakes the
        writes of its picture shows up as a stale slot.
+   * - ``top.cavlc_direct_spatial``, ``top.cavlc_direct_temporal``,
+       ``top.cabac_direct_spatial``, ``top.cabac_direct_temporal``
+     - QCIF B pictures with spatial or temporal direct prediction, in CAVLC
+       and CABAC, every partition size and three references.
+   * - ``top.cavlc_weight_p``, ``top.cabac_weight_p``,
+       ``top.cavlc_weight_implicit``, ``top.cabac_weight_implicit``
+     - Explicit weights in P pictures and implicit bi-prediction weights in
+       a B pyramid, in CAVLC and CABAC.
+   * - ``top.weight_b_explicit``
+     - Explicit weights in B slices (``written_weight_b``), a different
+       weight table in every slice.
+   * - ``top.wide_4096``
+     - A 4096x48 CABAC I and P stream, so every line buffer is used at its
+       full 256-macroblock size.
+   * - ``top.cabac_pcm_edges``
+     - I_PCM in CABAC I and P slices: three in a row, as the last
+       macroblock of every slice, and a slice of a single I_PCM macroblock.
+   * - ``top.cabac_escape``
+     - The largest legal coeff_abs_level_minus1 (levels of -32,768 and
+       +32,767) in CABAC, with pictures that stay inside the 16-bit range.
+   * - ``top.cabac_escape_beyond``
+     - The same with one level of -32,769 in the second picture. The slice
+       must end at that macroblock, the next slice must decode, and the DONE
+       entry must be CONCEALED. With ``+concealed`` the testbench compares
+       the pictures with the model only, because ffmpeg decodes the level.
+   * - ``top.cabac_init``
+     - cabac_init_idc 0, 1 and 2 in turn with slice QPs from 0 to 51.
+   * - ``top.ring_wrap``, ``top.ring_wrap_direct``
+     - ``qcif_cbp_ip`` and ``qcif_cavlc_direct_spatial`` with the smallest
+       intermediate buffer that OPEN accepts (``+ibuf_bytes=327680``, a
+       64 KB syntax ring), so the ring wraps several times and the front end
+       must wait for ring space. In the second stream the back end is slow
+       on B pictures, so the front end runs into a full ring. The ring
+       checker's ``a_no_overwrite`` must stay silent.
    * - ``top.long_<stream>``
      - Every stream of ``dv/tests/cases`` through the real path, with the
-       same checks (``make test-top-long``, not in CI).
+       same checks (``make test-top-long``, not in CI). The 1080p streams
+       are left to ``make perf``. The cases of the MBAFF and PAFF streams
+       fail until MBAFF and field pictures are built in the units, and are
+       listed in ``dv/xfail.txt``. ``top.long_written_cache_set`` decodes
+       B_8x8 macroblocks of sixteen bi-predicted 4x4 partitions whose 32
+       windows share one block phase, so they all fall into the same cache
+       banks and overflow them (design review finding 4). It takes about
+       740,000 cycles, which is too long for ``make test``.
 
 Run them with ``make test-recon`` and ``make test-top``. A top-level case
 ends with ``RESULT: FAIL`` when 1,500,000 cycles pass, or 200,000 cycles pass
 without an AXI request from the decoder, so it never hangs.
+
+Performance run
+---------------
+
+``make perf`` (not in CI) runs the five ``perf_1080_*`` streams through ``ntv_top`` with
+the memory model answering every read after exactly 120 cycles
+(``READ_LATENCY``), with its usual random ready and valid on every channel.
+It runs four streams at once (``SHARDS``), and every run still compares
+the ring, the motion, the pixels before deblocking and the output pictures
+with the model and ffmpeg. ``dv/perf/report.py`` prints one line per
+picture and the figures below, and the run fails when a target is missed or
+a figure is missing. Each picture's line is printed as the next picture
+starts, so a run that an assertion stops still leaves the figures of its
+finished pictures. ``CYCLES`` caps the cycles of every run and ``STREAMS``
+picks the streams.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is counted
+     - Target
+   * - Back end cycles per macroblock, per picture
+     - Cycles from the picture's ``pic_start`` to the next one (for the last
+       picture, to its last pulse) over the macroblocks of the picture. The
+       line also gives the cycles in which some stage still held an
+       unfinished macroblock, which leaves out waiting for records.
+     - at most 150 on every picture of the four inter streams
+   * - Whole decoder cycles per macroblock, per stream
+     - Cycles from the DECODE command to its DONE entry over every
+       macroblock of the stream
+     - at most 163
+   * - Prediction reads
+     - Bytes of AXI reads on the ``ntv_refc`` ID while the back end holds the
+       picture, over the reference samples used. The samples used come from
+       the model's motion (``dv/perf/window_samples.py``): every 4x4 block of
+       each list is merged with its neighbours of equal motion into the
+       largest H.264 partition shape, and each such block counts its luma
+       window (5 more columns or lines for a fractional vector) and both
+       chroma windows (1 more for a fractional vector). Each picture is
+       printed, and the target applies to the sums over a stream, because a
+       picture that is nearly all intra uses too few samples for a ratio.
+     - below 2.5 over each stream
+   * - Residual bins per cycle, intra slices
+     - Residual bins of each slice from the model's ``cabac_bins.txt`` over
+       the cycles at the ports of ``ntv_cabac`` in which a RESIDUAL request
+       or a ``coded_block_flag`` decision is offered or outstanding
+     - at least 1.6 over the all-intra stream at QP 16
+   * - Front end cycles per macroblock, per picture
+     - Cycles between picture queue pushes (for the last picture, to the
+       last ring write) over the macroblocks of the picture. This includes
+       the cycles in which the front end waits for the back end.
+     - none of its own
 
 Design review coverage
 ----------------------
@@ -221,27 +325,244 @@ Design review coverage
        ``top.long_concat_cqm_chroma`` for the design
    * - 6, co-located motion for B_Skip
      - The model's spatial and temporal direct on ``recon.qcif_main_refs_b``
-       and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b`` for
-       the design
+       and ``recon.temporal_direct``, and ``top.long_qcif_main_refs_b``,
+       ``top.cavlc_direct_*`` and ``top.cabac_direct_*`` for the design
+   * - 4, windows of one B_8x8 macroblock overflowing a cache set
+     - ``top.long_written_cache_set``
+   * - 9, 10 and 11, CABAC rate, prediction reads and memory latency
+     - ``make perf``
 
-Planned damaged-input cases
----------------------------
+Damaged input
+-------------
 
-These cases come from the design review and need parts that are not built yet. Each becomes a top-level case when its part lands.
+The damaged-input run sends small damaged streams through ``ntv_top`` and
+compares the result with ffmpeg and with the reference model. ``make damage``
+runs 2,000 streams sharded over the machine's cores (``DAMAGE_JOBS``, all
+cores by default), and ``make test-damage``, part of ``make test``, runs the
+first 20 of the same streams. ``dv/damage/run.py`` does the work, and
+``dv/damage/run.sh BUILD --count N`` runs the first N streams. Every stream is
+made in the build folder and nothing is committed.
+
+The clean streams are encoded with libx264 from ffmpeg's synthetic sources,
+with ``weightp=0``, because weighted prediction is not built yet, and, in B
+streams, ``direct=none`` and ``weightb=0``, because B direct prediction and
+implicit weights are not built yet.
 
 .. list-table::
    :header-rows: 1
 
+   * - Stream
+     - Content
+   * - ``qcif_cavlc_ip``
+     - Constrained Baseline, 6 frames, IDR every 3, three slices per picture
+   * - ``qcif_cabac_ip``
+     - Main, CABAC, 6 frames, IDR every 3, two references, three slices
+   * - ``qcif_cavlc_ipb``
+     - Main, CAVLC, 7 frames, one B picture between references, two slices
+   * - ``qcif_cabac_ipb``
+     - Main, CABAC, as ``qcif_cavlc_ipb``
+   * - ``qcif_cavlc_i_slices8``
+     - High, CAVLC, all intra with 8x8 transforms, eight slices per picture
+   * - ``qcif_cabac_i``
+     - High, CABAC, all intra at QP 20, four slices
+   * - ``cif_cavlc_ip``
+     - Constrained Baseline, CIF, 3 frames, four slices
+   * - ``cif_cabac_ipb``
+     - High, CABAC, CIF, 4 frames with one B picture, four slices
+
+Stream n of the run is clean stream n mod 8, damaged in round
+r = n div 8 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
+access unit whose index plus r is not a multiple of 3, with the amount
+1,500 + (389 r mod 3,500), so about one byte in that many is changed,
+parameter sets and start codes included. Even rounds use
+``dv/streams/damage.py`` with seed r and a rate of 0.15, which flips bits in,
+truncates or drops slice NAL units. The case of stream n is named
+``damage.<clean stream>.<noise or mixed><r>``.
+
+The testbench (``+test=damage``) opens context 2 with 16 slots and sends one
+DECODE per access unit of the clean stream, tagged 100 plus the access unit's
+index, then FLUSH and CLOSE. An access unit that lost every byte gets no
+DECODE. At the write response of each PIC entry it writes the picture and its
+error map to a file. The run script then checks:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - Every job retires
+     - Every command gets its DONE within 200,000 + 25,000 x PicSizeInMbs
+       cycles of its fetch, or of the DONE before it when that is later
+       (``ntv_tb_bus_check``). No DECODE ends TIMEOUT, ABORTED, BUS_ERROR or
+       BAD_COMMAND, and OPEN, FLUSH and CLOSE end OK.
+   * - No write leaves its buffers
+     - ``ntv_tb_bus_check`` (below)
+   * - Clean slices match ffmpeg
+     - At least 99% of the slices in the clean set, defined below, equal
+       ffmpeg's decode of the clean stream, over the whole run.
+   * - Pictures equal the model
+     - Every PIC entry has the tag, POC and errmb of the model's, and its
+       picture equals the model's decode of the same damaged stream. The ring
+       words are compared with the model's as in the clean tests.
+
+``make test-damage`` fails a case on any failed check, any miss and any
+difference from the model. ``make damage`` reports the model and ring
+differences as figures and fails when a job does not retire, a write leaves
+its buffers, or fewer than 99% of the clean slices match.
+
+Clean set
+~~~~~~~~~
+
+A slice of the clean stream is in the clean set when all of these hold:
+
+#. Its NAL unit, its own start code and the start code of the NAL unit after
+   it are unchanged in the damaged stream.
+#. No SPS or PPS NAL unit up to its access unit was changed or dropped, and no
+   NAL unit of the damaged stream up to its access unit that is not an exact
+   copy of a clean one has nal_unit_type 7 or 8.
+#. Since the last IDR access unit before it, no reference picture lost or
+   changed a slice NAL unit, and no NAL unit of the damaged stream that is not
+   an exact copy has nal_unit_type 5, or 1 with a nonzero nal_ref_idc. An IDR
+   access unit starts the count again.
+
+A slice covers the macroblocks from its first_mb_in_slice to the first
+macroblock of the next slice of the clean picture. Its samples are compared
+with ffmpeg's decode of the clean stream, in the output picture with the same
+tag. Where one of its macroblocks shares an edge with a macroblock of the same
+picture that is not in the set, deblocking of that edge changes samples from
+the other side, which was decoded from damaged data, or was concealed and so
+is not filtered against. The comparison therefore leaves out the luma of that
+macroblock (all 16 rows or columns, because the filter changes three samples
+and the inner edges of a 4x4 transform can carry the change further) and the
+one chroma row or column next to the edge (the chroma filter changes one
+sample, and its inner edge does not read it). A slice with no sample left to
+compare is not in the set. A difference carried across a whole macroblock by
+the inner edges is possible in principle and counts as a miss. When damage
+splits the picture into several output pictures with the same tag, the slice
+matches when one of them matches.
+
+Each miss is printed as ``damage: miss <case>: picture <k> (poc <p>) slice at
+macroblock <m>: <n> samples differ``, with the first differing sample, and
+each case ends with a line that counts its clean slices, matches and pictures
+equal to the model.
+
+Bus invariants
+~~~~~~~~~~~~~~
+
+``dv/top/ntv_tb_bus_check.sv`` is bound into ``ntv_top`` in every top-level
+test. It learns the ring placement from the register writes and every command
+from the command entries that the decoder reads, applies the refusal rules of
+the command table, and registers the buffers of every valid OPEN until the
+DONE of its CLOSE. It asserts:
+
+* every write of the completion client falls in the completion ring, every
+  parameter set write in the first 0x4_0000 bytes of an open context's
+  intermediate buffer, every ring record write in the rest of it, and every
+  motion, pixel, error map and descriptor write in an open context's DPB,
+* command entries are read in ring order,
+* every DONE written belongs to the oldest command without one, with its ctx
+  byte and tag, so every command retires exactly once and in ring order, and
+  it carries BAD_COMMAND exactly when the command breaks a refusal rule,
+* the oldest command retires within the cycle bound (``+job_cycles``, 2,000,000
+  unless set).
+
+The completion monitor of the testbench checks the same order and statuses
+from the completion ring, as software sees it.
+
+Directed damaged cases
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make test-damage`` also runs the directed cases below, and ``make damage-bus``
+(outside CI) runs the bus-error cases. Every case is compared with the model
+and ffmpeg as above. The ``damage.clean_<stream>`` cases send each clean stream
+undamaged through the same path, so that a damaged case that fails can be told
+apart from a feature that is missing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 36 36
+
    * - Case
+     - Stimulus
      - Expected outcome
-   * - A CABAC slice damaged so that it decodes past the first macroblock of the next, undamaged slice
-     - The next slice decodes exactly and matches ffmpeg; the damaged slice counts as bad.
-   * - A damaged repeat of the active SPS (chroma_format_idc 3, or another width) between two non-IDR pictures
-     - Every later slice decodes with the active SPS until the next IDR picture.
-   * - max_num_ref_frames 1, three slots, a frame_num gap, then three non-reference pictures predicting from the gap entry
-     - The substitute slot is never allocated while the gap entry is a reference, and every picture matches the model.
-   * - An all-intra stream with eight slices per picture, one slice dropped
-     - The slices next to the lost one match ffmpeg exactly, because no edge between a decoded and a concealed macroblock is filtered.
+   * - ``damage.i_slices8_drop``
+     - ``qcif_cavlc_i_slices8`` with slice 4 of picture 1 dropped
+     - The slices above and below the lost one match ffmpeg exactly, because no
+       edge between a decoded and a concealed macroblock is filtered
+       (design review finding 16).
+   * - ``damage.cabac_truncate``
+     - ``qcif_cabac_ip`` with the second slice of the IDR picture cut to 600
+       bytes
+     - The slice ends at the read past the end of its data and the next slice
+       decodes exactly.
+   * - ``damage.cavlc_gap``
+     - ``qcif_cavlc_ip`` with the whole second access unit (a reference P
+       picture) dropped
+     - A frame_num gap that the SPS does not allow: the gap frame points at the
+       IDR picture and is flagged errored, list entries that name it are
+       substituted, and every picture equals the model's.
+   * - ``damage.hd_single_slice``
+     - A 1280x720 CABAC intra picture of one slice with one bit flipped near
+       its start, then a clean picture
+     - The back end watchdog does not fire, the job ends CONCEALED and not
+       TIMEOUT, and the second picture matches ffmpeg (design review
+       finding 1).
+   * - ``damage.buserr_<client>_<slverr or decerr>``
+     - Contexts 2, 5 and 9 decode ``qcif_cavlc_ip`` one access unit at a
+       time. One burst of one client of context 2 (bitstream, parameter set,
+       ring and co-located reads, reference reads, and parameter set, ring,
+       motion, pixel and descriptor writes) is answered SLVERR or DECERR once
+       the back end starts the context's third picture. Parameter set writes
+       are failed from the start, because a repeat equal to the stored
+       parameter set need not be written. Then context 2 is closed, opened
+       again and decodes the whole stream.
+     - Exactly one job of context 2 ends BUS_ERROR, contexts 5 and 9 end every
+       job OK with every picture equal to ffmpeg's, and the reopened context
+       decodes every picture exactly. Jobs of context 2 after the error may
+       end OK once the stream sends its parameter sets again with an IDR
+       picture.
+
+Cases not written yet: a slice ended by the bin ceiling or by the front end
+watchdog (both need written streams), a missing reference named by list
+modification and a bad MMCO at the top level, and a frame_num gap together
+with an MMCO 5 in damage mode (``written_gap_mmco5`` runs clean in
+``make test-top-long`` only). The damage run reaches values out of range and
+reads past the end of the NAL unit in every round, and CABAC slices that
+decode past the first macroblock of the next slice (design review case 13).
+
+Results
+~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 46 20
+
+   * - Run
+     - Result
+     - Measured by
+   * - 291 of the 2,000 streams, the lowest-numbered ones taken six at a time
+       (the run was stopped after them, so the 2,000-stream figure is not
+       measured yet)
+     - 72 streams have a job that does not retire (the decoder stops
+       issuing AXI requests), no write leaves its buffers, and 2,548 of
+       2,863 clean slices (89.0%) match ffmpeg, against the target of 99%.
+       All but three misses are pictures that were never output because of a
+       hang, and the three are pictures abandoned by the back end watchdog.
+       997 of 1,156 output pictures equal the model's.
+     - ``make damage``
+   * - The same streams, CAVLC only (``qcif_cavlc_ip``, ``qcif_cavlc_ipb``,
+       ``qcif_cavlc_i_slices8``, ``cif_cavlc_ip``)
+     - 147 streams, 6 with a job that does not retire, 1,644 of 1,674 clean
+       slices (98.2%) match ffmpeg
+     - ``make damage``
+   * - The same streams, CABAC only
+     - 144 streams, 66 with a job that does not retire, 904 of 1,189 clean
+       slices (76.0%) match ffmpeg
+     - ``make damage``
+
+The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
+``dv/xfail.txt`` with their reasons.
 
 Cover points
 ------------
@@ -252,3 +573,126 @@ intra mode, integer, half and quarter luma positions, every bS value from 0
 to 4, a slice boundary inside a picture, and a PIC entry whose slot was
 written on an ID with a longer write-response delay than the completion
 ring's ID. They are not measured yet.
+
+Continuous integration
+----------------------
+
+``.ci/run`` installs the Debian packages that the tests use (``ffmpeg``,
+``python3-numpy``, ``g++``, ``make`` and ``ccache``), checks that the tools of
+the image are on ``PATH`` and runs ``make ci``. You can run the same command
+in a clone. It runs four stages in order and prints the time of each:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Content
+     - Parallel jobs
+   * - ``make lint``
+     - Verilator ``-Wall`` and slang ``-Werror`` on ``rtl/ntv_top.f`` with the
+       checkers
+     - 1
+   * - ``make test``
+     - Every unit test and the top-level tests
+     - ``TEST_JOBS``, half the cores
+   * - ``make elab``
+     - The Yosys elaboration check below
+     - 1
+   * - ``make mutants``
+     - The planted-fault table below
+     - ``TEST_JOBS``
+
+When ``ccache`` is installed, the Makefile passes it to the Verilator builds
+(``OBJCACHE``) with its cache in ``$(BUILD)/ccache``. A mutant copy then
+recompiles only the C++ that its fault changes. Cases that take long and add
+little over the CI cases run with ``make long`` (ten seeds of the host and
+memory port tests, every stream through the top, the proofs and the unit
+elaboration checks).
+
+Elaboration checks
+~~~~~~~~~~~~~~~~~~
+
+``make elab`` reads the whole design with Yosys (``read_slang``), flattened,
+in one job (``make elab-loops``). After ``proc`` it checks that no latch is
+left (a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell) and that no net is
+undriven: an undriven net shows up as a new input port after
+``setundef -undriven -expose``. It then removes every register and memory
+write port and ties the nets they drove to 0. After ``proc`` a memory read is
+an asynchronous read port followed by a register, so this also cuts every
+memory. What is left is the logic between the top-level ports and any
+combinational loop, and ``check -assert`` on it finds every loop and every
+net with two drivers among that logic. A net driven by a register and by
+other logic is not seen there, but slang stops ``make lint`` on it, because a
+variable written in ``always_ff`` may have no other driver.
+
+``make elab-units`` (in ``make long``) runs the full ``check`` on each unit
+flattened (``make elab-<unit>``), with its registers in place. Together the
+units take more than twice the processor time of ``make elab``, most of it in
+``check``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Processor time
+     - Peak memory
+   * - ``make elab``
+     - 558 s
+     - 8.3 GB
+   * - ``make elab-units``, the slowest units (``ntv_inter``, ``ntv_dpb``, ``ntv_dbf``)
+     - 372 s, 264 s, 219 s
+     - 3.0 GB, 2.0 GB, 1.9 GB
+
+A job fails when Yosys stops, when its log is missing, or when ``check`` does
+not report 0 problems (``scripts/check_elab.sh``).
+
+Planted faults
+~~~~~~~~~~~~~~
+
+``dv/mutants/mutants.tsv`` lists one-line faults: an id, the unit, the file
+and line where the fault was drawn, the kind (control or data), the old text,
+the new text and the make target that must catch it. ``scripts/draw_mutants.sh``
+draws lines with ``shuf`` from a seeded stream and takes each fault from the
+fixed operator list in ``scripts/mutate_line.py``. The table is committed
+before a run, and a later draw only appends rows.
+
+``make mutants`` (``scripts/run_mutants.sh``) runs every row of a unit in
+``dv/mutants/units.txt`` in its own copy of the tree, several at a time
+(``JOBS``). For each row it:
+
+#. finds the old text at its line, or else at the nearest line of the same
+   file that holds it, or else in another file of the unit folder, because
+   files are split and edited after a draw,
+#. applies the new text and checks that the copy still compiles with slang,
+#. runs the row's make target and stops it at its first failing case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Verdict
+     - Meaning
+     - Effect on the run
+   * - ``KILLED``
+     - A case failed, the testbench's cycle watchdog included
+     - Pass
+   * - ``SURVIVED``
+     - Every case passed
+     - Fails, unless the id is in ``waived.txt`` or ``known_survivors.txt``
+   * - ``TIMEOUT``
+     - The run passed the runner's limit (``MUTANT_TIMEOUT``, 1,200 s), or a
+       test script's own ``timeout`` expired
+     - Fails, because a wall-clock limit is not a kill
+   * - ``NORUN``
+     - The make target wrote nothing
+     - Fails
+   * - ``GONE``, ``NOBUILD``
+     - The old text is no longer in the unit, or the fault does not compile
+     - The row leaves the table, and the run says so
+
+The runner puts a ``timeout`` command in front of the copy's ``PATH`` that
+records each expiry, so a test script's wall-clock limit is told apart from a
+failure of its own checks. ``MUTANTS="M3 M21"`` runs only the listed rows.
+
+``waived.txt`` holds at most two survivors that were proved equivalent, each
+with its proof. ``known_survivors.txt`` lists survivors that still need a test,
+each with its reason, and every one of them is a known issue.

@@ -1,4 +1,5 @@
 // Stream writer for marking and POC cases
+#include <algorithm>
 #include <cstdint>
 #include <cstdio>
 #include <fstream>
@@ -67,6 +68,9 @@ struct SeqOptions {
   unsigned max_dec_frame_buffering = 4;
   unsigned max_num_reorder_frames = 0;
   bool fields = false;  // field pictures: 176x160 coded, cropped to 144 lines
+  bool mbaff = false;   // with fields: frame pictures are MBAFF frames
+  bool deblock = false;  // with fields: keep the loop filter on
+  unsigned level = 30;
 };
 
 // Macroblock rows of one picture
@@ -76,7 +80,7 @@ std::vector<uint8_t> sps(const SeqOptions& o) {
   BitWriter w;
   w.u(8, 77);  // Main
   w.u(8, 0);   // constraint flags and reserved bits
-  w.u(8, 30);  // level 3
+  w.u(8, o.level);
   w.ue(0);
   w.ue(0);  // log2_max_frame_num_minus4
   w.ue(o.poc_type);
@@ -93,7 +97,7 @@ std::vector<uint8_t> sps(const SeqOptions& o) {
   w.ue(kWidthMbs - 1);
   w.ue(picture_rows(o) - 1);
   w.u(1, o.fields ? 0 : 1);  // frame_mbs_only_flag
-  if (o.fields) w.u(1, 0);   // mb_adaptive_frame_field_flag
+  if (o.fields) w.u(1, o.mbaff ? 1 : 0);  // mb_adaptive_frame_field_flag
   w.u(1, 1);                 // direct_8x8_inference_flag
   w.u(1, o.fields ? 1 : 0);  // frame_cropping_flag
   if (o.fields) {
@@ -168,6 +172,8 @@ struct Picture {
   unsigned num_refs_l1 = 1;
   bool field = false;
   bool bottom = false;
+  bool direct = false;    // B slices: B_Direct_16x16 for every macroblock that is not I_PCM
+  bool temporal = false;  // B slices: temporal direct
 };
 
 // One slice per picture: I_PCM rows with a picture-specific pattern, then inter macroblocks
@@ -184,7 +190,7 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
   if (p.idr) w.ue(0);
   if (o.poc_type == 0) w.u(8, p.poc_lsb);
   if (o.poc_type == 1) w.se(p.delta_poc0);
-  if (p.b_slice) w.u(1, 1);  // direct_spatial_mv_pred_flag
+  if (p.b_slice) w.u(1, p.temporal ? 0 : 1);  // direct_spatial_mv_pred_flag
   if (!p.idr) {
     w.u(1, 1);  // num_ref_idx_active_override_flag
     w.ue(p.num_refs - 1);
@@ -220,7 +226,7 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
   w.se(0);  // slice_qp_delta
 
   // Field pictures are written without the loop filter, which differs at field macroblock edges
-  if (o.fields) {
+  if (o.fields && !o.deblock) {
     w.ue(1);
   } else {
     w.ue(0);
@@ -244,6 +250,11 @@ std::vector<uint8_t> slice(const SeqOptions& o, const Picture& p) {
         unsigned v = (p.seed * 37 + x * 29 + y * 53 + sx * 5 + sy * 3 + (i >= 256 ? 90 : 0)) % 200;
         w.u(8, 20 + v);
       }
+      continue;
+    }
+    if (p.b_slice && p.direct) {
+      w.ue(0);  // B_Direct_16x16
+      w.ue(0);  // coded_block_pattern 0
       continue;
     }
     if (p.b_slice) {
@@ -494,6 +505,87 @@ std::vector<uint8_t> gap_mmco5_stream() {
   return stream(o, pics);
 }
 
+// References that are not in the DPB: list entries beyond the pictures held, MMCO 1 on a picture
+// number that is not there, and MMCO 3 with a long-term index beyond MaxLongTermFrameIdx
+std::vector<uint8_t> bad_ref_stream() {
+  SeqOptions o;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  std::vector<Picture> pics(6);
+  pics[0].idr = true;
+  pics[0].seed = 51;
+
+  // Three entries with one picture in the DPB
+  pics[1].frame_num = 1;
+  pics[1].poc_lsb = 2;
+  pics[1].num_refs = 3;
+  pics[1].pcm_rows = 2;
+  pics[1].seed = 52;
+
+  // picNumX = 2 - 6 is not in the DPB
+  pics[2].frame_num = 2;
+  pics[2].poc_lsb = 4;
+  pics[2].num_refs = 2;
+  pics[2].pcm_rows = 2;
+  pics[2].seed = 53;
+  pics[2].mmcos = {{1, 5, 0}};
+
+  // MaxLongTermFrameIdx becomes 0, then frame 2 is given index 1
+  pics[3].frame_num = 3;
+  pics[3].poc_lsb = 6;
+  pics[3].num_refs = 2;
+  pics[3].pcm_rows = 1;
+  pics[3].seed = 54;
+  pics[3].mmcos = {{4, 1, 0}, {3, 0, 1}};
+
+  pics[4].frame_num = 4;
+  pics[4].poc_lsb = 8;
+  pics[4].num_refs = 2;
+  pics[4].pcm_rows = 2;
+  pics[4].seed = 55;
+
+  pics[5].frame_num = 5;
+  pics[5].poc_lsb = 10;
+  pics[5].num_refs = 2;
+  pics[5].pcm_rows = 1;
+  pics[5].seed = 56;
+  return stream(o, pics);
+}
+
+// One reference frame and a frame_num gap: the last non-existing frame holds the slot of the
+// picture it stands for, which must not be reused while that frame is a reference
+std::vector<uint8_t> gap_one_ref_stream() {
+  SeqOptions o;
+  o.gaps_allowed = true;
+  o.max_num_ref_frames = 1;
+  o.max_dec_frame_buffering = 1;
+  std::vector<Picture> pics(5);
+  pics[0].idr = true;
+  pics[0].seed = 61;
+
+  pics[1].frame_num = 1;
+  pics[1].poc_lsb = 2;
+  pics[1].pcm_rows = 2;
+  pics[1].seed = 62;
+
+  // frame_num 2 and 3 are missing
+  pics[2].frame_num = 4;
+  pics[2].poc_lsb = 8;
+  pics[2].pcm_rows = 3;
+  pics[2].seed = 63;
+
+  pics[3].frame_num = 5;
+  pics[3].poc_lsb = 10;
+  pics[3].pcm_rows = 1;
+  pics[3].seed = 64;
+
+  pics[4].frame_num = 6;
+  pics[4].poc_lsb = 12;
+  pics[4].pcm_rows = 2;
+  pics[4].seed = 65;
+  return stream(o, pics);
+}
+
 // B fields between and after P field pairs, lists ordered by POC with alternating parity
 std::vector<uint8_t> b_field_stream() {
   SeqOptions o;
@@ -587,6 +679,492 @@ unsigned pcm_sample(unsigned seed, unsigned x, unsigned y, unsigned i) {
   unsigned sx = i < 256 ? i % 16 : (i - 256) % 64 % 8;
   unsigned sy = i < 256 ? i / 16 : (i - 256) % 64 / 8;
   return 20 + (seed * 37 + x * 29 + y * 53 + sx * 5 + sy * 3 + (i >= 256 ? 90 : 0)) % 200;
+}
+
+// PAFF with both parities first: a bottom-first IDR pair, frame pictures between field pairs of
+// either order, the loop filter on, and a non-reference frame at the end
+std::vector<uint8_t> paff_mixed_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.deblock = true;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  // frame_num, structure, references of the frame or of each field, nal_ref_idc. The sliding window
+  // runs after the first field of a pair, so its second field may lose a frame.
+  const struct {
+    unsigned frame_num;
+    unsigned kind;  // 0 frame, 1 top first pair, 2 bottom first pair
+    unsigned refs[2];
+    unsigned ref_idc;
+  } frames[6] = {{0, 2, {1, 1}, 2}, {1, 0, {1, 0}, 2}, {2, 1, {4, 5}, 2},
+                 {3, 0, {3, 0}, 2}, {4, 2, {6, 5}, 2}, {5, 0, {3, 0}, 0}};
+  std::vector<Picture> pics;
+  for (unsigned f = 0; f < 6; f++) {
+    if (frames[f].kind == 0) {
+      Picture p;
+      p.frame_num = frames[f].frame_num;
+      p.poc_lsb = 4 * f;
+      p.num_refs = frames[f].refs[0];
+      p.ref_idc = frames[f].ref_idc;
+      p.pcm_rows = 2;
+      p.seed = 81 + 2 * f;
+      pics.push_back(p);
+      continue;
+    }
+    for (unsigned k = 0; k < 2; k++) {
+      Picture p;
+      p.field = true;
+      p.bottom = (frames[f].kind == 2) == (k == 0);
+      p.frame_num = frames[f].frame_num;
+      p.poc_lsb = 4 * f + (p.bottom ? 1 : 0);
+      p.num_refs = frames[f].refs[k];
+      p.ref_idc = frames[f].ref_idc;
+      p.pcm_rows = 1 + k;
+      p.seed = 81 + 2 * f + k;
+      pics.push_back(p);
+    }
+  }
+  pics[0].idr = true;
+  return stream(o, pics);
+}
+
+// MMCO 5 in the top field of a pair: the second field then has frame_num 0, and POC restarts
+std::vector<uint8_t> field_mmco5_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  const struct {
+    unsigned frame_num;
+    unsigned poc;
+    unsigned refs;
+  } fields[8] = {{0, 0, 1}, {0, 1, 1}, {1, 4, 2}, {1, 5, 3}, {2, 8, 4}, {0, 1, 1}, {1, 4, 2}, {1, 5, 3}};
+  std::vector<Picture> pics(8);
+  for (unsigned i = 0; i < 8; i++) {
+    Picture& p = pics[i];
+    p.field = true;
+    p.bottom = (i & 1) != 0;
+    p.frame_num = fields[i].frame_num;
+    p.poc_lsb = fields[i].poc;
+    p.num_refs = fields[i].refs;
+    p.pcm_rows = 1 + (i & 1);
+    p.seed = 101 + i;
+  }
+  pics[0].idr = true;
+  pics[4].mmcos = {{5, 0, 0}};
+  return stream(o, pics);
+}
+
+// One pair of an MBAFF frame written by the model's writer
+struct PairPlan {
+  bool field = false;
+  bool inter = false;
+  int ref[2] = {0, 0};          // top and bottom macroblock
+  int mv[2][2] = {{0, 0}, {0, 0}};  // [macroblock][component], quarter samples in the macroblock's own units
+};
+
+// Far vectors, in quarter samples, for the inter pairs
+const int kFarVectors[6][2] = {{-8000, -2040}, {7000, 2000}, {-300, 2047}, {6500, -2048}, {0, -1500}, {-6000, 1024}};
+
+// Small vectors, in quarter samples, for the weighted pairs
+const int kNearVectors[6][2] = {{12, -6}, {-20, 10}, {5, 3}, {-7, -9}, {30, 14}, {-2, 22}};
+
+// Pairs of a picture: I_PCM everywhere, inter pairs at even pair columns and rows, field and frame in turn
+std::vector<PairPlan> far_vector_pairs(unsigned width, unsigned pair_rows, unsigned seed, unsigned refs, bool inter,
+                                       const int (*vectors)[2] = kFarVectors) {
+  std::vector<PairPlan> pairs(width * pair_rows);
+  unsigned count = 0;
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    PairPlan& pair = pairs[i];
+    unsigned x = i % width;
+    unsigned y = i / width;
+    pair.field = (x + y + seed) % 2 == 0;
+    pair.inter = inter && x % 2 == 0 && y % 2 == 0;
+    if (!pair.inter) continue;
+    pair.field = (count + seed) % 2 == 0;
+    unsigned field_refs = refs * (pair.field ? 2 : 1);
+    for (unsigned b = 0; b < 2; b++) {
+      pair.ref[b] = int((count + b + seed) % field_refs);
+      const int* v = vectors[(count * 2 + b + seed) % 6];
+      pair.mv[b][0] = v[0];
+      pair.mv[b][1] = pair.field ? v[1] : v[1] / 2;
+    }
+    count++;
+  }
+  return pairs;
+}
+
+// CAVLC slice of an MBAFF frame from a pair plan. Every inter pair is surrounded by I_PCM pairs,
+// so each motion vector predictor is zero, except that a bottom frame macroblock with the
+// reference of its top macroblock takes the top macroblock's vector.
+std::vector<uint8_t> mbaff_slice(const Picture& p, const std::vector<PairPlan>& pairs, bool weighted = false) {
+  BitWriter w;
+  w.ue(0);
+  w.ue(p.idr ? 7 : (p.b_slice ? 6 : 5));
+  w.ue(0);
+  w.u(4, p.frame_num);
+  w.u(1, 0);  // field_pic_flag
+  if (p.idr) w.ue(0);
+  w.u(8, p.poc_lsb);
+  if (p.b_slice) w.u(1, p.temporal ? 0 : 1);
+  if (!p.idr) {
+    w.u(1, 1);
+    w.ue(p.num_refs - 1);
+    if (p.b_slice) w.ue(p.num_refs_l1 - 1);
+    w.u(1, 0);
+    if (p.b_slice) w.u(1, 0);
+  }
+
+  // Explicit weights that differ per entry, so that a field macroblock shows which entry it used
+  if (weighted && !p.idr) {
+    w.ue(5);
+    w.ue(4);
+    for (unsigned i = 0; i < p.num_refs; i++) {
+      w.u(1, 1);
+      w.se(24 + 20 * int(i) - int(p.seed % 7));
+      w.se(-10 + 15 * int(i));
+      w.u(1, 1);
+      w.se(12 - 5 * int(i));
+      w.se(6 * int(i) - 4);
+      w.se(20 + 3 * int(i));
+      w.se(-8 * int(i));
+    }
+  }
+  if (p.ref_idc) {
+    w.u(1, 0);
+    if (p.idr) w.u(1, 0);
+  }
+  w.se(0);
+  w.ue(0);  // loop filter on
+  w.se(0);
+  w.se(0);
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    const PairPlan& pair = pairs[i];
+    unsigned x = i % kWidthMbs;
+    unsigned y = i / kWidthMbs;
+    for (unsigned b = 0; b < 2; b++) {
+      if (!p.idr) w.ue(0);  // mb_skip_run
+      if (b == 0) w.u(1, pair.field);
+      if (!pair.inter) {
+        w.ue(p.idr ? 25 : (p.b_slice ? 48 : 30));
+        while (!w.aligned()) w.bit(0);
+        for (unsigned s = 0; s < 384; s++) w.u(8, pcm_sample(p.seed, x, 2 * y + b, s));
+        continue;
+      }
+      if (p.b_slice) {
+        w.ue(0);  // B_Direct_16x16
+        w.ue(0);  // coded_block_pattern 0
+        continue;
+      }
+      w.ue(0);  // P_L0_16x16
+      unsigned range = p.num_refs * (pair.field ? 2 : 1) - 1;
+      if (range == 1) w.u(1, pair.ref[b] ? 0 : 1);
+      if (range > 1) w.ue(unsigned(pair.ref[b]));
+      int predictor[2] = {0, 0};
+      if (b == 1 && !pair.field && pair.ref[1] == pair.ref[0]) {
+        predictor[0] = pair.mv[0][0];
+        predictor[1] = pair.mv[0][1];
+      }
+      w.se(pair.mv[b][0] - predictor[0]);
+      w.se(pair.mv[b][1] - predictor[1]);
+      w.ue(0);  // coded_block_pattern 0
+    }
+  }
+  w.trailing();
+  return w.bytes;
+}
+
+// MBAFF frames with field and frame pairs at every picture edge and vectors far outside the picture
+std::vector<uint8_t> mbaff_far_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 2;
+  o.max_dec_frame_buffering = 2;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  for (unsigned f = 0; f < 4; f++) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = f < 2 ? 1 : 2;
+    p.seed = 121 + f;
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0)));
+  }
+  return out;
+}
+
+// Picture parameter set with explicit weights for P slices
+std::vector<uint8_t> pps_weighted() {
+  BitWriter w;
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.ue(0);
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 1);  // weighted_pred_flag
+  w.u(2, 0);
+  w.se(0);
+  w.se(0);
+  w.se(0);
+  w.u(1, 1);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.trailing();
+  return w.bytes;
+}
+
+// MBAFF frames with explicit weights: a field macroblock weights with entry ref_idx / 2
+std::vector<uint8_t> mbaff_weighted_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps_weighted());
+  for (unsigned f = 0; f < 5; f++) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = std::min(f, 3u);
+    p.seed = 161 + f;
+    std::vector<PairPlan> pairs = far_vector_pairs(kWidthMbs, picture_rows(o), f, p.num_refs, f > 0, kNearVectors);
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, pairs, true));
+  }
+  return out;
+}
+
+// CABAC I slice of an MBAFF frame: pairs of both kinds of I_PCM and Intra16x16 DC macroblocks
+// without residual. first_pair and end_pair count pairs.
+std::vector<uint8_t> mbaff_cabac_intra_slice(bool idr, unsigned frame_num, unsigned poc_lsb, unsigned first_pair,
+                                             unsigned end_pair, unsigned seed) {
+  BitWriter w;
+  w.ue(first_pair);
+  w.ue(7);
+  w.ue(0);
+  w.u(4, frame_num);
+  w.u(1, 0);  // field_pic_flag
+  if (idr) w.ue(0);
+  w.u(8, poc_lsb);
+  if (idr) {
+    w.u(1, 0);
+    w.u(1, 0);
+  } else {
+    w.u(1, 0);
+  }
+  w.se(0);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+  while (!w.aligned()) w.bit(1);
+  ntv::CabacEngine contexts;
+  contexts.init_contexts(2, 0, 26);
+  ntv::CabacEncoder enc([&w](unsigned bit) { w.bit(bit); });
+  enc.load_contexts(contexts);
+  enc.start();
+
+  // Per pair: field flag; per macroblock: 1 for I_PCM
+  unsigned pairs = kWidthMbs * 5;
+  std::vector<int> field(pairs, -1);
+  std::vector<int> pcm(2 * pairs, 0);
+  auto available = [&](int pair) { return pair >= int(first_pair) && field[unsigned(pair)] >= 0; };
+  for (unsigned pair = first_pair; pair < end_pair; pair++) {
+    unsigned x = pair % kWidthMbs;
+    unsigned y = pair / kWidthMbs;
+    int left = x > 0 && available(int(pair) - 1) ? int(pair) - 1 : -1;
+    int up = y > 0 && available(int(pair - kWidthMbs)) ? int(pair - kWidthMbs) : -1;
+    bool is_field = (x * 3 + y + seed) % 4 < 2;
+    enc.decision(70 + unsigned(left >= 0 && field[unsigned(left)] == 1) + unsigned(up >= 0 && field[unsigned(up)] == 1),
+                 is_field);
+    field[pair] = is_field;
+    for (unsigned b = 0; b < 2; b++) {
+      unsigned mb = 2 * pair + b;
+      bool is_pcm = (x + 2 * y + b + seed) % 3 == 0;
+
+      // Macroblocks A and B of Table 6-4 for the locations (-1, 0) and (0, -1)
+      int a = -1;
+      if (left >= 0)
+        a = 2 * left + (b == 1 && field[unsigned(left)] == int(is_field) ? 1 : 0);
+      int above = -1;
+      if (b == 1 && !is_field)
+        above = int(mb) - 1;
+      else if (up >= 0)
+        above = 2 * up + (b == 0 && is_field && field[unsigned(up)] == 1 ? 0 : 1);
+
+      enc.decision(3 + unsigned(a >= 0) + unsigned(above >= 0), 1);
+      if (is_pcm) {
+        enc.terminate(1);
+        while (!w.aligned()) w.bit(0);
+        for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(seed, x, 2 * y + b, i));
+        enc.start();
+      } else {
+        enc.terminate(0);
+        enc.decision(3 + 3, 0);
+        enc.decision(3 + 4, 0);
+        enc.decision(3 + 6, 1);
+        enc.decision(3 + 7, 0);
+        enc.decision(64, 0);
+        enc.decision(60, 0);
+        unsigned cond_a = a < 0 ? 1 : unsigned(pcm[unsigned(a)]);
+        unsigned cond_b = above < 0 ? 1 : unsigned(pcm[unsigned(above)]);
+        enc.decision(85 + cond_a + 2 * cond_b, 0);
+      }
+      pcm[mb] = is_pcm;
+      if (b == 1) enc.terminate(pair + 1 == end_pair ? 1 : 0);
+    }
+  }
+  while (!w.aligned()) w.bit(0);
+  return w.bytes;
+}
+
+// Pairs of a B picture: B_Direct_16x16 pairs of both kinds around a few I_PCM pairs
+std::vector<PairPlan> direct_pairs(unsigned width, unsigned pair_rows, unsigned seed) {
+  std::vector<PairPlan> pairs(width * pair_rows);
+  for (unsigned i = 0; i < pairs.size(); i++) {
+    unsigned x = i % width;
+    unsigned y = i / width;
+    pairs[i].inter = (x + 2 * y + seed) % 5 != 0;
+    pairs[i].field = (x + y + seed) % 3 != 0;
+  }
+  return pairs;
+}
+
+// Direct prediction across structures: B MBAFF frames whose co-located picture is a field pair, and
+// B field pairs whose co-located picture is an MBAFF frame, in spatial and temporal direct
+std::vector<uint8_t> paff_mbaff_direct_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 4;
+  o.max_num_reorder_frames = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  unsigned rows = picture_rows(o);
+
+  // I frame, P field pair, P frame
+  Picture p0;
+  p0.idr = true;
+  p0.seed = 181;
+  put_nal(out, 2, 5, mbaff_slice(p0, far_vector_pairs(kWidthMbs, rows, 0, 1, false)));
+  for (unsigned k = 0; k < 2; k++) {
+    Picture p;
+    p.field = true;
+    p.bottom = k == 1;
+    p.frame_num = 1;
+    p.poc_lsb = 16 + k;
+    p.num_refs = 2 + k;
+    p.pcm_rows = 1;
+    p.seed = 182 + k;
+    put_nal(out, 2, 1, slice(o, p));
+  }
+  Picture p2;
+  p2.frame_num = 2;
+  p2.poc_lsb = 32;
+  p2.num_refs = 2;
+  p2.seed = 184;
+  put_nal(out, 2, 1, mbaff_slice(p2, far_vector_pairs(kWidthMbs, rows, 2, 2, true, kNearVectors)));
+
+  // Non-reference B frames before the field pair, spatial then temporal
+  for (unsigned k = 0; k < 2; k++) {
+    Picture b;
+    b.b_slice = true;
+    b.temporal = k == 1;
+    b.ref_idc = 0;
+    b.frame_num = 3;
+    b.poc_lsb = 8 + 2 * k;
+    b.num_refs = 2;
+    b.num_refs_l1 = 2;
+    b.seed = 185 + k;
+    put_nal(out, 0, 1, mbaff_slice(b, direct_pairs(kWidthMbs, rows, k)));
+  }
+
+  // Non-reference B field pairs before the P frame, spatial and temporal
+  for (unsigned k = 0; k < 4; k++) {
+    Picture b;
+    b.field = true;
+    b.bottom = (k & 1) != 0;
+    b.b_slice = true;
+    b.direct = true;
+    b.temporal = k >= 2;
+    b.ref_idc = 0;
+    b.frame_num = 3;
+    b.poc_lsb = (k < 2 ? 24 : 28) + (k & 1);
+    b.num_refs = 6;
+    b.num_refs_l1 = 2;
+    b.pcm_rows = 1;
+    b.seed = 187 + k;
+    put_nal(out, 0, 1, slice(o, b));
+  }
+  return out;
+}
+
+// I_PCM inside CABAC MBAFF slices, two slices in the second picture with a boundary inside a pair row
+std::vector<uint8_t> mbaff_cabac_pcm_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.max_num_ref_frames = 1;
+  o.max_dec_frame_buffering = 1;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps(true));
+  unsigned pairs = kWidthMbs * picture_rows(o);
+  put_nal(out, 3, 5, mbaff_cabac_intra_slice(true, 0, 0, 0, pairs, 1));
+  put_nal(out, 2, 1, mbaff_cabac_intra_slice(false, 1, 4, 0, 27, 2));
+  put_nal(out, 2, 1, mbaff_cabac_intra_slice(false, 1, 4, 27, pairs, 2));
+  return out;
+}
+
+// MBAFF frames and field pairs in one stream, each referencing the other kind
+std::vector<uint8_t> paff_mbaff_stream() {
+  SeqOptions o;
+  o.fields = true;
+  o.mbaff = true;
+  o.level = 40;
+  o.max_num_ref_frames = 3;
+  o.max_dec_frame_buffering = 3;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps(o));
+  put_nal(out, 3, 8, pps());
+  auto frame = [&](unsigned f, unsigned refs) {
+    Picture p;
+    p.idr = f == 0;
+    p.frame_num = f;
+    p.poc_lsb = 4 * f;
+    p.num_refs = refs;
+    p.seed = 141 + f;
+    put_nal(out, 2, p.idr ? 5 : 1, mbaff_slice(p, far_vector_pairs(kWidthMbs, picture_rows(o), f, refs, f > 0)));
+  };
+  auto pair = [&](unsigned f, bool bottom_first, unsigned refs) {
+    for (unsigned k = 0; k < 2; k++) {
+      Picture p;
+      p.field = true;
+      p.bottom = bottom_first == (k == 0);
+      p.frame_num = f;
+      p.poc_lsb = 4 * f + (p.bottom ? 1 : 0);
+      p.num_refs = refs + k;
+      p.pcm_rows = 1;
+      p.seed = 141 + 2 * f + k;
+      put_nal(out, 2, 1, slice(o, p));
+    }
+  };
+  frame(0, 1);
+  pair(1, false, 2);
+  frame(2, 2);
+  pair(3, true, 4);
+  frame(4, 3);
+  return out;
 }
 
 // CABAC I slice of I_PCM and Intra16x16 DC macroblocks without residual
@@ -956,11 +1534,604 @@ std::vector<uint8_t> scaling_stream() {
   return out;
 }
 
+
+// Corner-case streams: CABAC I_PCM placement, level escapes, context tables, cache sets
+
+// SPS of any size in Main or High; High can carry an Intra Y 4x4 scaling list of all ones
+std::vector<uint8_t> sps_sized(unsigned profile, unsigned width_mbs, unsigned height_mbs, bool unit_scaling) {
+  BitWriter w;
+  w.u(8, profile);
+  w.u(8, 0);
+  w.u(8, 40);  // level 4
+  w.ue(0);
+  if (profile == 100) {
+    w.ue(1);  // chroma_format_idc
+    w.ue(0);
+    w.ue(0);
+    w.u(1, 0);
+    w.u(1, unit_scaling);
+    if (unit_scaling) {
+      // Intra Y sent, Intra Cb and Cr fall back to it, the rest use the default tables
+      w.u(1, 1);
+      write_scaling_list(w, std::vector<int>(16, 1));
+      for (int i = 1; i < 8; i++) w.u(1, 0);
+    }
+  }
+  w.ue(0);  // log2_max_frame_num_minus4
+  w.ue(0);  // POC type 0
+  w.ue(4);
+  w.ue(2);  // max_num_ref_frames
+  w.u(1, 0);
+  w.ue(width_mbs - 1);
+  w.ue(height_mbs - 1);
+  w.u(1, 1);  // frame_mbs_only_flag
+  w.u(1, 1);  // direct_8x8_inference_flag
+  w.u(1, 0);
+
+  // VUI with only the bitstream restriction, one reordered frame
+  w.u(1, 1);
+  for (int i = 0; i < 5; i++) w.u(1, 0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.u(1, 1);
+  w.u(1, 1);
+  w.ue(0);
+  w.ue(0);
+  w.ue(15);
+  w.ue(15);
+  w.ue(1);
+  w.ue(2);
+  w.trailing();
+  return w.bytes;
+}
+
+enum class CornerKind { kSkip, kIntraDc, kPcm };
+
+struct CornerMb {
+  CornerKind kind = CornerKind::kIntraDc;
+  int dc[16] = {};  // Intra16x16 luma DC levels in scan order
+};
+
+struct CornerSlice {
+  bool idr = false;
+  bool p_slice = false;
+  unsigned ref_idc = 2;
+  unsigned frame_num = 0;
+  unsigned poc_lsb = 0;
+  unsigned first_mb = 0;
+  unsigned end_mb = 0;
+  unsigned cabac_init_idc = 0;
+  int qp = 26;
+  unsigned width_mbs = kWidthMbs;
+  unsigned seed = 0;
+};
+
+// coeff_abs_level_minus1 suffix: Exp-Golomb of order 0 in bypass bins (9.3.2.3)
+void encode_level_suffix(ntv::CabacEncoder& enc, unsigned value) {
+  unsigned k = 0;
+  while (value >= (1u << k)) {
+    enc.bypass(1);
+    value -= 1u << k;
+    k++;
+  }
+  enc.bypass(0);
+  while (k-- > 0) enc.bypass((value >> k) & 1);
+}
+
+// residual_block_cabac of an Intra16x16 DC block after its coded_block_flag of 1
+void encode_dc_block(ntv::CabacEncoder& enc, const int* levels) {
+  int last = -1;
+  for (int i = 0; i < 16; i++)
+    if (levels[i] != 0) last = i;
+
+  // Significance map
+  for (int i = 0; i < 15; i++) {
+    unsigned significant = levels[i] != 0;
+    enc.decision(105 + unsigned(i), significant);
+    if (significant) {
+      enc.decision(166 + unsigned(i), i == last);
+      if (i == last) break;
+    }
+  }
+
+  // Levels in reverse scan order
+  unsigned equal_one = 0;
+  unsigned greater_one = 0;
+  for (int i = last; i >= 0; i--) {
+    if (levels[i] == 0) continue;
+    unsigned value = unsigned(levels[i] < 0 ? -levels[i] : levels[i]) - 1;
+    enc.decision(227 + (greater_one ? 0 : std::min(4u, 1 + equal_one)), value > 0);
+    for (unsigned bin = 1; bin < 14 && bin <= value; bin++)
+      enc.decision(227 + 5 + std::min(4u, greater_one), bin < value ? 1 : 0);
+    if (value >= 14) encode_level_suffix(enc, value - 14);
+    enc.bypass(levels[i] < 0);
+    if (value == 0)
+      equal_one++;
+    else
+      greater_one++;
+  }
+}
+
+// CABAC I or P slice of P_Skip, Intra16x16 DC (no AC, no chroma residual) and I_PCM macroblocks
+std::vector<uint8_t> corner_slice(const CornerSlice& s, const std::vector<CornerMb>& mbs) {
+  BitWriter w;
+  w.ue(s.first_mb);
+  w.ue(s.p_slice ? 5 : 7);
+  w.ue(0);
+  w.u(4, s.frame_num);
+  if (s.idr) w.ue(0);
+  w.u(8, s.poc_lsb);
+  if (s.p_slice) {
+    w.u(1, 0);  // num_ref_idx_active_override_flag
+    w.u(1, 0);  // ref_pic_list_modification_flag_l0
+  }
+  if (s.ref_idc != 0) {
+    w.u(1, 0);
+    if (s.idr) w.u(1, 0);
+  }
+  if (s.p_slice) w.ue(s.cabac_init_idc);
+  w.se(s.qp - 26);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+
+  // cabac_alignment_one_bit
+  while (!w.aligned()) w.bit(1);
+  ntv::CabacEngine contexts;
+  contexts.init_contexts(s.p_slice ? 0 : 2, s.cabac_init_idc, s.qp);
+  ntv::CabacEncoder enc([&w](unsigned bit) { w.bit(bit); });
+  enc.load_contexts(contexts);
+  enc.start();
+
+  std::vector<int> dc_flag(mbs.size(), 0);
+  for (unsigned mb = s.first_mb; mb < s.end_mb; mb++) {
+    const CornerMb& m = mbs[mb];
+    unsigned x = mb % s.width_mbs;
+    unsigned y = mb / s.width_mbs;
+    bool left = x > 0 && mb - 1 >= s.first_mb;
+    bool top = y > 0 && mb - s.width_mbs >= s.first_mb;
+    const CornerMb* left_mb = left ? &mbs[mb - 1] : nullptr;
+    const CornerMb* top_mb = top ? &mbs[mb - s.width_mbs] : nullptr;
+
+    // mb_skip_flag: neighbours that are present and not skipped count
+    if (s.p_slice) {
+      unsigned increment = unsigned(left && left_mb->kind != CornerKind::kSkip) +
+                           unsigned(top && top_mb->kind != CornerKind::kSkip);
+      enc.decision(11 + increment, m.kind == CornerKind::kSkip);
+    }
+
+    // mb_type: intra prefix in P slices, then the I slice bins
+    if (m.kind != CornerKind::kSkip) {
+      unsigned base = 3;
+      if (s.p_slice) {
+        enc.decision(14, 1);
+        enc.decision(17, 1);
+        base = 17;
+      } else {
+        enc.decision(3 + unsigned(left) + unsigned(top), 1);
+      }
+      if (m.kind == CornerKind::kPcm) {
+        enc.terminate(1);
+        while (!w.aligned()) w.bit(0);
+        for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(s.seed, x, y, i));
+        enc.start();
+      } else {
+        enc.terminate(0);
+        enc.decision(base + (s.p_slice ? 1 : 3), 0);  // no luma AC
+        enc.decision(base + (s.p_slice ? 2 : 4), 0);  // no chroma residual
+        enc.decision(base + (s.p_slice ? 3 : 6), 1);  // prediction mode 2, DC
+        enc.decision(base + (s.p_slice ? 3 : 7), 0);
+        enc.decision(64, 0);  // intra_chroma_pred_mode DC
+        enc.decision(60, 0);  // mb_qp_delta 0
+
+        // coded_block_flag of the DC block: 1 beside a missing or I_PCM neighbour, 0 beside a skip
+        auto flag = [&](bool present, const CornerMb* n, unsigned address) -> unsigned {
+          if (!present || n->kind == CornerKind::kPcm) return 1;
+          if (n->kind == CornerKind::kSkip) return 0;
+          return unsigned(dc_flag[address]);
+        };
+        unsigned a = flag(left, left_mb, mb - 1);
+        unsigned b = flag(top, top_mb, mb - s.width_mbs);
+        bool coded = false;
+        for (int i = 0; i < 16; i++) coded |= m.dc[i] != 0;
+        enc.decision(85 + a + 2 * b, coded);
+        if (coded) encode_dc_block(enc, m.dc);
+        dc_flag[mb] = coded;
+      }
+    }
+    enc.terminate(mb + 1 == s.end_mb ? 1 : 0);
+  }
+  while (!w.aligned()) w.bit(0);
+  return w.bytes;
+}
+
+std::vector<uint8_t> pps_cabac() {
+  BitWriter w;
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 1);  // CABAC
+  w.u(1, 0);
+  w.ue(0);
+  w.ue(0);
+  w.ue(0);
+  w.u(1, 0);
+  w.u(2, 0);
+  w.se(0);
+  w.se(0);
+  w.se(0);
+  w.u(1, 1);
+  w.u(1, 0);
+  w.u(1, 0);
+  w.trailing();
+  return w.bytes;
+}
+
+// Small DC levels with a picture-specific pattern; at most three of them, of size one above QP 35
+void fill_dc(CornerMb& m, unsigned seed, unsigned mb, int qp) {
+  int limit = qp > 35 ? 1 : 3;
+  unsigned placed = 0;
+  for (unsigned i = 0; i < 16 && placed < 3; i++) {
+    unsigned r = (mb * 7 + i * 13 + seed * 17) % 23;
+    if (r < 4) {
+      int magnitude = 1 + int(r % unsigned(limit));
+      m.dc[i] = (r & 1) ? -magnitude : magnitude;
+      placed++;
+    }
+  }
+}
+
+// I_PCM back to back, at the end of every slice and right after a slice start, in I and P slices
+std::vector<uint8_t> cabac_pcm_edges_stream() {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, kWidthMbs, kHeightMbs, false));
+  put_nal(out, 3, 8, pps_cabac());
+  unsigned count = kWidthMbs * kHeightMbs;
+  const unsigned bounds[] = {0, 30, 31, 64, count};
+  for (unsigned picture = 0; picture < 3; picture++) {
+    std::vector<CornerMb> mbs(count);
+    for (unsigned mb = 0; mb < count; mb++) {
+      unsigned phase = (mb + picture) % 9;
+      bool slice_end = false;
+      for (unsigned b : bounds) slice_end |= mb + 1 == b;
+      if (phase == 2 || phase == 3 || phase == 4 || slice_end)
+        mbs[mb].kind = CornerKind::kPcm;
+      else if (picture > 0 && phase >= 6)
+        mbs[mb].kind = CornerKind::kSkip;
+      else
+        fill_dc(mbs[mb], picture, mb, 26);
+    }
+    for (unsigned i = 0; i + 1 < sizeof(bounds) / sizeof(bounds[0]); i++) {
+      CornerSlice s;
+      s.idr = picture == 0;
+      s.p_slice = picture > 0;
+      s.frame_num = picture;
+      s.poc_lsb = 2 * picture;
+      s.first_mb = bounds[i];
+      s.end_mb = bounds[i + 1];
+      s.seed = picture + 5;
+      put_nal(out, 2, s.idr ? 5 : 1, corner_slice(s, mbs));
+    }
+  }
+  return out;
+}
+
+// The largest legal coeff_abs_level_minus1 (32,767 with a minus sign) and its positive
+// counterpart. With an Intra Y scaling list of ones at QP 0 a single DC level reconstructs
+// inside the 16-bit range of 8.5.10, so the pictures are defined. A level of -32,768 must sit
+// at scan position 0, because elsewhere the Hadamard transform turns it into +32,768.
+// With beyond set, one macroblock of the middle slice codes 32,768, a level of -32,769.
+std::vector<uint8_t> cabac_escape_stream(bool beyond) {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(100, kWidthMbs, kHeightMbs, true));
+  put_nal(out, 3, 8, pps_cabac());
+  unsigned count = kWidthMbs * kHeightMbs;
+  const unsigned bounds[] = {0, 33, 66, count};
+  for (unsigned picture = 0; picture < 2; picture++) {
+    std::vector<CornerMb> mbs(count);
+    for (unsigned mb = 0; mb < count; mb++) {
+      fill_dc(mbs[mb], picture + 3, mb, 0);
+      unsigned phase = (mb * 5 + picture) % 11;
+      if (phase == 1) {
+        for (int& level : mbs[mb].dc) level = 0;
+        mbs[mb].dc[0] = -32768;
+      } else if (phase == 4) {
+        for (int& level : mbs[mb].dc) level = 0;
+        mbs[mb].dc[(mb + 5) % 16] = 32767;
+      } else if (phase == 7) {
+        mbs[mb].kind = CornerKind::kPcm;
+      }
+    }
+    if (beyond && picture == 1) {
+      for (int& level : mbs[45].dc) level = 0;
+      mbs[45].dc[3] = -32769;
+    }
+    for (unsigned i = 0; i + 1 < sizeof(bounds) / sizeof(bounds[0]); i++) {
+      CornerSlice s;
+      s.idr = picture == 0;
+      s.frame_num = picture;
+      s.poc_lsb = 2 * picture;
+      s.first_mb = bounds[i];
+      s.end_mb = bounds[i + 1];
+      s.qp = 0;
+      s.seed = picture + 9;
+      put_nal(out, 2, s.idr ? 5 : 1, corner_slice(s, mbs));
+    }
+  }
+  return out;
+}
+
+// Every cabac_init_idc at slice QPs from 0 to 51: one slice per macroblock row of four P pictures
+std::vector<uint8_t> cabac_init_stream() {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, kWidthMbs, kHeightMbs, false));
+  put_nal(out, 3, 8, pps_cabac());
+  unsigned count = kWidthMbs * kHeightMbs;
+  const unsigned pictures = 5;
+  unsigned slice_index = 0;
+  for (unsigned picture = 0; picture < pictures; picture++) {
+    for (unsigned row = 0; row < kHeightMbs; row++) {
+      CornerSlice s;
+      s.idr = picture == 0;
+      s.p_slice = picture > 0;
+      s.frame_num = picture;
+      s.poc_lsb = 2 * picture;
+      s.first_mb = row * kWidthMbs;
+      s.end_mb = s.first_mb + kWidthMbs;
+      s.seed = picture * 3 + row;
+      if (s.p_slice) {
+        s.cabac_init_idc = slice_index % 3;
+        s.qp = int(slice_index * 51 / (kHeightMbs * (pictures - 1) - 1));
+        slice_index++;
+      }
+      std::vector<CornerMb> mbs(count);
+      for (unsigned mb = s.first_mb; mb < s.end_mb; mb++) {
+        unsigned phase = (mb * 3 + picture) % 7;
+        if (phase == 0)
+          mbs[mb].kind = CornerKind::kPcm;
+        else if (s.p_slice && phase >= 4)
+          mbs[mb].kind = CornerKind::kSkip;
+        else
+          fill_dc(mbs[mb], picture, mb, s.qp);
+      }
+      put_nal(out, 2, s.idr ? 5 : 1, corner_slice(s, mbs));
+    }
+  }
+  return out;
+}
+
+// Intra 16x16 DC picture of a given size with luma and chroma DC levels, for references
+std::vector<uint8_t> intra_dc_slice(unsigned width_mbs, unsigned height_mbs, bool idr, unsigned frame_num,
+                                    unsigned poc_lsb, unsigned seed) {
+  BitWriter w;
+  w.ue(0);
+  w.ue(7);
+  w.ue(0);
+  w.u(4, frame_num);
+  if (idr) w.ue(0);
+  w.u(8, poc_lsb);
+  w.u(1, 0);
+  if (idr) w.u(1, 0);
+  w.se(0);
+  w.ue(0);
+  w.se(0);
+  w.se(0);
+  for (unsigned mb = 0; mb < width_mbs * height_mbs; mb++) {
+    unsigned x = mb % width_mbs;
+    unsigned y = mb / width_mbs;
+
+    // I_16x16_2_1_0, so every neighbour block total is 0 and nC is 0
+    w.ue(7);
+    w.ue(0);
+    w.se(0);
+    int dc[16] = {};
+    for (unsigned i = 0; i < 16; i++) {
+      unsigned r = (x * 7 + y * 11 + i * 13 + seed * 17) % 19;
+      dc[i] = r < 10 ? int(r) - 5 : 0;
+    }
+    write_residual(w, dc, 16, 0);
+    for (unsigned plane = 0; plane < 2; plane++) {
+      int chroma[4];
+      for (unsigned i = 0; i < 4; i++) chroma[i] = int((x * 3 + y + plane * 3 + i * 5 + seed) % 7) - 3;
+      write_residual(w, chroma, 4, -1);
+    }
+  }
+  w.trailing();
+  return w.bytes;
+}
+
+// Motion vector predictor of 4x4 block blk of a B_8x8 macroblock whose neighbours are all in
+// other slices, with reference index 0 everywhere (8.4.1.3)
+struct Vector {
+  int x = 0;
+  int y = 0;
+};
+
+Vector predict_4x4(const Vector* decoded, unsigned blk) {
+  static const unsigned kX[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
+  static const unsigned kY[16] = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
+  auto index_of = [&](int x, int y) -> int {
+    if (x < 0 || y < 0 || x > 3 || y > 3) return -1;
+    for (unsigned i = 0; i < 16; i++)
+      if (int(kX[i]) == x && int(kY[i]) == y) return int(i);
+    return -1;
+  };
+  int x = int(kX[blk]);
+  int y = int(kY[blk]);
+  int a = index_of(x - 1, y);
+  int b = index_of(x, y - 1);
+  int c = index_of(x + 1, y - 1);
+  if (c >= int(blk)) c = -1;
+  if (c < 0) c = index_of(x - 1, y - 1);
+  Vector zero;
+  Vector va = a >= 0 ? decoded[a] : zero;
+  Vector vb = b >= 0 ? decoded[b] : zero;
+  Vector vc = c >= 0 ? decoded[c] : zero;
+  bool ha = a >= 0;
+  bool hb = b >= 0;
+  bool hc = c >= 0;
+  if (!hb && !hc && ha) return va;
+  if (int(ha) + int(hb) + int(hc) == 1) return ha ? va : (hb ? vb : vc);
+  auto median = [](int p, int q, int r) { return std::max(std::min(p, q), std::min(std::max(p, q), r)); };
+  return {median(va.x, vb.x, vc.x), median(va.y, vb.y, vc.y)};
+}
+
+// B_8x8 macroblocks of sixteen bi-predicted 4x4 partitions whose 32 windows all sit on one block
+// phase: every window starts at column 5 + 128 * i and line 3 + 32 * j of its reference, so the
+// windows of a macroblock share the same cache banks whatever power-of-two layout holds them
+std::vector<uint8_t> cache_set_stream() {
+  const unsigned width_mbs = 32;
+  const unsigned height_mbs = 16;
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, width_mbs, height_mbs, false));
+  put_nal(out, 3, 8, pps());
+  put_nal(out, 3, 5, intra_dc_slice(width_mbs, height_mbs, true, 0, 0, 1));
+  put_nal(out, 2, 1, intra_dc_slice(width_mbs, height_mbs, false, 1, 16, 2));
+  static const unsigned kX[16] = {0, 1, 0, 1, 2, 3, 2, 3, 0, 1, 0, 1, 2, 3, 2, 3};
+  static const unsigned kY[16] = {0, 0, 1, 1, 0, 0, 1, 1, 2, 2, 3, 3, 2, 2, 3, 3};
+  for (unsigned picture = 0; picture < 2; picture++) {
+    for (unsigned mb = 0; mb < width_mbs * height_mbs; mb++) {
+      BitWriter w;
+      w.ue(mb);
+      w.ue(6);
+      w.ue(0);
+      w.u(4, 2);
+      w.u(8, 8 + 4 * picture);
+      w.u(1, 1);  // direct_spatial_mv_pred_flag
+      w.u(1, 1);
+      w.ue(0);
+      w.ue(0);
+      w.u(1, 0);
+      w.u(1, 0);
+      w.se(0);
+      w.ue(0);
+      w.se(0);
+      w.se(0);
+
+      w.ue(0);   // mb_skip_run
+      w.ue(22);  // B_8x8
+      for (int i = 0; i < 4; i++) w.ue(12);  // B_Bi_4x4
+      unsigned x = mb % width_mbs;
+      unsigned y = mb / width_mbs;
+      for (unsigned list = 0; list < 2; list++) {
+        Vector decoded[16];
+        for (unsigned blk = 0; blk < 16; blk++) {
+          unsigned window = (blk * 2 + list + mb + picture * 7) % 32;
+          int target_x = 5 + 128 * int(window % 4);
+          int target_y = 3 + 32 * int(window / 4);
+          Vector mv;
+          mv.x = (target_x - int(x * 16 + kX[blk] * 4)) * 4 + 1 + int(list);
+          mv.y = (target_y - int(y * 16 + kY[blk] * 4)) * 4 + 2 + int(picture);
+          Vector predictor = predict_4x4(decoded, blk);
+          w.se(mv.x - predictor.x);
+          w.se(mv.y - predictor.y);
+          decoded[blk] = mv;
+        }
+      }
+      w.ue(0);  // coded_block_pattern 0
+      w.trailing();
+      put_nal(out, 0, 1, w.bytes);
+    }
+  }
+  return out;
+}
+
+// Explicit weighted prediction in B slices (weighted_bipred_idc 1). Every macroblock is its own
+// slice with its own weight table, so the motion vector predictor is zero and each macroblock
+// tries other weights, offsets and denominators.
+std::vector<uint8_t> weight_b_stream() {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(77, kWidthMbs, kHeightMbs, false));
+  BitWriter p;
+  p.ue(0);
+  p.ue(0);
+  p.u(1, 0);  // CAVLC
+  p.u(1, 0);
+  p.ue(0);
+  p.ue(1);  // two list 0 entries by default
+  p.ue(1);  // two list 1 entries by default
+  p.u(1, 0);
+  p.u(2, 1);  // weighted_bipred_idc explicit
+  p.se(0);
+  p.se(0);
+  p.se(0);
+  p.u(1, 1);
+  p.u(1, 0);
+  p.u(1, 0);
+  p.trailing();
+  put_nal(out, 3, 8, p.bytes);
+  put_nal(out, 3, 5, intra_dc_slice(kWidthMbs, kHeightMbs, true, 0, 0, 3));
+  put_nal(out, 2, 1, intra_dc_slice(kWidthMbs, kHeightMbs, false, 1, 16, 4));
+  for (unsigned picture = 0; picture < 2; picture++) {
+    for (unsigned mb = 0; mb < kWidthMbs * kHeightMbs; mb++) {
+      unsigned seed = mb * 5 + picture * 3;
+      BitWriter w;
+      w.ue(mb);
+      w.ue(6);
+      w.ue(0);
+      w.u(4, 2);
+      w.u(8, 8 + 4 * picture);
+      w.u(1, 1);  // direct_spatial_mv_pred_flag
+      w.u(1, 0);  // num_ref_idx_active_override_flag
+      w.u(1, 0);
+      w.u(1, 0);
+
+      // pred_weight_table: denominators 0 to 7 and weights below half the denominator's unit, so
+      // that every pair stays inside the bi-prediction limit of 7.4.3.2. The inferred weight of
+      // a clear flag is a whole unit, which at denominator 7 breaks that limit, so every flag is
+      // set there.
+      unsigned luma_denom = seed % 8;
+      unsigned chroma_denom = (seed / 3) % 8;
+      w.ue(luma_denom);
+      w.ue(chroma_denom);
+      for (unsigned list = 0; list < 2; list++) {
+        for (unsigned entry = 0; entry < 2; entry++) {
+          unsigned r = seed * 7 + list * 11 + entry * 13;
+          bool luma = luma_denom == 7 || r % 4 != 0;
+          w.u(1, luma);
+          if (luma) {
+            w.se(int(1u << luma_denom) / 2 + int(r % 8) - 8);
+            w.se(int(r % 41) - 20);
+          }
+          bool chroma = chroma_denom == 7 || r % 3 != 0;
+          w.u(1, chroma);
+          if (chroma) {
+            for (unsigned plane = 0; plane < 2; plane++) {
+              w.se(int(1u << chroma_denom) / 2 + int((r + plane) % 7) - 7);
+              w.se(int((r + 5 * plane) % 31) - 15);
+            }
+          }
+        }
+      }
+      w.se(int(seed % 7) - 3);  // slice_qp_delta
+      w.ue(0);
+      w.se(0);
+      w.se(0);
+
+      // B_L0_16x16, B_L1_16x16 or B_Bi_16x16 with reference indices by te(v) over two entries
+      unsigned type = 1 + seed % 3;
+      w.ue(0);
+      w.ue(type);
+      for (unsigned list = 0; list < 2; list++)
+        if (type == 3 || type == list + 1) w.u(1, ((seed >> list) & 1) ? 0 : 1);
+      for (unsigned list = 0; list < 2; list++)
+        if (type == 3 || type == list + 1) {
+          w.se(int((seed * 3 + list * 5) % 33) - 16);
+          w.se(int((seed * 5 + list * 3) % 21) - 10);
+        }
+      w.ue(0);  // coded_block_pattern 0
+      w.trailing();
+      put_nal(out, 0, 1, w.bytes);
+    }
+  }
+  return out;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm|paff_mbaff_direct|bad_refs|gap_one_ref|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set|weight_b <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -983,6 +2154,36 @@ int main(int argc, char** argv) {
     bytes = b_field_stream();
   else if (kind == "field_marking")
     bytes = field_marking_stream();
+  else if (kind == "paff_mixed")
+    bytes = paff_mixed_stream();
+  else if (kind == "field_mmco5")
+    bytes = field_mmco5_stream();
+  else if (kind == "mbaff_far")
+    bytes = mbaff_far_stream();
+  else if (kind == "paff_mbaff")
+    bytes = paff_mbaff_stream();
+  else if (kind == "mbaff_weighted")
+    bytes = mbaff_weighted_stream();
+  else if (kind == "mbaff_cabac_pcm")
+    bytes = mbaff_cabac_pcm_stream();
+  else if (kind == "paff_mbaff_direct")
+    bytes = paff_mbaff_direct_stream();
+  else if (kind == "bad_refs")
+    bytes = bad_ref_stream();
+  else if (kind == "gap_one_ref")
+    bytes = gap_one_ref_stream();
+  else if (kind == "cabac_pcm_edges")
+    bytes = cabac_pcm_edges_stream();
+  else if (kind == "cabac_escape")
+    bytes = cabac_escape_stream(false);
+  else if (kind == "cabac_escape_beyond")
+    bytes = cabac_escape_stream(true);
+  else if (kind == "cabac_init")
+    bytes = cabac_init_stream();
+  else if (kind == "cache_set")
+    bytes = cache_set_stream();
+  else if (kind == "weight_b")
+    bytes = weight_b_stream();
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

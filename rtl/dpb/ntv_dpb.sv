@@ -54,7 +54,7 @@ module ntv_dpb
     M_END_REC,
     M_DESC0,
     M_DESC1,
-    M_DRAIN_WORDS,
+    M_REJECT,
     M_JOB_END
   } state_e;
 
@@ -122,6 +122,7 @@ module ntv_dpb
   logic [15:0] pic_slices;
   logic [15:0] pic_bad;
   logic [15:0] slice_num;
+  mb_addr_t last_first_mb;
   logic [PEND_W-1:0] results_due;
   logic [5:0] mmco_index;
   logic mark_current_long;
@@ -164,6 +165,7 @@ module ntv_dpb
   logic list_start;
   logic list_done;
   ref_entry_t [1:0][MAX_REFS-1:0] lists;
+  logic list_substituted;
 
   ntv_dpb_list u_list (
       .clk(clk),
@@ -173,7 +175,8 @@ module ntv_dpb
       .ctl(sl),
       .cur_poc((pic_poc_top < pic_poc_bottom) ? pic_poc_top : pic_poc_bottom),
       .done(list_done),
-      .lists(lists)
+      .lists(lists),
+      .substituted(list_substituted)
   );
 
   logic list_busy;
@@ -292,6 +295,11 @@ module ntv_dpb
 
   // Frame number gap in front of a new picture; only the last max_num_ref_frames frames matter
   logic [15:0] gap_frame_num;
+  logic gap_source_valid;
+  logic [SLOT_W-1:0] gap_source_slot;
+  poc_t gap_source_top;
+  poc_t gap_source_bottom;
+  serial_t gap_source_serial;
   logic [15:0] gap_next;
   logic [16:0] gap_length;
   logic [15:0] gap_start;
@@ -319,7 +327,6 @@ module ntv_dpb
       M_WORDS_SCALING, M_WORDS_WEIGHT: rec_select = REC_SEL_PASS;
       M_WORDS_LIST: rec_select = REC_SEL_LIST;
       M_END_REC: rec_select = REC_SEL_END;
-      M_DRAIN_WORDS: rec_select = REC_SEL_DRAIN;
       default: rec_select = REC_SEL_NONE;
     endcase
   end
@@ -458,6 +465,15 @@ module ntv_dpb
   assign out_entry = bump_current ? pic_entry : bump_entry;
   assign out_push = (bump_now || bump_current || ((state == M_FLUSH) && bump_found)) && out_in_ready;
 
+  // Verdict on every good slice event; it never waits for data of that slice
+  logic overlap;
+  logic fence_own;
+  assign overlap = 17'(srec.first_mb) < expected_mb;
+  assign fence_own = ctxrst.req && (ctxrst.ctx == ctx);
+  assign evt.verdict_valid = (state == M_REJECT) ||
+      ((state == M_WAIT_RES) && (results_due == '0) && !overlap && !fence_own);
+  assign evt.verdict_accept = (state == M_WAIT_RES);
+
   // Slice results come back in slice order
   assign slice_res.ready = rst_n;
 
@@ -471,6 +487,7 @@ module ntv_dpb
 
   // Marking
   dpb_entry_t [MAX_SLOTS-1:0] mark_table;
+  logic mmco_bad;
   logic mark_set_long;
   logic long_limit_valid;
   logic [4:0] long_limit;
@@ -487,7 +504,9 @@ module ntv_dpb
       .long_count(long_count),
       .oldest_found(oldest_found),
       .oldest_entry(oldest_entry),
+      .max_long_idx_plus1(cs.max_long_idx_plus1),
       .table_next(mark_table),
+      .mmco_bad(mmco_bad),
       .set_current_long(mark_set_long),
       .long_limit_valid(long_limit_valid),
       .long_limit(long_limit)
@@ -528,6 +547,8 @@ module ntv_dpb
       job <= '0;
       word_count <= '0;
       mmco_index <= '0;
+      last_first_mb <= '0;
+      gap_source_valid <= 1'b0;
     end else begin
       case (state)
         M_IDLE: begin
@@ -654,23 +675,25 @@ module ntv_dpb
               pic_bad <= pic_bad + 16'd1;
               pic_slices <= pic_slices + 16'd1;
             end
-            after_accept <= sbad ? M_IDLE : M_DRAIN_WORDS;
+            after_accept <= sbad ? M_IDLE : M_REJECT;
             state <= M_ACCEPT;
-            word_count <= '0;
           end else begin
             state <= M_PIC_CHECK;
           end
         end
-        M_DRAIN_WORDS: begin
-          if (evt.word_valid) begin
-            word_count <= word_count + 6'd1;
-            if (word_count == 6'd22) begin
-              state <= M_IDLE;
-            end
-          end
+        M_REJECT: begin
+          state <= M_IDLE;
         end
         M_PIC_CHECK: begin
-          if (pic_open && new_picture) begin
+          if (pic_open && !new_picture && (srec.first_mb <= last_first_mb)) begin
+            // A first macroblock that repeats or goes back is dropped without waiting for results
+            job_bad[job.job] <= job_bad[job.job] + 32'd1;
+            job_concealed[job.job] <= 1'b1;
+            pic_bad <= pic_bad + 16'd1;
+            pic_slices <= pic_slices + 16'd1;
+            after_accept <= M_REJECT;
+            state <= M_ACCEPT;
+          end else if (pic_open && new_picture) begin
             after_end <= M_PIC_CHECK;
             state <= M_END_WAIT;
           end else if (!pic_open) begin
@@ -692,6 +715,12 @@ module ntv_dpb
             pic_poc_msb <= poc_msb;
             pic_frame_num_offset <= frame_num_offset;
             gap_frame_num <= gap_start;
+            // Take the gap frames' picture before the sliding window can unmark it
+            gap_source_valid <= recent_found;
+            gap_source_slot <= table_q[recent_entry].slot;
+            gap_source_top <= table_q[recent_entry].poc_top;
+            gap_source_bottom <= table_q[recent_entry].poc_bottom;
+            gap_source_serial <= table_q[recent_entry].serial;
             state <= sl.idr ? M_IDR : (gap_present ? M_GAP_SLIDE : M_ALLOC);
           end
         end
@@ -715,17 +744,17 @@ module ntv_dpb
           end
         end
         M_GAP_ADD: begin
-          if (recent_found && (free_entry_found)) begin
+          if (gap_source_valid && free_entry_found) begin
             table_q[free_entry] <= '0;
             table_q[free_entry].used <= 1'b1;
             table_q[free_entry].short_ref <= 1'b1;
             table_q[free_entry].non_existing <= 1'b1;
             table_q[free_entry].errored <= !sl.seq.gaps_allowed;
-            table_q[free_entry].slot <= table_q[recent_entry].slot;
+            table_q[free_entry].slot <= gap_source_slot;
             table_q[free_entry].frame_num <= gap_frame_num;
-            table_q[free_entry].poc_top <= table_q[recent_entry].poc_top;
-            table_q[free_entry].poc_bottom <= table_q[recent_entry].poc_bottom;
-            table_q[free_entry].serial <= table_q[recent_entry].serial;
+            table_q[free_entry].poc_top <= gap_source_top;
+            table_q[free_entry].poc_bottom <= gap_source_bottom;
+            table_q[free_entry].serial <= gap_source_serial;
           end
           gap_frame_num <= 16'((17'(gap_frame_num) + 17'd1) & (max_frame_num - 17'd1));
           state <= M_GAP_SLIDE;
@@ -833,14 +862,15 @@ module ntv_dpb
         // Earlier slices report before the gap in front of this one is known
         M_WAIT_RES: begin
           if (results_due == '0) begin
-            if (17'(srec.first_mb) < expected_mb) begin
+            if (overlap) begin
               // Overlapping slices are dropped as bad
               job_bad[job.job] <= job_bad[job.job] + 32'd1;
+              job_concealed[job.job] <= 1'b1;
               pic_bad <= pic_bad + 16'd1;
               pic_slices <= pic_slices + 16'd1;
-              word_count <= '0;
-              state <= M_DRAIN_WORDS;
+              state <= M_REJECT;
             end else begin
+              last_first_mb <= srec.first_mb;
               state <= M_CONCEAL;
             end
           end
@@ -856,6 +886,10 @@ module ntv_dpb
           list_busy <= 1'b1;
           if (list_done) begin
             list_busy <= 1'b0;
+            // A substituted reference makes the job CONCEALED
+            if (list_substituted) begin
+              job_concealed[job.job] <= 1'b1;
+            end
             state <= M_WORD0;
           end
         end
@@ -913,6 +947,9 @@ module ntv_dpb
           end else begin
             mmco_index <= mmco_index + 6'd1;
             table_q <= mark_table;
+            if (mmco_bad) begin
+              job_concealed[job.job] <= 1'b1;
+            end
             if (mark_set_long) begin
               mark_current_long <= 1'b1;
             end
@@ -1041,13 +1078,11 @@ module ntv_dpb
 
       // Context reset: waits on the reset context's back end or slice results are given up,
       // because the fence drops that work
-      if (ctxrst.req && (ctxrst.ctx == ctx) &&
-          ((state == M_WAIT_RES) || (state == M_END_WAIT) || (state == M_ALLOC))) begin
+      if (fence_own && ((state == M_WAIT_RES) || (state == M_END_WAIT) || (state == M_ALLOC))) begin
         pic_open <= 1'b0;
         results_due <= '0;
-        // The slice already taken still sends its record words
-        word_count <= '0;
-        state <= (state == M_WAIT_RES) ? M_DRAIN_WORDS : M_IDLE;
+        // The slice already taken is rejected, so ntv_nal skips its words and data
+        state <= (state == M_WAIT_RES) ? M_REJECT : M_IDLE;
       end
       if (ctxrst.req && (state == M_IDLE)) begin
         cstate[ctxrst.ctx] <= '0;
