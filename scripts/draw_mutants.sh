@@ -14,7 +14,7 @@ if [ ! -f "$table" ]; then
   printf 'id\tunit\tfile\tline\tkind\told\tnew\ttest\n' > "$table"
 fi
 seed=$(cat "$seed_file" 2>/dev/null || echo 1)
-next_id=$(($(wc -l < "$table")))
+next_id=$(($(awk -F'\t' 'NR > 1 { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table") + 1))
 
 # Seeded byte stream for shuf, as the coreutils manual suggests
 random_bytes() {
