@@ -125,6 +125,8 @@ ntv_bectl
 
 The next picture starts only after three things: the previous picture's end record has been read, every step is empty, and ``ntv_picdone_if`` has reported the previous picture. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
 
+A picture queue entry is taken only when its offset lies in the published span of its ring, from the read pointer up to and including the write pointer. The read pointer is then set to the entry's offset, so it never passes the write pointer, and both the ring writer's free space and the fetch compare against a read pointer that trails the write pointer. While ``ntv_bectl`` is idle, the read pointer of the last picture's context, and of a queued entry's context whose offset is not yet published, follows the write pointer. Those words belong to a picture that has ended, because a picture queue entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry could be taken while the end of the flushed picture is still in flight.
+
 The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush``. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
 
 During a context reset (``ntv_ctxrst_if``), picture queue entries of that context are taken and dropped. A picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end and the flushed picture has been reported done, and the context's read pointer is then cleared to 0.

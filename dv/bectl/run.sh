@@ -23,8 +23,9 @@ fi
 
 passed=0
 failed=0
-# case 0 random stalls, 1 watchdog, 2 slow front end, 3 ring wrap, 4 throughput, 5 context reset
-for run in "0 1" "0 2" "0 3" "1 1" "2 1" "3 1" "3 2" "4 1" "5 1" "5 2"; do
+# case 0 random stalls, 1 watchdog, 2 slow front end, 3 ring wrap, 4 throughput, 5 context reset,
+# 6 watchdog with the end record still unpublished
+for run in "0 1" "0 2" "0 3" "1 1" "2 1" "3 1" "3 2" "4 1" "5 1" "5 2" "6 1" "6 2"; do
   set -- $run
   id="bectl-case$1-seed$2"
   log="$build/$id.log"

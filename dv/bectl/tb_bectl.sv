@@ -72,6 +72,8 @@ module tb_bectl;
   int stall_pic = -1;
   int fe_pause = 0;  // cycles the write pointer stops mid-picture
   int fe_rate = 4;
+  int hold_pic = -1;  // picture whose end record waits until after a flush
+  int flush_cycle = 0;
   bit fast = 0;  // stand-in stages finish at once  // the write pointer moves on three of this many cycles
   int flushes = 0;
   int want_flushes = 0;
@@ -150,6 +152,9 @@ module tb_bectl;
         end else begin
           pause_left <= pause_left - 1;
         end
+      end else if (hold_pic >= 0 && wr_ptr == 32'(tb_pic_end(hold_pic) - 32)
+                   && (flushes == 0 || cycle < flush_cycle + 1000)) begin
+        // Hold the end record back until the picture has been flushed and the reader is idle
       end else if (wr_ptr != 32'(tb_pic_end(pictures - 1)) && (($urandom % fe_rate) < 3)) begin
         wr_ptr <= (wr_ptr + 32 >= 32'(ring_bytes)) ? wr_ptr + 32 - 32'(ring_bytes) : wr_ptr + 32;
       end
@@ -196,6 +201,11 @@ module tb_bectl;
               int'(wr_ptr)
           )) begin
         $display("bectl: read of offset %0d at or past the write pointer %0d", offset, wr_ptr);
+        errors++;
+      end else if (tb_pic_end(pictures - 1) > tb_pic_start(0) && offset >= int'(wr_ptr)) begin
+        // Check against the write pointer alone when the pictures do not wrap, so that a read
+        // pointer that has run ahead of it cannot hide the read
+        $display("bectl: read of offset %0d past the write pointer %0d", offset, wr_ptr);
         errors++;
       end
       last_due = (rd_queue.size() > 0) ? rd_queue[$].due : 0;
@@ -343,6 +353,7 @@ module tb_bectl;
         $display("bectl: flush at cycle %0d, state %0d, steps %b, readies %b", cycle, dut.state,
                  sync.step_valid, stage_ready);
         flushes <= flushes + 1;
+        flush_cycle <= cycle;
         tb_flush();
       end
       if (sync.pulse && pulses == 0) begin
@@ -362,6 +373,13 @@ module tb_bectl;
         stall_step = 4;
         stall_pic = 1;
         want_flushes = 1;
+      end
+      6: begin
+        stall_step = 4;
+        stall_pic = 1;
+        want_flushes = 1;
+        hold_pic = 1;
+        fe_rate = 60;
       end
       5: begin
         fence_case = 1;

@@ -678,11 +678,13 @@ module ntv_top_tb;
   // sampled at the pulse still belongs to it.
   bit pulse_seen = 0;
   bit pic_start_seen = 0;
+  bit flush_seen = 0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       pulse_seen <= 0;
       pic_start_seen <= 0;
+      flush_seen <= 0;
       recon_pending <= 0;
     end else begin
       pic_start_seen <= u_dut.sync.pic_start;
@@ -690,6 +692,11 @@ module ntv_top_tb;
         picture_index <= picture_index + 1;
         $display("tb_top: back end starts picture %0d (serial %0d) at cycle %0d",
                  picture_index + 1, u_dut.sync.pic.serial, cycle);
+      end
+      flush_seen <= u_dut.sync.flush;
+      if (u_dut.sync.flush && !flush_seen) begin
+        $display("tb_top: back end flushes picture serial %0d at cycle %0d", u_dut.sync.pic.serial,
+                 cycle);
       end
       pulse_seen <= u_dut.sync.pulse;
       if (pulse_seen) begin

@@ -118,6 +118,9 @@ module ntv_bectl
   logic fence_drop;
   logic be_done;
   logic picq_take;
+  logic [31:0] entry_rd;
+  logic [31:0] entry_wr;
+  logic entry_published;
 
   assign head_kind = rec_kind_e'(head_data[7:0]);
   assign head_words = head_data[15:8];
@@ -156,9 +159,18 @@ module ntv_bectl
   assign be_done = ctxrst.req && !fence_hit;
   assign ctxrst.be_done = be_done;
 
-  // Take a queue entry once the reader has drained
-  assign picq_take = (state == ST_IDLE) && fetch_idle && picq.valid;
-  assign picq.ready = rst_n && (state == ST_IDLE) && fetch_idle;
+  // Check that the entry's first word lies in the published span [rd_ptr, wr_ptr]
+  assign entry_rd = rd_ptr[picq.entry.ctx];
+  assign entry_wr = ring.wr_ptr[picq.entry.ctx];
+  assign entry_published = (entry_rd <= entry_wr) ?
+      ((picq.entry.ring_offset >= entry_rd) && (picq.entry.ring_offset <= entry_wr)) :
+      ((picq.entry.ring_offset >= entry_rd) || (picq.entry.ring_offset <= entry_wr));
+
+  // Take a queue entry once the reader has drained and its picture record is published
+  assign picq_take = (state == ST_IDLE) && fetch_idle && picq.valid
+      && (entry_published || fence_drop);
+  assign picq.ready = rst_n && (state == ST_IDLE) && fetch_idle
+      && (entry_published || fence_drop);
   assign fetch_start = picq_take && !fence_drop;
   assign fetch_run = (state == ST_PIC) || (state == ST_RECORD) || (state == ST_SLICE)
       || (state == ST_MB_WORDS) || (state == ST_CONCEAL);
@@ -556,6 +568,16 @@ module ntv_bectl
     if (!rst_n) begin
       rd_ptr <= '0;
     end else begin
+      // Follow the write pointer while idle. A flushed picture leaves the read pointer in mid
+      // picture, and the front end must still write the rest of it before the next picture
+      // record, so holding the pointer there could leave it waiting for ring space forever.
+      // Every word published before the next picture record belongs to an ended picture.
+      if ((state == ST_IDLE) && !fetch_start) begin
+        rd_ptr[cur_ctx] <= ring.wr_ptr[cur_ctx];
+        if (picq.valid && !entry_published) begin
+          rd_ptr[picq.entry.ctx] <= ring.wr_ptr[picq.entry.ctx];
+        end
+      end
       if (fetch_start) begin
         rd_ptr[picq.entry.ctx] <= picq.entry.ring_offset;
       end

@@ -14,8 +14,21 @@ module ntv_bectl_check
     input logic rd_req_ready,
     input addr_t rd_req_addr,
     input logic picq_ready,
-    input logic staged
+    input logic staged,
+    input logic fetch_start,
+    input logic [31:0] start_offset,
+    input logic [31:0] start_rd,
+    input logic [31:0] start_wr
 );
+
+  // Offset within the published span [read, write] of a ring
+  function automatic logic published(input logic [31:0] offset, input logic [31:0] read,
+                                     input logic [31:0] write);
+    if (read <= write) begin
+      return (offset >= read) && (offset <= write);
+    end
+    return (offset >= read) || (offset <= write);
+  endfunction
 
   // Pulse, picture start and flush never meet
   a_pulse_alone :
@@ -47,6 +60,11 @@ module ntv_bectl_check
   a_req_aligned :
   assert property (@(posedge clk) disable iff (!rst_n) rd_req_valid |-> (rd_req_addr[5:0] == '0));
 
+  // A picture never starts ahead of the write pointer, so the read pointer never passes it
+  a_start_published :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fetch_start |-> published(start_offset, start_rd, start_wr));
+
   // Nothing is accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !picq_ready && !rd_req_valid);
@@ -66,5 +84,9 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     .rd_req_ready(rec_rd.req_ready),
     .rd_req_addr(rec_rd.req_addr),
     .picq_ready(picq.ready),
-    .staged(staged)
+    .staged(staged),
+    .fetch_start(fetch_start),
+    .start_offset(picq.entry.ring_offset),
+    .start_rd(rd_ptr[picq.entry.ctx]),
+    .start_wr(ring.wr_ptr[picq.entry.ctx])
 );
