@@ -169,8 +169,7 @@ module ntv_bectl
   // Take a queue entry once the reader has drained and its picture record is published
   assign picq_take = (state == ST_IDLE) && fetch_idle && picq.valid
       && (entry_published || fence_drop);
-  assign picq.ready = rst_n && (state == ST_IDLE) && fetch_idle
-      && (entry_published || fence_drop);
+  assign picq.ready = rst_n && (state == ST_IDLE) && fetch_idle && (entry_published || fence_drop);
   assign fetch_start = picq_take && !fence_drop;
   assign fetch_run = (state == ST_PIC) || (state == ST_RECORD) || (state == ST_SLICE)
       || (state == ST_MB_WORDS) || (state == ST_CONCEAL);

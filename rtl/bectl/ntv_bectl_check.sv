@@ -62,8 +62,9 @@ module ntv_bectl_check
 
   // A picture never starts ahead of the write pointer, so the read pointer never passes it
   a_start_published :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    fetch_start |-> published(start_offset, start_rd, start_wr));
+  assert property (@(posedge clk) disable iff (!rst_n) fetch_start |-> published(
+      start_offset, start_rd, start_wr
+  ));
 
   // Nothing is accepted in reset
   a_reset_quiet :
