@@ -17,6 +17,20 @@ module                    function
 ``ntv_nal_peek``          next slice header of the same picture (slice end)
 ========================  ==========================================================
 
+NAL unit types
+--------------
+
+=================  ============================================================
+nal_unit_type      handling
+=================  ============================================================
+1, 5               slices
+7, 8               SPS and PPS
+2, 3, 4            data partitions, which are not supported: ignored and not
+                   counted as slices, so the macroblocks they carry are
+                   concealed
+any other          ignored
+=================  ============================================================
+
 Byte path
 ---------
 
