@@ -19,22 +19,22 @@ Findings
      - A large single-slice picture is damaged early. The front end skips hundreds of kilobytes to the next start code while the back end waits for records, a watchdog that counts every idle cycle fires, and the job ends TIMEOUT with the context reset, losing its parameter sets and DPB.
      - high
      - The back end watchdog counts only while a stage holds a macroblock whose inputs are all present. The front end watchdog counts only cycles with input bytes and ring space. Start-code search covers 32 bytes per cycle while skipping.
-     - Partly: ``test-bectl`` fires the watchdog exactly once on a stalled stage and not during a 70,000-cycle front end pause. The damaged-stream top-level tests are not built yet.
+     - ``test-bectl`` fires the watchdog exactly once on a stalled stage and not during a 70,000-cycle front end pause. At the top level, ``test-damage`` case ``damage.hd_single_slice`` flips bits near the start of a 1280x720 single-slice CABAC picture. It fails, listed as a known issue, because ``ntv_mbsyn`` does not end the slice at an intra mode that needs a missing neighbour.
    * - 2
      - OPEN with slots=4 on a stream whose DPB needs four or more frames. Every slot waits for output, bumping waits for a slot, and the front end waits for ever. The forced unmark found nothing when every slot held a long-term reference.
      - high
      - An SPS is usable only if max_num_ref_frames + 2 does not exceed the slots. Bumping uses min(dpb_size, slots - 2) frames. The forced unmark takes the oldest long-term reference when no short-term one exists.
-     - Not yet covered at the top level. The reference model's slot-limit cases run in ``test-model``.
+     - ``test-top`` cases ``top.few_slots`` (four slots, below the stream's DPB size, every picture output) and ``top.ref_slots`` (five slots, below max_num_ref_frames + 2, the DECODE ends UNSUPPORTED and outputs nothing), and the reference model's slot-limit cases in ``test-model``. A stream that fills the DPB with long-term references has no top-level case yet.
    * - 3
      - A DECERR on job 78 while the back end decodes job 77's picture of the same context and job 78's next picture is queued. Clearing the context at once let the next IDR reuse a slot still being written and overwrite unread ring records.
      - high
      - A context reset is a fence: both halves stop the context, its queued and in-flight pictures are dropped without writes, later started jobs end ABORTED (also after TIMEOUT), every transaction of the context completes, and only then is its state cleared and its next command dispatched.
-     - Partly: ``test-host`` (``host.bus_error``, ``host.bus_error_late``) runs the fence with error responses and ends later jobs ABORTED, and ``test-bectl`` resets a context in mid-picture. The top-level cases with the back end one picture behind are not built yet.
+     - ``test-host`` (``host.bus_error``, ``host.bus_error_late``) runs the fence with error responses and ends later jobs ABORTED, and ``test-bectl`` resets a context in mid-picture. ``make damage-bus`` runs SLVERR and DECERR on every memory client of one of three decoding contexts with its back end one picture behind. Those cases fail, listed as known issues (``damage.buserr_*``).
    * - 4
      - A B_8x8 macroblock whose eight bi-predicted windows map to one cache set. Lines were pinned until consumed one step later, and the fill had to finish before the pulse, so the back end hung.
      - high
      - ``ntv_refc`` never gates the pulse. Lines are allocated in window order and released in the same order, both windows of one partition fit in any set, and an overflowing macroblock is served in passes within its own step.
-     - Partly: ``test-refc`` serves sixteen bi-predicted 4x4 partitions with random vectors into any of 32 references. The written stream that maps all sixteen to one set needs B slices at the top level.
+     - ``test-refc`` (the ``oneset`` cases) serves sixteen bi-predicted 4x4 partitions that all map to one set, and ``make test-top-long`` decodes ``written_cache_set``, a written stream whose B_8x8 macroblocks put all 32 windows on one block phase.
    * - 5
      - Reset in mid-traffic with reads and writes outstanding. RREADY and BREADY were always high, so responses were accepted in reset, and after reset a stale burst answered a new read.
      - high
@@ -44,7 +44,7 @@ Findings
      - A B_Skip macroblock whose co-located block used refIdxCol=1 with a zero vector. The motion store held only the referenced picture's serial number, so colZeroFlag could not be computed, and MBAFF co-located pictures lacked the field decoding flag.
      - high
      - The motion store keeps, per 8x8 block, the list used and refIdxCol, and per macroblock the intra and field decoding flags.
-     - Not yet covered: B direct modes are not built.
+     - ``test-mvp`` against the reference model, and ``test-top`` cases ``top.cavlc_direct_spatial``, ``top.cavlc_direct_temporal``, ``top.cabac_direct_spatial`` and ``top.cabac_direct_temporal``, compared per macroblock with the model and per picture with ffmpeg. MBAFF co-located pictures are not covered.
    * - 7
      - A non-reference B picture is output at once. Its PIC entry went out on another AXI ID and completed before the picture's last pixel writes, so the display read the previous picture.
      - high
@@ -59,17 +59,17 @@ Findings
      - Intra residual at QP 16 with many levels of magnitude 1. Each sign is a lone bypass bin between context-coded bins, so a two-bin engine with a separate bypass path reaches only about 1.55 bins per cycle.
      - high
      - One cycle carries a context-coded bin together with the bypass bins that follow it, and bypass runs are decoded several per cycle.
-     - ``test-cabac`` case ``cabac_qp16_s1``: 1.92 bins per cycle over residual syntax at the unit level. The stream-level figure needs the CABAC macroblock layer.
+     - ``test-cabac`` case ``cabac_qp16_s1``: 1.92 bins per cycle at the unit level. ``make perf-mbsyn``: 1.90 on a QCIF intra QP 16 stream. ``make perf``: 1.48 on the 1920x1088 intra QP 16 stream at the top level, measured before the two-bin requests of ``ntv_mbsyn`` landed, so the target is listed as missed.
    * - 10
      - With parity-split blocks and no reuse between windows, every partition below 16x16 exceeds 2.5 times the samples used.
      - high
      - Blocks are frame-ordered when frame_mbs_only_flag is set. Each macroblock fetches the union of its windows per reference, and unpinned lines stay resident.
-     - ``test-refc`` at the unit level: 1.12 times (frame order) and 1.37 times (field order) on a 1080p motion pattern. The top-level measurement is not built yet.
+     - ``test-refc`` at the unit level: 1.11 times (frame order), 1.42 times (parity-split blocks) and 1.37 times (field pictures) on a 1080p motion pattern. ``make perf``: 1.22 to 1.44 times on the P pictures of the target streams.
    * - 11
      - The co-located read was issued and consumed within the ``ntv_mvp`` step, and reference prefetch covered only two steps, less than the memory latency.
      - medium
      - ``ntv_refc`` takes motion three steps before ``ntv_inter`` and issues requests independently of the pulse. Co-located motion is fetched at least two macroblocks ahead.
-     - Not yet covered: the target-1 run needs B direct modes and CABAC at the top level.
+     - ``test-mvp`` runs direct macroblocks at a pulse period of 100 and 150 cycles with 120 to 128 cycles of read latency and sees no wait for co-located data. The target-1 run (``make perf``) has not yet measured B pictures.
    * - 12
      - The two-bin loop named its contexts through ``ntv_mbsyn`` and the 1,024-entry RAM, estimated at 3.3 to 3.5 ns against the 3.125 ns cycle.
      - medium
@@ -78,23 +78,23 @@ Findings
    * - 13
      - A damaged CABAC slice decodes legal but wrong macroblocks past the start of the next, undamaged slice. Its records are already committed, so the next slice is either rejected or would need the pipeline to go backwards.
      - high
-     - Not yet decided in the design. The rule to be built: the front end looks ahead in the DECODE buffer for the next slice header of the same picture and ends the current slice at that slice's first_mb_in_slice, counting it as bad if it tries to continue.
-     - Not yet covered: the lookahead is not built. Listed in ``known_issues.rst``.
+     - The front end looks ahead in the DECODE buffer for the next slice header of the same picture and passes its first macroblock in the slice record (``end_mb``). ``ntv_mbsyn`` ends the current slice there and counts it as bad if it tries to continue.
+     - ``test-nal`` checks ``end_mb`` against the rule on every stream, ``test-mbsyn`` has end_mb cases, and the damaged streams of ``test-damage`` reach it. No directed top-level stream overruns into the next slice yet.
    * - 14
      - A damaged repeat of the active SPS (chroma_format_idc 4:2:2, or another width) replaces the good copy, so every undamaged slice is bad until the next repeat, or new pictures read references with the wrong layout.
      - high
      - ``ntv_nal`` keeps the active SPS for the whole coded video sequence. A received SPS with the active id and other content is kept separately and takes effect only at an IDR picture that activates it.
-     - ``test-nal`` (damaged SPS repeat with another frame size after the second slice). The reference model still applies the changed SPS at once, which ``test-dpb`` lists as a known issue.
+     - ``test-nal`` (damaged SPS repeat with another frame size after the second slice). The reference model follows the same rule.
    * - 15
      - max_num_ref_frames=1 and three slots. A frame_num gap entry points at slot 2 while the sliding window unmarks the picture in slot 2. Three non-reference pictures predict from the gap entry, and the third is allocated slot 2, so it reads its own new pixels.
      - high
      - A slot counts as referenced while any DPB entry marked as reference points at it, a non-existing frame included. Substitutes are chosen before the current picture's slot is allocated and are excluded from that allocation.
-     - Not yet covered by a directed case. The slot-rule assertion in ``ntv_dpb_check`` checks every allocation in every test.
+     - ``test-dpb`` case ``written_gap_one_ref`` (one reference frame and a gap entry that must keep its slot), which differs from the reference model on the gap frame's slot once every decoded picture is unmarked and is listed as a known issue. The slot-rule assertion in ``ntv_dpb_check`` checks every allocation in every test.
    * - 16
      - An all-intra stream with eight slices per picture loses slice 3. Its macroblocks are concealed and the strong filter at its edges changes rows of slices 2 and 4, which are undamaged but then miss ffmpeg, giving 2.5% misses where target 4 allows 1%.
      - high
      - ``ntv_dbf`` does not filter an edge between a decoded macroblock and a concealed one, and the reference model follows the same rule.
-     - ``test-dbf`` at the unit level (random concealed macroblocks). Not yet covered at the top level, because concealment is not reached there.
+     - ``test-dbf`` at the unit level (random concealed macroblocks), and ``test-damage`` case ``damage.i_slices8_drop`` at the top level: an all-intra stream with eight slices per picture loses one slice and the other slices match ffmpeg.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

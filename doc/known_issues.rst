@@ -12,21 +12,31 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - B direct prediction (B_Skip, B_Direct_16x16, direct 8x8) and the co-located read
-     - ``ntv_mvp`` gives such macroblocks no motion, so ``ntv_inter`` waits for windows that never come until the back end watchdog abandons the picture. A B stream with direct macroblocks therefore ends TIMEOUT. This is a hang that the watchdog bounds.
-   * - Explicit and implicit weighted prediction in ``ntv_inter``
-     - Only default (averaging) prediction is built. Weighted streams decode with wrong pixels.
-   * - Field pictures (PAFF) and MBAFF in the back end and ``ntv_dpb``
-     - ``ntv_dpb`` has no field lists, ``ntv_refc`` addresses references as frames without the chroma field offset, ``ntv_mvp`` lacks the field neighbour rules, and ``ntv_intra`` and ``ntv_dbf`` have no field macroblock pairs or mixed edges. ``ntv_mbsyn`` reports MBAFF slices as bad. The reference model has no MBAFF and no MMCO 5 in field pictures.
-   * - Lookahead for a damaged slice that runs into the next slice
-     - Design review case 13. The front end does not yet look ahead for the next slice header of the same picture, so a damaged CABAC slice that decodes past the start of the next slice loses that slice.
+   * - MBAFF in ``ntv_mbsyn``, ``ntv_mvp`` and ``ntv_dbf``
+     - ``ntv_mbsyn`` reports MBAFF slices as bad, so every MBAFF picture is concealed. ``ntv_mvp`` has no field neighbour rules and reads the pairs of an MBAFF co-located frame as frame macroblocks. ``ntv_dbf`` does not place the rows of field macroblocks (line 2r + parity) and has no mixed edges. ``ntv_intra``, ``ntv_refc``, ``ntv_inter`` and the reference model handle MBAFF. ``ntv_dpb`` builds frame lists for MBAFF frames.
+   * - Concealment of an unpaired field
+     - The rule is in ``dpb.rst`` (Field pictures). Neither ``ntv_dpb`` nor the reference model applies it, and the back end has no field concealment, so the other parity keeps what the slot held before.
+   * - A frame picture whose RefPicList1[0] was coded as two fields
+     - ``ntv_mvp`` takes the co-located macroblock as intra, because the field-to-frame case of H.264 Table 8-8 is not built. The reference model lacks it too.
+   * - MMCO 5 in a second field
+     - Neither ``ntv_dpb`` nor the reference model handles it (the model counts the slice as bad).
+   * - An intra prediction mode that needs a missing neighbour
+     - The design notes (Errors and concealment) end the slice there, and the reference model does. ``ntv_mbsyn`` has no such check, and ``ntv_intra`` predicts from what it has.
+   * - Abort of a running ``ntv_cabac`` request
+     - A slice cancel (context fence or watchdog) while ``ntv_cabac`` runs a residual request leaves the engine running. The request can stall on ``coef_ready``, so that the next initialization is never accepted, or take bits of the next slice.
    * - Drain to a picture boundary
      - Clearing the global enable waits until no job is in flight, not only until the running jobs reach a picture boundary.
    * - ``make coverage``, ``make formal`` as CI targets, ``make pnr``
      - Not set up yet. The CABAC proofs run with ``make formal-cabac`` and the ring writer's bounded proof with ``make formal-mbsyn``, outside CI.
+   * - Top-level cases for the bin ceiling and the front end watchdog
+     - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog has no top-level case.
+   * - One 8x8 zig-zag table
+     - The table is still written out in both ``ntv_nal_pkg`` and ``ntv_mbsyn_pkg``. Moving it into ``ntv_pkg`` clashes with the wildcard imports of ``ntv_nal_ps`` until the ``ntv_nal_pkg`` copy is removed in the same change.
 
 Failing test cases
 ------------------
+
+Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports it apart from passes.
 
 .. list-table::
    :header-rows: 1
@@ -35,19 +45,17 @@ Failing test cases
    * - Case
      - Reason
    * - ``mbsyn-damaged_qcif_high_cabac_slices_cut``
-     - ``ntv_mbsyn`` ends a CABAC slice that is cut short one macroblock earlier than the reference model, which checks for a read past the end only after each residual block and at end_of_slice_flag. The specification must say which macroblock fails when end_of_slice_flag itself reads past the end.
-   * - ``dpb.damaged.s1``, ``dpb.damaged.s2``
-     - The reference model counts macroblocks with error map values 2 and 3 in errmb and reports CONCEALED for them. ``interface.rst`` counts only concealed macroblocks, so the model is to change.
-   * - ``dpb.damaged_sps.s1``, ``dpb.damaged_sps.s2``
-     - As above, and the model applies a changed SPS before the next IDR picture, which H.264 7.4.1.2.1 forbids. The model also counts a data partition NAL unit as a bad slice where ``ntv_nal`` skips it; the specification does not say yet which is right.
-   * - ``make test-top-long``: ``gray_crop_high``, ``qcif_high_8x8_cqm``, ``qcif_high_8x8_jvt``, ``qcif_high_cavlc_qp6``, ``qcif_main_slices``, ``qcif_main_wp_pyramid``
-     - Explicit weighted prediction is not built in ``ntv_inter``.
-   * - ``make test-top-long``: ``qcif_main_refs_b``, ``qcif_high_cabac_b_wp``, ``qcif_high_cabac_slices``
-     - B direct macroblocks and implicit weights are not built.
-   * - ``make test-top-long``: ``written_fields``, ``written_b_fields``, ``written_field_marking``
-     - Field pictures are not built in ``ntv_dpb`` (the picture records say frame and the fields go to separate slots).
-   * - Mutants M12, M14, M21 and M22 survive
-     - Each needs a new test, listed with its reason in ``dv/mutants/known_survivors.txt``.
+     - ``mbsyn.rst`` (Cut CABAC slices) checks a read past the end on every bin. The reference model checks only after each residual block and at end_of_slice_flag.
+   * - ``mbsyn-`` and ``top.long_`` cases of the MBAFF streams (``mbaff_*``, ``written_mbaff_*``, ``written_paff_mbaff*``)
+     - MBAFF is not built in ``ntv_mbsyn``. Three ``mbsyn-`` cases fail earlier, because ``dv/mbsyn/make_vectors.py`` matches slice records by first_mb_in_slice, while an MBAFF record's ``first_mb`` counts macroblocks.
+   * - ``dpb.damaged``, ``dpb.damaged_sps``, ``dpb.repeated_slice``, ``dpb.written_bad_refs``, ``dpb.written_gap_one_ref``
+     - The reference model and ``dpb.rst`` differ on a repeated first_mb_in_slice (the model starts a new picture), on when the oldest reference is unmarked after a bad MMCO (the model does so once the DPB size is reached, ``ntv_dpb`` only when no slot is free), and on the slot of a gap frame once the sliding window has unmarked every decoded picture.
+   * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``
+     - These streams refer to missing pictures on purpose, so the job ends CONCEALED, while the long stream test expects clean streams.
+   * - ``damage.*`` cases of ``test-damage``
+     - Each is listed with the failure it shows: jobs that end CONCEALED where only macroblocks predicted from errored pictures (error map value 3) exist, intra modes that need a missing neighbour, the list entry of a gap frame written without ``valid`` and ``substitute``, and temporal concealment in B pictures.
+   * - ``damage.buserr_*`` cases of ``make damage-bus``
+     - After an error response on one client of a context whose back end is one picture behind its front end, the context reset fence does not complete or the decoder stops, and an error on a parameter set read or a motion write ends no job BUS_ERROR.
 
 Targets
 -------
@@ -59,19 +67,17 @@ Targets
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
-     - Not measured on the target streams, which need B direct modes and weighted prediction. Every top-level test prints the cycles per macroblock of each stage. On the QCIF CAVLC I and P stream (``make test-top``) the pulses come 94.5 cycles apart, and 139.4 with write responses delayed per AXI ID, with ``ntv_dbf`` the slowest stage (99.5 and 149.3), so ``ntv_dbf`` is the first stage to speed up.
+     - Met on I and P pictures of the target streams (98.4 to 139.1, ``make perf``). B pictures are not measured yet: the run stopped at a ring overwrite in the first B picture (see Weaknesses, back end flush in mid picture), and direct prediction was not built at the time.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - The engine alone reaches 1.92 bins per cycle (``make test-cabac``, case ``cabac_qp16_s1``). No make target measures the stream-level figure yet. A hand run of the ``ntv_mbsyn`` testbench on four all-intra x264 pictures at QP 16 gave 1.73 (``mbsyn.rst``).
-   * - Front end time per macroblock
-     - In the same hand run, ``ntv_mbsyn`` needed 547 cycles per macroblock on the intra QP 16 stream, far over the 163-cycle budget. Residual decoding takes about 413 of them, and the other syntax elements are requested one bin at a time (about three cycles per bin) because the two-bin requests are not used yet.
+     - Missed at the top level: 1.48 on the 1920x1088 intra QP 16 stream (``make perf``, measured before the two-bin requests of ``ntv_mbsyn`` landed). ``make perf-mbsyn`` gives 1.90 on the QCIF intra QP 16 stream with the two-bin requests. The top-level figure has not been measured again.
+   * - The whole decoder at most 163 cycles per macroblock
+     - Missed on the intra QP 16 stream: 258.3 (``make perf``), limited by the front end. ``make perf-mbsyn`` now gives 456 cycles per macroblock on QCIF intra QP 16 and 36 to 44 on 1080p P and B pictures. Not measured on the target-1 streams.
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
-     - Measured at the unit level only (``make test-refc``): 1.12 (frame order) and 1.37 (field order) on a 1080p motion pattern.
+     - Met on the P pictures of the target streams: 1.22 to 1.44 (``make perf``). The fade stream prints 2.67 over only 384 samples, because its P picture has one inter macroblock. B pictures are not measured.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
-     - Not run. It needs concealment and the CABAC path at the top level.
+     - Missed. ``make damage`` ran 291 of 2,000 streams before the slice end lookahead, the slice verdict and B direct prediction landed: 72 streams had a job that never retired, no write left its buffers, and 89.0% of the clean slices matched ffmpeg (98.2% on CAVLC, 76.0% on CABAC).
    * - 320 MHz in ASAP7
-     - First attempt, at the floorplan stage: ``ntv_mem``, ``ntv_host``, ``ntv_inter``, ``ntv_bectl`` and ``ntv_itq`` meet 3.125 ns; ``ntv_cabac`` misses by 122 ps on paths from its input ``window_count`` (``make synth-cabac``, see ``synthesis.rst``). The other units and the top have not been synthesized, and layout has not been run.
-   * - RAM wrappers for synthesis
-     - ``ntv_ram_sp`` and ``ntv_ram_1r1w`` are behavioural only, so the flow refuses every array over 4,096 bits and most units cannot be synthesized as they are. The mapping onto the platform's macros is not built. The shallow motion arrays of ``ntv_refc`` and ``ntv_dbf`` would need 28 macros each and should be flops, and the 65,536-bit CABAC context-init ROM needs splitting or a written exception.
+     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``), on the path from input ``window`` to output ``consume``, which the 30% port delays hold to 1,250 ps. ``ntv_mvp`` meets timing with 36.6 ps of slack (``make synth-mvp SYN_MOCK=1``). ``make synth`` on the whole top has not reached timing (see ``synthesis.rst``).
 
 Weaknesses
 ----------
@@ -82,31 +88,47 @@ Weaknesses
 
    * - Item
      - Reason
-   * - A slice that ``ntv_dpb`` drops after ``ntv_nal`` sent its data
-     - The slice data has no slice record in front of it, so ``ntv_mbsyn`` would take it as the next slice's data. ``ntv_nal`` must not send data for a slice that ``ntv_dpb`` rejects, or the interface needs a discard. No test reaches this yet.
    * - The CABAC context-init table is shared by the model and the ROM generator
      - ``dv/model/tables/cabac_init.txt`` feeds both the reference model and ``scripts/gen_cabac_rom.py``, so a wrong entry is not caught by ``test-cabac``. Only decoding against ffmpeg at the top level can catch it.
    * - Flop arrays over 4,096 bits
-     - The tags, pins and ages of ``ntv_refc`` (about 11 kbit) and the working DPB table of ``ntv_dpb`` (5,088 bits) are flops, because every lookup compares all entries at once. The saved per-context DPB tables are in ``ntv_ram_sp``.
+     - The tags and line state of ``ntv_refc`` (16 kbit) and the working DPB table of ``ntv_dpb`` (32 x 171 = 5,472 bits) are flops, because every lookup compares all entries at once.
    * - Modules over about 600 lines of logic
-     - ``ntv_mbsyn_mbctl`` (1,103 lines), ``ntv_dpb`` (about 1,070), ``ntv_nal_ps``, ``ntv_nal_slice`` and ``ntv_nal_store`` (755 to 816).
-   * - errmb of ``ntv_dbf``
-     - ``ntv_dbf`` counts every macroblock whose error map value is not decoded in the errmb of ``ntv_picdone_if``, while the specification counts only concealed ones. ``ntv_dpb`` writes the descriptor and the PIC entry from its own count, so nothing visible is wrong yet.
-   * - Unpaired field
-     - A field whose second field never arrives writes only its own parity's lines and error-map rows; the other parity keeps what the slot held before.
-   * - Rows of the error map in field pairs
-     - A frame macroblock row maps to one field's row only, so the map cannot show that the other field's macroblock over the same area was concealed.
-   * - Mutant timeouts
-     - ``scripts/run_mutants.sh`` counts a test case that reports a failure as a kill. A case that a test script ends by its own wall-clock limit and reports as failed would also count; ``dv/host/run.sh`` has such a 300-second limit per case.
+     - ``ntv_dpb`` (1,160 lines), ``ntv_nal_ps``, ``ntv_nal_slice`` (775) and ``ntv_nal_store``, ``ntv_mbsyn_mbctl`` (about 700, mostly wiring) and ``ntv_mvp`` (about 620).
+   * - Macro simulation models
+     - The models in ``rtl/lib/sim`` assume that read data holds over writes and idle cycles. The Liberty views do not say what the macros do, so this must be checked against the real memories before tape-out.
    * - Unusable parameter sets on ``ntv_fe_evt_if``
      - An unsupported tool is encoded as ``seq.usable`` 0 with a nonzero ``profile_idc``, not by a bit of its own.
-   * - One pending SPS per context
-     - A second SPS id received with other content while one is already pending replaces it.
-   * - ``cabac_zero_word`` padding
-     - Padding longer than 64 zero bits can reach ``ntv_mbsyn`` with the zeros still attached.
-   * - CI time
-     - ``.ci/run`` took 16 minutes on 8 cores, over the ten-minute aim: about 4 minutes of tests run in parallel, 6 minutes of mutants and the package installation. On 2 cores it will take several times longer.
-   * - Repeated tables
-     - The 8x8 zig-zag scan is written out in both ``ntv_nal_pkg`` and ``ntv_mbsyn_pkg``; it should move to ``ntv_pkg``.
    * - Testbench C++ at -O0
      - ``dv/intra``, ``dv/itq`` and ``dv/dbf`` compile the generated C++ at -O0 because -O1 took minutes to build. Each case still runs in about a second.
+   * - Back end flush in mid picture
+     - A watchdog flush left the read pointer of the syntax ring in mid picture, and the next picture could then set it ahead of the write pointer, which fired ``a_no_overwrite`` in ``make perf`` on the 1080p B streams. ``ntv_bectl`` now takes a picture only when its offset is published. The fix is tested by ``test-bectl`` (case 6) only. No top-level case forces a flush in mid picture, the ``test-bectl`` front end model ignores ring space, and the ``formal-mbsyn`` harness models a reader that only moves forward. The 1080p failure did not recur on a hand run of ``perf_1080_pan``, with or without the fix.
+   * - Picture queue
+     - The picture queue is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end is idle and the halves do not overlap across pictures.
+   * - Back end watchdog
+     - After a watchdog flush the next picture starts without a context reset, and the job ends CONCEALED instead of TIMEOUT, while ``interface.rst`` says TIMEOUT with the context reset.
+   * - Ring length
+     - ``ntv_bectl`` and ``test-bectl`` assume a ring length that is a multiple of 64 bytes. ``ntv_bectl`` does not round the length, while the ring writer rounds it down to whole 32-byte words.
+   * - One pending SPS per context
+     - A second SPS id received with other content while one is already pending replaces it.
+   * - Equal POCs under damage
+     - The bumping process has no tie rule for two pictures with the same POC, which only damaged streams produce. The output order then differs from the reference model.
+   * - Slice end lookahead cost
+     - The first slice of each DECODE waits until the lookahead has read past its data, and the bitstream is read twice through the parameter set read port. Neither cost is measured.
+   * - Field lists with mixed marking
+     - A frame with one short-term and one long-term field is sorted as short-term, so its long-term field is left out of the initial field list. The long-term index check of field MMCO 3 and 6 is applied as for frames.
+   * - Co-located motion
+     - A field picture reads 256 bytes of co-located motion per direct macroblock, twice what a frame picture reads. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
+   * - One cache set for many references
+     - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 251 to 257 cycles (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
+   * - Expected values computed in testbenches
+     - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, and ``test-refc`` checks MBAFF windows against its own model of the slot contents, because the reference model has no separate function for them. No MBAFF stream has run through the top level.
+   * - Mixed MBAFF pairs
+     - A pair with a field top macroblock and a concealed bottom macroblock is not bit-exact: ``ntv_intra`` gives the concealed macroblock the field top macroblock's last line as its line above, while the model reads frame line 15 of the pair, which nothing wrote. With constrained intra, the model's chroma DC needs every left sample, while ``ntv_intra`` and ffmpeg decide per 4x4 block row (H.264 8.3.4.1). No committed stream reaches either case.
+   * - CABAC cost outside residual blocks
+     - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
+   * - Streams of the performance figures
+     - The 1080p streams use synthetic content only (ffmpeg test sources).
+   * - ``written_cache_set`` and ``written_weight_b``
+     - ffmpeg warns "too many slices" on both. Its output still equals the model's.
+   * - CI time
+     - ``make elab`` still peaks at 8.3 GB. The CI time on a 2-core machine has not been measured.

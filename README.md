@@ -36,17 +36,17 @@ The block is under construction. The status below says what is built and measure
 |---|---|
 | Command and completion rings, 16 contexts, AXI4-Lite registers, interrupt | built |
 | AXI4 master: 64 reads and 32 writes outstanding, write guard, error attribution | built |
-| NAL parsing, SPS and PPS store, slice headers with range checks | built |
-| CAVLC and CABAC macroblock layers, I, P and B slices, 8x8 transform, scaling matrices, I_PCM | built for frame pictures |
-| POC types 0 to 2, sliding window and MMCO, list initialization and modification, bumping | built for frame pictures |
-| Intra prediction, dequantization and inverse transforms, deblocking, tiled write-back, error map | built for frame and field pictures (not MBAFF) |
-| P motion vector prediction, reference cache, luma and chroma interpolation | built |
-| B direct modes, explicit and implicit weighted prediction | not built |
-| Field pictures (PAFF) and MBAFF in the front end and motion path | not built |
-| Concealment records and the back end concealment path | built, not yet tested at the top level |
+| NAL parsing, SPS and PPS store, slice headers with range checks, slice end lookahead | built |
+| CAVLC and CABAC macroblock layers, I, P and B slices, 8x8 transform, scaling matrices, I_PCM | built for frame and field pictures (not MBAFF) |
+| POC types 0 to 2, sliding window and MMCO, list initialization and modification, field pairs and field lists, bumping | built (MBAFF frames use frame lists; an unpaired field is not concealed) |
+| Intra prediction, dequantization and inverse transforms, I_PCM, reconstruction | built for frame, field and MBAFF pictures |
+| Deblocking, tiled write-back, error map | built for frame and field pictures (not MBAFF) |
+| P and B motion vector prediction, spatial and temporal direct, co-located motion | built for frame and field pictures (not MBAFF) |
+| Reference cache, luma and chroma interpolation, explicit and implicit weighted prediction | built for frame, field and MBAFF pictures |
+| Concealment records and the back end concealment path | built, tested at the top level by `make test-damage` (failures listed) |
 | Not supported | FMO, ASO, redundant pictures, High 10, 4:2:2, 4:4:4 |
 
-The product is Constrained Baseline, Main and High in 8-bit 4:2:0 and 4:0:0 once the items above are built. See `doc/known_issues.rst` for what is not built yet and what fails.
+The product is Constrained Baseline, Main and High in 8-bit 4:2:0 and 4:0:0 once the items above are built for MBAFF and the damaged-input failures are fixed. See `doc/known_issues.rst` for what is not built yet and what fails.
 
 ## Repository
 
@@ -76,13 +76,20 @@ Every figure below names the make target that measured it. The targets of the re
 | what | result | measured by |
 |---|---|---|
 | QCIF CAVLC I and P stream (15 pictures) from the command ring to deblocked, tiled write-back | every ring word, every reconstructed macroblock, all motion and every output picture match the reference model and ffmpeg, also with write responses delayed per AXI ID | `make test-top` |
-| Every clean stream of `dv/tests/cases` through the whole decoder | 10 of 22 streams match; the others need weighted prediction, B direct modes or field pictures | `make test-top-long` |
-| Back end cycles per macroblock on the QCIF CAVLC I and P stream | 94.5 between pulses, slowest stage `ntv_dbf` at 99.5 (`top.qcif_ip`); 139.4 and 149.3 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
-| Reference model against ffmpeg | bit-exact on every clean stream tried | `make test-model`, `make test-recon` |
+| Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture and a ring that wraps | match the reference model and ffmpeg | `make test-top` |
+| Every clean stream of `dv/tests/cases` through the whole decoder | LONGRESULT | `make test-top-long` |
+| Back end cycles per macroblock on the QCIF CAVLC I and P stream | 85.1 between pulses, slowest stage `ntv_dbf` at 88.8 (`top.qcif_ip`); 138.4 and 147.7 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
+| Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 98.8 to 128.7; B pictures not yet measured | `make perf` |
+| AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures | `make perf` |
+| Front end on the 1920x1088 intra QP 16 CABAC stream | 1.48 residual bins per cycle and 258.3 cycles per macroblock, measured before the two-bin requests of `ntv_mbsyn` landed | `make perf` |
+| Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls) | QCIF intra QP 16: 456 cycles per macroblock, 1.90 residual bins per cycle; 1080p P and B pictures: 36.2 to 43.9 cycles per macroblock | `make perf-mbsyn` |
+| Damaged streams | 291 of 2,000 run before the slice end lookahead landed: 72 streams with a job that never retired, no write outside its buffers, 89.0% of clean slices equal to ffmpeg | `make damage` |
+| Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
 | CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.92 bins per cycle | `make test-cabac` (case `cabac_qp16_s1`) |
-| Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 1.12 (frame order), 1.37 (field order) | `make test-refc` |
-| Inter prediction, sixteen bi-predicted 4x4 partitions | 82 cycles per macroblock | `make test-inter` |
-| Planted faults | 26 of 30 killed; the 4 survivors are listed in `dv/mutants/known_survivors.txt` | `make mutants` |
-| Synthesis at 320 MHz, floorplan stage, slow corner | five units meet timing, `ntv_cabac` misses by 122 ps; see `doc/synthesis.rst` | `make synth-<unit>` |
+| Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 1.11 (frame order), 1.42 (parity-split blocks), 1.37 (field pictures), 1.11 (MBAFF) | `make test-refc` |
+| Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
+| B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
+| Planted faults | MUTANTRESULT | `make mutants` |
+| Synthesis at 320 MHz, floorplan stage, slow corner | `ntv_cabac` misses by 103 ps, `ntv_mvp` meets timing with 36.6 ps of slack (large memories mocked); the whole top has not reached timing; see `doc/synthesis.rst` | `make synth-<unit>`, `make synth` |
 
 Per-stage cycle counts are in `doc/backend.rst`, `doc/pixel.rst`, `doc/mbsyn.rst` and `doc/cabac.rst`, each with the test that measured it.
