@@ -60,6 +60,8 @@ std::vector<MbItem> items;
 Run run;
 const int kIntraSlot = 31;
 bool col_errors = false;  // every co-located read of the run returns an error response
+bool b_conceal = false;   // every slice is B and its last macroblocks are lost
+int b_conceal_count = 0;  // temporal concealed macroblocks after a B slice
 
 int pick(int n) { return int(rng() % unsigned(n)); }
 
@@ -278,13 +280,15 @@ int tb_mvp_setup(int seed, int picture) {
 
   // A picture may begin with a lost slice
   int lead = pick(4) == 0 ? 1 + pick(3) : 0;
+  bool slice_cut = false;
   while (addr < total) {
-    bool conceal_run = (lead > 0) || (slices > 0 && pick(6) == 0);
+    bool conceal_run = (lead > 0) || (slices > 0 && (b_conceal ? slice_cut : pick(6) == 0));
     if (conceal_run) {
       ConcealRec run_rec;
       run_rec.first_mb = uint16_t(addr);
-      run_rec.count = uint16_t(std::min(lead > 0 ? lead : 1 + pick(3), total - addr));
-      run_rec.mode = pick(3) == 0 ? CONCEAL_SPATIAL : CONCEAL_TEMPORAL;
+      run_rec.count = uint16_t(std::min(lead > 0 ? lead : 1 + pick(b_conceal ? 6 : 3), total - addr));
+      run_rec.mode = (!b_conceal && pick(3) == 0) ? CONCEAL_SPATIAL : CONCEAL_TEMPORAL;
+      slice_cut = false;
       run_rec.ref_pic = random_entry();
       lead = 0;
       recon.record(pack_conceal(run_rec));
@@ -303,6 +307,7 @@ int tb_mvp_setup(int seed, int picture) {
         if (run_rec.mode == CONCEAL_TEMPORAL) {
           mb.mb_class = MB_P_SKIP;
           mb.part_pred[0] = PRED_L0;
+          if (slices > 0 && slice.slice_type == SLICE_B) b_conceal_count++;
         } else {
           mb.mb_class = MB_I16X16;
           mb.intra16_mode = 2;
@@ -326,7 +331,7 @@ int tb_mvp_setup(int seed, int picture) {
     slice = SliceRec();
     slice.slice_num = uint16_t(slices);
     slice.first_mb = uint16_t(addr);
-    slice.slice_type = pick(3) == 0 ? SLICE_P : SLICE_B;
+    slice.slice_type = (!b_conceal && pick(3) == 0) ? SLICE_P : SLICE_B;
     slice.num_ref_l0 = uint8_t(1 + pick(4));
     slice.num_ref_l1 = slice.slice_type == SLICE_B ? uint8_t(1 + pick(3)) : 0;
     slice.structure = pic.structure;
@@ -436,6 +441,7 @@ int tb_mvp_setup(int seed, int picture) {
       field_of_item.push_back(mb.field);
       addr++;
     }
+    slice_cut = true;
   }
   recon.record(pack_end(EndRec()));
 
@@ -466,6 +472,10 @@ int tb_mvp_store_offset(int mb) {
 
 // Error responses on every co-located read make the model see an all-intra co-located picture
 void tb_mvp_col_errors(int enable) { col_errors = enable != 0; }
+
+// Cut every slice of a B picture short, as a damaged stream does, and count what follows
+void tb_mvp_b_conceal(int enable) { b_conceal = enable != 0; }
+int tb_mvp_b_conceal_count() { return b_conceal_count; }
 
 // Structure of the run: 0 frames, 1 fields, 2 frames and field pairs
 int tb_mvp_run_kind() { return run.mixed ? 2 : (run.field ? 1 : 0); }

@@ -40,6 +40,8 @@ module tb_mvp;
   import "DPI-C" function int tb_mvp_kind(input int mb);
   import "DPI-C" function int tb_mvp_store_offset(input int mb);
   import "DPI-C" function void tb_mvp_col_errors(input int enable);
+  import "DPI-C" function void tb_mvp_b_conceal(input int enable);
+  import "DPI-C" function int tb_mvp_b_conceal_count();
   import "DPI-C" function int tb_mvp_run_kind();
   import "DPI-C" function void tb_mvp_col_beat(
     input int slot,
@@ -99,6 +101,7 @@ module tb_mvp;
   int period = 0;
   int col_latency = 120;
   int col_error = 0;
+  int b_conceal = 0;
   int col_wait = 0;
   int col_reads = 0;
   int kind_now = 0;
@@ -124,6 +127,17 @@ module tb_mvp;
   task automatic fail(input string what);
     errors++;
     if (errors < 20) $display("mvp: %0d: %s", cycle, what);
+  endtask
+
+  // Stop a run whose step 1 never becomes ready, as the back end watchdog would
+  localparam longint READY_LIMIT = 20_000;
+
+  task automatic wait_ready_limit(input longint since);
+    if (cycle - since > READY_LIMIT) begin
+      fail($sformatf("ntv_mvp not ready for %0d cycles", READY_LIMIT));
+      $display("mvp: seed %0d failed with %0d errors", seed, errors);
+      $finish;
+    end
   endtask
 
   // Co-located reads: fixed latency plus a little jitter, answered in order from slot memory
@@ -341,9 +355,12 @@ module tb_mvp;
   endtask
 
   task automatic pulse(input bit valid, input mb_ctrl_t ctrl, input int kind);
+    longint wait_start;
     // Sample ready after the edge, as the combinational pulse of ntv_bectl does
     #1;
+    wait_start = cycle;
     while (!sync.mvp_ready || cycle < last_pulse + longint'(period)) begin
+      wait_ready_limit(wait_start);
       @(posedge clk);
       #1;
     end
@@ -368,7 +385,9 @@ module tb_mvp;
     void'($value$plusargs("period=%d", period));
     void'($value$plusargs("col_latency=%d", col_latency));
     void'($value$plusargs("col_error=%d", col_error));
+    void'($value$plusargs("b_conceal=%d", b_conceal));
     tb_mvp_col_errors(col_error);
+    tb_mvp_b_conceal(b_conceal);
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
     sync.pulse = 1'b0;
@@ -467,7 +486,12 @@ module tb_mvp;
         end
       end
       if (!release_reset) begin
-        while (!sync.mvp_ready) @(posedge clk);
+        longint wait_start;
+        wait_start = cycle;
+        while (!sync.mvp_ready) begin
+          wait_ready_limit(wait_start);
+          @(posedge clk);
+        end
       end
       repeat (80) @(posedge clk);
       if (!disrupted && (exp_refc != n || exp_dbf != n || wr_mb != n))
@@ -495,6 +519,9 @@ module tb_mvp;
              early_confirmed, early_orphaned);
     $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
              col_reads, col_latency, col_wait);
+    $display("mvp: temporal concealed macroblocks after a B slice %0d", tb_mvp_b_conceal_count());
+    if (b_conceal != 0 && tb_mvp_b_conceal_count() == 0)
+      fail("no temporal concealed macroblock followed a B slice");
     if (period != 0 && col_wait != 0)
       fail($sformatf(
            "co-located reads held step 1 for %0d cycles at a pulse period of %0d", col_wait, period
