@@ -134,6 +134,8 @@ ntv_mvp
 
 ``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, derives the motion of B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks (8.4.1.2), sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
 
+In a B slice a temporal concealed macroblock is predicted in the same way, from list 0 alone. Its neighbours give their list 0 motion, so a neighbour that predicts only from list 1 takes part with refIdxL0 -1 and a zero vector, and the macroblock is never given direct motion. It takes its co-located queue entry as a macroblock that is not direct does, because its conceal word is announced like a header, and the reference facts of its four 8x8 blocks come from ``ref_pic``.
+
 The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity, long-term flag and PicOrderCnt of each referenced picture are read. Per slice slot, registers keep the slice type, direct_spatial_mv_pred_flag, direct_8x8_inference_flag, the number of list 0 entries and the whole RefPicList1[0] entry.
 
 A macroblock goes through these steps:
@@ -224,7 +226,7 @@ A frame picture whose RefPicList1[0] was coded as two fields takes its co-locate
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. Its macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles.
 
 In the period cases, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 
