@@ -326,10 +326,10 @@ Macros
      - flops
      - none
 
-Not built yet
-~~~~~~~~~~~~~
+Direct macroblocks
+~~~~~~~~~~~~~~~~~~
 
-A B_Skip or B_Direct_16x16 macroblock, or a B_8x8 macroblock with only direct sub-macroblocks, has no motion from ``ntv_mvp`` yet, so it gets no windows while ``ntv_inter`` waits for them.
+B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their derived motion from ``ntv_mvp`` like any other partition. ``ntv_refc`` serves each of their 4x4 blocks as a partition of its own, whether or not direct_8x8_inference_flag is set, so such a macroblock costs more windows than its motion needs.
 
 Measured results
 ~~~~~~~~~~~~~~~~
