@@ -53,7 +53,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``
      - These streams refer to missing pictures on purpose, so the job ends CONCEALED, while the long stream test expects clean streams.
    * - ``damage.*`` cases of ``test-damage``
-     - Each is listed with the failure it shows: jobs that end CONCEALED where only macroblocks predicted from errored pictures (error map value 3) exist, intra modes that need a missing neighbour, the list entry of a gap frame written without ``valid`` and ``substitute``, and temporal concealment in B pictures.
+     - Each is listed with the failure it shows: jobs that end CONCEALED where only macroblocks predicted from errored pictures (error map value 3) exist, intra modes that need a missing neighbour. Several of them were last diagnosed before the slice end lookahead and the slice verdict landed.
    * - ``damage.buserr_*`` cases of ``make damage-bus``
      - After an error response on one client of a context whose back end is one picture behind its front end, the context reset fence does not complete or the decoder stops, and an error on a parameter set read or a motion write ends no job BUS_ERROR.
 
@@ -105,7 +105,7 @@ Weaknesses
    * - Picture queue
      - The picture queue is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end is idle and the halves do not overlap across pictures.
    * - Back end watchdog
-     - After a watchdog flush the next picture starts without a context reset, and the job ends CONCEALED instead of TIMEOUT, while ``interface.rst`` says TIMEOUT with the context reset.
+     - ``ntv_dpb`` ignores ``aborted`` on ``ntv_picdone_if``, so a picture abandoned by the back end watchdog ends its job CONCEALED or OK instead of TIMEOUT, its context is not reset, and the half-written picture is output and kept as a reference. No test forces the back end watchdog to fire at the top level, so this path is untested there.
    * - Ring length
      - ``ntv_bectl`` and ``test-bectl`` assume a ring length that is a multiple of 64 bytes. ``ntv_bectl`` does not round the length, while the ring writer rounds it down to whole 32-byte words.
    * - One pending SPS per context
@@ -118,6 +118,8 @@ Weaknesses
      - A frame with one short-term and one long-term field is sorted as short-term, so its long-term field is left out of the initial field list. The long-term index check of field MMCO 3 and 6 is applied as for frames.
    * - Co-located motion
      - A field picture reads 256 bytes of co-located motion per direct macroblock, twice what a frame picture reads. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
+   * - Direct macroblocks in ``ntv_refc``
+     - Every 4x4 block of a direct macroblock is served as its own partition, also with direct_8x8_inference_flag set, which costs more windows than needed.
    * - One cache set for many references
      - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 251 to 257 cycles (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
    * - Expected values computed in testbenches
