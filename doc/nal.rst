@@ -237,7 +237,7 @@ every lookahead read of the context has returned.
 Verification
 ------------
 
-``make test-nal`` runs the cases below and every stream in ``dv/tests/cases``.
+``make test-nal`` runs the cases below and every stream in ``dv/tests/cases`` except the 1080p ``perf_*`` streams, which take minutes each here and run through the whole decoder in ``make perf``.
 The cases written here run on two seeds (seed 2 with random beat sizes and 60%
 ready on every output), the stream files once on seed 2. Streams are made with
 ffmpeg and libx264 into the build folder. Expected fields come from ffmpeg's

@@ -234,8 +234,9 @@ CASES = [
 OWN_CASES = [name for name, _ in CASES]
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
 if os.path.isdir(CASE_DIR):
+    # The 1080p performance streams run through the whole decoder in make perf instead
     for stream_name in sorted(os.listdir(CASE_DIR)):
-        if stream_name.endswith(".264"):
+        if stream_name.endswith(".264") and not stream_name.startswith("perf_"):
             CASES.append((stream_name[:-4], lambda b, p=os.path.join(CASE_DIR, stream_name): case_file(p)))
 
 SEEDS = [1, 2]
