@@ -26,7 +26,7 @@ echo "perf: building the testbench in $build"
 if ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
   --x-initial unique --x-assign unique -CFLAGS -O1 +incdir+dv/common \
   -f rtl/ntv_top.f -f rtl/ntv_check.f dv/common/ntv_axil_master_bfm.sv \
-  dv/common/ntv_axi_mem_bfm.sv dv/top/ntv_top_tb.sv \
+  dv/common/ntv_axi_mem_bfm.sv dv/top/ntv_tb_bus_check.sv dv/top/ntv_top_tb.sv \
   --top-module ntv_top_tb --Mdir "$build/obj" -o tb_top >"$build/build.log" 2>&1; then
   grep -E "%Error" "$build/build.log" | head -n 20
   echo "perf: FAIL, the testbench does not build"
