@@ -201,8 +201,11 @@ A second run of ``make synth-cabac`` (``SYN_MOCK=1``, which replaces the 7,168-b
 Units not yet run
 -----------------
 
-``ntv_dbf``, ``ntv_dpb``, ``ntv_intra``, ``ntv_mbsyn``, ``ntv_mvp``,
-``ntv_nal``, ``ntv_refc`` and ``ntv_top`` have no figures yet. The rows above
+``ntv_dbf``, ``ntv_dpb``, ``ntv_intra``, ``ntv_mbsyn``, ``ntv_nal``,
+``ntv_refc`` and ``ntv_top`` have no figures yet. ``ntv_mvp`` was run once
+with its large memories mocked (``make synth-mvp SYN_MOCK=1``): 82,353 cells,
+11,127 um2, and a worst setup slack of +36.6 ps and hold slack of +36.7 ps at
+the floorplan stage. The rows above
 were measured before the wrappers were tiled, so the units they list need a
 new run on the current tree. Runs of ``ntv_inter`` and ``ntv_itq`` take 35 to
 65 minutes on two cores.
@@ -211,7 +214,11 @@ A run of ``make synth`` on the whole design was started on the tree with the
 tiled wrappers, with ``SYNTH_MEMORY_MAX_BITS=131072`` on the command line for
 the arrays that are not behind a wrapper (see Memories). On a shared machine it
 had not finished synthesis after two hours, so the whole design has no cell
-count, macro count or slack yet.
+count, macro count or slack yet. A second run on a later tree, with the same
+setting and four threads, was still in the Yosys ``CHECK`` pass of synthesis
+after 40 minutes. Before that pass it warned of a driver conflict on bit 95
+of ``u_mbsyn.u_bitrd.window`` between its register and a constant x, which
+``make elab`` does not report and which has not been looked into.
 
 Sync pulse
 ----------
