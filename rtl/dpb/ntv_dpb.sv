@@ -124,6 +124,7 @@ module ntv_dpb
   logic [15:0] slice_num;
   mb_addr_t last_first_mb;
   logic [PEND_W-1:0] results_due;
+  ctx_t due_ctx;
   logic [5:0] mmco_index;
   logic mark_current_long;
 
@@ -478,9 +479,13 @@ module ntv_dpb
   assign slice_res.ready = rst_n;
 
   // Event intake
+  // A slice event of the fenced context is taken and rejected, so ntv_nal can finish its job
+  logic fence_slice;
+  assign fence_slice = (state == M_IDLE) && ctxrst.req && evt.valid &&
+      (evt.kind == FE_EVT_SLICE) && (evt.job.ctx == ctxrst.ctx);
   // Slice events are taken once their picture is started, so the POC type 1 table still holds
   assign evt.ready = rst_n && (((state == M_IDLE) && !ctxrst.req && (evt.kind != FE_EVT_SLICE)) ||
-                               (state == M_ACCEPT));
+                               fence_slice || (state == M_ACCEPT));
 
   // Context reset: clear the context once the manager is idle
   assign ctxrst.dpb_done = ctxrst.req && (state == M_IDLE);
@@ -528,6 +533,7 @@ module ntv_dpb
       job_pics <= '0;
       job_outs <= '0;
       results_due <= '0;
+      due_ctx <= '0;
       list_busy <= 1'b0;
       poc_busy <= 1'b0;
       table_q <= '0;
@@ -579,6 +585,8 @@ module ntv_dpb
                 state <= pic_open ? M_END_WAIT : M_JOB_END;
               end
             endcase
+          end else if (fence_slice) begin
+            state <= M_REJECT;
           end else if (evt.valid && (evt.kind == FE_EVT_SLICE) && !ctxrst.req) begin
             // Slice events are latched here and taken in M_ACCEPT
             sl <= evt.slice;
@@ -1027,6 +1035,7 @@ module ntv_dpb
         if (!(slice_res.valid && slice_res.ready)) begin
           results_due <= results_due + 1'b1;
         end
+        due_ctx <= ctx;
       end else if (slice_res.valid && slice_res.ready && (results_due != '0)) begin
         results_due <= results_due - 1'b1;
       end
@@ -1080,9 +1089,12 @@ module ntv_dpb
       // because the fence drops that work
       if (fence_own && ((state == M_WAIT_RES) || (state == M_END_WAIT) || (state == M_ALLOC))) begin
         pic_open <= 1'b0;
-        results_due <= '0;
         // The slice already taken is rejected, so ntv_nal skips its words and data
         state <= (state == M_WAIT_RES) ? M_REJECT : M_IDLE;
+      end
+      // Forget the slice result that ntv_mbsyn drops at the fence, whatever context is loaded
+      if (ctxrst.req && (due_ctx == ctxrst.ctx) && (results_due != '0)) begin
+        results_due <= '0;
       end
       if (ctxrst.req && (state == M_IDLE)) begin
         cstate[ctxrst.ctx] <= '0;
