@@ -175,6 +175,12 @@ the reset context for slice results, for the end of a picture or for a free
 slot is given up first, because the fence drops the work it waits for. A slice
 record already taken has its remaining record words drained.
 
+While the fence is held, a slice event of the reset context is taken and
+rejected, so ``ntv_nal`` can finish the dropped job. A picture that the reset
+context left open is dropped without a conceal run or end record. If the slice
+result still due belongs to the reset context, the manager stops waiting for
+it, whichever context it holds, because ``ntv_mbsyn`` drops that result.
+
 Not supported yet
 -----------------
 

@@ -1105,6 +1105,10 @@ module ntv_dpb
         if (loaded_ctx == ctxrst.ctx) begin
           table_q <= '0;
         end
+        // Drop the picture the fenced job left open, so the next job does not close it
+        if (ctx == ctxrst.ctx) begin
+          pic_open <= 1'b0;
+        end
       end
     end
   end
