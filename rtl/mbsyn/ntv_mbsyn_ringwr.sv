@@ -120,11 +120,22 @@ module ntv_mbsyn_ringwr
   // Send two beats per burst; a lone word sits in its own half
   logic pair_latched;
 
-  // A fenced context's words are dropped, because its reader has stopped
-  assign drop = held_valid && !beat && fence && (held.ctx == fence_ctx);
+  // A fenced context's words are dropped, because its reader has stopped. A request already
+  // offered is kept until it is taken, because a valid may not be withdrawn.
+  logic offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered <= 1'b0;
+    end else begin
+      offered <= req_valid && !req_ready && !beat;
+    end
+  end
+
+  assign drop = held_valid && !beat && !offered && fence && (held.ctx == fence_ctx);
 
   always_comb begin
-    req_valid = held_valid && (beat || (space_ok && pending_ready && !drop));
+    req_valid = held_valid && (beat || offered || (space_ok && pending_ready && !drop));
     req_addr = ctx_entry[held.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET) + addr_t'(held.offset);
     req_addr[5:0] = '0;
     req_ctx = held.ctx;
