@@ -54,8 +54,16 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - These streams refer to missing pictures on purpose, so the job ends CONCEALED, while the long stream test expects clean streams.
    * - ``damage.*`` cases of ``test-damage``
      - Each is listed with the failure it shows: jobs that end CONCEALED where only macroblocks predicted from errored pictures (error map value 3) exist, intra modes that need a missing neighbour. Several of them were last diagnosed before the slice end lookahead and the slice verdict landed.
-   * - ``damage.buserr_*`` cases of ``make damage-bus``
-     - After an error response on one client of a context whose back end is one picture behind its front end, the context reset fence does not complete or the decoder stops, and an error on a parameter set read or a motion write ends no job BUS_ERROR.
+   * - ``damage.buserr_col_read_*`` cases of ``make damage-bus``
+     - No job ends BUS_ERROR after an error response to a co-located read, which ``ntv_mvp`` takes as an intra co-located block. Not diagnosed further. The other client cases of ``make damage-bus`` pass, except the two below.
+   * - ``damage.buserr_desc_write_*`` cases of ``make damage-bus``
+     - The assertion ``a_win_stable`` in ``ntv_inter_check`` fires: a valid reference window beat to ``ntv_inter`` is withdrawn before it is taken. It fires also without the fence fixes. The decoder still finishes and every picture matches. The cause is not found.
+   * - ``top.long_written_fields``, ``top.long_written_b_fields``, ``top.long_written_field_marking``, ``top.long_written_paff_mixed``, ``top.long_written_field_mmco5``
+     - Field pictures now pair in ``ntv_dpb``, but a field picture area is never written (the first mismatch of ``written_fields`` is picture 4, plane 0, x=32, y=57, got 0). Not diagnosed yet. ``written_field_mmco5`` also needs MMCO 5 in a second field.
+   * - ``top.long_gray_crop_high``
+     - Every PIC entry's slot descriptor differs from what the testbench expects (descriptor 176x128, chroma 0, structure 0). Not diagnosed, and the testbench's expectation for monochrome may be the side that is wrong.
+   * - ``top.long_written_cabac_escape_beyond``
+     - The stream is damaged on purpose, so its job ends CONCEALED, while the long stream test expects clean streams. ``test-top`` checks it as ``top.cabac_escape_beyond``.
 
 Targets
 -------
@@ -108,6 +116,10 @@ Weaknesses
      - ``ntv_dpb`` ignores ``aborted`` on ``ntv_picdone_if``, so a picture abandoned by the back end watchdog ends its job CONCEALED or OK instead of TIMEOUT, its context is not reset, and the half-written picture is output and kept as a reference. No test forces the back end watchdog to fire at the top level, so this path is untested there.
    * - Ring length
      - ``ntv_bectl`` and ``test-bectl`` assume a ring length that is a multiple of 64 bytes. ``ntv_bectl`` does not round the length, while the ring writer rounds it down to whole 32-byte words.
+   * - Picture state of ``ntv_dpb`` shared by all contexts
+     - ``expected_mb``, ``pic_open`` and ``results_due`` are kept once, not per context. Correctness depends on a picture closing at its job's end and on at most one slice result being outstanding, which the fence now restores for the fenced context.
+   * - Fence during slot allocation
+     - The fence can move ``ntv_dpb`` from its allocation state to idle without a reject verdict. If ``ntv_nal`` waits for a verdict at that moment, it waits for ever. This was found by reading and has not been seen in a test.
    * - One pending SPS per context
      - A second SPS id received with other content while one is already pending replaces it.
    * - Equal POCs under damage

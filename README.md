@@ -77,7 +77,7 @@ Every figure below names the make target that measured it. The targets of the re
 |---|---|---|
 | QCIF CAVLC I and P stream (15 pictures) from the command ring to deblocked, tiled write-back | every ring word, every reconstructed macroblock, all motion and every output picture match the reference model and ffmpeg, also with write responses delayed per AXI ID | `make test-top` |
 | Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture and a ring that wraps | match the reference model and ffmpeg | `make test-top` |
-| Every clean stream of `dv/tests/cases` through the whole decoder | LONGRESULT | `make test-top-long` |
+| Every clean stream of `dv/tests/cases` through the whole decoder | 32 of 59 streams match the reference model and ffmpeg, every B, direct, weighted, CABAC corner-case and 4096-wide stream among them. The 18 MBAFF and mixed MBAFF streams fail in `ntv_mbsyn`, the five PAFF streams and `gray_crop_high` fail as listed in `doc/known_issues.rst`, and three streams are damaged on purpose. Run on the tree before the last fixes of the back end flush, the bus-error fence and B concealment | `make test-top-long` |
 | Back end cycles per macroblock on the QCIF CAVLC I and P stream | 85.1 between pulses, slowest stage `ntv_dbf` at 88.8 (`top.qcif_ip`); 138.4 and 147.7 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
 | Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 98.8 to 128.7; B pictures not yet measured | `make perf` |
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures | `make perf` |
