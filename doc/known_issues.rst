@@ -52,8 +52,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - The reference model and ``dpb.rst`` differ on a repeated first_mb_in_slice (the model starts a new picture), on when the oldest reference is unmarked after a bad MMCO (the model does so once the DPB size is reached, ``ntv_dpb`` only when no slot is free), and on the slot of a gap frame once the sliding window has unmarked every decoded picture.
    * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``
      - These streams refer to missing pictures on purpose, so the job ends CONCEALED, while the long stream test expects clean streams.
-   * - ``damage.*`` cases of ``test-damage``
-     - Each is listed with the failure it shows: jobs that end CONCEALED where only macroblocks predicted from errored pictures (error map value 3) exist, intra modes that need a missing neighbour. Several of them were last diagnosed before the slice end lookahead and the slice verdict landed.
+   * - Eleven ``damage.*`` cases of ``test-damage``, ten of them CABAC
+     - Pictures differ from the reference model: ``ntv_mbsyn`` does not end a slice at an intra mode that needs a missing neighbour (``damage.qcif_cabac_ipb.noise1`` picture 0 macroblock 88, ``damage.hd_single_slice`` macroblock 1), and the other cases were last diagnosed before the slice end lookahead and the slice verdict landed. The clean slices of every listed case but three still match ffmpeg. Each case is listed in ``dv/xfail.txt`` with what it showed.
    * - ``damage.buserr_col_read_*`` cases of ``make damage-bus``
      - No job ends BUS_ERROR after an error response to a co-located read, which ``ntv_mvp`` takes as an intra co-located block. Not diagnosed further. The other client cases of ``make damage-bus`` pass, except the two below.
    * - ``damage.buserr_desc_write_*`` cases of ``make damage-bus``
