@@ -207,7 +207,9 @@ def main():
         if kind == REC_SLICE:
             slice_number += 1
             if ends[slice_number] is not None:
-                words = [words[0] | (1 << END_MB_VALID_SHIFT) | (ends[slice_number] << END_MB_SHIFT)] + words[1:]
+                end_mask = (1 << END_MB_VALID_SHIFT) | (0xFFFF << END_MB_SHIFT)
+                words = [(words[0] & ~end_mask) | (1 << END_MB_VALID_SHIFT) |
+                         (ends[slice_number] << END_MB_SHIFT)] + words[1:]
         if kind == REC_MB and short[slice_number] and counts[-1] + 1 >= mb_counts[slice_number]:
             continue
         if kind == REC_END:
