@@ -67,7 +67,7 @@ simulate() {
   timeout=${CYCLES:-$((frames * (width / 16) * (${coded#*x} / 16) * 800 + 2000000))}
   echo "perf: running $stream ($frames pictures, at most $timeout cycles)"
   "$build/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+11 +test=stream +perf \
-    "+read_latency=$latency" "+timeout=$timeout" +stall=400000 "+stream=$path" \
+    "+read_latency=$latency" "+timeout=$timeout" "+job_cycles=$timeout" +stall=400000 "+stream=$path" \
     "+ffmpeg=$work/ffmpeg.yuv" "+width=$width" "+height=$height" "+coded_height=${coded#*x}" \
     "+model=$work/output_ctx2.yuv" "+before=$work/before.yuv" "+motion=$work/motion.txt" \
     "+ring=$work/records_ctx2.bin" >"$work/tb.log" 2>&1
