@@ -75,11 +75,11 @@ Targets
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
-     - Met on I and P pictures of the target streams (98.4 to 139.1, ``make perf``). B pictures are not measured yet: the run stopped at a ring overwrite in the first B picture (see Weaknesses, back end flush in mid picture), and direct prediction was not built at the time.
+     - Met on I and P pictures of the target streams (98.4 to 139.1, ``make perf``). B pictures are not measured yet: the first run stopped at a ring overwrite in the first B picture (see Weaknesses, back end flush in mid picture) before direct prediction was built, and the second at the bus checker's bound of 2,000,000 cycles per command.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Missed at the top level: 1.48 on the 1920x1088 intra QP 16 stream (``make perf``, measured before the two-bin requests of ``ntv_mbsyn`` landed). ``make perf-mbsyn`` gives 1.90 on the QCIF intra QP 16 stream with the two-bin requests. The top-level figure has not been measured again.
+     - Met on the first picture of the 1920x1088 intra QP 16 stream: 1.70 bins per cycle at the ports of ``ntv_cabac`` (``make perf``, 1,826,394 residual bins in 1,074,977 residual cycles). The second picture was not reached, because the run's bus checker stopped it at its bound of 2,000,000 cycles per command, which the performance run now sets from its own cycle limit.
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 258.3 (``make perf``), limited by the front end. ``make perf-mbsyn`` now gives 456 cycles per macroblock on QCIF intra QP 16 and 36 to 44 on 1080p P and B pictures. Not measured on the target-1 streams.
+     - Missed on the intra QP 16 stream: 200 cycles per macroblock on its first picture (``make perf``), limited by the front end. ``make perf-mbsyn`` gives 36 to 44 cycles per macroblock for the front end alone on 1080p P and B pictures. Not measured on the target-1 streams at the top level.
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the P pictures of the target streams: 1.22 to 1.44 (``make perf``). The fade stream prints 2.67 over only 384 samples, because its P picture has one inter macroblock. B pictures are not measured.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg

@@ -81,7 +81,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Back end cycles per macroblock on the QCIF CAVLC I and P stream | 85.1 between pulses, slowest stage `ntv_dbf` at 88.8 (`top.qcif_ip`); 138.4 and 147.7 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
 | Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 98.8 to 128.7; B pictures not yet measured | `make perf` |
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures | `make perf` |
-| Front end on the 1920x1088 intra QP 16 CABAC stream | 1.48 residual bins per cycle and 258.3 cycles per macroblock, measured before the two-bin requests of `ntv_mbsyn` landed | `make perf` |
+| Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac` and 200 cycles per macroblock on its first picture (the second picture was not reached) | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls) | QCIF intra QP 16: 456 cycles per macroblock, 1.90 residual bins per cycle; 1080p P and B pictures: 36.2 to 43.9 cycles per macroblock | `make perf-mbsyn` |
 | Damaged streams | 291 of 2,000 run before the slice end lookahead landed: 72 streams with a job that never retired, no write outside its buffers, 89.0% of clean slices equal to ffmpeg | `make damage` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
