@@ -75,13 +75,13 @@ Targets
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
-     - Met on I and P pictures of the target streams (98.4 to 139.1, ``make perf``). B pictures are not measured yet: the first run stopped at a ring overwrite in the first B picture (see Weaknesses, back end flush in mid picture) before direct prediction was built, and the second at the bus checker's bound of 2,000,000 cycles per command.
+     - Met on every picture measured (``make perf``): I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, and B pictures 87.8 to 88.2 on the first three B pictures of ``perf_1080_pan`` and ``perf_1080_objects``. The run was capped at 4,000,000 cycles, so the later pictures of those streams and the other two target streams were not measured on this tree.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Met on the first picture of the 1920x1088 intra QP 16 stream: 1.70 bins per cycle at the ports of ``ntv_cabac`` (``make perf``, 1,826,394 residual bins in 1,074,977 residual cycles). The second picture was not reached, because the run's bus checker stopped it at its bound of 2,000,000 cycles per command, which the performance run now sets from its own cycle limit.
+     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``).
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 200 cycles per macroblock on its first picture (``make perf``), limited by the front end. ``make perf-mbsyn`` gives 36 to 44 cycles per macroblock for the front end alone on 1080p P and B pictures. Not measured on the target-1 streams at the top level.
+     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end on this tree.
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
-     - Met on the P pictures of the target streams: 1.22 to 1.44 (``make perf``). The fade stream prints 2.67 over only 384 samples, because its P picture has one inter macroblock. B pictures are not measured.
+     - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures. The fade stream printed 2.67 over only 384 samples in an earlier run, because its P picture has one inter macroblock.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Missed. ``make damage`` ran 291 of 2,000 streams before the slice end lookahead, the slice verdict and B direct prediction landed: 72 streams had a job that never retired, no write left its buffers, and 89.0% of the clean slices matched ffmpeg (98.2% on CAVLC, 76.0% on CABAC).
    * - 320 MHz in ASAP7

@@ -79,9 +79,9 @@ Every figure below names the make target that measured it. The targets of the re
 | Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture and a ring that wraps | match the reference model and ffmpeg | `make test-top` |
 | Every clean stream of `dv/tests/cases` through the whole decoder | 32 of 59 streams match the reference model and ffmpeg, every B, direct, weighted, CABAC corner-case and 4096-wide stream among them. The 18 MBAFF and mixed MBAFF streams fail in `ntv_mbsyn`, the five PAFF streams and `gray_crop_high` fail as listed in `doc/known_issues.rst`, and three streams are damaged on purpose. Run on the tree before the last fixes of the back end flush, the bus-error fence and B concealment | `make test-top-long` |
 | Back end cycles per macroblock on the QCIF CAVLC I and P stream | 85.1 between pulses, slowest stage `ntv_dbf` at 88.8 (`top.qcif_ip`); 138.4 and 147.7 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
-| Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 98.8 to 128.7; B pictures not yet measured | `make perf` |
-| AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures | `make perf` |
-| Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac` and 200 cycles per macroblock on its first picture (the second picture was not reached) | `make perf` |
+| Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, B pictures 87.8 to 88.2 (the first three B pictures of `perf_1080_pan` and `perf_1080_objects`, run capped at 4,000,000 cycles) | `make perf` |
+| AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
+| Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls) | QCIF intra QP 16: 456 cycles per macroblock, 1.90 residual bins per cycle; 1080p P and B pictures: 36.2 to 43.9 cycles per macroblock | `make perf-mbsyn` |
 | Damaged streams | 291 of 2,000 run before the slice end lookahead landed: 72 streams with a job that never retired, no write outside its buffers, 89.0% of clean slices equal to ffmpeg | `make damage` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
