@@ -59,17 +59,17 @@ Findings
      - Intra residual at QP 16 with many levels of magnitude 1. Each sign is a lone bypass bin between context-coded bins, so a two-bin engine with a separate bypass path reaches only about 1.55 bins per cycle.
      - high
      - One cycle carries a context-coded bin together with the bypass bins that follow it, and bypass runs are decoded several per cycle.
-     - ``test-cabac`` case ``cabac_qp16_s1``: 1.92 bins per cycle at the unit level. ``make perf-mbsyn``: 1.90 on a QCIF intra QP 16 stream. ``make perf``: 1.48 on the 1920x1088 intra QP 16 stream at the top level, measured before the two-bin requests of ``ntv_mbsyn`` landed, so the target is listed as missed.
+     - ``test-cabac`` case ``cabac_qp16_s1``: 1.92 bins per cycle at the unit level. ``make perf-mbsyn``: 1.90 on a QCIF intra QP 16 stream. ``make perf``: 1.70 at the ports of ``ntv_cabac`` on the 1920x1088 intra QP 16 stream at the top level.
    * - 10
      - With parity-split blocks and no reuse between windows, every partition below 16x16 exceeds 2.5 times the samples used.
      - high
      - Blocks are frame-ordered when frame_mbs_only_flag is set. Each macroblock fetches the union of its windows per reference, and unpinned lines stay resident.
-     - ``test-refc`` at the unit level: 1.11 times (frame order), 1.42 times (parity-split blocks) and 1.37 times (field pictures) on a 1080p motion pattern. ``make perf``: 1.22 to 1.44 times on the P pictures of the target streams.
+     - ``test-refc`` at the unit level: 1.11 times (frame order), 1.42 times (parity-split blocks) and 1.37 times (field pictures) on a 1080p motion pattern. ``make perf``: 1.22 to 1.44 times on P pictures and 1.36 to 1.57 times on B pictures of the target streams.
    * - 11
      - The co-located read was issued and consumed within the ``ntv_mvp`` step, and reference prefetch covered only two steps, less than the memory latency.
      - medium
      - ``ntv_refc`` takes motion three steps before ``ntv_inter`` and issues requests independently of the pulse. Co-located motion is fetched at least two macroblocks ahead.
-     - ``test-mvp`` runs direct macroblocks at a pulse period of 100 and 150 cycles with 120 to 128 cycles of read latency and sees no wait for co-located data. The target-1 run (``make perf``) has not yet measured B pictures.
+     - ``test-mvp`` runs direct macroblocks at a pulse period of 100 and 150 cycles with 120 to 128 cycles of read latency and sees no wait for co-located data. ``make perf`` at 120 cycles of read latency with random backpressure: 87.8 to 88.2 cycles per macroblock on the first three B pictures of two target streams.
    * - 12
      - The two-bin loop named its contexts through ``ntv_mbsyn`` and the 1,024-entry RAM, estimated at 3.3 to 3.5 ns against the 3.125 ns cycle.
      - medium
