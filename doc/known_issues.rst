@@ -145,4 +145,4 @@ Weaknesses
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
    * - CI time
-     - ``make elab`` still peaks at 8.3 GB. The CI time on a 2-core machine has not been measured.
+     - ``.ci/run`` took about 33 minutes on 8 cores, against the ten-minute aim: lint 21 s, test 992 s, elab 237 s and mutants 651 s, while a performance run shared the machine. ``test-mbsyn`` is the longest test, because it runs every stream of ``dv/tests/cases`` (MBAFF ones included, which fail as listed). ``make elab`` still peaks at 8.3 GB. The CI time on a 2-core machine has not been measured.

@@ -89,7 +89,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 1.11 (frame order), 1.42 (parity-split blocks), 1.37 (field pictures), 1.11 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
-| Planted faults | MUTANTRESULT | `make mutants` |
+| Planted faults | 30 of 30 killed; M20 and M25 left the table when their line text was gone, and M31 and M32 were drawn in their place | `make mutants` |
 | Synthesis at 320 MHz, floorplan stage, slow corner | `ntv_cabac` misses by 103 ps, `ntv_mvp` meets timing with 36.6 ps of slack (large memories mocked); the whole top has not reached timing; see `doc/synthesis.rst` | `make synth-<unit>`, `make synth` |
 
 Per-stage cycle counts are in `doc/backend.rst`, `doc/pixel.rst`, `doc/mbsyn.rst` and `doc/cabac.rst`, each with the test that measured it.
