@@ -143,6 +143,9 @@ module tb_bectl;
         fence_start = dut.be_busy && (dut.cur_ctx == RING_CTX[0]) && !dut.flushed
             && dut.queue_valid[0] && (dut.queue_entry[0].ctx == RING_CTX[0])
             && picq.valid && !picq.ready && (picq.entry.ctx == RING_CTX[1]);
+      end else if (fence_case == 3) begin
+        fence_start = dut.be_busy && (dut.cur_ctx == RING_CTX[1]) && dut.queue_valid[0]
+            && (dut.queue_entry[0].ctx == RING_CTX[0]);
       end
     end
   end
@@ -567,6 +570,13 @@ module tb_bectl;
         pictures = 7;
         ring_mask = 'b010_0100;
       end
+      10: begin
+        // Fence with a picture of another context in the back end and one of the context queued
+        fence_case = 3;
+        stage_cycles = 200;
+        pictures = 6;
+        ring_mask = 'b10_1001;
+      end
       9: begin
         // Flushed picture whose end record is published late, followed by a queued picture of
         // another context, in a ring smaller than a picture
@@ -621,7 +631,8 @@ module tb_bectl;
       int last;
       last = -1;
       for (int p = 0; p < pictures; p++) if (tb_pic_ring(p) == r) last = p;
-      if (last >= 0 && want_flushes == 0 && ring.rd_ptr[RING_CTX[r]] != 32'(tb_pic_end(last))) begin
+      if (last >= 0 && want_flushes == 0 && !(fence_used && r == 0)
+          && ring.rd_ptr[RING_CTX[r]] != 32'(tb_pic_end(last))) begin
         $display("bectl: read pointer of ring %0d at %0d, expected %0d", r,
                  ring.rd_ptr[RING_CTX[r]], tb_pic_end(last));
         errors++;
