@@ -155,7 +155,7 @@ module ntv_bectl
   assign head_entry = queue_entry[0];
 
   // Ring of the head entry
-  assign ring_base = ctxtab.entry[head_entry.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET);
+  assign ring_base  = ctxtab.entry[head_entry.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET);
   assign ring_bytes = ctxtab.entry[head_entry.ctx].ibuf_bytes - IBUF_RING_OFFSET;
 
   ntv_bectl_fetch u_fetch (

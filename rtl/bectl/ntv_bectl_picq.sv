@@ -2,7 +2,7 @@
 module ntv_bectl_picq
   import ntv_pkg::*;
 #(
-    localparam int unsigned DEPTH = 2,
+    localparam int unsigned DEPTH   = 2,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -18,8 +18,8 @@ module ntv_bectl_picq
     input logic take,
 
     // Context reset fence
-    input logic drop,
-    input ctx_t drop_ctx,
+    input  logic drop,
+    input  ctx_t drop_ctx,
     output logic holds_drop_ctx
 );
 

@@ -2,7 +2,7 @@
 module ntv_bectl_picq_check
   import ntv_pkg::*;
 #(
-    parameter int unsigned DEPTH = 2,
+    parameter  int unsigned DEPTH   = 2,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -52,7 +52,8 @@ module ntv_bectl_picq_check
 
   /* verilator lint_off VARHIDDEN */
   a_push_served :
-  assert property (@(posedge clk) disable iff (!rst_n) refused && !refused_q |-> s_eventually push_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    refused && !refused_q |-> s_eventually push_ready);
   /* verilator lint_on VARHIDDEN */
 
   // Entries fill from the head
@@ -71,20 +72,28 @@ module ntv_bectl_picq_check
   a_head_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     entry_valid[0] && !take && !(drop && (entry[0].ctx == drop_ctx))
-    |=> entry_valid[0] && (entry[0] == $past(entry[0])));
+    |=> entry_valid[0] && (entry[0] == $past(
+      entry[0]
+  )));
 
   a_next_moves_up :
   assert property (@(posedge clk) disable iff (!rst_n)
     entry_valid[1] && (take || (drop && (entry[0].ctx == drop_ctx)))
     && !(drop && (entry[1].ctx == drop_ctx))
-    |=> entry_valid[0] && (entry[0] == $past(entry[1])));
+    |=> entry_valid[0] && (entry[0] == $past(
+      entry[1]
+  )));
 
   // A fenced context leaves nothing queued
   a_fence_empties :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    drop && $past(drop) && (drop_ctx == $past(drop_ctx)) && $past(rst_n)
-    |-> !(entry_valid[0] && (entry[0].ctx == drop_ctx))
-    && !(entry_valid[1] && (entry[1].ctx == drop_ctx)));
+  assert property (@(posedge clk) disable iff (!rst_n) drop && $past(
+      drop
+  ) && (drop_ctx == $past(
+      drop_ctx
+  )) && $past(
+      rst_n
+  ) |-> !(entry_valid[0] && (entry[0].ctx == drop_ctx)) &&
+      !(entry_valid[1] && (entry[1].ctx == drop_ctx)));
 
   // Nothing is accepted in reset
   a_reset_quiet :
