@@ -155,16 +155,16 @@ module ntv_itq
     end
   end
 
-  ntv_ram_1r1w #(
+  // One port: a broadcast slice word wins and the scaling read waits a cycle
+  ntv_ram_sp #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(SLICE_SLOTS * 8)
   ) u_scaling_ram (
       .clk(clk),
-      .wr_en(scaling_wr_en),
-      .wr_addr(scaling_wr_addr),
+      .en(scaling_wr_en || scaling_rd_en),
+      .wr(scaling_wr_en),
+      .addr(scaling_wr_en ? scaling_wr_addr : scaling_rd_addr),
       .wr_data(recbc.data),
-      .rd_en(scaling_rd_en),
-      .rd_addr(scaling_rd_addr),
       .rd_data(scaling_rd_data)
   );
 
@@ -292,7 +292,7 @@ module ntv_itq
   // Issue ring and scaling reads
   assign ring_rd_en = state == S_LOAD && words_read < load_count;
   assign take_two = load_count - words_read >= 6'd2;
-  assign scaling_rd_en = state == S_LOAD && load_issue < mb_words_t'(SCALING_WORDS);
+  assign scaling_rd_en = state == S_LOAD && load_issue < mb_words_t'(SCALING_WORDS) && !scaling_wr_en;
   assign scaling_index = load_issue[2:0];
   assign scaling_rd_addr = {ctrl.slice_slot, scaling_index + 3'd1};
 

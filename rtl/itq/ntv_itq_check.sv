@@ -12,7 +12,9 @@ module ntv_itq_check
     input logic [7:0] rd_ptr,
     input logic [5:0] load_count,
     input logic resid_wr_en,
-    input logic [4:0] resid_wr_addr
+    input logic [4:0] resid_wr_addr,
+    input logic scaling_wr_en,
+    input logic scaling_rd_en
 );
 
   // Pulses only come while the stage is ready
@@ -35,6 +37,10 @@ module ntv_itq_check
   a_word_count :
   assert property (@(posedge clk) disable iff (!rst_n) load_count <= 6'(MB_MAX_COEFS / COEF_PAIRS_PER_WORD));
 
+  // The scaling store has one port
+  a_scaling_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(scaling_wr_en && scaling_rd_en));
+
   // Ring never holds more than its depth
   a_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -53,5 +59,7 @@ bind ntv_itq ntv_itq_check u_itq_check (
     .rd_ptr(rd_ptr),
     .load_count(load_count),
     .resid_wr_en(resid.wr_en),
-    .resid_wr_addr(resid.wr_addr)
+    .resid_wr_addr(resid.wr_addr),
+    .scaling_wr_en(scaling_wr_en),
+    .scaling_rd_en(scaling_rd_en)
 );
