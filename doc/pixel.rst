@@ -12,6 +12,8 @@ Coefficient words arrive while their macroblock is staged for step 0, three puls
 
 On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient array, two words (sixteen pairs) per cycle, clearing the array first. The ring is split into an even and an odd bank for this. Pairs past ``coef_count`` are padding and are skipped. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
 
+The scaling RAM has one port. A slice record word broadcast in the same cycle as a scaling read takes the port, and the read waits a cycle. The slot being written is never the slot being read, because a slice goes to a slot only when no step uses it. A slice record brings seven scaling words, so a load that overlaps its broadcast takes at most seven cycles longer, and only a macroblock with fewer than 28 coefficient words can notice, because a longer load has that much slack behind its scaling reads.
+
 .. list-table::
    :header-rows: 1
 
@@ -19,7 +21,7 @@ On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient 
      - Cycles
      - Work
    * - Load
-     - max(words / 2, 7) + 2
+     - max(words / 2, 7 + s) + 2, where s is the number of scaling words broadcast during the load
      - Unpack pairs, read scaling words, derive QP'Y and QP'C (Table 8-15)
    * - DC
      - 3
@@ -35,10 +37,36 @@ The 4x4 pipeline takes luma blocks in raster stripes and then chroma in the orde
 
 Dequantized values and transform intermediates are 20 bits wide and the residual is the low 16 bits of the rounded result. A conforming stream stays inside 16 bits at every point (H.264, 8.5.12.1), so the extra bits only keep damaged content from wrapping early.
 
+The storage of ``ntv_itq`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Width x depth
+     - Kind
+     - Implementation
+   * - Coefficient ring, even words (``u_coef_even_ram``)
+     - 256 x 128
+     - ``ntv_ram_1r1w``
+     - 4 ``fakeregfile_128x64``
+   * - Coefficient ring, odd words (``u_coef_odd_ram``)
+     - 256 x 128
+     - ``ntv_ram_1r1w``
+     - 4 ``fakeregfile_128x64``
+   * - Scaling words of eight slots (``u_scaling_ram``)
+     - 256 x 64
+     - ``ntv_ram_sp``
+     - 1 ``fakeram7_64x256``
+
+The coefficient ring keeps two ports, because broadcast words arrive in any cycle without back-pressure while the load reads two words per cycle.
+
 ntv_intra
 ---------
 
-``ntv_intra`` owns two input buffers. The prediction from ``ntv_inter`` is written one step before it is used, so its buffer has two banks selected by the bank bit. The residual from ``ntv_itq`` is written two steps before it is used, so its buffer has three banks, rotated by a counter that advances on every pulse, and ``wr_bank`` of the residual port is not used. PCM words wait in a 128-word ring, counted per step like the coefficient words of ``ntv_itq``.
+``ntv_intra`` owns two input buffers, each with two banks selected by the bank bit. The prediction from ``ntv_inter`` is written one step before it is used, so the bank being written is never the bank being read, and each bank has one port. The residual from ``ntv_itq`` is written two steps before it is used, so the bank that ``ntv_itq`` writes is the one being read. This is safe because ``ntv_itq`` writes residual row r more than 20 cycles after the pulse (load, DC and the first transform stripe come first), while ``ntv_intra`` reads row r of its own macroblock r + 1 cycles after the pulse. Each residual bank has one read and one write port, and a write in the cycle that reads the same row returns the old row. Assertions in ``ntv_intra_check`` hold the bank of every write and this order. The residual is saturated to 9 bits as it is written, which keeps each bank at 24 x 144 bits in flops.
+
+PCM words wait in a ring, counted per step like the coefficient words of ``ntv_itq``. A PCM word is broadcast while its macroblock is staged for step 0, five pulses before ``ntv_intra`` places it, so up to seven macroblocks have words in the ring (the staged one, steps 0 to 4 and the one being placed), which is 84 words. A 16-word buffer is therefore not enough. The ring has one port and 256 words, the depth of one ``fakeram7_256x256``. A broadcast word takes the port and the PCM read waits. At most twelve words of one macroblock are broadcast in a step, so an I_PCM macroblock can take up to twelve cycles longer, and its chroma rows are released only after its last PCM word has been placed.
 
 A macroblock goes through these phases. Loading runs from the pulse on, and every later phase waits only for the rows it needs:
 
@@ -48,12 +76,14 @@ A macroblock goes through these phases. Loading runs from the pulse on, and ever
 #. Rows. Intra 16x16 luma and all intra chroma are predicted a row per cycle from DC and plane parameters computed in one setup cycle.
 #. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the last two rows and the right column are handed to the neighbor registers.
 
-The residual is saturated to 9 bits when it is loaded. The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
+The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
 
 Neighbors
 ~~~~~~~~~
 
 The neighbor samples are kept in ``ntv_intra_nbr``. Its line buffer has one entry per macroblock column with the last two lines of the macroblock row above, unfiltered, and the intra flag of the macroblock that wrote each line. Lane 0 is the last line and lane 1 the line before it. The left registers hold the right column of the pair to the left, 32 luma and 16 chroma lines in frame order. Outside MBAFF every macroblock is handled as the top frame macroblock of a pair of one, so only lane 0 and the first 16 left lines are used. The corner samples are the last samples of the entry that the previous pair read, so the line buffer can be updated in place.
+
+The line buffer has one port. The entries of the current column and the next one are read in the first two load cycles, and the entry of a finished pair is written in the finish cycle, so the reads and the write never meet. The samples of both lanes (512 bits) fill two ``fakeram7_256x256``, and the two intra flags of each entry are kept in flops beside them at the same address.
 
 A neighbor is available when it is inside the picture and its address is not below ``first_mb`` of the current macroblock's slice, which is exact because slices arrive in address order. In an MBAFF frame this is decided per pair, on the pair index (``mb_addr`` / 2), because both macroblocks of a pair are in one slice.
 
@@ -93,9 +123,39 @@ With ``constrained_intra`` set, a sample is available only when the macroblock t
 * A frame macroblock beside a field pair takes lines of both macroblocks, so both flags need both macroblocks intra.
 * A field macroblock beside a frame pair takes its upper lines from the top macroblock and its lower lines from the bottom one.
 
-Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of a block in the left column. Intra 16x16 and the horizontal and plane chroma modes need both flags. Chroma DC uses the flag of each 4x4 block row on its own, as H.264, 8.3.4.1 to 8.3.4.3 decide per block, so a field macroblock beside a frame pair whose top macroblock is inter and bottom macroblock intra predicts its upper chroma blocks from above only and its lower ones from the left.
+Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of a block in the left column. The corner of 8x8 block 2 is line 7 alone, which a frame macroblock beside a field pair takes from the bottom field macroblock, so it has a flag of its own. Intra 16x16 and the horizontal and plane chroma modes need both flags. Chroma DC uses the flag of each 4x4 block row on its own, as H.264, 8.3.4.1 to 8.3.4.3 decide per block, so a field macroblock beside a frame pair whose top macroblock is inter and bottom macroblock intra predicts its upper chroma blocks from above only and its lower ones from the left.
 
 Rows leave for ``ntv_dbf`` in macroblock order. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock, and ``ntv_dbf`` places it. I_PCM samples are placed in the same rows as predicted samples, so an I_PCM field macroblock fills the lines of its parity.
+
+The storage of ``ntv_intra`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Width x depth
+     - Kind
+     - Implementation
+   * - Top line samples (``u_nbr.u_line_ram``)
+     - 512 x 256
+     - ``ntv_ram_sp``
+     - 2 ``fakeram7_256x256``
+   * - Top line intra flags (``u_nbr.u_line_intra``)
+     - 2 x 256
+     - ``ntv_ram_sp``
+     - flops
+   * - PCM ring (``u_pcm_ram``)
+     - 256 x 256
+     - ``ntv_ram_sp``
+     - 1 ``fakeram7_256x256``
+   * - Residual, one per bank (``g_resid_bank[k].u_resid_ram``)
+     - 144 x 24
+     - ``ntv_ram_1r1w``
+     - flops
+   * - Prediction, one per bank (``g_pred_bank[k].u_pred_ram``)
+     - 128 x 24
+     - ``ntv_ram_sp``
+     - flops
 
 The neighbors are selected while the rows load, so MBAFF costs no cycles. The MBAFF cases of ``make test-intra`` (``intra_mbaff_*``) measure the same figures as frame pictures in the table under Measured cycles.
 
@@ -445,7 +505,7 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - Maximum
    * - ``ntv_itq``
      - Mixed macroblocks
-     - 48
+     - 49
      - 70
    * - ``ntv_itq``
      - 40 or more coefficient words (up to 48)
@@ -467,6 +527,10 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - Inter, skip, I_PCM
      - 28
      - 28
+   * - ``ntv_intra``
+     - I_PCM with PCM words broadcast during the load (``intra_tight_*``, ``intra_wide_s14``)
+     - 30
+     - 38
    * - ``ntv_dbf``
      - Mixed macroblocks, memory always ready (``dbf_mixed_s4``)
      - 79

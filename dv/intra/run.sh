@@ -35,6 +35,12 @@ cases=(
   "intra_mbaff_mixed_s9 9 +pics=10 +mbaff=50 +mono=20 +constrained=50"
   "intra_mbaff_field_s10 10 +pics=6 +mbaff=100 +field=80 +constrained=60"
   "intra_mbaff_flush_s11 11 +pics=4 +mbaff=100 +flush_pic=2"
+  "intra_tight_pcm_s12 12 +pics=8 +tight +pcm=40"
+  "intra_tight_mbaff_s13 13 +pics=8 +tight +pcm=30 +mbaff=100 +constrained=50"
+  "intra_wide_s14 14 +pics=2 +width=256 +tight +pcm=20"
+  "intra_wide_mbaff_s15 15 +pics=2 +width=256 +mbaff=100 +constrained=50"
+  "intra_mbaff_corner_s16 16 +pics=2 +width=256 +mbaff=100 +constrained=50"
+  "intra_mbaff_corner_s18 18 +pics=4 +width=32 +mbaff=100 +constrained=100"
 )
 
 passed=0

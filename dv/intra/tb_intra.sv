@@ -37,7 +37,8 @@ module tb_intra;
   localparam int AVAIL_TOP_RIGHT = 4;
   localparam int AVAIL_TOP_LEFT = 8;
   localparam int INTRA_STEP = 5;
-  localparam int MAX_W = 8;
+  localparam int MAX_W = 256;
+  localparam int RANDOM_MAX_W = 8;
   localparam int MAX_H = 6;
 
   typedef int rows_t[24][16];
@@ -51,6 +52,9 @@ module tb_intra;
   int field_percent;
   int reset_pic;
   int flush_pic;
+  int forced_width;
+  int pcm_percent;
+  bit tight;
   bit no_write_window;
 
   logic clk;
@@ -299,6 +303,7 @@ module tb_intra;
     else if (pick < 85) rec.mb_class = MB_INTER;
     else if (pick < 92) rec.mb_class = MB_P_SKIP;
     else rec.mb_class = MB_IPCM;
+    if (pcm_percent > 0 && $urandom_range(0, 99) < pcm_percent) rec.mb_class = MB_IPCM;
     conceal = rec.mb_class == MB_I16X16 && $urandom_range(0, 4) == 0;
 
     // Pairs are concealed whole and as frame macroblocks; rec.field is then left random
@@ -631,7 +636,7 @@ module tb_intra;
   task automatic pulse(input int staged_id);
     @(negedge clk);
     while (sync.intra_ready !== 1'b1) @(negedge clk);
-    repeat ($urandom_range(0, 2)) @(negedge clk);
+    if (!tight) repeat ($urandom_range(0, 2)) @(negedge clk);
     check_step5();
     sync.pulse = 1'b1;
     @(negedge clk);
@@ -655,6 +660,9 @@ module tb_intra;
     if (!$value$plusargs("field=%d", field_percent)) field_percent = 50;
     if (!$value$plusargs("reset_pic=%d", reset_pic)) reset_pic = -1;
     if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
+    if (!$value$plusargs("width=%d", forced_width)) forced_width = 0;
+    if (!$value$plusargs("pcm=%d", pcm_percent)) pcm_percent = 0;
+    tight = $test$plusargs("tight");
     no_write_window = 1'b0;
     void'($urandom(seed));
     $display("tb_intra: seed %0d, %0d pictures", seed, num_pics);
@@ -707,8 +715,12 @@ module tb_intra;
       int abandon_at;
       bit pair_field;
       bit pair_conceal;
-      width = $urandom_range(2, MAX_W);
+      width = $urandom_range(2, RANDOM_MAX_W);
       height = $urandom_range(2, MAX_H);
+      if (forced_width > 0) begin
+        width  = forced_width;
+        height = 2;
+      end
       monochrome = $urandom_range(0, 99) < monochrome_percent;
       mbaff = mbaff_percent > 0 && $urandom_range(0, 99) < mbaff_percent;
       if (mbaff) height = 2 * $urandom_range(1, MAX_H / 2);
@@ -789,14 +801,19 @@ module tb_intra;
         make_mb(id, addr, slot, pair_field, pair_conceal);
         slice_left--;
 
-        // Step traffic, then the staged macroblock's words
-        write_buffers();
-        send_word(BC_MB_HEADER, 0, 0, 256'(mb_ctrl[id].rec), mb_ctrl[id].rec.mb_class != MB_IPCM);
-        if (mb_ctrl[id].rec.mb_class == MB_IPCM) begin
-          logic [11:0][255:0] words;
-          words = mb_pcm[id];
-          for (int w = 0; w < 12; w++) send_word(BC_MB_PCM, 1 + w, 0, words[w], w == 11);
-        end
+        // Step traffic, then the staged macroblock's words, or both at once in a tight case
+        if (!tight) write_buffers();
+        fork
+          if (tight) write_buffers();
+          begin
+            send_word(BC_MB_HEADER, 0, 0, 256'(mb_ctrl[id].rec), mb_ctrl[id].rec.mb_class != MB_IPCM);
+            if (mb_ctrl[id].rec.mb_class == MB_IPCM) begin
+              logic [11:0][255:0] words;
+              words = mb_pcm[id];
+              for (int w = 0; w < 12; w++) send_word(BC_MB_PCM, 1 + w, 0, words[w], w == 11);
+            end
+          end
+        join
         pulse(id);
       end
 

@@ -14,8 +14,9 @@ module ntv_intra
 
   localparam int unsigned INTRA_STEP = 5;
   localparam int unsigned MB_ROWS = 24;
-  localparam int unsigned RESID_BANKS = 3;
-  localparam int unsigned PCM_DEPTH = 128;
+  localparam int unsigned BANKS = 2;
+  localparam int unsigned RESID_ROW_W = 16 * 9;
+  localparam int unsigned PCM_DEPTH = 256;
   localparam int unsigned PCM_PTR_W = $clog2(PCM_DEPTH);
   localparam int unsigned PCM_COUNT_W = 4;
 
@@ -35,8 +36,6 @@ module ntv_intra
   state_e state;
   logic ready_q;
   logic bank;
-  logic [1:0] resid_write_bank;
-  logic [1:0] resid_read_bank;
 
   // Slice facts by slot
   slice_rec_t slice_word;
@@ -52,11 +51,12 @@ module ntv_intra
   logic [MB_COLS_W-1:0] width_mbs;
 
   // Buffers
-  logic [6:0] resid_wr_addr;
-  logic [6:0] resid_rd_addr;
-  logic [255:0] resid_rd_data;
-  logic [5:0] pred_rd_addr;
+  logic [RESID_ROW_W-1:0] resid_wr_row;
+  logic [BANKS-1:0][RESID_ROW_W-1:0] resid_bank_data;
+  logic signed [15:0][8:0] resid_rd_row;
+  logic [BANKS-1:0][127:0] pred_bank_data;
   logic [127:0] pred_rd_data;
+  logic read_bank;
   logic row_rd_en;
   logic row_valid;
   logic [4:0] row_index;
@@ -70,7 +70,10 @@ module ntv_intra
   pcm_count_t [INTRA_STEP:0] pcm_step_words;
   pcm_count_t pcm_count;
   logic pcm_rd_en;
+  logic pcm_en;
   logic pcm_valid;
+  logic pcm_done;
+  logic [3:0] pcm_issued;
   logic [3:0] pcm_index;
   logic [3:0] pcm_index_q;
   logic [255:0] pcm_rd_data;
@@ -94,6 +97,7 @@ module ntv_intra
   logic [15:0][7:0] right_luma_column;
   logic [1:0][7:0][7:0] right_chroma_column;
   logic [1:0] left_ok;
+  logic left_line7_ok;
   logic top_ok;
   logic corner_ok;
   logic right_ok;
@@ -157,49 +161,67 @@ module ntv_intra
     end
   end
 
-  // Residual buffer: three banks, because the residual waits one step here
+  // Toggle the bank on every pulse
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank <= 1'b0;
-      resid_write_bank <= 2'd0;
     end else if (sync.pulse) begin
       bank <= !bank;
-      resid_write_bank <= (resid_write_bank == 2'd2) ? 2'd0 : resid_write_bank + 2'd1;
     end
   end
 
-  assign resid_read_bank = (resid_write_bank == 2'd2) ? 2'd0 : resid_write_bank + 2'd1;
-  assign resid_wr_addr   = {resid_write_bank, resid.wr_addr};
-  assign resid_rd_addr   = {resid_read_bank, row_index};
+  // Saturate the residual as it is written; the sum with any 8-bit prediction clips the same
+  always_comb begin
+    for (int x = 0; x < 16; x++) begin
+      resid_wr_row[x*9+:9] = saturate_residual(resid.wr_data[x*16+:16]);
+    end
+  end
 
-  ntv_ram_1r1w #(
-      .WIDTH(256),
-      .DEPTH(RESID_BANKS * 32)
-  ) u_resid_ram (
-      .clk(clk),
-      .wr_en(resid.wr_en && rst_n),
-      .wr_addr(resid_wr_addr),
-      .wr_data(resid.wr_data),
-      .rd_en(row_rd_en),
-      .rd_addr(resid_rd_addr),
-      .rd_data(resid_rd_data)
-  );
+  // Residual banks by pulse parity. A macroblock is read two steps after it was written, so
+  // ntv_itq writes the bank being read, always behind the rows already loaded.
+  for (genvar k = 0; k < BANKS; k++) begin : g_resid_bank
+    ntv_ram_1r1w #(
+        .WIDTH(RESID_ROW_W),
+        .DEPTH(MB_ROWS)
+    ) u_resid_ram (
+        .clk(clk),
+        .wr_en(resid.wr_en && resid.wr_bank == 1'(k) && rst_n),
+        .wr_addr(resid.wr_addr),
+        .wr_data(resid_wr_row),
+        .rd_en(row_rd_en && bank == 1'(k)),
+        .rd_addr(row_index),
+        .rd_data(resid_bank_data[k])
+    );
+  end
 
-  // Prediction buffer: the bank written during the previous step
-  assign pred_rd_addr = {!bank, row_index};
+  // Prediction banks by pulse parity: ntv_inter writes one while the other is read
+  for (genvar k = 0; k < BANKS; k++) begin : g_pred_bank
+    logic write_here;
 
-  ntv_ram_1r1w #(
-      .WIDTH(128),
-      .DEPTH(64)
-  ) u_pred_ram (
-      .clk(clk),
-      .wr_en(pred.wr_en && rst_n),
-      .wr_addr({pred.wr_bank, pred.wr_addr}),
-      .wr_data(pred.wr_data),
-      .rd_en(row_rd_en),
-      .rd_addr(pred_rd_addr),
-      .rd_data(pred_rd_data)
-  );
+    assign write_here = pred.wr_en && pred.wr_bank == 1'(k) && rst_n;
+
+    ntv_ram_sp #(
+        .WIDTH(128),
+        .DEPTH(MB_ROWS)
+    ) u_pred_ram (
+        .clk(clk),
+        .en(write_here || (row_rd_en && bank != 1'(k))),
+        .wr(write_here),
+        .addr(write_here ? pred.wr_addr : row_index),
+        .wr_data(pred.wr_data),
+        .rd_data(pred_bank_data[k])
+    );
+  end
+
+  // Select the banks that were read
+  always_ff @(posedge clk) begin
+    if (row_rd_en) begin
+      read_bank <= bank;
+    end
+  end
+
+  assign resid_rd_row = resid_bank_data[read_bank];
+  assign pred_rd_data = pred_bank_data[!read_bank];
 
   // PCM words wait in a ring until their macroblock reaches this step
   assign pcm_word = rst_n && recbc.valid && recbc.kind == BC_MB_PCM;
@@ -222,16 +244,18 @@ module ntv_intra
     end
   end
 
-  ntv_ram_1r1w #(
+  // One port: a broadcast word wins and the PCM read waits, at most twelve cycles
+  assign pcm_en = pcm_word || pcm_rd_en;
+
+  ntv_ram_sp #(
       .WIDTH(256),
       .DEPTH(PCM_DEPTH)
   ) u_pcm_ram (
       .clk(clk),
-      .wr_en(pcm_word),
-      .wr_addr(pcm_wr_ptr),
+      .en(pcm_en),
+      .wr(pcm_word),
+      .addr(pcm_word ? pcm_wr_ptr : pcm_rd_ptr),
       .wr_data(recbc.data),
-      .rd_en(pcm_rd_en),
-      .rd_addr(pcm_rd_ptr),
       .rd_data(pcm_rd_data)
   );
 
@@ -351,13 +375,23 @@ module ntv_intra
   assign luma4_go = state == S_LUMA4 &&
       (block_phase || rows_loaded >= {1'b0, block[3], block[1], 2'b00} + 5'd4);
   assign luma8_go = state == S_LUMA8 && (phase8 != 2'd0 || rows_loaded >= {1'b0, block8[1], 3'b000} + 5'd8);
-  assign rows_go = state == S_ROWS && rows_loaded > row;
+  assign rows_go = state == S_ROWS && rows_loaded > row && pcm_done;
 
   // Issue buffer reads while loading
   assign row_rd_en = loading && load_step < 5'(MB_ROWS);
   assign row_index = load_step;
-  assign pcm_rd_en = loading && load_step < 5'(pcm_count);
-  assign pcm_index = load_step[3:0];
+  assign pcm_rd_en = state != S_IDLE && pcm_issued < pcm_count && !pcm_word;
+  assign pcm_index = pcm_issued;
+  assign pcm_done = pcm_issued == pcm_count && !pcm_valid;
+
+  // Count PCM reads, which may trail the rows
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || state == S_IDLE) begin
+      pcm_issued <= '0;
+    end else if (pcm_rd_en) begin
+      pcm_issued <= pcm_issued + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -414,6 +448,7 @@ module ntv_intra
       .corner_luma(corner_luma),
       .corner_chroma(corner_chroma),
       .left_ok(left_ok),
+      .left_line7_ok(left_line7_ok),
       .top_ok(top_ok),
       .right_ok(right_ok),
       .corner_ok(corner_ok)
@@ -424,7 +459,7 @@ module ntv_intra
     if (row_valid) begin
       for (int x = 0; x < 16; x++) begin
         logic signed [8:0] value;
-        value = saturate_residual(resid_rd_data[x*16+:16]);
+        value = resid_rd_row[x];
         if (!row_index_q[4]) begin
           resid_luma[row_index_q[3:0]][x] <= value;
           if (!mb_intra) begin
@@ -613,7 +648,7 @@ module ntv_intra
     end
     raw8_left = bx || left_ok[by];
     raw8_top = by || top_ok;
-    raw8_corner = (bx && by) || (by && !bx && left_ok[0]) || (bx && !by && top_ok) ||
+    raw8_corner = (bx && by) || (by && !bx && left_line7_ok) || (bx && !by && top_ok) ||
         (!bx && !by && corner_ok);
   end
 
@@ -720,6 +755,6 @@ module ntv_intra
 
   // Fields this stage does not use
   logic unused;
-  assign unused = ^{ctrl, rec, slice_word, resid.wr_bank, sync.pic_start};
+  assign unused = ^{ctrl, rec, slice_word, sync.pic_start};
 
 endmodule

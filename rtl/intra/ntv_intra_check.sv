@@ -10,10 +10,17 @@ module ntv_intra_check
     input logic recon_wr_en,
     input logic [4:0] recon_wr_addr,
     input logic resid_wr_en,
+    input logic resid_wr_bank,
     input logic [4:0] resid_wr_addr,
+    input logic pred_wr_en,
+    input logic pred_wr_bank,
+    input logic bank,
+    input logic row_rd_en,
+    input logic [4:0] row_index,
     input logic pcm_word,
-    input logic [6:0] pcm_wr_ptr,
-    input logic [6:0] pcm_rd_ptr,
+    input logic pcm_rd_en,
+    input logic [7:0] pcm_wr_ptr,
+    input logic [7:0] pcm_rd_ptr,
     input logic mbaff,
     input logic finish,
     input mb_addr_t mb_addr,
@@ -55,7 +62,28 @@ module ntv_intra_check
 
   // PCM ring never overruns its reader
   a_pcm_room :
-  assert property (@(posedge clk) disable iff (!rst_n) pcm_word |-> 7'(pcm_wr_ptr + 7'd1) != pcm_rd_ptr);
+  assert property (@(posedge clk) disable iff (!rst_n) pcm_word |-> 8'(pcm_wr_ptr + 8'd1) != pcm_rd_ptr);
+
+  // The PCM ring has one port, and a broadcast word takes it
+  a_pcm_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(pcm_word && pcm_rd_en));
+
+  // Prediction banks: ntv_inter never writes the bank being read
+  a_pred_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_wr_en && row_rd_en |-> pred_wr_bank == bank);
+
+  // Residual banks: a row of the bank being loaded is written no earlier than its read,
+  // which returns the old row in the same cycle
+  a_resid_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      resid_wr_en && row_rd_en && resid_wr_bank == bank |-> resid_wr_addr <= row_index);
+
+  // Residual and prediction writes follow the bank of the step
+  a_resid_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) resid_wr_en |-> resid_wr_bank == bank);
+
+  a_pred_wr_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) pred_wr_en |-> pred_wr_bank == bank);
 
   // Pairs arrive whole, top macroblock first
   a_pair_bottom :
@@ -66,9 +94,12 @@ module ntv_intra_check
   assert property (@(posedge clk) disable iff (!rst_n || flush)
       finish && mbaff && !mb_addr[0] |-> !top_done);
 
-  // One line buffer read per cycle
+  // One line buffer access per cycle
   a_line_read :
   assert property (@(posedge clk) disable iff (!rst_n) !(read_above && read_right));
+
+  a_line_port :
+  assert property (@(posedge clk) disable iff (!rst_n) finish |-> !(read_above || read_right));
 
 endmodule
 
@@ -81,8 +112,15 @@ bind ntv_intra ntv_intra_check u_intra_check (
     .recon_wr_en(recon.wr_en),
     .recon_wr_addr(recon.wr_addr),
     .resid_wr_en(resid.wr_en),
+    .resid_wr_bank(resid.wr_bank),
     .resid_wr_addr(resid.wr_addr),
+    .pred_wr_en(pred.wr_en),
+    .pred_wr_bank(pred.wr_bank),
+    .bank(bank),
+    .row_rd_en(row_rd_en),
+    .row_index(row_index),
     .pcm_word(pcm_word),
+    .pcm_rd_en(pcm_rd_en),
     .pcm_wr_ptr(pcm_wr_ptr),
     .pcm_rd_ptr(pcm_rd_ptr),
     .mbaff(sync.pic.mbaff),

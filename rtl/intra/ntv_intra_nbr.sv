@@ -37,6 +37,7 @@ module ntv_intra_nbr
     output pixel_t corner_luma,
     output logic [1:0][7:0] corner_chroma,
     output logic [1:0] left_ok,
+    output logic left_line7_ok,
     output logic top_ok,
     output logic right_ok,
     output logic corner_ok
@@ -48,7 +49,6 @@ module ntv_intra_nbr
 
   // Line buffer entry: lane 0 is the last line above, lane 1 the line before it
   typedef struct packed {
-    logic [LANES-1:0] intra;
     logic [LANES-1:0][15:0][7:0] chroma;
     logic [LANES-1:0][15:0][7:0] luma;
   } line_entry_t;
@@ -63,8 +63,11 @@ module ntv_intra_nbr
   // Line buffer port
   line_entry_t line_rd_data;
   line_entry_t line_wr_data;
+  logic [LANES-1:0] line_rd_intra;
+  logic [LANES-1:0] line_wr_intra;
   logic line_wr_en;
-  logic [MB_POS_W-1:0] line_rd_addr;
+  logic line_en;
+  logic [MB_POS_W-1:0] line_addr;
   logic above_valid;
   logic right_valid;
 
@@ -92,6 +95,7 @@ module ntv_intra_nbr
 
   // Holders of the neighbour samples
   logic [1:0] left_intra;
+  logic line7_intra;
   logic top_intra;
   logic right_intra;
   logic corner_intra;
@@ -109,36 +113,59 @@ module ntv_intra_nbr
   assign pair_end = !mbaff || bottom;
 
   // Line buffer: the two last lines of the pair row above, unfiltered, per macroblock column
-  assign line_rd_addr = read_right ? mb_x + 1'b1 : mb_x;
   assign line_wr_en = finish && pair_end;
+  assign line_en = line_wr_en || read_above || read_right;
+
+  // Share one port between the reads at load and the write at finish
+  always_comb begin
+    if (line_wr_en) begin
+      line_addr = mb_x;
+    end else if (read_right) begin
+      line_addr = mb_x + 1'b1;
+    end else begin
+      line_addr = mb_x;
+    end
+  end
 
   always_comb begin
     line_wr_data = '0;
     line_wr_data.luma[0] = last_luma_rows[1];
     line_wr_data.chroma[0] = last_chroma_rows[1];
-    line_wr_data.intra[0] = mb_intra;
+    line_wr_intra[0] = mb_intra;
     if (mbaff && field_mb) begin
       line_wr_data.luma[1]   = upper_row_luma;
       line_wr_data.chroma[1] = upper_row_chroma;
-      line_wr_data.intra[1]  = upper_intra;
+      line_wr_intra[1] = upper_intra;
     end else begin
       line_wr_data.luma[1]   = last_luma_rows[0];
       line_wr_data.chroma[1] = last_chroma_rows[0];
-      line_wr_data.intra[1]  = mb_intra;
+      line_wr_intra[1] = mb_intra;
     end
   end
 
-  ntv_ram_1r1w #(
+  ntv_ram_sp #(
       .WIDTH(LINE_W),
       .DEPTH(MAX_MB_COLS)
   ) u_line_ram (
       .clk(clk),
-      .wr_en(line_wr_en),
-      .wr_addr(mb_x),
+      .en(line_en),
+      .wr(line_wr_en),
+      .addr(line_addr),
       .wr_data(line_wr_data),
-      .rd_en(read_above || read_right),
-      .rd_addr(line_rd_addr),
       .rd_data(line_rd_data)
+  );
+
+  // Keep the intra flags in flops beside the samples, so the sample word fills whole macros
+  ntv_ram_sp #(
+      .WIDTH(LANES),
+      .DEPTH(MAX_MB_COLS)
+  ) u_line_intra (
+      .clk(clk),
+      .en(line_en),
+      .wr(line_wr_en),
+      .addr(line_addr),
+      .wr_data(line_wr_intra),
+      .rd_data(line_rd_intra)
   );
 
   always_ff @(posedge clk) begin
@@ -161,18 +188,18 @@ module ntv_intra_nbr
       end else begin
         top_luma   <= line_rd_data.luma[lane];
         top_chroma <= line_rd_data.chroma[lane];
-        top_intra  <= line_rd_data.intra[lane];
+        top_intra  <= line_rd_intra[lane];
       end
       for (int k = 0; k < LANES; k++) begin
         next_corner_luma[k] <= line_rd_data.luma[k][15];
         next_corner_chroma[k][0] <= line_rd_data.chroma[k][7];
         next_corner_chroma[k][1] <= line_rd_data.chroma[k][15];
-        next_corner_intra[k] <= line_rd_data.intra[k];
+        next_corner_intra[k] <= line_rd_intra[k];
       end
     end
     if (right_valid) begin
       top_right_luma <= line_rd_data.luma[lane][7:0];
-      right_intra <= line_rd_data.intra[lane];
+      right_intra <= line_rd_intra[lane];
     end
   end
 
@@ -209,6 +236,17 @@ module ntv_intra_nbr
         left_intra <= pair_intra;
       end else begin
         left_intra <= {2{&pair_intra}};
+      end
+
+      // Line 7 alone is the corner of 8x8 block 2; beside a field pair it is an odd line
+      if (!mbaff) begin
+        line7_intra <= pair_intra[0];
+      end else if (field_mb == pair_field) begin
+        line7_intra <= pair_intra[bottom];
+      end else if (field_mb) begin
+        line7_intra <= pair_intra[0];
+      end else begin
+        line7_intra <= pair_intra[1];
       end
 
       if (frame_bottom) begin
@@ -302,6 +340,7 @@ module ntv_intra_nbr
   // Constrained intra prediction asks the macroblock that holds the samples
   assign left_ok[0] = pair_a && (!constrained || left_intra[0]);
   assign left_ok[1] = pair_a && (!constrained || left_intra[1]);
+  assign left_line7_ok = pair_a && (!constrained || line7_intra);
   assign top_ok = (frame_bottom || pair_b) && (!constrained || top_intra);
   assign right_ok = !frame_bottom && pair_c && (!constrained || right_intra);
   assign corner_ok = (frame_bottom ? pair_a : pair_d) && (!constrained || corner_intra);
