@@ -133,11 +133,11 @@ module ntv_intra_nbr
     line_wr_data.chroma[0] = last_chroma_rows[1];
     line_wr_intra[0] = mb_intra;
     if (mbaff && field_mb) begin
-      line_wr_data.luma[1]   = upper_row_luma;
+      line_wr_data.luma[1] = upper_row_luma;
       line_wr_data.chroma[1] = upper_row_chroma;
       line_wr_intra[1] = upper_intra;
     end else begin
-      line_wr_data.luma[1]   = last_luma_rows[0];
+      line_wr_data.luma[1] = last_luma_rows[0];
       line_wr_data.chroma[1] = last_chroma_rows[0];
       line_wr_intra[1] = mb_intra;
     end
