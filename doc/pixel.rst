@@ -64,7 +64,7 @@ The coefficient ring keeps two ports, because broadcast words arrive in any cycl
 ntv_intra
 ---------
 
-``ntv_intra`` owns two input buffers, each with two banks selected by the bank bit. The prediction from ``ntv_inter`` is written one step before it is used, so the bank being written is never the bank being read, and each bank has one port. The residual from ``ntv_itq`` is written two steps before it is used, so the bank that ``ntv_itq`` writes is the one being read. This is safe because ``ntv_itq`` writes residual row r more than 20 cycles after the pulse (load, DC and the first transform stripe come first), while ``ntv_intra`` reads row r of its own macroblock r + 1 cycles after the pulse. Each residual bank has one read and one write port, and a write in the cycle that reads the same row returns the old row. Assertions in ``ntv_intra_check`` hold the bank of every write and this order. The residual is saturated to 9 bits as it is written, which keeps each bank at 24 x 144 bits in flops.
+``ntv_intra`` owns two input buffers, each with two banks selected by the bank bit. The prediction from ``ntv_inter`` is written one step before it is used, so the bank being written is never the bank being read, and each bank has one port. The residual from ``ntv_itq`` is written two steps before it is used, so the bank that ``ntv_itq`` writes is the one being read. This is safe because ``ntv_itq`` writes residual row r more than 20 cycles after the pulse (load, DC and the first transform stripe come first), while ``ntv_intra`` reads row r of its own macroblock r + 1 cycles after the pulse. Each residual bank has one read and one write port, and a write in the cycle that reads the same row returns the old row. Assertions in ``ntv_intra_check`` hold the bank of every write and this order. The residual is saturated to 9 bits as it is written, which keeps each bank at 24 x 144 bits in flops. The clipped sum with any 8-bit prediction is the same as with the full value.
 
 PCM words wait in a ring, counted per step like the coefficient words of ``ntv_itq``. A PCM word is broadcast while its macroblock is staged for step 0, five pulses before ``ntv_intra`` places it, so up to seven macroblocks have words in the ring (the staged one, steps 0 to 4 and the one being placed), which is 84 words. A 16-word buffer is therefore not enough. The ring has one port and 256 words, the depth of one ``fakeram7_256x256``. A broadcast word takes the port and the PCM read waits. At most twelve words of one macroblock are broadcast in a step, so an I_PCM macroblock can take up to twelve cycles longer, and its chroma rows are released only after its last PCM word has been placed.
 
@@ -76,7 +76,7 @@ A macroblock goes through these phases. Loading runs from the pulse on, and ever
 #. Rows. Intra 16x16 luma and all intra chroma are predicted a row per cycle from DC and plane parameters computed in one setup cycle.
 #. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the last two rows and the right column are handed to the neighbor registers.
 
-The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
+Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
 
 Neighbors
 ~~~~~~~~~
