@@ -10,7 +10,9 @@ ntv_itq
 
 Coefficient words arrive while their macroblock is staged for step 0, three pulses before ``ntv_itq`` works on it. The words are kept, as broadcast, in a 256-word ring, and a word count per macroblock moves along with the steps. A word in the cycle of a pulse belongs to the next macroblock. The ring holds five macroblocks (the staged one and steps 0 to 3) of at most 51 words each.
 
-On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient array, two words (sixteen pairs) per cycle, clearing the array first. The ring is split into an even and an odd bank for this. Pairs past ``coef_count`` are padding and are skipped. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
+On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient array, two words (sixteen pairs) per cycle, clearing the array first. Pairs past ``coef_count`` are padding and are skipped.
+
+The ring has one port and stores quads of four words. Broadcast words are gathered in a four-word stage, and a quad is written when its fourth word arrives. The load reads one quad every other cycle and takes lanes 0 and 1 in the cycle after the read and lanes 2 and 3 in the next, skipping the words of other macroblocks. A quad that completes in a read cycle is written from the stage in the following cycle, which never has a read, so broadcast words never wait. A quad that is still being gathered is taken from the stage instead of the RAM. Lane k of the stage takes a word of the next quad no earlier than the end of cycle k + 1 after the quad completes, so both cycles after the read still see the macroblock's words. Each pointer has a lap bit, so an unread quad of the previous lap, which the RAM still holds, is told apart from the quad being gathered at the same address. That needs more than 252 words in the ring, which the five macroblocks of at most 48 words each never reach, so it is a guard for damaged records only. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
 
 The scaling RAM has one port. A slice record word broadcast in the same cycle as a scaling read takes the port, and the read waits a cycle. The slot being written is never the slot being read, because a slice goes to a slot only when no step uses it. A slice record brings seven scaling words, so a load that overlaps its broadcast takes at most seven cycles longer, and only a macroblock with fewer than 28 coefficient words can notice, because a longer load has that much slack behind its scaling reads.
 
@@ -21,7 +23,7 @@ The scaling RAM has one port. A slice record word broadcast in the same cycle as
      - Cycles
      - Work
    * - Load
-     - max(words / 2, 7 + s) + 2, where s is the number of scaling words broadcast during the load
+     - max(2q, 7 + s) + 2, where q is the number of quads that the macroblock's words touch and s the number of scaling words broadcast during the load
      - Unpack pairs, read scaling words, derive QP'Y and QP'C (Table 8-15)
    * - DC
      - 3
@@ -46,20 +48,18 @@ The storage of ``ntv_itq`` is:
      - Width x depth
      - Kind
      - Implementation
-   * - Coefficient ring, even words (``u_coef_even_ram``)
-     - 256 x 128
-     - ``ntv_ram_1r1w``
-     - 4 ``fakeregfile_128x64``
-   * - Coefficient ring, odd words (``u_coef_odd_ram``)
-     - 256 x 128
-     - ``ntv_ram_1r1w``
-     - 4 ``fakeregfile_128x64``
+   * - Coefficient ring (``u_coef_ram``)
+     - 1,024 x 64
+     - ``ntv_ram_sp``
+     - 4 ``fakeram7_64x256``
+   * - Quad stage
+     - 1,024
+     - register
+     - flops
    * - Scaling words of eight slots (``u_scaling_ram``)
      - 256 x 64
      - ``ntv_ram_sp``
      - 1 ``fakeram7_64x256``
-
-The coefficient ring keeps two ports, because broadcast words arrive in any cycle without back-pressure while the load reads two words per cycle.
 
 ntv_intra
 ---------
@@ -505,12 +505,12 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - Maximum
    * - ``ntv_itq``
      - Mixed macroblocks
-     - 49
-     - 70
+     - 50
+     - 72
    * - ``ntv_itq``
      - 40 or more coefficient words (up to 48)
-     - 61
-     - 70
+     - 62
+     - 72
    * - ``ntv_intra``
      - Intra 4x4
      - 50

@@ -13,6 +13,9 @@ module ntv_itq
   // Coefficient words of up to five macroblocks: the one being broadcast and steps 0 to 3
   localparam int unsigned RING_DEPTH = 256;
   localparam int unsigned RING_PTR_W = $clog2(RING_DEPTH);
+  localparam int unsigned QUAD_WORDS = 4;
+  localparam int unsigned QUAD_W = $clog2(RING_DEPTH / QUAD_WORDS);
+  localparam int unsigned OFFSET_W = RING_PTR_W + 1;
   localparam int unsigned MB_WORDS_W = 6;
   localparam int unsigned SCALING_ADDR_W = SLICE_SLOT_W + 3;
   localparam int unsigned ITQ_STEP = 3;
@@ -27,6 +30,8 @@ module ntv_itq
   } state_e;
 
   typedef logic [MB_WORDS_W-1:0] mb_words_t;
+  typedef logic signed [OFFSET_W-1:0] offset_t;
+  typedef logic [QUAD_W-1:0] quad_t;
 
   state_e state;
   logic ready_q;
@@ -43,13 +48,31 @@ module ntv_itq
   logic [RING_PTR_W-1:0] rd_ptr;
   mb_words_t incoming_words;
   mb_words_t [ITQ_STEP:0] step_words;
-  logic [1:0][AXI_DATA_W-1:0] bank_rd_data;
-  logic [1:0][AXI_DATA_W-1:0] ring_rd_data;
+  logic [QUAD_WORDS-1:0][AXI_DATA_W-1:0] stage;
+  logic [QUAD_WORDS-1:0][AXI_DATA_W-1:0] quad_wr_data;
+  logic [QUAD_WORDS-1:0][AXI_DATA_W-1:0] quad_rd_data;
+  logic [QUAD_WORDS-1:0][AXI_DATA_W-1:0] quad_words;
+  logic [1:0][AXI_DATA_W-1:0] half_words;
+  logic quad_complete;
+  logic quad_wr_en;
+  logic write_pending;
+  quad_t pending_quad;
+  quad_t quad_addr;
   logic ring_rd_en;
-  logic take_two;
-  logic first_odd;
-  logic second_valid;
-  mb_words_t words_read;
+  logic read_gap;
+  logic wr_lap;
+  logic rd_lap;
+  logic rd_quad_lap;
+  quad_t rd_quad;
+  offset_t issue_offset;
+  logic deliver_first;
+  logic deliver_second;
+  logic first_from_stage;
+  logic second_from_stage;
+  offset_t first_offset;
+  offset_t second_offset;
+  offset_t half_offset;
+  logic [1:0] word_valid;
 
   // Scaling store
   logic scaling_wr_en;
@@ -76,14 +99,12 @@ module ntv_itq
   // Load sequencing
   mb_words_t load_count;
   mb_words_t load_issue;
-  logic coef_pending;
   logic scaling_pending;
   logic [2:0] scaling_index;
   logic [2:0] scaling_index_q;
   logic load_done;
 
   coef_pair_t [2*COEF_PAIRS_PER_WORD-1:0] pairs;
-  logic [8:0] pair_base;
 
   // Coefficients by block id: luma 0 to 15, then ids 16 to 27
   coef_t [15:0][15:0] coef_luma;
@@ -168,45 +189,69 @@ module ntv_itq
       .rd_data(scaling_rd_data)
   );
 
-  // Even and odd words in two banks, so that two words are read per cycle
-  ntv_ram_1r1w #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(RING_DEPTH / 2)
-  ) u_coef_even_ram (
-      .clk(clk),
-      .wr_en(coef_word && !wr_ptr[0]),
-      .wr_addr(wr_ptr[RING_PTR_W-1:1]),
-      .wr_data(recbc.data),
-      .rd_en(ring_rd_en),
-      .rd_addr(rd_ptr[RING_PTR_W-1:1] + (RING_PTR_W - 1)'(rd_ptr[0])),
-      .rd_data(bank_rd_data[0])
-  );
+  // Gather four broadcast words into one quad of the one-port ring
+  assign quad_complete = coef_word && wr_ptr[1:0] == 2'd3;
 
-  ntv_ram_1r1w #(
-      .WIDTH(AXI_DATA_W),
-      .DEPTH(RING_DEPTH / 2)
-  ) u_coef_odd_ram (
-      .clk(clk),
-      .wr_en(coef_word && wr_ptr[0]),
-      .wr_addr(wr_ptr[RING_PTR_W-1:1]),
-      .wr_data(recbc.data),
-      .rd_en(ring_rd_en),
-      .rd_addr(rd_ptr[RING_PTR_W-1:1]),
-      .rd_data(bank_rd_data[1])
-  );
+  always_ff @(posedge clk) begin
+    if (coef_word) begin
+      stage[wr_ptr[1:0]] <= recbc.data;
+    end
+  end
 
-  assign ring_rd_data[0] = first_odd ? bank_rd_data[1] : bank_rd_data[0];
-  assign ring_rd_data[1] = first_odd ? bank_rd_data[0] : bank_rd_data[1];
+  // A read takes the port first; a quad that completes under it is written in the next cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush) begin
+      write_pending <= 1'b0;
+    end else begin
+      write_pending <= quad_complete && ring_rd_en;
+      if (quad_complete) begin
+        pending_quad <= wr_ptr[RING_PTR_W-1:2];
+      end
+    end
+  end
+
+  assign quad_wr_en = write_pending || (quad_complete && !ring_rd_en);
+
+  always_comb begin
+    if (write_pending) begin
+      quad_wr_data = stage;
+    end else begin
+      quad_wr_data = {recbc.data, stage[2], stage[1], stage[0]};
+    end
+  end
+
+  always_comb begin
+    if (ring_rd_en) begin
+      quad_addr = rd_quad;
+    end else if (write_pending) begin
+      quad_addr = pending_quad;
+    end else begin
+      quad_addr = wr_ptr[RING_PTR_W-1:2];
+    end
+  end
+
+  ntv_ram_sp #(
+      .WIDTH(QUAD_WORDS * AXI_DATA_W),
+      .DEPTH(RING_DEPTH / QUAD_WORDS)
+  ) u_coef_ram (
+      .clk(clk),
+      .en(ring_rd_en || quad_wr_en),
+      .wr(!ring_rd_en),
+      .addr(quad_addr),
+      .wr_data(quad_wr_data),
+      .rd_data(quad_rd_data)
+  );
 
   // Count words per macroblock and move the counts along with the steps
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush) begin
       wr_ptr <= '0;
+      wr_lap <= 1'b0;
       incoming_words <= '0;
       step_words <= '0;
     end else begin
       if (coef_word) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        {wr_lap, wr_ptr} <= {wr_lap, wr_ptr} + 1'b1;
       end
       if (sync.pulse) begin
         incoming_words <= mb_words_t'(coef_word);
@@ -218,31 +263,34 @@ module ntv_itq
   end
 
   // Sequence one macroblock
-  assign load_done = words_read >= load_count && load_issue >= mb_words_t'(SCALING_WORDS) &&
-      !coef_pending && !scaling_pending;
+  assign load_done = issue_offset >= offset_t'(load_count) && !ring_rd_en && !deliver_first &&
+      !deliver_second && load_issue >= mb_words_t'(SCALING_WORDS) && !scaling_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush) begin
       state <= S_IDLE;
       ready_q <= 1'b0;
       rd_ptr <= '0;
+      rd_lap <= 1'b0;
+      rd_quad_lap <= 1'b0;
       load_count <= '0;
       load_issue <= '0;
-      words_read <= '0;
-      coef_pending <= 1'b0;
-      second_valid <= 1'b0;
-      first_odd <= 1'b0;
+      issue_offset <= '0;
+      rd_quad <= '0;
+      read_gap <= 1'b0;
+      deliver_first <= 1'b0;
+      deliver_second <= 1'b0;
       scaling_pending <= 1'b0;
       dc_start <= 1'b0;
     end else begin
       dc_start <= 1'b0;
-      coef_pending <= ring_rd_en;
-      second_valid <= ring_rd_en && take_two;
-      first_odd <= rd_ptr[0];
+      read_gap <= ring_rd_en;
+      deliver_first <= ring_rd_en;
+      deliver_second <= deliver_first;
       scaling_pending <= scaling_rd_en;
       if (ring_rd_en) begin
-        rd_ptr <= rd_ptr + (take_two ? 8'd2 : 8'd1);
-        words_read <= words_read + (take_two ? 6'd2 : 6'd1);
+        {rd_quad_lap, rd_quad} <= {rd_quad_lap, rd_quad} + 1'b1;
+        issue_offset <= issue_offset + offset_t'(QUAD_WORDS);
       end
       case (state)
         S_IDLE: begin
@@ -252,7 +300,9 @@ module ntv_itq
             ready_q <= 1'b0;
             load_count <= step_words[ITQ_STEP-1];
             load_issue <= '0;
-            words_read <= '0;
+            rd_quad <= rd_ptr[RING_PTR_W-1:2];
+            rd_quad_lap <= rd_lap;
+            issue_offset <= -offset_t'(rd_ptr[1:0]);
           end
         end
         S_LOAD: begin
@@ -262,6 +312,7 @@ module ntv_itq
           if (load_done) begin
             state <= S_DC;
             dc_start <= 1'b1;
+            {rd_lap, rd_ptr} <= {rd_lap, rd_ptr} + (RING_PTR_W + 1)'(load_count);
           end
         end
         S_DC: begin
@@ -290,8 +341,8 @@ module ntv_itq
   end
 
   // Issue ring and scaling reads
-  assign ring_rd_en = state == S_LOAD && words_read < load_count;
-  assign take_two = load_count - words_read >= 6'd2;
+  // Read one quad every other cycle, so that a pending quad write always finds the port free
+  assign ring_rd_en = state == S_LOAD && issue_offset < offset_t'(load_count) && !read_gap;
   assign scaling_rd_en = state == S_LOAD && load_issue < mb_words_t'(SCALING_WORDS) && !scaling_wr_en;
   assign scaling_index = load_issue[2:0];
   assign scaling_rd_addr = {ctrl.slice_slot, scaling_index + 3'd1};
@@ -325,27 +376,50 @@ module ntv_itq
   assign cr_div = qp_div6(cr_qp);
   assign cr_mod = qp_mod6(cr_qp);
 
-  // Clear, then scatter eight pairs per word, two words per cycle
-  assign pairs  = ring_rd_data;
-
-  // Count pairs so that the padding of the last word is skipped
+  // Take the quad from the ring, or from the stage while it is still being gathered
   always_ff @(posedge clk) begin
-    if (state != S_LOAD) begin
-      pair_base <= '0;
-    end else if (coef_pending) begin
-      pair_base <= pair_base + 9'(2 * COEF_PAIRS_PER_WORD);
+    if (ring_rd_en) begin
+      first_from_stage <= {rd_quad_lap, rd_quad} == {wr_lap, wr_ptr[RING_PTR_W-1:2]};
+      first_offset <= issue_offset;
+    end
+    if (deliver_first) begin
+      second_from_stage <= first_from_stage;
+      second_offset <= first_offset + offset_t'(2);
     end
   end
+
+  // Hand over lanes 0 and 1 in the cycle after the read and lanes 2 and 3 in the next
+  always_comb begin
+    logic from_stage;
+    from_stage  = deliver_second ? second_from_stage : first_from_stage;
+    quad_words  = from_stage ? stage : quad_rd_data;
+    half_offset = deliver_second ? second_offset : first_offset;
+    if (deliver_second) begin
+      half_words = {quad_words[3], quad_words[2]};
+    end else begin
+      half_words = {quad_words[1], quad_words[0]};
+    end
+    for (int w = 0; w < 2; w++) begin
+      offset_t offset;
+      offset = half_offset + offset_t'(w);
+      word_valid[w] = offset >= 0 && offset < offset_t'(load_count);
+    end
+  end
+
+  // Clear, then scatter eight pairs per word, two words per cycle
+  assign pairs = half_words;
 
   always_ff @(posedge clk) begin
     if (sync.pulse) begin
       coef_luma  <= '0;
       coef_other <= '0;
-    end else if (coef_pending) begin
+    end else if (deliver_first || deliver_second) begin
       for (int p = 0; p < 2 * COEF_PAIRS_PER_WORD; p++) begin
         logic [5:0] id;
+        logic [OFFSET_W+2:0] pair_index;
         id = pairs[p].block + {4'd0, pairs[p].position[5:4]};
-        if ((p < COEF_PAIRS_PER_WORD || second_valid) && pair_base + 9'(p) < ctrl.rec.coef_count) begin
+        pair_index = {half_offset, 3'b000} + (OFFSET_W + 3)'(p);
+        if (word_valid[p/COEF_PAIRS_PER_WORD] && pair_index < (OFFSET_W + 3)'(ctrl.rec.coef_count)) begin
           if (id < 6'd16) begin
             coef_luma[id[3:0]][pairs[p].position[3:0]] <= pairs[p].level;
           end else if (id < 6'd28) begin

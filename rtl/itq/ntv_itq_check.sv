@@ -14,7 +14,9 @@ module ntv_itq_check
     input logic resid_wr_en,
     input logic [4:0] resid_wr_addr,
     input logic scaling_wr_en,
-    input logic scaling_rd_en
+    input logic scaling_rd_en,
+    input logic ring_rd_en,
+    input logic write_pending
 );
 
   // Pulses only come while the stage is ready
@@ -41,6 +43,13 @@ module ntv_itq_check
   a_scaling_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(scaling_wr_en && scaling_rd_en));
 
+  // A quad that completes under a read is written in the next cycle, which has no read
+  a_quad_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(ring_rd_en && write_pending));
+
+  a_read_gap :
+  assert property (@(posedge clk) disable iff (!rst_n || flush) ring_rd_en |=> !ring_rd_en);
+
   // Ring never holds more than its depth
   a_ring_room :
   assert property (@(posedge clk) disable iff (!rst_n || flush)
@@ -61,5 +70,7 @@ bind ntv_itq ntv_itq_check u_itq_check (
     .resid_wr_en(resid.wr_en),
     .resid_wr_addr(resid.wr_addr),
     .scaling_wr_en(scaling_wr_en),
-    .scaling_rd_en(scaling_rd_en)
+    .scaling_rd_en(scaling_rd_en),
+    .ring_rd_en(ring_rd_en),
+    .write_pending(write_pending)
 );
