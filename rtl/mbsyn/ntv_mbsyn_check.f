@@ -3,3 +3,4 @@ rtl/mbsyn/ntv_mbsyn_stage_check.sv
 rtl/mbsyn/ntv_mbsyn_ringwr_check.sv
 rtl/mbsyn/ntv_mbsyn_check.sv
 rtl/mbsyn/ntv_mbsyn_mbfsm_check.sv
+rtl/mbsyn/ntv_mbsyn_edges_check.sv

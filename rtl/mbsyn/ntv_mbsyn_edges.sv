@@ -61,33 +61,37 @@ module ntv_mbsyn_edges
   logic bottom;
   assign bottom = mbaff && mb_addr[0];
 
-  // Top-neighbor line buffers, one per macroblock of a pair
+  // Top-neighbor line buffers, one per macroblock of a pair. They are single-port, because the
+  // read at macroblock start and the edge writes at commit come from different layer states.
   nbr_t nbr_rd_data;
   nbr_t nbr_rd_data_t;
+  logic nbr_we_b;
+  logic nbr_we_t;
 
-  ntv_ram_1r1w #(
+  assign nbr_we_b = nbr_we && (!mbaff || bottom);
+  assign nbr_we_t = nbr_we && mbaff && !bottom;
+
+  ntv_ram_sp #(
       .WIDTH(NBR_W),
       .DEPTH(MAX_MB_COLS)
   ) u_nbr_ram (
       .clk(clk),
-      .wr_en(nbr_we && (!mbaff || bottom)),
-      .wr_addr(mb_x),
+      .en(nbr_rd || nbr_we_b),
+      .wr(nbr_we_b),
+      .addr(mb_x),
       .wr_data(own_bottom),
-      .rd_en(nbr_rd),
-      .rd_addr(mb_x),
       .rd_data(nbr_rd_data)
   );
 
-  ntv_ram_1r1w #(
+  ntv_ram_sp #(
       .WIDTH(NBR_W),
       .DEPTH(MAX_MB_COLS)
   ) u_nbr_ram_top (
       .clk(clk),
-      .wr_en(nbr_we && mbaff && !bottom),
-      .wr_addr(mb_x),
+      .en((nbr_rd && mbaff) || nbr_we_t),
+      .wr(nbr_we_t),
+      .addr(mb_x),
       .wr_data(own_bottom),
-      .rd_en(nbr_rd && mbaff),
-      .rd_addr(mb_x),
       .rd_data(nbr_rd_data_t)
   );
 

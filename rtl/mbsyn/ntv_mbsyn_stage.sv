@@ -70,29 +70,46 @@ module ntv_mbsyn_stage
   // Read the head record word by word
   logic [STAGE_WORD_W-1:0] read_index;
   logic read_en;
-  logic [STAGE_ADDR_W-1:0] read_addr;
-  beat_t read_data;
   logic advance;
 
   assign advance   = !out_valid || out_ready;
   assign read_en   = head_valid && advance;
-  assign read_addr = {head.bank, read_index};
   assign head_pop  = read_en && (read_index == head.words - STAGE_WORD_W'(1));
 
-  ntv_ram_1r1w #(
-      .WIDTH($bits(beat_t)),
-      .DEPTH(STAGE_BANKS * STAGE_WORDS)
-  ) u_ram (
-      .clk(clk),
-      .wr_en(stage_we),
-      .wr_addr(stage_addr),
-      .wr_data(stage_data),
-      .rd_en(read_en),
-      .rd_addr(read_addr),
-      .rd_data(read_data)
-  );
+  // One single-port RAM per bank. Staging writes go only to a free bank and the copy-out reads
+  // only a busy one, so each bank sees one access per cycle.
+  logic [STAGE_BANKS-1:0] bank_en;
+  logic [STAGE_BANKS-1:0] bank_wr;
+  beat_t [STAGE_BANKS-1:0] bank_rd_data;
+  logic out_bank;
 
-  assign out_data = read_data;
+  for (genvar index = 0; index < STAGE_BANKS; index++) begin : g_bank
+    assign bank_wr[index] = stage_we && (stage_addr[STAGE_ADDR_W-1] == 1'(index));
+    assign bank_en[index] = bank_wr[index] || (read_en && (head.bank == 1'(index)));
+
+    ntv_ram_sp #(
+        .WIDTH($bits(beat_t)),
+        .DEPTH(STAGE_WORDS)
+    ) u_ram (
+        .clk(clk),
+        .en(bank_en[index]),
+        .wr(bank_wr[index]),
+        .addr(bank_wr[index] ? stage_addr[STAGE_WORD_W-1:0] : read_index),
+        .wr_data(stage_data),
+        .rd_data(bank_rd_data[index])
+    );
+  end
+
+  // Steer the bank that was read; its data holds until the next read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_bank <= 1'b0;
+    end else if (read_en) begin
+      out_bank <= head.bank;
+    end
+  end
+
+  assign out_data = bank_rd_data[out_bank];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -11,6 +11,8 @@ module ntv_mbsyn_stage_check
     input logic [STAGE_BANKS-1:0] bank_busy,
     input logic stage_we,
     input logic [STAGE_ADDR_W-1:0] stage_addr,
+    input logic read_en,
+    input logic read_bank,
     input logic out_valid,
     input logic out_ready
 );
@@ -29,6 +31,10 @@ module ntv_mbsyn_stage_check
   assert property (@(posedge clk) disable iff (!rst_n)
     stage_we |-> !bank_busy[stage_addr[STAGE_ADDR_W-1]]);
 
+  // The copy-out reads only a busy bank, so it never meets a staging write on a bank's one port
+  a_read_busy_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) read_en |-> bank_busy[read_bank]);
+
   // Copy-out words hold until taken
   a_out_hold :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid && !out_ready |=> out_valid);
@@ -44,6 +50,8 @@ bind ntv_mbsyn_stage ntv_mbsyn_stage_check u_stage_check (
     .bank_busy(bank_busy),
     .stage_we(stage_we),
     .stage_addr(stage_addr),
+    .read_en(read_en),
+    .read_bank(head.bank),
     .out_valid(out_valid),
     .out_ready(out_ready)
 );
