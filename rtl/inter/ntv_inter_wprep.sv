@@ -29,12 +29,20 @@ module ntv_inter_wprep
 
   localparam int unsigned TABLE_DEPTH = SLICE_SLOTS * 2 * 8;
   localparam int unsigned TABLE_ADDR_W = $clog2(TABLE_DEPTH);
-  localparam int unsigned TABLE_W = ENTRIES_PER_WORD * ENTRY_W;
   localparam int unsigned PRODUCT_W = 24;
   localparam int unsigned SCALE_W = 11;
   localparam tx_table_t TX_TABLE = make_tx_table();
 
   typedef table_entry_t [ENTRIES_PER_WORD-1:0] table_word_t;
+
+  // An entry is kept as a 48-bit body and 2 side bits, so that a table word fits three 64-bit
+  // regfile columns. Weights in the body keep 8 bits, because the flags stand for the default
+  // weight 1 << denominator, the one value outside -128 to 127.
+  localparam int unsigned BODY_W = 3 * DPOC_W;
+  localparam int unsigned SIDE_W = 2;
+
+  typedef logic [ENTRIES_PER_WORD-1:0][BODY_W-1:0] body_word_t;
+  typedef logic [ENTRIES_PER_WORD-1:0][SIDE_W-1:0] side_word_t;
 
   // ------------------------------------------------------------------
   // Slice parameters by slice slot
@@ -82,7 +90,8 @@ module ntv_inter_wprep
   order_entry_t [1:0] order_pair;
   order_entry_t [1:0] order_held;
   weight_entry_t [ENTRIES_PER_WORD-1:0] weight_quad;
-  table_word_t write_word;
+  body_word_t write_body;
+  side_word_t write_side;
   logic write_en;
   logic [TABLE_ADDR_W-1:0] write_addr;
 
@@ -136,24 +145,43 @@ module ntv_inter_wprep
     end
   end
 
+  // Pack an order entry: the three distances, and the long-term bit on the side
+  function automatic logic [BODY_W+SIDE_W-1:0] pack_order(input order_entry_t entry);
+    return {1'b0, entry.long_term, entry.bottom_distance, entry.top_distance, entry.distance};
+  endfunction
+
+  // Pack a weight entry: 8-bit weights and offsets, and the two flags on the side
+  function automatic logic [BODY_W+SIDE_W-1:0] pack_weight(input weight_entry_t entry);
+    return {
+      entry.chroma_flag,
+      entry.luma_flag,
+      entry.cr_offset,
+      entry.cr_weight[7:0],
+      entry.cb_offset,
+      entry.cb_weight[7:0],
+      entry.luma_offset,
+      entry.luma_weight[7:0]
+    };
+  endfunction
+
   always_comb begin
+    order_entry_t [ENTRIES_PER_WORD-1:0] order_quad;
     write_en   = 1'b0;
     write_addr = '0;
-    write_word = '0;
+    write_body = '0;
+    write_side = '0;
+    order_quad = {order_pair[1], order_pair[0], order_held[1], order_held[0]};
     if (list_word && list_index[0]) begin
-      write_en = 1'b1;
+      write_en   = 1'b1;
       write_addr = {recbc.slice_slot, list_index[4], list_index[3:1]};
-      write_word = {
-        table_entry_t'(order_pair[1]),
-        table_entry_t'(order_pair[0]),
-        table_entry_t'(order_held[1]),
-        table_entry_t'(order_held[0])
-      };
+      for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
+        {write_side[e], write_body[e]} = pack_order(order_quad[e]);
+      end
     end else if (weight_word) begin
       write_en   = 1'b1;
       write_addr = {recbc.slice_slot, weight_index[3:0]};
       for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-        write_word[e] = weight_quad[e][ENTRY_W-1:0];
+        {write_side[e], write_body[e]} = pack_weight(weight_quad[e]);
       end
     end
   end
@@ -165,19 +193,33 @@ module ntv_inter_wprep
   assign req_entry = req_field ? (req_ref_idx[req_list] >> 1) : req_ref_idx[req_list];
   assign req_ref_bottom = req_bottom ^ req_ref_idx[req_list][0];
 
-  table_word_t read_word;
+  body_word_t read_body;
+  side_word_t read_side;
 
   ntv_ram_1r1w #(
-      .WIDTH(TABLE_W),
+      .WIDTH($bits(body_word_t)),
       .DEPTH(TABLE_DEPTH)
   ) u_table (
       .clk(clk),
       .wr_en(write_en),
       .wr_addr(write_addr),
-      .wr_data(write_word),
+      .wr_data(write_body),
       .rd_en(req_valid),
       .rd_addr({req_slot, req_list, req_entry[4:2]}),
-      .rd_data(read_word)
+      .rd_data(read_body)
+  );
+
+  ntv_ram_1r1w #(
+      .WIDTH($bits(side_word_t)),
+      .DEPTH(TABLE_DEPTH)
+  ) u_table_side (
+      .clk(clk),
+      .wr_en(write_en),
+      .wr_addr(write_addr),
+      .wr_data(write_side),
+      .rd_en(req_valid),
+      .rd_addr({req_slot, req_list, req_entry[4:2]}),
+      .rd_data(read_side)
   );
 
   // ------------------------------------------------------------------
@@ -194,6 +236,7 @@ module ntv_inter_wprep
   logic s1_field;
   logic s1_bottom;
   logic s1_ref_bottom;
+  logic s1_explicit;
   table_entry_t s1_entry;
   table_entry_t list0_entry;
 
@@ -209,6 +252,7 @@ module ntv_inter_wprep
     if (req_valid) begin
       s1_index <= req_index;
       s1_mode <= req_conceal ? WP_DEFAULT : mode[req_slot];
+      s1_explicit <= mode[req_slot] == WP_EXPLICIT;
       s1_denom <= req_chroma ? chroma_denom[req_slot] : luma_denom[req_slot];
       s1_chroma <= req_chroma;
       s1_list <= req_list;
@@ -220,7 +264,28 @@ module ntv_inter_wprep
     end
   end
 
-  assign s1_entry = read_word[s1_select];
+  // Unpack the selected entry as the slot's mode wrote it
+  function automatic table_entry_t unpack(input logic [BODY_W-1:0] body,
+                                          input logic [SIDE_W-1:0] side, input logic explicit);
+    table_entry_t weight_entry;
+    order_entry_t order_entry;
+    weight_entry.chroma_flag = side[1];
+    weight_entry.luma_flag = side[0];
+    weight_entry.cr_offset = body[47:40];
+    weight_entry.cr_weight = weight_t'($signed(body[39:32]));
+    weight_entry.cb_offset = body[31:24];
+    weight_entry.cb_weight = weight_t'($signed(body[23:16]));
+    weight_entry.luma_offset = body[15:8];
+    weight_entry.luma_weight = weight_t'($signed(body[7:0]));
+    order_entry = '0;
+    order_entry.long_term = side[0];
+    order_entry.bottom_distance = body[3*DPOC_W-1:2*DPOC_W];
+    order_entry.top_distance = body[2*DPOC_W-1:DPOC_W];
+    order_entry.distance = body[DPOC_W-1:0];
+    return explicit ? weight_entry : table_entry_t'(order_entry);
+  endfunction
+
+  assign s1_entry = unpack(read_body[s1_select], read_side[s1_select], s1_explicit);
 
   // Pick the distance of the field a field macroblock reads
   order_entry_t s1_order;
