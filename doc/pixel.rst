@@ -216,10 +216,10 @@ The storage of ``ntv_dbf`` is:
      - 36 x 256
      - ``ntv_ram_1r1w``
      - 2 ``fakeregfile_128x64``
-   * - Reconstruction rows (``u_recon_ram``)
-     - 128 x 64
-     - ``ntv_ram_1r1w``
-     - 2 ``fakeregfile_64x64``
+   * - Reconstruction rows, one bank per step parity (``g_recon[0]`` and ``[1]``)
+     - 128 x 24
+     - ``ntv_ram_sp``
+     - flops, 3,072 bits each
    * - Motion queue
      - 1,253 x 8
      - flops
@@ -230,6 +230,8 @@ The storage of ``ntv_dbf`` is:
      - registers
 
 The line buffer has one port. It is read in the first load cycle of a unit and written in the two cycles after the unit's write-back, so a read and a write never meet. An entry holds the last eight luma lines and the last eight chroma lines of a unit, the edge facts of the bottom 4x4 row of both macroblocks of a pair (348 bits each, with references kept per 8x8 partition) and the field flag of the pair. The second set of facts is what an MBAFF field pair needs beyond a frame row, and it costs the eleventh macro.
+
+``ntv_intra`` writes the reconstruction bank of its own step, and ``ntv_dbf`` reads the other bank. The last row of a step is written two cycles before ``ntv_intra`` reports ready, so it lands before the pulse and no bank is read and written in one cycle. ``ntv_dbf_check`` asserts this. Each bank holds only the 24 rows of one macroblock, which keeps it at 3,072 bits, below the macro threshold.
 
 Write-back
 ~~~~~~~~~~
@@ -357,7 +359,9 @@ logWD is ``luma_log2_denom`` or ``chroma_log2_denom``. An entry whose ``luma_fla
 
 The weights of a window are prepared from its first beat, away from the sample lanes. The first beat reads the table word of its slice slot, list and reference index, and three cycles later the window's shift, weights and offsets are in a four-entry ring that the weighting stage reads by window. The list 0 entry of each partition is kept from its list 0 window for the list 1 window that follows. An assertion checks that a block never reaches the weighting stage before its window's weights.
 
-The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits, four 128 x 64 macros), addressed by slice slot, list and ``entry >> 2``, where the entry is ``ref_idx`` (``ref_idx >> 1`` in a field macroblock of an MBAFF frame). It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word. Each entry then holds three differences, each the current POC minus a POC of the entry and saturated to 16 bits, and the entry's long-term flag.
+The table has 128 words of four entries, addressed by slice slot, list and ``entry >> 2``, where the entry is ``ref_idx`` (``ref_idx >> 1`` in a field macroblock of an MBAFF frame). It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it. An entry keeps its two flags and its weights and offsets at 8 bits each, because a weight outside -128 to 127 can only be the default ``1 << denominator``, which the flag stands for. An implicit slice writes words 8 to 39 instead, two list words to one table word. Each entry then holds three differences, each the current POC minus a POC of the entry and saturated to 16 bits, and the entry's long-term flag. The read side unpacks an entry by the mode of its slice slot.
+
+Each entry is stored as a 48-bit body (the weights and offsets, or the three differences) and two side bits (the flags, or the long-term flag). The bodies are one ``ntv_ram_1r1w`` of 128 x 192 bits (three ``fakeregfile_128x64``), and the side bits one of 128 x 8 bits in flops. A single-port table is not possible here, because a window of up to nine rows arrives in one beat and its weights are read on that beat, so reads can come in every cycle while a slice record is being written.
 
 .. list-table::
    :header-rows: 1

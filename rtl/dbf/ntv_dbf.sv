@@ -212,18 +212,41 @@ module ntv_dbf
     end
   end
 
-  ntv_ram_1r1w #(
-      .WIDTH(128),
-      .DEPTH(64)
-  ) u_recon_ram (
-      .clk(clk),
-      .wr_en(recon.wr_en && rst_n),
-      .wr_addr({recon.wr_bank, recon.wr_addr}),
-      .wr_data(recon.wr_data),
-      .rd_en(row_rd_en),
-      .rd_addr({!bank, row_index}),
-      .rd_data(row_data)
-  );
+  // One single-port bank per step parity, sized to the 24 rows of a macroblock. Reconstruction
+  // writes the bank of the current step and this stage reads the other, and the last row write
+  // of a step lands before the stage reports ready, so a bank never sees both in one cycle.
+  logic [1:0] recon_wr;
+  logic [1:0] recon_en;
+  logic [1:0][127:0] recon_rd_data;
+  logic row_bank;
+
+  for (genvar index = 0; index < 2; index++) begin : g_recon
+    assign recon_wr[index] = recon.wr_en && rst_n && (recon.wr_bank == 1'(index));
+    assign recon_en[index] = recon_wr[index] || (row_rd_en && (bank != 1'(index)));
+
+    ntv_ram_sp #(
+        .WIDTH(128),
+        .DEPTH(MB_ROWS)
+    ) u_recon_ram (
+        .clk(clk),
+        .en(recon_en[index]),
+        .wr(recon_wr[index]),
+        .addr(recon_wr[index] ? recon.wr_addr : row_index),
+        .wr_data(recon.wr_data),
+        .rd_data(recon_rd_data[index])
+    );
+  end
+
+  // Steer the bank that was read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_bank <= 1'b0;
+    end else if (row_rd_en) begin
+      row_bank <= !bank;
+    end
+  end
+
+  assign row_data = recon_rd_data[row_bank];
 
   // Picture start: slot address, page columns and error map base
   always_ff @(posedge clk) begin

@@ -21,6 +21,8 @@ module ntv_dbf_check
     input logic picdone,
     input logic line_rd_en,
     input logic line_wr_en,
+    input logic [1:0] recon_wr,
+    input logic [1:0] recon_rd,
     input logic loading,
     input logic [4:0] row_index,
     input logic gather_valid,
@@ -79,6 +81,10 @@ module ntv_dbf_check
   a_line_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_rd_en && line_wr_en));
 
+  // Each reconstruction bank has one port
+  a_recon_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) (recon_wr & recon_rd) == '0);
+
   // A segment is gathered only after its rows are in the window: luma row r
   // is there two cycles after its read, and chroma rows follow the luma rows
   a_rows_loaded :
@@ -107,6 +113,8 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .picdone(picdone.valid),
     .line_rd_en(line_rd_en),
     .line_wr_en(line_wr_en),
+    .recon_wr(recon_wr),
+    .recon_rd({row_rd_en && !bank, row_rd_en && bank}),
     .loading(loading),
     .row_index(row_index),
     .gather_valid(gather_valid),
