@@ -155,6 +155,14 @@ the default weight ``1 << denominator`` and offset 0 for entries whose flag is
 table holds the values of the SLICE event's SPS while that event is valid, so
 it must be read before the event is accepted.
 
+Each SPS entry keeps its offsets in a single-port RAM of its own (256 bits x
+32 words, one ``fakeram7_64x256``). While ``ntv_dpb`` reads the offsets of the
+event's SPS, the parser waits on the event, and builds and loads use the other
+entry, so a read and a write never meet in one RAM. The record writer reads
+the entry it writes out only in cycles without a POC read and without a write
+to that entry. ``ntv_nal_store_check`` asserts that no entry is read and
+written in the same cycle.
+
 Slice end lookahead
 -------------------
 

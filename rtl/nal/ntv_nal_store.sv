@@ -55,7 +55,6 @@ module ntv_nal_store
 
   localparam int unsigned ENTRIES = 2;
   localparam int unsigned WORD_W = 256;
-  localparam int unsigned RAM_DEPTH = ENTRIES * OFFSET_WORDS;
 
   // SPS entries
   logic [ENTRIES-1:0] sps_valid;
@@ -103,18 +102,40 @@ module ntv_nal_store
   logic [5:0] ram_rd_addr;
   logic [WORD_W-1:0] ram_rd_data;
 
-  ntv_ram_1r1w #(
-      .WIDTH(WORD_W),
-      .DEPTH(RAM_DEPTH)
-  ) u_offsets (
-      .clk(clk),
-      .wr_en(ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data),
-      .rd_en(ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data)
-  );
+  logic [ENTRIES-1:0] bank_wr;
+  logic [ENTRIES-1:0] bank_en;
+  logic [ENTRIES-1:0][WORD_W-1:0] bank_rd_data;
+  logic rd_bank;
+
+  // One single-port RAM per entry. The POC reads use the current SPS while builds and loads fill
+  // the other entry, and the writer's reads wait for any write to their entry.
+  for (genvar index = 0; index < ENTRIES; index++) begin : g_offsets
+    assign bank_wr[index] = ram_wr_en && (ram_wr_addr[5] == 1'(index));
+    assign bank_en[index] = bank_wr[index] || (ram_rd_en && (ram_rd_addr[5] == 1'(index)));
+
+    ntv_ram_sp #(
+        .WIDTH(WORD_W),
+        .DEPTH(OFFSET_WORDS)
+    ) u_offsets (
+        .clk(clk),
+        .en(bank_en[index]),
+        .wr(bank_wr[index]),
+        .addr(bank_wr[index] ? ram_wr_addr[4:0] : ram_rd_addr[4:0]),
+        .wr_data(ram_wr_data),
+        .rd_data(bank_rd_data[index])
+    );
+  end
+
+  // Steer the entry that was read; its data holds until the next read
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_bank <= 1'b0;
+    end else if (ram_rd_en) begin
+      rd_bank <= ram_rd_addr[5];
+    end
+  end
+
+  assign ram_rd_data = bank_rd_data[rd_bank];
 
   // Offsets gather eight to a word while an SPS is parsed
   logic [7:0][31:0] gather;
@@ -618,7 +639,7 @@ module ntv_nal_store
       .entry_seq(sps_seq[wr_entry]),
       .entry_extra(sps_extra[wr_entry]),
       .entry_sps_lists(sps_lists[wr_entry]),
-      .ram_blocked(poc_offset_req),
+      .ram_blocked(poc_offset_req || (ram_wr_en && (ram_wr_addr[5] == wr_entry))),
       .ram_read(wr_ram_read),
       .ram_word(wr_ram_word),
       .ram_rd_data(ram_rd_data)
