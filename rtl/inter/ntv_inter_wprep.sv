@@ -145,43 +145,39 @@ module ntv_inter_wprep
     end
   end
 
-  // Pack an order entry: the three distances, and the long-term bit on the side
-  function automatic logic [BODY_W+SIDE_W-1:0] pack_order(input order_entry_t entry);
-    return {1'b0, entry.long_term, entry.bottom_distance, entry.top_distance, entry.distance};
-  endfunction
+  // Pack order entries as the three distances with the long-term bit on the side, and weight
+  // entries as 8-bit weights and offsets with the two flags on the side
+  order_entry_t [ENTRIES_PER_WORD-1:0] order_quad;
 
-  // Pack a weight entry: 8-bit weights and offsets, and the two flags on the side
-  function automatic logic [BODY_W+SIDE_W-1:0] pack_weight(input weight_entry_t entry);
-    return {
-      entry.chroma_flag,
-      entry.luma_flag,
-      entry.cr_offset,
-      entry.cr_weight[7:0],
-      entry.cb_offset,
-      entry.cb_weight[7:0],
-      entry.luma_offset,
-      entry.luma_weight[7:0]
-    };
-  endfunction
+  assign order_quad = {order_pair[1], order_pair[0], order_held[1], order_held[0]};
 
   always_comb begin
-    order_entry_t [ENTRIES_PER_WORD-1:0] order_quad;
     write_en   = 1'b0;
     write_addr = '0;
     write_body = '0;
     write_side = '0;
-    order_quad = {order_pair[1], order_pair[0], order_held[1], order_held[0]};
     if (list_word && list_index[0]) begin
       write_en   = 1'b1;
       write_addr = {recbc.slice_slot, list_index[4], list_index[3:1]};
       for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-        {write_side[e], write_body[e]} = pack_order(order_quad[e]);
+        write_side[e] = {1'b0, order_quad[e].long_term};
+        write_body[e] = {
+          order_quad[e].bottom_distance, order_quad[e].top_distance, order_quad[e].distance
+        };
       end
     end else if (weight_word) begin
       write_en   = 1'b1;
       write_addr = {recbc.slice_slot, weight_index[3:0]};
       for (int e = 0; e < ENTRIES_PER_WORD; e++) begin
-        {write_side[e], write_body[e]} = pack_weight(weight_quad[e]);
+        write_side[e] = {weight_quad[e].chroma_flag, weight_quad[e].luma_flag};
+        write_body[e] = {
+          weight_quad[e].cr_offset,
+          weight_quad[e].cr_weight[7:0],
+          weight_quad[e].cb_offset,
+          weight_quad[e].cb_weight[7:0],
+          weight_quad[e].luma_offset,
+          weight_quad[e].luma_weight[7:0]
+        };
       end
     end
   end
@@ -509,6 +505,7 @@ module ntv_inter_wprep
     weight_index[5:4],
     order0,
     order1,
+    order_quad,
     s1_order,
     pic,
     weight_quad,

@@ -72,9 +72,9 @@ module ntv_mbsyn_stage
   logic read_en;
   logic advance;
 
-  assign advance   = !out_valid || out_ready;
-  assign read_en   = head_valid && advance;
-  assign head_pop  = read_en && (read_index == head.words - STAGE_WORD_W'(1));
+  assign advance  = !out_valid || out_ready;
+  assign read_en  = head_valid && advance;
+  assign head_pop = read_en && (read_index == head.words - STAGE_WORD_W'(1));
 
   // One single-port RAM per bank. Staging writes go only to a free bank and the copy-out reads
   // only a busy one, so each bank sees one access per cycle.
