@@ -138,20 +138,47 @@ ntv_mvp
 
 In a B slice a temporal concealed macroblock is predicted in the same way, from list 0 alone. Its neighbours give their list 0 motion, so a neighbour that predicts only from list 1 takes part with refIdxL0 -1 and a zero vector, and the macroblock is never given direct motion. It takes its co-located queue entry as a macroblock that is not direct does, because its conceal word is announced like a header, and the reference facts of its four 8x8 blocks come from ``ref_pic``.
 
-The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in two RAMs (even and odd entries), from which the serial number, parity, long-term flag and PicOrderCnt of each referenced picture are read. Per slice slot, registers keep the slice type, direct_spatial_mv_pred_flag, direct_8x8_inference_flag, the number of list 0 entries and the whole RefPicList1[0] entry.
+The MVD words and the conceal word of a macroblock are broadcast before the pulse that moves it into step 0. ``ntv_mvp`` keeps them in two register stages that advance on each pulse, so they are at hand when the macroblock reaches step 1. The list words of each slice record are kept by slice slot in one RAM, one word per even and odd entry pair, from which the serial number, parity, long-term flag and PicOrderCnt of each referenced picture are read. Per slice slot, registers keep the slice type, direct_spatial_mv_pred_flag, direct_8x8_inference_flag, the number of list 0 entries and the whole RefPicList1[0] entry.
 
 A macroblock goes through these steps:
 
 #. Read the top and top-right entries of the top line buffer. The buffer has two entries per macroblock column (512 in all), each holding the bottom row of four 4x4 blocks in both lists, the slice number and the field decoding flag. A frame or field picture uses one entry per column and reads two. In an MBAFF frame the entries hold the bottom rows of the top and bottom macroblocks of the pair above, the top macroblock of a pair reads four, and the bottom macroblock reads none because it keeps what the top macroblock read. The top-left neighbour is the top entry (or entries) that the previous macroblock or pair read.
-#. Take the macroblock's co-located entry. For a direct macroblock, load the co-located motion into registers (four cycles).
-#. For a temporal direct macroblock whose slice has no list 0 table yet, build it (about 20 cycles, once per slice).
+#. Take the macroblock's co-located entry. For a direct macroblock, load the co-located motion into registers (four cycles, plus one for each co-located response beat that arrives meanwhile).
+#. For a temporal direct macroblock whose slice has no list 0 table yet, build it (about 20 cycles, once per slice, plus one for each list word broadcast meanwhile).
 #. For a direct macroblock, derive the direct motion of all sixteen 4x4 blocks (about 20 cycles).
 #. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one. When the walk reaches a direct 8x8 block of B_8x8, it copies that block's direct motion, so later partitions see it as a neighbour. B_Skip and B_Direct_16x16 skip the walk.
 #. Write the bottom row to the line buffer and keep the right column as the next macroblock's left neighbour. In an MBAFF frame the top macroblock also keeps its bottom row for the bottom macroblock, and the right columns of both macroblocks become the left neighbour of the next pair when the bottom macroblock is done.
-#. Look up the reference facts of the four 8x8 blocks.
+#. Look up the reference facts of the four 8x8 blocks (four cycles, plus one for each list word broadcast meanwhile).
 #. Offer the motion on both ports and write the two 64-byte bursts of the motion store.
 
 Neighbour availability follows the slice of each macroblock. Slice slots are reused, so ``ntv_mvp`` numbers the slice records of a picture from 1 and compares these numbers. Concealed macroblocks before the first slice record of a picture have number 0.
+
+RAMs of ntv_mvp
+~~~~~~~~~~~~~~~
+
+Every RAM of ``ntv_mvp`` has one port. The table gives each RAM, its macros and the rule that shares its port.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words
+     - Macros
+     - Port sharing
+   * - top line buffer (``u_nbr.u_line``)
+     - 512 x 321 bits
+     - 4 fakeram7_256x256
+     - The rows above are read in the first step of a macroblock and its own bottom row is written in the lookup step, so a read and a write never meet. A flush or ``pic_start`` stops a read in progress.
+   * - list table (``u_records.u_ref_tab``)
+     - 256 x 168 bits (8 slots, 2 lists, 16 entry pairs)
+     - 1 fakeram7_256x256
+     - A list word of the broadcast is written at once, and a read of the table load or of the lookup in the same cycle is retried in the next one.
+   * - co-located buffer (``u_col.u_buffer``)
+     - 64 x 256 bits (8 entries of 8 beats)
+     - 1 fakeram7_64x256
+     - A kept response beat is written at once, and a load read in the same cycle is retried in the next one.
+
+The broadcast and the read data cannot wait, so they take the port first. A retried read costs ``ntv_mvp`` one cycle. List words are broadcast only in the step before the first macroblock of a slice enters step 0, and that step already lasts at least the 56 broadcast cycles of the slice record. A load can be held by at most the 56 beats that the other seven co-located entries can still receive. The checker asserts that the line buffer is never read and written in one cycle, that no beat is written into the entry being loaded, that a load ends within 61 cycles, and that no list word is written into the slice slot of the macroblock that step 1 works on.
 
 MBAFF neighbours
 ~~~~~~~~~~~~~~~~
@@ -243,7 +270,7 @@ td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant tabl
 Co-located read
 ~~~~~~~~~~~~~~~
 
-The co-located motion comes from the motion store of the slot that RefPicList1[0] names, through ``col_rd`` (``RD_MVP_COL``). A frame picture of a sequence with ``frame_mbs_only`` set reads the macroblock's own 128-byte entry as two 64-byte bursts. Every other picture (field pictures, MBAFF frames and frame pictures of interlaced sequences) reads both entries of the macroblock's column in its page row as four bursts, because they hold either the two fields or a frame macroblock pair, and the stored structure and field decoding flags decide which. The position of the early read of a slice's first macroblock is counted in pair order in MBAFF frames. Every macroblock header and conceal word that is broadcast takes an entry in an eight-entry queue, so the queue runs in step order. A direct macroblock in a B slice whose RefPicList1[0] is valid issues its bursts when its header is broadcast, while the macroblock two places before it is in step 1. The data go to a 64 x 256-bit buffer that holds eight beats for each entry, so space for a read is always reserved before it is issued.
+The co-located motion comes from the motion store of the slot that RefPicList1[0] names, through ``col_rd`` (``RD_MVP_COL``). A frame picture of a sequence with ``frame_mbs_only`` set reads the macroblock's own 128-byte entry as two 64-byte bursts. Every other picture (field pictures, MBAFF frames and frame pictures of interlaced sequences) reads both entries of the macroblock's column in its page row as four bursts, because they hold either the two fields or a frame macroblock pair, and the stored structure and field decoding flags decide which. The position of the early read of a slice's first macroblock is counted in pair order in MBAFF frames. Every macroblock header and conceal word that is broadcast takes an entry in an eight-entry queue, so the queue runs in step order. A direct macroblock in a B slice whose RefPicList1[0] is valid issues its bursts when its header is broadcast, while the macroblock two places before it is in step 1. The data go to a 64 x 256-bit buffer that holds eight beats for each entry, so space for a read is always reserved before it is issued. Beats are written as they arrive, and the load of step 1 reads between them.
 
 The first macroblock of a slice is broadcast behind the 56 words of its slice record. Its bursts are therefore issued earlier, when the first list 1 word of a B slice is broadcast, for the position that the next macroblock must have. If the next word is that macroblock's header, the entry is kept, and its data are used if the macroblock is direct. If a conceal word or another slice comes first, the entry is left as an orphan and dropped from the queue when its data arrive. A macroblock that is not direct takes its entry without data, except after such an early read, when it waits for the data before it drops them.
 
@@ -300,7 +327,7 @@ Implicit weights are not derived here.
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. Each case prints how many list table and co-located buffer reads were held back by a write.
 
 In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 
@@ -313,22 +340,22 @@ In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pu
      - MBAFF frames, average
      - worst
    * - B_8x8 with four bi-predicted 4x4 sub-partitions
-     - 85 to 89
-     - 121
-     - 81 to 84
-     - 92
+     - 85 to 91
+     - 131
+     - 82 to 84
+     - 93
    * - direct (B_Skip, B_Direct_16x16, B_8x8 with a direct sub-macroblock)
      - 59 to 68
-     - 128
-     - 51 to 70
-     - 112
+     - 143
+     - 55 to 69
+     - 138
    * - all
-     - 51 to 61
+     - 53 to 62
      - 143
      - 51 to 60
-     - 120
+     - 138
 
-Worst cases include the list 0 table of a new slice and, for the last macroblock of a picture, the wait for write responses. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
+Worst cases include the list 0 table of a new slice, the list table reads held by the list words of the next slice, and, for the last macroblock of a picture, the wait for write responses. The testbench starts a new slice every few macroblocks, so the held reads add 0 to 3 cycles to the averages and up to 34 to the worst cases, compared with two-port list RAMs. In a stream with a few slices per picture they add at most 32 cycles per slice. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
 
 ntv_refc
 --------

@@ -67,6 +67,7 @@ bool b_conceal = false;   // every slice is B and its last macroblocks are lost
 int b_conceal_count = 0;  // temporal concealed macroblocks after a B slice
 bool mbaff_direct = true;  // MBAFF pictures have direct macroblocks
 int pair_count[3] = {0, 0, 0};  // MBAFF pairs: frame, field, split by a conceal run
+int wide_mbs = 0;               // picture width in macroblocks when not zero, two rows or pairs high
 
 int pick(int n) { return int(rng() % unsigned(n)); }
 
@@ -196,6 +197,10 @@ int tb_mvp_setup(int seed, int picture) {
     run.field = !run.mixed && !run.mbaff && seed % 3 == 2;
     run.width_mbs = 2 + pick(12);
     run.height_mbs = (run.field || run.mixed || run.mbaff) ? 2 * (2 + pick(3)) : 2 + pick(5);
+    if (wide_mbs != 0) {
+      run.width_mbs = wide_mbs;
+      run.height_mbs = (run.field || run.mixed || run.mbaff) ? 4 : 2;
+    }
     for (int i = 0; i < 6; i++) {
       RefEntry e = random_entry();
       e.parity = run.field ? uint8_t(1 + pick(2)) : uint8_t(FIELD_FRAME);
@@ -547,6 +552,9 @@ int tb_mvp_b_conceal_count() { return b_conceal_count; }
 
 // Direct macroblocks in MBAFF pictures, on by default
 void tb_mvp_mbaff_direct(int enable) { mbaff_direct = enable != 0; }
+
+// Fix the picture width of the next run
+void tb_mvp_wide(int width_mbs) { wide_mbs = width_mbs; }
 
 // MBAFF pairs of one kind: 0 frame, 1 field, 2 split by a conceal run
 int tb_mvp_pair_count(int kind) { return pair_count[kind]; }

@@ -44,6 +44,7 @@ module tb_mvp;
   import "DPI-C" function int tb_mvp_b_conceal_count();
   import "DPI-C" function int tb_mvp_run_kind();
   import "DPI-C" function void tb_mvp_mbaff_direct(input int enable);
+  import "DPI-C" function void tb_mvp_wide(input int width_mbs);
   import "DPI-C" function int tb_mvp_pair_count(input int kind);
   import "DPI-C" function void tb_mvp_col_beat(
     input int slot,
@@ -105,6 +106,7 @@ module tb_mvp;
   int col_error = 0;
   int b_conceal = 0;
   int mbaff_direct = 1;
+  int wide = 0;
   int col_wait = 0;
   int col_reads = 0;
   int kind_now = 0;
@@ -189,6 +191,16 @@ module tb_mvp;
 
   int early_confirmed = 0;
   int early_orphaned = 0;
+
+  // Reads held back a cycle because a list word or a response beat took the RAM port
+  int list_port_waits = 0;
+  int col_port_waits = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.ref_rd && !u_dut.ref_rd_ready) list_port_waits++;
+    if (rst_n && u_dut.u_col.loading && !u_dut.u_col.load_count[2] && !u_dut.u_col.buffer_rd)
+      col_port_waits++;
+  end
 
   always @(posedge clk) begin
     if (rst_n && u_dut.u_col.spec_confirm) early_confirmed++;
@@ -394,6 +406,7 @@ module tb_mvp;
     tb_mvp_col_errors(col_error);
     tb_mvp_b_conceal(b_conceal);
     if ($value$plusargs("mbaff_direct=%d", mbaff_direct)) tb_mvp_mbaff_direct(mbaff_direct);
+    if ($value$plusargs("wide=%d", wide)) tb_mvp_wide(wide);
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
     sync.pulse = 1'b0;
@@ -525,6 +538,8 @@ module tb_mvp;
         direct_field_to_frame);
     $display("mvp: early reads for the first macroblock of a slice: %0d confirmed, %0d orphaned",
              early_confirmed, early_orphaned);
+    $display("mvp: port waits: %0d list table reads, %0d co-located buffer reads", list_port_waits,
+             col_port_waits);
     $display("mvp: %0d co-located reads at %0d cycles latency, %0d cycles waited in step 1",
              col_reads, col_latency, col_wait);
     $display("mvp: temporal concealed macroblocks after a B slice %0d", tb_mvp_b_conceal_count());

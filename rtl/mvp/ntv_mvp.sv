@@ -39,6 +39,7 @@ module ntv_mvp
   slice_param_t [SLICE_SLOTS-1:0] slice_param;
   logic ref_rd;
   logic [REF_TAB_ADDR_W-1:0] ref_rd_addr;
+  logic ref_rd_ready;
   ref_fact_t [1:0] ref_rd_fact;
 
   ntv_mvp_records u_records (
@@ -53,6 +54,7 @@ module ntv_mvp
       .slice_param(slice_param),
       .ref_rd(ref_rd),
       .ref_rd_addr(ref_rd_addr),
+      .ref_rd_ready(ref_rd_ready),
       .ref_rd_fact(ref_rd_fact)
   );
 
@@ -186,6 +188,7 @@ module ntv_mvp
   ) u_nbr (
       .clk(clk),
       .rst_n(rst_n),
+      .clear(sync.pic_start || sync.flush),
       .mbaff(sync.pic.mbaff),
       .width_mbs(sync.pic.width_mbs),
       .mb_x(rec.mb_x),
@@ -263,20 +266,26 @@ module ntv_mvp
   // Motion store and outputs
   // ------------------------------------------------------------------
   logic [2:0] lookup_count;
+  logic lookup_req;
   logic lookup_valid;
   logic lookup_list;
   logic [4:0] lookup_entry;
+  logic load_req;
 
-  assign lookup_valid = (state == ST_LOOKUP) && !lookup_count[2];
+  // Read the list table for the direct table load or the motion store lookup. A read waits
+  // while a list word of a later slice is written.
+  assign load_req = (state == ST_LOAD) && !load_count[4];
+  assign lookup_req = (state == ST_LOOKUP) && !lookup_count[2];
+  assign lookup_valid = lookup_req && ref_rd_ready;
 
   always_comb begin
     ref_rd = 1'b0;
     ref_rd_addr = '0;
-    if (state == ST_LOAD && !load_count[4]) begin
+    if (load_req) begin
       ref_rd = 1'b1;
       ref_rd_addr = {ctrl.slice_slot, 1'b0, load_count[3:0]};
     end
-    if (lookup_valid) begin
+    if (lookup_req) begin
       ref_rd = 1'b1;
       ref_rd_addr = {ctrl.slice_slot, lookup_list, lookup_entry[4:1]};
     end
@@ -333,7 +342,7 @@ module ntv_mvp
   assign poc_current = picture_order(sync.pic.structure, sync.pic.poc_top, sync.pic.poc_bottom);
 
   always_ff @(posedge clk) begin
-    load_valid <= (state == ST_LOAD) && !load_count[4];
+    load_valid <= load_req && ref_rd_ready;
     load_word  <= load_count[3:0];
   end
 
@@ -552,8 +561,8 @@ module ntv_mvp
           end
         end
         ST_LOAD: begin
-          if (!load_count[4]) begin
-            load_count <= load_count + 1'b1;
+          if (load_req) begin
+            load_count <= load_count + 5'(ref_rd_ready);
           end else if (!load_valid && !table_busy) begin
             state <= ST_DIRECT;
             direct_start <= 1'b1;
@@ -585,7 +594,9 @@ module ntv_mvp
           end
         end
         ST_LOOKUP: begin
-          lookup_count <= lookup_count + 1'b1;
+          if (!lookup_req || ref_rd_ready) begin
+            lookup_count <= lookup_count + 1'b1;
+          end
           if (lookup_count == 3'd4) begin
             state <= ST_WRITE;
             beat_index <= '0;
@@ -650,7 +661,7 @@ module ntv_mvp
   end
 
   // Keep the bottom row and right column for later macroblocks
-  assign line_wr = (state == ST_LOOKUP) && (lookup_count == '0);
+  assign line_wr = lookup_valid && (lookup_count == '0);
   assign nb_fetch = (state == ST_TOP) && (top_phase == 2'd0);
 
   assign sync.mvp_ready = rst_n && ready;

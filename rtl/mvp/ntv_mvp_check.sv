@@ -33,7 +33,17 @@ module ntv_mvp_check
     input logic [MB_POS_W-1:0] mb_x,
     input logic [MB_POS_W-1:0] mb_y,
     input logic nb_fetch,
-    input logic nb_fetched
+    input logic nb_fetched,
+    input logic line_rd,
+    input logic line_wr,
+    input logic col_loading,
+    input logic col_beat_kept,
+    input logic [2:0] col_beat_entry,
+    input logic [2:0] col_head_entry,
+    input logic mvp_busy,
+    input logic [SLICE_SLOT_W-1:0] step_slot,
+    input logic list_wr,
+    input logic [SLICE_SLOT_W-1:0] list_wr_slot
 );
 
   // Position of the macroblock that last fetched its neighbours
@@ -56,9 +66,29 @@ module ntv_mvp_check
   assert property (@(posedge clk) disable iff (!rst_n)
     nb_fetch && mbaff && mb_y[0] |-> last_valid && (last_x == mb_x) && (last_y + 1'b1 == mb_y));
 
-  // The neighbour rows arrive within six cycles
+  // The neighbour rows arrive within six cycles unless the picture is dropped
   a_nb_fetched :
-  assert property (@(posedge clk) disable iff (!rst_n) nb_fetch |-> ##[1:6] nb_fetched);
+  assert property (@(posedge clk) disable iff (!rst_n || flush || pic_start)
+    nb_fetch |-> ##[1:6] nb_fetched);
+
+  // The one-port neighbour line is never read and written in one cycle
+  a_line_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(line_rd && line_wr));
+
+  // A response beat never lands in the entry being loaded, and a load ends although beats of the
+  // other seven entries, at most 56, take the buffer port first
+  a_col_head_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_loading && col_beat_kept |-> col_beat_entry != col_head_entry);
+
+  a_col_load_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || pic_start)
+    $rose(col_loading) |-> ##[5:61] !col_loading);
+
+  // List words never rewrite the slice slot of the macroblock in step 1
+  a_list_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_wr && mvp_busy |-> list_wr_slot != step_slot);
 
   // Motion beats hold until taken or the picture is dropped
   a_refc_stable :
@@ -153,5 +183,15 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .mb_x(rec.mb_x),
     .mb_y(rec.mb_y),
     .nb_fetch(nb_fetch),
-    .nb_fetched(nb_fetched)
+    .nb_fetched(nb_fetched),
+    .line_rd(u_nbr.line_rd),
+    .line_wr(u_nbr.line_wr),
+    .col_loading(u_col.loading),
+    .col_beat_kept(u_col.keep_beat),
+    .col_beat_entry(u_col.tag_head.entry),
+    .col_head_entry(u_col.head_entry),
+    .mvp_busy(state != ST_IDLE),
+    .step_slot(ctrl.slice_slot),
+    .list_wr(u_records.ref_wr),
+    .list_wr_slot(recbc.slice_slot)
 );

@@ -319,16 +319,17 @@ module ntv_mvp_col
     end
   end
 
-  ntv_ram_1r1w #(
+  // Keep response beats by entry. Read data cannot wait, so a beat takes the one port and the
+  // head entry's load reads in the cycles between beats.
+  ntv_ram_sp #(
       .WIDTH(AXI_DATA_W),
       .DEPTH(ENTRIES * 8)
   ) u_buffer (
       .clk(clk),
-      .wr_en(keep_beat),
-      .wr_addr(buffer_wr_addr),
+      .en(keep_beat || buffer_rd),
+      .wr(keep_beat),
+      .addr(keep_beat ? buffer_wr_addr : buffer_rd_addr),
       .wr_data(col_rd.rsp_data),
-      .rd_en(buffer_rd),
-      .rd_addr(buffer_rd_addr),
       .rd_data(buffer_rd_data)
   );
 
@@ -394,7 +395,7 @@ module ntv_mvp_col
   logic [1:0] load_intra;
 
   assign take_now = take && head_ready && !loading;
-  assign buffer_rd = loading && !load_count[2];
+  assign buffer_rd = loading && !load_count[2] && !keep_beat;
   assign head_ready = (head_ptr != issue_ptr) && !entry_orphan[head_entry]
       && (!entry_needs[head_entry] || entry_beats[head_entry] == entry_full);
   assign head_waiting = (head_ptr != issue_ptr) && !entry_orphan[head_entry] && !head_ready;
@@ -544,7 +545,9 @@ module ntv_mvp_col
           head_ptr <= head_ptr + 1'b1;
         end
       end else if (loading) begin
-        load_count <= load_count + 1'b1;
+        if (buffer_rd || load_count[2]) begin
+          load_count <= load_count + 1'b1;
+        end
         if (load_count == 3'd4) begin
           loading  <= 1'b0;
           loaded   <= 1'b1;

@@ -7,6 +7,7 @@ module ntv_mvp_nbr
 ) (
     input logic clk,
     input logic rst_n,
+    input logic clear,
     input logic mbaff,
     input logic [MB_COLS_W-1:0] width_mbs,
 
@@ -55,7 +56,9 @@ module ntv_mvp_nbr
   assign frame_mb  = !field_mb;
   assign first_row = mbaff ? (mb_y[MB_POS_W-1:1] == '0) : (mb_y == '0);
 
-  // Keep bottom rows by column, one per macroblock of an MBAFF pair
+  // Keep bottom rows by column, one per macroblock of an MBAFF pair. The line has one port,
+  // because the rows above are read before the walk and the macroblock's own row is written
+  // after it.
   logic line_rd;
   logic [LINE_ADDR_W-1:0] line_rd_addr;
   nb_row_t line_rd_data;
@@ -63,16 +66,15 @@ module ntv_mvp_nbr
   logic [LINE_ADDR_W-1:0] line_wr_addr;
   nb_row_t line_wr_data;
 
-  ntv_ram_1r1w #(
+  ntv_ram_sp #(
       .WIDTH(ROW_W),
       .DEPTH(2 * MAX_MB_COLS)
   ) u_line (
       .clk(clk),
-      .wr_en(line_wr),
-      .wr_addr(line_wr_addr),
+      .en(line_rd || line_wr),
+      .wr(line_wr),
+      .addr(line_wr ? line_wr_addr : line_rd_addr),
       .wr_data(line_wr_data),
-      .rd_en(line_rd),
-      .rd_addr(line_rd_addr),
       .rd_data(line_rd_data)
   );
 
@@ -88,8 +90,9 @@ module ntv_mvp_nbr
   assign line_rd_addr = mbaff ? {mb_x + MB_POS_W'(read_index[1]), read_index[0]}
                               : {mb_x + MB_POS_W'(read_index[0]), 1'b0};
 
+  // Stop a read that a flush left running, so that it never meets the next macroblock's store
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!rst_n || clear) begin
       reading <= 1'b0;
       read_index <= '0;
       capture <= 1'b0;
@@ -99,6 +102,7 @@ module ntv_mvp_nbr
       capture_index <= mbaff ? read_index[1:0] : {read_index[0], 1'b0};
       fetched <= 1'b0;
       if (fetch && bottom_mb) begin
+        reading <= 1'b0;
         fetched <= 1'b1;
       end else if (fetch) begin
         reading <= 1'b1;

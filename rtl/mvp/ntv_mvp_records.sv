@@ -17,9 +17,10 @@ module ntv_mvp_records
     output logic [SLICE_SLOTS-1:0][15:0] slot_id,
     output slice_param_t [SLICE_SLOTS-1:0] slice_param,
 
-    // List entry facts by slice slot, list and index
+    // List entry facts by slice slot, list and index; a read is served only with ref_rd_ready
     input logic ref_rd,
     input logic [REF_TAB_ADDR_W-1:0] ref_rd_addr,
+    output logic ref_rd_ready,
     output ref_fact_t [1:0] ref_rd_fact
 );
 
@@ -100,7 +101,8 @@ module ntv_mvp_records
     end
   end
 
-  // Keep list entries by slice slot, even and odd entries in separate RAMs
+  // Keep list entries by slice slot, an even and an odd entry per word. The broadcast cannot
+  // wait, so a list word takes the one port and a read in the same cycle is retried.
   logic ref_wr;
   logic [REF_TAB_ADDR_W-1:0] ref_wr_addr;
   ref_entry_t [1:0] ref_wr_entry;
@@ -112,6 +114,7 @@ module ntv_mvp_records
       && (recbc.index >= 6'(SLICE_LIST0_WORD)) && (recbc.index < 6'(SLICE_WEIGHT0_WORD));
   assign ref_wr_addr = {recbc.slice_slot, list_word[4:0]};
   assign ref_wr_entry = recbc.data;
+  assign ref_rd_ready = !ref_wr;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
@@ -124,20 +127,17 @@ module ntv_mvp_records
     end
   end
 
-  for (genvar e = 0; e < 2; e++) begin : g_ref_tab
-    ntv_ram_1r1w #(
-        .WIDTH($bits(ref_fact_t)),
-        .DEPTH(REF_TAB_DEPTH)
-    ) u_ref_tab (
-        .clk(clk),
-        .wr_en(ref_wr),
-        .wr_addr(ref_wr_addr),
-        .wr_data(ref_wr_fact[e]),
-        .rd_en(ref_rd),
-        .rd_addr(ref_rd_addr),
-        .rd_data(ref_rd_fact[e])
-    );
-  end
+  ntv_ram_sp #(
+      .WIDTH($bits(ref_fact_t) * 2),
+      .DEPTH(REF_TAB_DEPTH)
+  ) u_ref_tab (
+      .clk(clk),
+      .en(ref_wr || ref_rd),
+      .wr(ref_wr),
+      .addr(ref_wr ? ref_wr_addr : ref_rd_addr),
+      .wr_data(ref_wr_fact),
+      .rd_data(ref_rd_fact)
+  );
 
   // Other record fields are used by later stages
   logic unused;
