@@ -355,7 +355,7 @@ In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pu
      - 51 to 60
      - 138
 
-Worst cases include the list 0 table of a new slice, the list table reads held by the list words of the next slice, and, for the last macroblock of a picture, the wait for write responses. The testbench starts a new slice every few macroblocks, so the held reads add 0 to 3 cycles to the averages and up to 34 to the worst cases, compared with two-port list RAMs. In a stream with a few slices per picture they add at most 32 cycles per slice. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
+Worst cases include the list 0 table of a new slice, the list table reads held by the list words of the next slice, and, for the last macroblock of a picture, the wait for write responses. The testbench starts a new slice every few macroblocks, so the held reads add 0 to 3 cycles to the averages and up to 26 to the worst cases of the table, compared with list RAMs of two ports. In a stream with a few slices per picture they add at most 32 cycles per slice. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
 
 ntv_refc
 --------
