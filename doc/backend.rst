@@ -144,11 +144,11 @@ A macroblock goes through these steps:
 
 #. Read the top and top-right entries of the top line buffer. The buffer has two entries per macroblock column (512 in all), each holding the bottom row of four 4x4 blocks in both lists, the slice number and the field decoding flag. A frame or field picture uses one entry per column and reads two. In an MBAFF frame the entries hold the bottom rows of the top and bottom macroblocks of the pair above, the top macroblock of a pair reads four, and the bottom macroblock reads none because it keeps what the top macroblock read. The top-left neighbour is the top entry (or entries) that the previous macroblock or pair read.
 #. Take the macroblock's co-located entry. For a direct macroblock, load the co-located motion into registers (four cycles, plus one for each co-located response beat that arrives meanwhile).
-#. For a temporal direct macroblock whose slice has no list 0 table yet, build it (about 20 cycles, once per slice, plus one for each list word broadcast meanwhile).
+#. For a temporal direct macroblock whose slice has no list 0 table yet, build it (about 20 cycles, once per slice, plus one for each list word that is broadcast or queued meanwhile).
 #. For a direct macroblock, derive the direct motion of all sixteen 4x4 blocks (about 20 cycles).
 #. Walk the sixteen 4x4 blocks in luma4x4BlkIdx order and both lists. For each partition start and list in use, gather neighbours A, B and C (or D) in one cycle and predict in the next, so a partition and list costs two cycles and every other position one. When the walk reaches a direct 8x8 block of B_8x8, it copies that block's direct motion, so later partitions see it as a neighbour. B_Skip and B_Direct_16x16 skip the walk.
 #. Write the bottom row to the line buffer and keep the right column as the next macroblock's left neighbour. In an MBAFF frame the top macroblock also keeps its bottom row for the bottom macroblock, and the right columns of both macroblocks become the left neighbour of the next pair when the bottom macroblock is done.
-#. Look up the reference facts of the four 8x8 blocks (four cycles, plus one for each list word broadcast meanwhile).
+#. Look up the reference facts of the four 8x8 blocks.
 #. Offer the motion on both ports and write the two 64-byte bursts of the motion store.
 
 Neighbour availability follows the slice of each macroblock. Slice slots are reused, so ``ntv_mvp`` numbers the slice records of a picture from 1 and compares these numbers. Concealed macroblocks before the first slice record of a picture have number 0.
@@ -172,13 +172,15 @@ Every RAM of ``ntv_mvp`` has one port. The table gives each RAM, its macros and 
    * - list table (``u_records.u_ref_tab``)
      - 256 x 168 bits (8 slots, 2 lists, 16 entry pairs)
      - 1 fakeram7_256x256
-     - A list word of the broadcast is written at once, and a read of the table load or of the lookup in the same cycle is retried in the next one.
+     - The four lookup reads of a macroblock take the port first, and list words of the broadcast that arrive meanwhile wait in a five-place queue. Otherwise a list word is written at once or from the queue, and a read of the table load waits until no word is arriving or queued.
    * - co-located buffer (``u_col.u_buffer``)
      - 64 x 256 bits (8 entries of 8 beats)
      - 1 fakeram7_64x256
      - A kept response beat is written at once, and a load read in the same cycle is retried in the next one.
 
-The broadcast and the read data cannot wait, so they take the port first. A retried read costs ``ntv_mvp`` one cycle. List words are broadcast only in the step before the first macroblock of a slice enters step 0, and that step already lasts at least the 56 broadcast cycles of the slice record. A load can be held by at most the 56 beats that the other seven co-located entries can still receive. The checker asserts that the line buffer is never read and written in one cycle, that no beat is written into the entry being loaded, that a load ends within 61 cycles, and that no list word is written into the slice slot of the macroblock that step 1 works on.
+The broadcast and the read data cannot wait, so they take the port before every read except the lookup. At most four list words queue up in a step, because a step has one lookup of four reads and the 16 weight words at the end of each slice record leave time to empty the queue. The FIFO takes no word while full, even in a cycle that pops, so it has five places. The table load runs once per slice and waits at most 32 cycles for each slice record that is broadcast during it. A co-located load can be held by at most the 56 beats that the other seven entries can still receive.
+
+The checker asserts that the line buffer is never read and written in one cycle, that the list word queue never overflows, that a slot is never read while words of it wait in the queue, that no list word is written into the slice slot of the macroblock in step 1, that no beat is written into the co-located entry being loaded, and that a co-located load ends within 61 cycles.
 
 MBAFF neighbours
 ~~~~~~~~~~~~~~~~
@@ -340,22 +342,22 @@ In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pu
      - MBAFF frames, average
      - worst
    * - B_8x8 with four bi-predicted 4x4 sub-partitions
-     - 85 to 91
-     - 131
-     - 82 to 84
-     - 93
+     - 85 to 89
+     - 121
+     - 81 to 84
+     - 92
    * - direct (B_Skip, B_Direct_16x16, B_8x8 with a direct sub-macroblock)
-     - 59 to 68
+     - 57 to 68
      - 143
-     - 55 to 69
-     - 138
+     - 51 to 70
+     - 143
    * - all
-     - 53 to 62
+     - 51 to 61
      - 143
      - 51 to 60
-     - 138
+     - 143
 
-Worst cases include the list 0 table of a new slice, the list table reads held by the list words of the next slice, and, for the last macroblock of a picture, the wait for write responses. The testbench starts a new slice every few macroblocks, so the held reads add 0 to 3 cycles to the averages and up to 26 to the worst cases of the table, compared with list RAMs of two ports. In a stream with a few slices per picture they add at most 32 cycles per slice. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
+Worst cases include the list 0 table of a new slice, the wait of that table load for the list words of the next slice, and, for the last macroblock of a picture, the wait for write responses. The testbench starts a new slice every few macroblocks, so the table load often meets a slice record. Compared with list RAMs of two ports, this raises the worst direct macroblock of the table by up to 31 cycles and moves the averages of the table by at most 2 cycles. The table load meets a slice record only when the first temporal direct macroblock of a slice is the last but one macroblock before the next slice. With pulses as soon as ``ntv_mvp`` is ready (the other cases), the co-located reads cannot run two macroblocks ahead, so step 1 waits for them.
 
 ntv_refc
 --------

@@ -38,6 +38,7 @@ module ntv_mvp
   logic [SLICE_SLOTS-1:0][15:0] slot_id;
   slice_param_t [SLICE_SLOTS-1:0] slice_param;
   logic ref_rd;
+  logic ref_rd_first;
   logic [REF_TAB_ADDR_W-1:0] ref_rd_addr;
   logic ref_rd_ready;
   ref_fact_t [1:0] ref_rd_fact;
@@ -53,6 +54,7 @@ module ntv_mvp
       .slot_id(slot_id),
       .slice_param(slice_param),
       .ref_rd(ref_rd),
+      .ref_rd_first(ref_rd_first),
       .ref_rd_addr(ref_rd_addr),
       .ref_rd_ready(ref_rd_ready),
       .ref_rd_fact(ref_rd_fact)
@@ -272,11 +274,12 @@ module ntv_mvp
   logic [4:0] lookup_entry;
   logic load_req;
 
-  // Read the list table for the direct table load or the motion store lookup. A read waits
-  // while a list word of a later slice is written.
+  // Read the list table for the direct table load or the motion store lookup. The lookup goes
+  // ahead of the list words of a later slice, and the load waits for them.
   assign load_req = (state == ST_LOAD) && !load_count[4];
   assign lookup_req = (state == ST_LOOKUP) && !lookup_count[2];
   assign lookup_valid = lookup_req && ref_rd_ready;
+  assign ref_rd_first = lookup_req;
 
   always_comb begin
     ref_rd = 1'b0;

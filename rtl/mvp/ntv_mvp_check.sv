@@ -43,7 +43,14 @@ module ntv_mvp_check
     input logic mvp_busy,
     input logic [SLICE_SLOT_W-1:0] step_slot,
     input logic list_wr,
-    input logic [SLICE_SLOT_W-1:0] list_wr_slot
+    input logic [SLICE_SLOT_W-1:0] list_wr_slot,
+    input logic list_queue_push,
+    input logic list_queue_room,
+    input logic list_queue_pop,
+    input logic [SLICE_SLOT_W-1:0] list_queue_slot,
+    input logic list_rd,
+    input logic list_rd_ready,
+    input logic [SLICE_SLOT_W-1:0] list_rd_slot
 );
 
   // Position of the macroblock that last fetched its neighbours
@@ -81,14 +88,45 @@ module ntv_mvp_check
   assert property (@(posedge clk) disable iff (!rst_n)
     col_loading && col_beat_kept |-> col_beat_entry != col_head_entry);
 
+  logic col_loading_q;
+
+  always_ff @(posedge clk) begin
+    col_loading_q <= rst_n && col_loading;
+  end
+
   a_col_load_ends :
   assert property (@(posedge clk) disable iff (!rst_n || flush || pic_start)
-    $rose(col_loading) |-> ##[5:61] !col_loading);
+    col_loading && !col_loading_q |-> ##[5:61] !col_loading);
 
   // List words never rewrite the slice slot of the macroblock in step 1
   a_list_slot_free :
   assert property (@(posedge clk) disable iff (!rst_n)
     list_wr && mvp_busy |-> list_wr_slot != step_slot);
+
+  // Count the queued list words of each slot
+  localparam int unsigned QUEUED_W = 3;
+
+  logic [SLICE_SLOTS-1:0][QUEUED_W-1:0] queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int slot = 0; slot < SLICE_SLOTS; slot++) begin
+        queued[slot] <= queued[slot]
+            + QUEUED_W'(list_queue_push && (list_wr_slot == SLICE_SLOT_W'(slot)))
+            - QUEUED_W'(list_queue_pop && (list_queue_slot == SLICE_SLOT_W'(slot)));
+      end
+    end
+  end
+
+  // The list word queue never overflows, and a slot is never read while its words wait
+  a_list_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) list_queue_push |-> list_queue_room);
+
+  a_list_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_rd && list_rd_ready |-> queued[list_rd_slot] == '0);
 
   // Motion beats hold until taken or the picture is dropped
   a_refc_stable :
@@ -193,5 +231,12 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .mvp_busy(state != ST_IDLE),
     .step_slot(ctrl.slice_slot),
     .list_wr(u_records.ref_wr),
-    .list_wr_slot(recbc.slice_slot)
+    .list_wr_slot(recbc.slice_slot),
+    .list_queue_push(u_records.queue_push),
+    .list_queue_room(u_records.queue_room),
+    .list_queue_pop(u_records.queue_pop),
+    .list_queue_slot(u_records.queue_head.addr[ntv_mvp_pkg::REF_TAB_ADDR_W-1-:ntv_pkg::SLICE_SLOT_W]),
+    .list_rd(u_records.ref_rd),
+    .list_rd_ready(u_records.ref_rd_ready),
+    .list_rd_slot(u_records.ref_rd_addr[ntv_mvp_pkg::REF_TAB_ADDR_W-1-:ntv_pkg::SLICE_SLOT_W])
 );

@@ -17,8 +17,10 @@ module ntv_mvp_records
     output logic [SLICE_SLOTS-1:0][15:0] slot_id,
     output slice_param_t [SLICE_SLOTS-1:0] slice_param,
 
-    // List entry facts by slice slot, list and index; a read is served only with ref_rd_ready
+    // List entry facts by slice slot, list and index; a read is served only with ref_rd_ready,
+    // which a read with ref_rd_first always has
     input logic ref_rd,
+    input logic ref_rd_first,
     input logic [REF_TAB_ADDR_W-1:0] ref_rd_addr,
     output logic ref_rd_ready,
     output ref_fact_t [1:0] ref_rd_fact
@@ -101,8 +103,14 @@ module ntv_mvp_records
     end
   end
 
-  // Keep list entries by slice slot, an even and an odd entry per word. The broadcast cannot
-  // wait, so a list word takes the one port and a read in the same cycle is retried.
+  // Keep list entries by slice slot, an even and an odd entry per word
+  localparam int unsigned QUEUE_DEPTH = 5;
+
+  typedef struct packed {
+    logic [REF_TAB_ADDR_W-1:0] addr;
+    ref_fact_t [1:0] fact;
+  } list_write_t;
+
   logic ref_wr;
   logic [REF_TAB_ADDR_W-1:0] ref_wr_addr;
   ref_entry_t [1:0] ref_wr_entry;
@@ -114,7 +122,6 @@ module ntv_mvp_records
       && (recbc.index >= 6'(SLICE_LIST0_WORD)) && (recbc.index < 6'(SLICE_WEIGHT0_WORD));
   assign ref_wr_addr = {recbc.slice_slot, list_word[4:0]};
   assign ref_wr_entry = recbc.data;
-  assign ref_rd_ready = !ref_wr;
 
   always_comb begin
     for (int e = 0; e < 2; e++) begin
@@ -127,20 +134,71 @@ module ntv_mvp_records
     end
   end
 
+  // Queue the list words that meet a lookup read. The broadcast cannot wait, and only the four
+  // lookup reads of one macroblock go ahead of it in a step, so at most four words wait. The
+  // fifth place is there because the FIFO takes no word while full, even in a cycle that pops.
+  // Other reads wait until the queue is empty.
+  logic queue_push;
+  logic queue_room;
+  logic queue_valid;
+  logic queue_pop;
+  list_write_t queue_head;
+  logic [$clog2(QUEUE_DEPTH+1)-1:0] queue_count;
+  logic bypass;
+
+  assign bypass = ref_wr && !queue_valid && !ref_rd_first;
+  assign queue_push = ref_wr && !bypass;
+  assign queue_pop = queue_valid && !ref_rd_first;
+  assign ref_rd_ready = ref_rd_first || !(ref_wr || queue_valid);
+
+  ntv_fifo #(
+      .WIDTH($bits(list_write_t)),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_valid(queue_push),
+      .in_ready(queue_room),
+      .in_data(list_write_t'({ref_wr_addr, ref_wr_fact})),
+      .out_valid(queue_valid),
+      .out_ready(queue_pop),
+      .out_data(queue_head),
+      .count(queue_count)
+  );
+
+  // Write the queue head or the word itself, or read
+  logic table_wr;
+  logic [REF_TAB_ADDR_W-1:0] table_addr;
+  ref_fact_t [1:0] table_wr_data;
+
+  assign table_wr = bypass || queue_pop;
+
+  always_comb begin
+    table_addr = ref_rd_addr;
+    table_wr_data = ref_wr_fact;
+    if (queue_pop) begin
+      table_addr = queue_head.addr;
+      table_wr_data = queue_head.fact;
+    end else if (bypass) begin
+      table_addr = ref_wr_addr;
+    end
+  end
+
   ntv_ram_sp #(
       .WIDTH($bits(ref_fact_t) * 2),
       .DEPTH(REF_TAB_DEPTH)
   ) u_ref_tab (
       .clk(clk),
-      .en(ref_wr || ref_rd),
-      .wr(ref_wr),
-      .addr(ref_wr ? ref_wr_addr : ref_rd_addr),
-      .wr_data(ref_wr_fact),
+      .en(table_wr || ref_rd),
+      .wr(table_wr),
+      .addr(table_addr),
+      .wr_data(table_wr_data),
       .rd_data(ref_rd_fact)
   );
 
   // Other record fields are used by later stages
   logic unused;
-  assign unused = ^{conceal_word, list_word[5], recbc.last, slice_word, col_entry};
+  assign unused = ^{conceal_word, list_word[5], recbc.last, slice_word, col_entry, queue_room,
+                    queue_count};
 
 endmodule
