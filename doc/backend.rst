@@ -178,7 +178,7 @@ Every RAM of ``ntv_mvp`` has one port. The table gives each RAM, its macros and 
      - 1 fakeram7_64x256
      - A kept response beat is written at once, and a load read in the same cycle is retried in the next one.
 
-The broadcast and the read data cannot wait, so they take the port before every read except the lookup. At most four list words queue up in a step, because a step has one lookup of four reads and the 16 weight words at the end of each slice record leave time to empty the queue. The FIFO takes no word while full, even in a cycle that pops, so it has five places. The table load runs once per slice and waits at most 32 cycles for each slice record that is broadcast during it. A co-located load can be held by at most the 56 beats that the other seven entries can still receive.
+The broadcast and the co-located read data cannot wait, so they take the port before every read except the list lookup. At most four list words queue up in a step, because a step has one lookup of four reads and the 16 weight words at the end of each slice record leave time to empty the queue. The FIFO takes no word while full, even in a cycle that pops, so it has five places. The table load runs once per slice and waits at most 32 cycles for each slice record that is broadcast during it. A co-located load can be held by at most the 56 beats that the other seven entries can still receive.
 
 The checker asserts that the line buffer is never read and written in one cycle, that the list word queue never overflows, that a slot is never read while words of it wait in the queue, that no list word is written into the slice slot of the macroblock in step 1, that no beat is written into the co-located entry being loaded, and that a co-located load ends within 61 cycles.
 
