@@ -63,6 +63,9 @@ module ntv_mbsyn
   logic [31:0] writer_offset;
   logic [NUM_CTX-1:0] ctx_idle;
   logic clear;
+  logic drain_start;
+  logic drain_flush;
+  logic drain_busy;
 
   assign recw_pic = pic_rec_t'(recw.data);
   assign recw_slice = slice_rec_t'(recw.data);
@@ -74,7 +77,8 @@ module ntv_mbsyn
   assign entry_high = ref_entry_t'(recw.data[255:128]);
 
   // Take record words only between slices, once every macroblock record is queued
-  assign intake_open = rst_n && !decoder_busy && !slice_pending && !result_valid && stage_empty;
+  assign intake_open = rst_n && !decoder_busy && !slice_pending && !result_valid && stage_empty &&
+      !drain_busy;
 
   always_comb begin
     recw.ready = 1'b0;
@@ -104,10 +108,10 @@ module ntv_mbsyn
       slice_pending <= 1'b0;
       geometry <= '0;
     end else begin
+      if (recw.valid && recw.ready && recw.first) begin
+        record_kind <= word_kind;
+      end
       if (intake_take) begin
-        if (recw.first) begin
-          record_kind <= word_kind;
-        end
         record_word <= recw.first ? 6'd1 : (record_word + 6'd1);
 
         // Keep the substitute and error flags of both reference lists
@@ -177,8 +181,8 @@ module ntv_mbsyn
       .in_first(bits.first),
       .in_phase(bits.phase),
       .in_last(bits.last),
-      .start(rd_start),
-      .flush(rd_flush || decoder_cancel),
+      .start(rd_start || drain_start),
+      .flush(rd_flush || decoder_cancel || drain_flush),
       .window(window),
       .avail(avail),
       .ended(ended),
@@ -198,6 +202,23 @@ module ntv_mbsyn
   logic [STAGE_BANKS-1:0] bank_busy;
 
   assign decoder_cancel = ctxrst.req && (ctxrst.ctx == slice_ctx) && decoder_busy;
+
+  // Drain the data of a slice whose record a context reset dropped. The front end has already
+  // sent or is sending that slice's bits, and no decoder start will take them, so the bit reader
+  // is started on its own and flushed once it holds the first word.
+  assign drain_start = recw.valid && recw.ready && fenced_word && recw.last &&
+      (word_kind == REC_SLICE);
+  assign drain_flush = drain_busy && ((avail != '0) || ended);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_busy <= 1'b0;
+    end else if (drain_start) begin
+      drain_busy <= 1'b1;
+    end else if (drain_flush) begin
+      drain_busy <= 1'b0;
+    end
+  end
 
   // Bit window for the engine, driven through the CABAC sequencer
   logic [31:0] engine_window;

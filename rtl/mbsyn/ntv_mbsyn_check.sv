@@ -24,7 +24,9 @@ module ntv_mbsyn_check
     input logic cabac_init_ready,
     input logic cabac_req_valid,
     input logic cabac_req_ready,
-    input logic [15:0] cabac_req_fields
+    input logic [15:0] cabac_req_fields,
+    input logic slice_record_end,
+    input logic bit_reader_start
 );
 
   // No port takes a transfer in reset
@@ -70,6 +72,12 @@ module ntv_mbsyn_check
   a_done_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) rst_done |-> rst_req);
 
+  // Every slice record that ends at the intake, taken or dropped by a fence, starts the bit reader.
+  // The front end sends the slice's data either way, and only a started reader takes it.
+  a_slice_data_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    slice_record_end |-> ##[0:1] bit_reader_start);
+
   // CABAC requests are held until taken, and never overlap an init
   a_cabac_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || rst_req)
@@ -109,5 +117,7 @@ bind ntv_mbsyn ntv_mbsyn_check u_mbsyn_check (
     .cabac_init_ready(cabac.init_ready),
     .cabac_req_valid(cabac.req_valid),
     .cabac_req_ready(cabac.req_ready),
-    .cabac_req_fields({cabac.req_op, cabac.req_ctx0, cabac.req_block_cat[2:0]})
+    .cabac_req_fields({cabac.req_op, cabac.req_ctx0, cabac.req_block_cat[2:0]}),
+    .slice_record_end(recw.valid && recw.ready && recw.last && (word_kind == REC_SLICE)),
+    .bit_reader_start(rd_start || drain_start)
 );
