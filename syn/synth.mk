@@ -46,13 +46,76 @@ syn_run = \
 
 .PHONY: synth synth-units synth-report synth-unit $(addprefix synth-,$(SYN_UNITS))
 
-# The whole design keeps its larger modules apart through synthesis, because the flattened
-# design did not leave the Yosys check pass within 40 minutes. The floorplan stage reads the
-# netlist flattened again.
+# The whole design is elaborated once by the flow, split into one design per unit and the
+# top-level wiring, and the parts are synthesized side by side with the same config and SDC.
+# Their netlists are joined into one ntv_top netlist for the floorplan stage. A single Yosys
+# run of the whole design spent more than 40 minutes in its first check pass.
+SYN_TOP := $(SYN_WORK)/ntv_top
+SYN_PARTS := $(SYN_WORK)/ntv_top_parts
+SYN_JOBS ?= 3
 SYN_TOP_ARGS := SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
+syn_top_results := $(SYN_TOP)/results/asap7/ntv_top/base
+syn_part_results = $(SYN_PARTS)/$(1)/results/asap7/$(1)/base
+syn_parts := $(addprefix ntv_,$(SYN_UNITS)) ntv_top
+syn_part_order := itq inter dbf refc intra mbsyn dpb cabac mvp nal host mem bectl
+syn_part_netlists := $(foreach part,$(syn_parts),$(call syn_part_results,$(part))/1_2_yosys.v)
+syn_part_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	SYNTH_MEMORY_MAX_BITS=$(SYN_MEMORY_BITS_top) \
+	NTV_ROOT=$(CURDIR) \
+	NTV_SOURCES=rtl/ntv_top.f \
+	NUM_CORES=1 \
+	SYNTH_MOCK_LARGE_MEMORIES=$(SYN_MOCK) \
+	$(SYN_TOP_ARGS)
+syn_floorplan_steps := do-1_synth $(if $(filter 1,$(SYN_QUICK)),do-2_1_floorplan,do-floorplan)
 
 synth:
-	@set -eo pipefail; $(call syn_run,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS))
+	@set -eo pipefail; \
+	test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }; \
+	mkdir -p $(SYN_TOP) $(SYN_PARTS); \
+	echo "synth: ntv_top elaboration in $(SYN_TOP)"; \
+	cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) do-yosys-canonicalize \
+		>/dev/null; \
+	echo "synth: split into $(words $(syn_parts)) parts in $(SYN_PARTS)"; \
+	cd $(CURDIR) && NTV_CANONICAL=$(syn_top_results)/1_1_yosys_canonicalize.rtlil \
+		NTV_PARTS=$(SYN_PARTS) NTV_UNITS="$(SYN_UNITS)" \
+		$(YOSYS) -q -l $(SYN_PARTS)/split.log -c syn/split.tcl; \
+	echo "synth: parts synthesis, $(SYN_JOBS) at a time"; \
+	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-parts; \
+	echo "synth: ntv_top netlist from the parts"; \
+	cat $(syn_part_netlists) >$(syn_top_results)/1_2_yosys.v; \
+	cp syn/constraint.sdc $(syn_top_results)/1_2_yosys.sdc; \
+	echo "synth: ntv_top floorplan"; \
+	cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) \
+		$(syn_floorplan_steps) >/dev/null; \
+	$(MAKE) --no-print-directory synth-top-report
+
+# Nets traced from their driver to every register they reach
+SYN_TRACE_NETS := sync.pulse sync.* picq.* recbc.*
+
+synth-top-report:
+	@set -eo pipefail; \
+	echo "synth: ntv_top timing report"; \
+	cd $(SYN_TOP) && NTV_TIMING_STAGE=$(syn_stage) $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) \
+		run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=ntv_timing >/dev/null; \
+	echo "synth: ntv_top unit table"; \
+	cd $(SYN_TOP) && NTV_TIMING_STAGE=$(syn_stage) NTV_TRACE_NETS="$(SYN_TRACE_NETS)" \
+		$(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) \
+		run RUN_SCRIPT=$(CURDIR)/syn/units.tcl RUN_LOG_NAME_STEM=ntv_units >/dev/null; \
+	$(CURDIR)/syn/summary.sh $(SYN_TOP) ntv_top; \
+	cat $(SYN_TOP)/reports/asap7/ntv_top/base/ntv_units.rpt; \
+	$(CURDIR)/syn/stages.sh $(SYN_WORK) $(syn_parts)
+
+# A part is synthesized again only when the split changed its design
+.PHONY: synth-parts synth-top-report
+synth-parts: $(foreach part,$(addprefix ntv_,$(syn_part_order)) ntv_top,$(call syn_part_results,$(part))/1_2_yosys.v)
+
+$(syn_part_netlists): $(SYN_PARTS)/%/1_2_yosys.v: $(SYN_PARTS)/%/1_1_yosys_canonicalize.rtlil
+	@part=$(firstword $(subst /, ,$*)); \
+	echo "synth: $$part started"; \
+	cd $(SYN_PARTS)/$$part && $(syn_part_flow) DESIGN_NAME=$$part WORK_HOME=$(SYN_PARTS)/$$part do-yosys \
+		>$(SYN_PARTS)/$$part/synth.log 2>&1 || { echo "synth: $$part failed, see $(SYN_PARTS)/$$part/synth.log"; exit 1; }; \
+	echo "synth: $$part finished"
 
 # Every unit in turn, then the table of their figures
 synth-units:
@@ -71,3 +134,8 @@ else
 synth-unit:
 	@echo "synth: set UNIT to one of $(SYN_UNITS)"; exit 1
 endif
+
+# Macros per unit from elaboration alone
+.PHONY: macros
+macros:
+	@YOSYS=$(YOSYS) syn/macros.sh
