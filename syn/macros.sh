@@ -11,7 +11,7 @@ trap 'rm -rf "$dir"' EXIT
 script="read_slang -f rtl/ntv_top.f -D SYNTHESIS --keep-hierarchy --compat=vcs --ignore-assertions"
 script="$script --top ntv_top; hierarchy -top ntv_top; blackbox fake*; flatten"
 for macro in $macros; do
-  script="$script; tee -q -o $dir/$macro select -list t:$macro"
+  script="$script; tee -q -o $dir/$macro select -list t:$macro t:$macro\$*"
 done
 echo "macros: elaborating ntv_top"
 $yosys -q -p "$script" >/dev/null

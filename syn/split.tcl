@@ -38,13 +38,15 @@ foreach unit $units {
   write_part $parts ntv_$unit
 }
 
-# Write the top with every unit as a black box
+# Write the top with every unit as a black box. The flow's keep_hierarchy needs a cost for
+# each black box, and any cost will do because the top is never flattened into a parent.
 yosys design -load whole
 foreach unit $units {
   set module "ntv_${unit}\$ntv_top.u_${unit}"
   yosys rename $module ntv_$unit
   yosys chtype -map $module ntv_$unit ntv_top
   yosys blackbox ntv_$unit
+  yosys setattr -mod -set gate_cost_equivalent 1 =ntv_$unit
 }
 yosys hierarchy -top ntv_top
 write_part $parts ntv_top

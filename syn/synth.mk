@@ -66,6 +66,7 @@ syn_part_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	NTV_SOURCES=rtl/ntv_top.f \
 	NUM_CORES=1 \
 	SYNTH_MOCK_LARGE_MEMORIES=$(SYN_MOCK) \
+	SYNTH_SCRIPT=$(CURDIR)/syn/synth_part.tcl \
 	$(SYN_TOP_ARGS)
 syn_floorplan_steps := do-1_synth $(if $(filter 1,$(SYN_QUICK)),do-2_1_floorplan,do-floorplan)
 
@@ -73,9 +74,7 @@ synth:
 	@set -eo pipefail; \
 	test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }; \
 	mkdir -p $(SYN_TOP) $(SYN_PARTS); \
-	echo "synth: ntv_top elaboration in $(SYN_TOP)"; \
-	cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) do-yosys-canonicalize \
-		>/dev/null; \
+	$(MAKE) --no-print-directory $(syn_top_results)/1_1_yosys_canonicalize.rtlil; \
 	echo "synth: split into $(words $(syn_parts)) parts in $(SYN_PARTS)"; \
 	cd $(CURDIR) && NTV_CANONICAL=$(syn_top_results)/1_1_yosys_canonicalize.rtlil \
 		NTV_PARTS=$(SYN_PARTS) NTV_UNITS="$(SYN_UNITS)" \
@@ -89,6 +88,13 @@ synth:
 	cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) \
 		$(syn_floorplan_steps) >/dev/null; \
 	$(MAKE) --no-print-directory synth-top-report
+
+# The whole design is elaborated again only when a source changed
+$(syn_top_results)/1_1_yosys_canonicalize.rtlil: $(wildcard rtl/*.f rtl/*/*.sv) syn/config.mk
+	@echo "synth: ntv_top elaboration in $(SYN_TOP)"
+	@mkdir -p $(SYN_TOP)
+	@cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) do-yosys-canonicalize \
+		>/dev/null
 
 # Nets traced from their driver to every register they reach
 SYN_TRACE_NETS := sync.pulse sync.* picq.* recbc.*
