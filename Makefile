@@ -32,6 +32,7 @@ help:
 	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
 	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 	@echo "make synth-units, make synth-report  every unit in turn, and their table"
+	@echo "make synth-top-report, make synth-parts-report  tables of the last make synth"
 	@echo "make macros   memory macros per unit, from elaboration only"
 	@echo "make ci       lint, then test, elab and mutants side by side"
 

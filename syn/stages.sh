@@ -13,6 +13,8 @@ row() {
     macros=$(awk '/=== design hierarchy ===/ { found = 1 } found && $NF ~ /^fake/ { n += $1 }
       END { print n + 0 }' "$stat")
     area=$(awk '/Chip area for top module/ { printf "%.0f", $NF; exit }' "$stat")
+    cells=${cells:--}
+    area=${area:--}
   fi
   line=$(grep -h "^Elapsed time:" "$log" | tail -1)
   if [ -z "$line" ]; then

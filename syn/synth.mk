@@ -112,8 +112,21 @@ synth-top-report:
 	cat $(SYN_TOP)/reports/asap7/ntv_top/base/ntv_units.rpt; \
 	$(CURDIR)/syn/stages.sh $(SYN_WORK) $(syn_parts)
 
+# Timing of each synthesized part on its own netlist, with the unit ports constrained by the
+# SDC, for the parts that have one
+synth-parts-report:
+	@set -eo pipefail; \
+	for part in $(addprefix ntv_,$(SYN_UNITS)); do \
+		test -s $(call syn_part_results,$$part)/1_2_yosys.v || { echo "synth: $$part has no netlist"; continue; }; \
+		echo "synth: $$part timing report"; \
+		cd $(SYN_PARTS)/$$part && NTV_TIMING_STAGE=1_2_yosys $(syn_part_flow) DESIGN_NAME=$$part \
+			WORK_HOME=$(SYN_PARTS)/$$part run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl \
+			RUN_LOG_NAME_STEM=ntv_timing >/dev/null; \
+	done; \
+	cd $(CURDIR) && syn/report.sh $(SYN_PARTS) $(addprefix ntv_,$(SYN_UNITS))
+
 # A part is synthesized again only when the split changed its design
-.PHONY: synth-parts synth-top-report
+.PHONY: synth-parts synth-top-report synth-parts-report
 synth-parts: $(foreach part,$(addprefix ntv_,$(syn_part_order)) ntv_top,$(call syn_part_results,$(part))/1_2_yosys.v)
 
 $(syn_part_netlists): $(SYN_PARTS)/%/1_2_yosys.v: $(SYN_PARTS)/%/1_1_yosys_canonicalize.rtlil

@@ -24,7 +24,7 @@ proc coarse_steps { flat } {
 
 # Run the coarse range of a synth call here, without its check passes, and any other range
 # with the synth command. The checks build a bit-level loop graph of the wide coarse cells and
-# took 8 to 15 minutes per large unit. Make elab finds loops, latches and driver conflicts,
+# took several minutes each on a large unit. Make elab finds loops, latches and driver conflicts,
 # and the flow still checks the mapped netlist.
 proc part_synth { args } {
   set range [lindex $args [expr { [lsearch -exact $args -run] + 1 }]]

@@ -4,7 +4,13 @@ set stage 2_floorplan
 if { [info exists ::env(NTV_TIMING_STAGE)] } {
   set stage $::env(NTV_TIMING_STAGE)
 }
-load_design $stage.odb $stage.sdc
+
+# Read a synthesized netlist directly when the stage is synthesis itself
+if { $stage eq "1_2_yosys" } {
+  load_design $stage.v $stage.sdc
+} else {
+  load_design $stage.odb $stage.sdc
+}
 
 # Drop the reset input from this report because its net is unbuffered
 # before placement; the flow times it again once the tree is built.
