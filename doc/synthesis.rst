@@ -2,7 +2,7 @@ Synthesis and timing
 ====================
 
 The decoder is implemented on ASAP7 with the OpenROAD flow at one clock of
-320 MHz (3.125 ns). Every unit and the top level go through the same flow
+320 MHz (3.125 ns). The top level and every unit go through the same flow
 configuration (``syn/config.mk``) and the same constraints
 (``syn/constraint.sdc``). A unit has SystemVerilog interface ports, so the
 slang frontend is run with ``--allow-toplevel-iface-ports``, which turns each
@@ -13,44 +13,122 @@ Running the flow
 ----------------
 
 You need the OpenROAD flow at ``$FLOW_HOME`` (default ``/opt/orfs/flow``).
-The flow writes several gigabytes, so it runs in ``$SYN_WORK/<design>``
-(default ``/tmp/syn_work``), outside the repository.
+The flow writes several gigabytes, so it runs in ``$SYN_WORK`` (default
+``/tmp/syn_work``), outside the repository.
 
-=================================  ===========================================
-Command                            Result
-=================================  ===========================================
-``make synth-<unit>``              synthesis, floorplan and timing of one unit
-``make synth-unit UNIT=<unit>``    the same, with the unit named by a variable
-``make synth-units``               every unit in turn, then ``synth-report``
-``make synth-report``              one line of figures per unit and the top,
-                                   from the reports in ``$SYN_WORK``
-``make synth``                     synthesis, floorplan and timing of
-                                   ``ntv_top``
-=================================  ===========================================
+==================================  ==========================================
+Command                             Result
+==================================  ==========================================
+``make synth``                      synthesis, floorplan and timing of
+                                    ``ntv_top`` at full size, with the unit
+                                    table
+``make synth-top-report``           the timing report and the unit table of
+                                    the last ``make synth``, read again from
+                                    its floorplan database
+``make synth-parts-report``         timing of every synthesized part of the
+                                    last ``make synth`` on its own netlist
+``make macros``                     memory macros per unit, from elaboration
+                                    only
+``make synth-<unit>``               synthesis, floorplan and timing of one
+                                    unit alone
+``make synth-unit UNIT=<unit>``     the same, with the unit named by a
+                                    variable
+``make synth-units``                every unit alone in turn, then
+                                    ``synth-report``
+``make synth-report``               one line of figures per unit and the top,
+                                    from the reports in ``$SYN_WORK``
+==================================  ==========================================
 
-A unit's sources are ``rtl/ntv_pkg.f``, ``rtl/ntv_if.f``, ``rtl/ntv_lib.f``
-and ``rtl/<unit>/ntv_<unit>.f``. The flow runs synthesis and the floorplan
-stage, then ``syn/timing.tcl`` writes ``reports/asap7/<design>/base/ntv_timing.rpt``
-in the work folder and the make target prints its first lines. ``SYN_CORES``
-sets the flow's thread count (default ``$(JOBS)``). ``synth-report`` fails
-when a design has no report. With ``SYN_QUICK=1`` the floorplan stage stops
-before macro placement and the report is taken there (its ``stage`` line
-says ``2_1_floorplan``). On a large unit macro placement takes longer than
-the rest of the stage, and it changes neither the netlist nor the timing
-before placement.
+=================  =========  ================================================
+Variable           Default    Meaning
+=================  =========  ================================================
+``SYN_WORK``       see above  work folder of the flow
+``SYN_JOBS``       3          parts of ``make synth`` synthesized side by side
+``SYN_CORES``      ``JOBS``   threads of the OpenROAD steps
+``SYN_QUICK``      0          1 stops the floorplan stage before macro
+                              placement and reports there
+``SYN_MOCK``       0          1 replaces large memories by the flow's stand-in
+=================  =========  ================================================
 
-A unit is flattened in synthesis. The whole design is not, because the
-flattened design did not leave the Yosys ``check`` pass within 40 minutes.
-``make synth`` sets ``SYNTH_HIERARCHICAL=1`` with ``SYNTH_MINIMUM_KEEP_SIZE``
-of 20,000, so Yosys maps every large module on its own, and the floorplan
-stage reads the netlist flattened again.
+Macro placement moves macros only, so ``SYN_QUICK=1`` changes neither the
+netlist nor the timing before placement, and the ``stage`` line of each
+report says where it was taken (``2_1_floorplan`` or ``2_floorplan``).
 
-The flow's guard on inferred memories (``SYNTH_MEMORY_MAX_BITS``) is 4,096
-bits. It is raised to 8,192 bits for ``ntv_refc`` and ``ntv_top``
-(``SYN_MEMORY_BITS_<unit>`` in ``syn/synth.mk``), because Yosys infers the
-reference location table of ``ntv_refc`` (``ref_loc``, 4 x 1,282 bits) as a
-memory. The table is read without a clock in the address stage, so a macro
-with its registered read cannot take its place and it stays flops.
+The whole design
+~~~~~~~~~~~~~~~~
+
+``make synth`` takes ``ntv_top`` through these steps:
+
+1. The flow elaborates the whole design once (``1_1_yosys_canonicalize``).
+   This step is skipped when no file in ``rtl/`` and not ``syn/config.mk``
+   changed since the last run.
+2. ``syn/split.tcl`` cuts the elaborated design into 14 parts, one per
+   unit and one for the top-level wiring, in which every unit is a black box.
+   A part whose design did not change keeps its old file, so make does not
+   synthesize it again.
+3. The parts are synthesized side by side, ``SYN_JOBS`` at a time, each with
+   the flow's synthesis script and the top-level settings
+   (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
+   module above about 20,000 gate equivalents is mapped on its own).
+4. The part netlists are joined into one ``ntv_top`` netlist, which the flow
+   reads and flattens for the floorplan stage.
+5. ``syn/timing.tcl`` writes the headline figures and the worst paths
+   (``ntv_timing.rpt``), and ``syn/units.tcl`` writes the unit table
+   (``ntv_units.rpt``), both under ``reports/asap7/ntv_top/base`` in
+   ``$SYN_WORK/ntv_top``. ``syn/stages.sh`` prints the time and peak memory
+   of every step.
+
+Results gives what one run took on this machine. It has not yet finished.
+
+A single Yosys run of the whole design is not used. Run flattened, it did
+not leave the first ``check`` pass in 40 minutes. Run with
+``SYNTH_HIERARCHICAL=1`` on commit ``2c3e900``, it took 4 minutes to
+elaborate, reached the first ``check`` pass of the coarse synthesis 4 minutes
+later and was stopped there after 5 more minutes, with the synthesis of every
+unit still ahead of it in one thread.
+
+The parts use ``syn/synth_part.tcl``, which runs the flow's own
+``synth.tcl`` and changes only its coarse synthesis calls: they run the same
+steps as Yosys ``synth`` without its ``check`` passes. Those passes build a
+bit-level loop graph of the wide coarse cells. In the first run they took 5
+to 6 minutes each in ``ntv_inter`` and more than 8 minutes in ``ntv_dbf``,
+three times per part. The netlist does not change (``ntv_bectl`` was
+synthesized both ways and the two netlists are identical). Loops, latches and conflicting drivers are found by ``make elab``,
+and the flow still checks the mapped netlist with ``check -assert -mapped``.
+
+The unit table
+~~~~~~~~~~~~~~
+
+``syn/units.tcl`` groups the instances and the timing endpoints of the
+floorplan database by the first level of the instance name (``u_host``,
+``u_mem`` and so on). ``top`` holds the few cells of the top-level wiring
+and ``port`` the output ports.
+
+================  ============================================================
+Column            Meaning
+================  ============================================================
+``cells``         standard cells, without well taps
+``area_um2``      cell area with the macros
+``macros``        memory macros
+``endpoints``     register data pins and macro inputs in the unit
+``wns_ps``        worst setup slack of the paths that end in the unit, at the
+                  slow corner, with ideal clocks and without wire parasitics
+``from``          the unit in which that worst path starts
+``depth``         combinational cells on that path
+================  ============================================================
+
+Below the table it lists, for each net of ``SYN_TRACE_NETS`` (the sync
+pulse, every ``sync`` signal, the picture queue and the record broadcast),
+the registers each unit has in the net's fan-out and the worst slack through
+the net into that unit. Then come the failing paths, one per endpoint and
+worst first, and the worst path for each pair of units that a path crosses.
+
+``make synth-parts-report`` times each part on its own synthesized netlist,
+with the unit ports constrained by the SDC as in ``make synth-<unit>``, and
+writes ``ntv_timing.rpt`` in the part's folder under
+``$SYN_WORK/ntv_top_parts``. It needs no floorplan, so it gives figures per
+unit while the whole design is not finished, but it cannot see the paths that
+cross units.
 
 Constraints
 -----------
@@ -76,6 +154,8 @@ Port delays of 30 % of the period on both sides leave 1.25 ns for a path from
 an input port to an output port. On a unit such a path is a combinational
 feedthrough of a handshake (a ``ready`` that depends on a ``valid``), and it
 only matters where two units chain such paths at the top level.
+
+Memories
 
 Memories
 --------
@@ -122,87 +202,51 @@ Note that the Liberty views of the macros do not describe the read data on a
 write or a collision. The models assume the behavior above, and it must be
 checked against the real memories before a tape-out.
 
-The wrapper instances of the tree and the macros they take are listed below.
-Width and depth are those of the instance.
+The macros that each unit takes are counted by ``make macros`` from the
+elaborated design (see below). Run it again after any change to a RAM wrapper
+or to the arrays that a unit asks for.
 
-==========  ===============================  ============  ======  ===========================
-Unit        Instance                         Width x       Kind    Macros
-                                             depth
-==========  ===============================  ============  ======  ===========================
-bectl       ``u_fetch.u_buf``                256 x 64      1r1w    4 ``fakeregfile_64x64``
-cabac       ``u_store.u_ram``                56 x 128      1r1w    1 ``fakeregfile_128x64``
-dbf         ``u_line_ram``                   2,452 x 256   sp      10 ``fakeram7_256x256``
-dbf         ``u_serial_ram``                 34 x 256      1r1w    2 ``fakeregfile_128x64``
-dbf         ``u_recon_ram``                  128 x 64      1r1w    2 ``fakeregfile_64x64``
-dpb         ``u_table``                      159 x 512     sp      2 ``fakeram7_256x256``
-intra       ``u_resid_ram``                  256 x 96      1r1w    4 ``fakeregfile_128x64``
-intra       ``u_pred_ram``                   128 x 64      1r1w    2 ``fakeregfile_64x64``
-intra       ``u_pcm_ram``                    256 x 128     1r1w    4 ``fakeregfile_128x64``
-intra       ``u_nbr.u_line_ram``             514 x 256     1r1w    18 ``fakeregfile_128x64``
-inter       ``u_wprep.u_table``              212 x 128     1r1w    4 ``fakeregfile_128x64``
-itq         ``u_scaling_ram``                256 x 64      1r1w    4 ``fakeregfile_64x64``
-itq         ``u_coef_even_ram``              256 x 128     1r1w    4 ``fakeregfile_128x64``
-itq         ``u_coef_odd_ram``               256 x 128     1r1w    4 ``fakeregfile_128x64``
-mbsyn       ``u_mbctl.u_nbr.u_nbr_ram``      175 x 256     1r1w    6 ``fakeregfile_128x64``
-mbsyn       ``u_stage.u_ram``                256 x 128     1r1w    4 ``fakeregfile_128x64``
-mvp         ``u_records.u_ref_tab``, twice   84 x 256      1r1w    4 ``fakeregfile_128x64`` each
-mvp         ``u_nbr.u_line``                 321 x 512     1r1w    24 ``fakeregfile_128x64``
-mvp         ``u_col.u_buffer``               256 x 64      1r1w    4 ``fakeregfile_64x64``
-nal         ``u_store.u_offsets``            256 x 64      1r1w    4 ``fakeregfile_64x64``
-refc        ``u_desc.u_ram``                 178 x 128     1r1w    3 ``fakeregfile_128x64``
-refc        ``u_serve.g_bank[*].u_bank``     512 x 64      sp      2 ``fakeram7_64x256`` each
-            (8 banks)
-==========  ===============================  ============  ======  ===========================
+An array above the limit that is not behind a wrapper stops the flow's memory
+check, which lists it. A flop array that Yosys infers as a memory (an unpacked
+array written at a variable index) is one kind, and must either go behind a
+wrapper or be written as a packed array, as the motion queue of ``ntv_dbf``
+is. In the run of ``make synth`` on commit ``2c3e900`` the memory check passed
+at 8,192 bits in every part that reached it (``ntv_bectl``, ``ntv_cabac``,
+``ntv_dbf``, ``ntv_inter``, ``ntv_itq``, ``ntv_mem``, ``ntv_refc`` and the
+top-level wiring).
 
-The list was taken from each unit elaborated by ``read_slang`` with
-``--keep-hierarchy``, as the flow reads it. It adds up to 134 macros. The
-``ntv_dpb`` table took 10 ``fakeram7_256x32`` under the smallest-footprint
-rule, and takes 2 ``fakeram7_256x256`` (15 % more area) under the current
-one, which is the only instance that the rule changes. The two rows of the
-neighbor line for MBAFF brought ``ntv_mvp`` from 14 to 36 macros. ``ntv_host`` and ``ntv_mem`` have no array
-above the limit.
+Macros per unit
+~~~~~~~~~~~~~~~
 
-Fewer macros
-~~~~~~~~~~~~
+``make macros`` reads the whole design as the flow does (``read_slang`` with
+``-D SYNTHESIS`` and ``--keep-hierarchy``), keeps the macro models as black
+boxes, flattens the design and counts the macro instances by the first level
+of their instance name. It runs no synthesis and took 12 to 15 minutes on a
+loaded machine. Update the table below from its output.
 
-The macro count is set by the arrays that the units ask for, and the wrapper
-rule cannot bring it much lower. A regfile is at most 64 bits wide, so a wide
-array with one read and one write port takes many of them. The changes below
-are in the units and would bring the design from 134 to 88 macros.
+==========  ======  ========  ================================================
+Unit        Macros  Commit    Macro types
+==========  ======  ========  ================================================
+ntv_host    0       9e377c7
+ntv_mem     0       9e377c7
+ntv_nal     2       9e377c7   2 ``fakeram7_64x256``
+ntv_cabac   1       9e377c7   1 ``fakeregfile_128x64``
+ntv_mbsyn   4       9e377c7   2 ``fakeram7_256x256``, 2 ``fakeram7_64x256``
+ntv_dpb     2       9e377c7   2 ``fakeram7_256x256``
+ntv_bectl   4       9e377c7   4 ``fakeregfile_64x64``
+ntv_mvp     6       9e377c7   5 ``fakeram7_256x256``, 1 ``fakeram7_64x256``
+ntv_refc    19      9e377c7   16 ``fakeram7_64x256``, 3 ``fakeregfile_128x64``
+ntv_inter   3       9e377c7   3 ``fakeregfile_128x64``
+ntv_itq     5       9e377c7   5 ``fakeram7_64x256``
+ntv_intra   3       9e377c7   3 ``fakeram7_256x256``
+ntv_dbf     13      9e377c7   11 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
+total       62
+==========  ======  ========  ================================================
 
-===========  ================================  ========  ==============================================
-Unit         Instance                          Saving    Change
-===========  ================================  ========  ==============================================
-intra        ``u_nbr.u_line_ram``              15        If the top-pixel line is read and written in
-                                                         different cycles of a macroblock, one port is
-                                                         enough: ``ntv_ram_sp`` takes 3
-                                                         ``fakeram7_256x256`` instead of 18 regfiles.
-mvp          ``u_nbr.u_line``                  20        The same for the neighbor motion line: 4
-                                                         ``fakeram7_256x256`` instead of 24 regfiles.
-mbsyn        ``u_mbctl.u_nbr.u_nbr_ram``       5         The same for the neighbor line: 1
-                                                         ``fakeram7_256x256`` instead of 6 regfiles.
-intra        ``u_pcm_ram``                     4         128 words of 256 bits hold ten I_PCM
-                                                         macroblocks. If 16 words are enough, the
-                                                         buffer is 4,096 bits and stays flops.
-mvp          ``u_records.u_ref_tab``, twice    2         Both tables are written and read at the same
-                                                         address, so one table of twice the width
-                                                         takes 6 regfiles instead of 8.
-===========  ================================  ========  ==============================================
-
-The savings are counted with the choice rule above and assume the access
-pattern written in each row, which the owner of the unit must confirm. The
-line buffers are the largest step. Together the rows save 46 macros. Sixteen
-of the remaining 88 are the bank-interleaved block cache of ``ntv_refc``
-(8 banks of 512 bits), which serves an unaligned 16x8 window in one cycle and
-cannot be narrower.
-
-An array above the limit that is not behind a wrapper still stops the flow's
-memory check, which lists it. The 65,536-bit context initialization table of
-``ntv_cabac`` is one. A flop array that Yosys infers as a memory (an unpacked
-array written at a variable index) is another kind, and must either go behind
-a wrapper or be written as a packed array, as the motion queue of ``ntv_dbf``
-is. Until then a run of the whole top needs ``SYNTH_MEMORY_MAX_BITS`` raised on
-the command line, and such a run builds those arrays as logic.
+On commit ``2c3e900``, before the single-port line buffers and staging
+memories, the same count was 145: ``ntv_nal`` 4, ``ntv_mbsyn`` 20,
+``ntv_mvp`` 36, ``ntv_inter`` 4, ``ntv_itq`` 12, ``ntv_intra`` 28 and
+``ntv_dbf`` 15, with the other units as above.
 
 Division operators
 ------------------
@@ -231,11 +275,106 @@ operator. ``make elab`` and ``make elab-<unit>`` now stop on any such cell
 (``select -assert-none`` on the four types), so a divider cannot come back
 unnoticed.
 
+Flop arrays over 4,096 bits
+---------------------------
+
+Every array above 4,096 bits that is not behind a RAM wrapper is built from
+flops. The list below was taken from the elaborated design of ``make synth`` on
+commit ``2c3e900``: every register wider than 4,096 bits, with its unpacked
+dimensions joined. ``syn/flops.sh <parts folder>`` lists the same from the
+flops of the synthesized part netlists, but none of the parts that hold these
+arrays had finished synthesis in that run, so the list was not checked
+against a netlist.
+
+===========  ================================  ======  =====================================================
+Unit         Register                          Bits    Why it stays flops
+===========  ================================  ======  =====================================================
+ntv_refc     ``u_tags.tags``                   10,240  Eight window rows are looked up per cycle, each in
+                                                       its own bank, against all four ways of a set. A RAM
+                                                       would need a read port per lookup and its read
+                                                       latency inside the one-cycle window read.
+ntv_refc     ``u_motion.store``                5,128   Four entries of 1,282 bits (motion of one macroblock
+                                                       with its shape). The queue is read combinationally
+                                                       at its head, and one entry is five times the width of
+                                                       the widest macro.
+ntv_dbf      ``u_motion.motion_queue``         10,024  Eight entries of 1,253 bits, read as a whole entry at
+                                                       the head. The same width argument applies.
+ntv_dbf      ``u_window.win``                  6,400   The 40 x 20 luma window shifts by 16 columns at each
+                                                       macroblock and the filter reads any row or column
+                                                       of it in a cycle.
+ntv_dbf      ``u_window.winc``                 4,608   The chroma window, built the same way.
+ntv_dpb      ``table_q``                       5,472   Working copy of the context's DPB table (32 entries
+                                                       of 171 bits). Marking, list initialization and slot
+                                                       choice compare every entry in the same cycle.
+ntv_dpb      ``lists``                         8,192   Both reference lists (32 entries of 128 bits),
+                                                       written entry by entry from the table, and read
+                                                       two entries per cycle by the record writer.
+ntv_inter    ``window``                        8,064   Two window buffers, filled by one and read by the
+                                                       other. The interpolation reads a 9 x 9 luma area or
+                                                       its chroma pairs at any block position in a cycle.
+===========  ================================  ======  =====================================================
+
+The ``ntv_refc`` motion queue is inferred by Yosys as a memory of 5,128 bits,
+so ``SYNTH_MEMORY_MAX_BITS`` is 8,192 for ``ntv_refc`` and for the whole design
+(``SYN_MEMORY_BITS_<unit>`` in ``syn/synth.mk``). The line buffers of
+``ntv_mbsyn`` for MBAFF (three rows of 256 flags) hold 768 bits and are not in
+the list.
+
 Results
 -------
 
-The figures below come from synthesis and the floorplan stage at the slow
-corner with a 3.125 ns clock. Before placement there are no wire parasitics,
+Whole design
+~~~~~~~~~~~~
+
+``make synth`` has not yet finished on this machine. It was started once on
+commit ``2c3e900`` with ``SYN_JOBS=3``, ``SYN_CORES=3`` and ``SYN_QUICK=1``,
+on a machine shared with seven other jobs (load average 15 to 20 on 8 cores),
+where each part got 15 to 35 % of a core. The elaboration took 8 minutes
+(1.3 GB peak) and the split 1 to 5 minutes. The parts that finished are
+below, with the figures of the flow's ``synth_stat.txt`` (cells include the
+macros) and the time and peak memory of the synthesis step as
+``syn/stages.sh`` prints them. ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` ran
+with the flow's ``synth.tcl``. The queue of the other parts was then stopped
+and restarted by hand with ``syn/synth_part.tcl``, and from there up to six
+parts ran at a time.
+
+========================  =========  =======  ==========  ==========  =========
+Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
+========================  =========  =======  ==========  ==========  =========
+``ntv_top`` wiring        -          0        -           0:22.30     165
+``ntv_bectl``             32,949     4        5,237       9:43.36     193
+``ntv_mem``               51,168     0        6,549       23:35.10    210
+``ntv_host``              68,946     0        9,267       14:08.76    308
+``ntv_top`` elaboration   -          -        -           8:11.93     1,311
+========================  =========  =======  ==========  ==========  =========
+
+``ntv_dbf`` and ``ntv_refc`` were killed by the kernel's out-of-memory killer
+after 71 and 42 minutes (22 and 14 minutes of CPU time), when the jobs of the
+whole machine had taken its 23 GB. Both had reached technology mapping, and
+their peak memory until then was 2.4 GB and 4.5 GB. ``ntv_mbsyn``,
+``ntv_dpb`` and ``ntv_intra`` had not started, and ``ntv_nal`` started last.
+At the last reading, 115 minutes after the start, ``ntv_inter`` and
+``ntv_itq`` had been in ABC for about 40 minutes, and ``ntv_cabac`` and
+``ntv_mvp`` were in ABC too. The joined netlist, the floorplan stage and the unit table
+have therefore not been run, and the whole design has no cell count, slack or
+cross-unit path of its own yet. The floorplan step of ``ntv_bectl`` alone (33,000 instances) took
+2.5 minutes and 474 MB, which is no guide to the whole design.
+
+The later steps were tried by hand on a reduced top: the wiring part joined
+with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
+for the other units. The flow read and linked it (``1_synth``, 61 s, 545 MB)
+and ``syn/units.tcl`` ran on that database in about 3 minutes. Its table
+matched the part figures (32,945 cells and 4 macros in ``u_bectl``, 51,168
+cells in ``u_mem``), so the join and the grouping by unit work. Note that
+the list of crossing paths is taken from the 2,000 worst endpoints only, so a
+pair of units whose paths all have more slack than those does not appear.
+
+Units alone
+~~~~~~~~~~~
+
+The figures below come from ``make synth-<unit>``, each unit synthesized
+flattened on its own, through the floorplan stage at the slow corner with a
+3.125 ns clock. Before placement there are no wire parasitics,
 so the slack is optimistic and only shows which logic depth is already too
 long. Cells are standard cells without well taps. Area is the cell area with
 the macros included. "Register path" is the worst path between two
@@ -247,8 +386,7 @@ commit ``5564e92`` for the unit (the wrapper rule of ``ntv_ram_pkg`` changes
 no tiling in these units). Rows marked "earlier" were run on commit
 ``3b6eaac`` with the uncommitted working tree of 2026-12-20 between 12:14 and
 12:20 UTC, before the wrappers were tiled, so they need a new run. The macro
-column of every row is the count of the wrapper list above, on the current
-tree.
+column of every row is the count of ``make macros`` on commit ``2c3e900``.
 
 ==========  ========  ======  ==========  =============  ==========  ==========================  ========
 Unit        Cells     Macros  Area        Register path  All paths   Target                      Run
@@ -256,7 +394,7 @@ Unit        Cells     Macros  Area        Register path  All paths   Target     
 ==========  ========  ======  ==========  =============  ==========  ==========================  ========
 ntv_bectl   31,585    4       5,137       +1,255         +65         ``make synth-bectl``        current
                                                                      ``SYN_QUICK=1``
-ntv_dbf     227,216   14      56,549      +1,500         +649        ``make synth-dbf``          current
+ntv_dbf     227,216   15      56,549      +1,500         +649        ``make synth-dbf``          current
                                                                      ``SYN_QUICK=1``
 ntv_cabac   116,592   1       12,788      not read       -103        ``make synth-cabac``        earlier
                                                                      ``SYN_MOCK=1``
@@ -268,10 +406,10 @@ ntv_inter   300,088   4       35,604      +1,361         +1,234      ``make synt
 ntv_itq     427,488   12      52,059      +1,259         +795        ``make synth-itq``          earlier
 ntv_dpb     not run   2
 ntv_intra   not run   28
-ntv_mbsyn   not run   10
+ntv_mbsyn   not run   20
 ntv_nal     not run   4
 ntv_refc    not run   19
-ntv_top     not run   134
+ntv_top     not run   145
 ==========  ========  ======  ==========  =============  ==========  ==========================  ========
 
 The ``ntv_dbf`` run went through synthesis and the start of the floorplan
@@ -287,8 +425,8 @@ clocks).
 
 A run takes 4 minutes for ``ntv_bectl`` and about 60 minutes for
 ``ntv_dbf`` to the floorplan database on a machine shared with seven other
-jobs (load average about 30 on 8 cores), 49 minutes of it in Yosys. Runs of ``ntv_inter`` and ``ntv_itq`` took 35 to 65
-minutes on two cores.
+jobs (load average about 30 on 8 cores), 49 minutes of it in Yosys. Runs of
+``ntv_inter`` and ``ntv_itq`` took 35 to 65 minutes on two cores.
 
 Worst paths of the current runs:
 
@@ -305,37 +443,6 @@ leave). At the top level the entry comes from the registers of the picture
 queue, so the path has about 2 ns there. The worst path of ``ntv_dbf`` starts
 at the macroblock control that ``ntv_bectl`` holds in registers and ends in
 the filter threshold (1,538 ps of logic after the port).
-
-Whole design
-~~~~~~~~~~~~
-
-``make synth`` on the whole design has not been run with the hierarchical
-setting, so the design has no figures of its own yet. It has 134 macros. The
-sum of the cell counts above, with the earlier runs and without the five
-units that have none, is about 1.3 million cells.
-
-Driver conflict in ntv_mbsyn
-----------------------------
-
-Yosys reports two drivers on ``cabac.window``, ``cabac.window_count`` and
-``cabac.window_end`` of ``u_mbsyn.u_mbctl.u_cabac`` (the whole-design run
-named it ``u_mbsyn.u_bitrd.window[95]``, the register that feeds them). It
-was found by reading ``ntv_mbsyn`` alone with ``read_slang --keep-hierarchy``,
-as the flow reads it, then ``proc``, ``flatten`` and ``check``. ``ntv_mbsyn`` drives the three signals with
-``assign`` statements, and it also passes the whole ``ntv_cabac_if.mbsyn``
-modport down through ``u_mbctl`` to ``ntv_mbsyn_cabac``. In that modport they
-are outputs, and ``read_slang`` gives the child a driver for every output of a
-modport port, undefined where the child assigns nothing. The netlist then has
-the real driver and an undefined one on the same net, which the flow may
-resolve either way. Simulation does not show it, because Verilator treats the
-interface signals as variables with one writer.
-
-The three ``assign`` statements now sit in ``ntv_mbsyn_cabac``, and the bit
-reader outputs go down to it as plain ports, so every output of the modport
-has one driver. ``ntv_mbsyn`` read with ``--keep-hierarchy``, ``proc`` and
-``check`` then reports no problem. ``make elab`` did not report the conflict. It reads the design
-without ``--keep-hierarchy``, and the same check on ``ntv_mbsyn`` read that
-way finds no conflict.
 
 Sync pulse
 ----------
@@ -370,6 +477,19 @@ pulse in ``ntv_bectl`` and suppress the pulse that follows it, which costs
 one cycle per macroblock. Repeating the AND inside each stage removes the
 shared net but changes every stage.
 
+At the top level ``syn/units.tcl`` traces ``sync.pulse`` from its driver to
+every register it reaches and reports, per unit, the count and the worst
+slack through the net. That needs the floorplan database of the whole design,
+so the fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``
+and the slack of the pulse at the top are still not measured.
+
+The ``ntv_bectl`` part of the ``make synth`` run, timed on its own netlist by
+``make synth-parts-report``, gives the same ready fan-in as above (1,860
+registers, 1,256 to 1,264 ps of logic after the port). Its worst path to
+the ``sync.pulse`` output does not start at a ready but at the context reset
+input (``ctxrst.ctx``), with 481 ps of logic between the two port delays and
+769 ps of slack.
+
 Failing paths
 -------------
 
@@ -383,3 +503,32 @@ hold slack.
 The one-cycle window read of ``ntv_refc`` (tag lookup, bank read and the
 byte steering of ``ntv_refc_serve``) has no figure yet, because ``ntv_refc``
 has not finished a run on the current tree.
+
+The failing paths of the whole design come from the ``failing paths`` and
+``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
+produced yet. Of the parts of that run, only ``ntv_bectl`` has been timed on
+its own netlist, and it has no failing path (worst +310 ps, from
+``picq.entry`` to ``picq.ready``, and +7.7 ps of hold).
+
+Driver conflict in ntv_mbsyn
+----------------------------
+
+Yosys reports two drivers on ``cabac.window``, ``cabac.window_count`` and
+``cabac.window_end`` of ``u_mbsyn.u_mbctl.u_cabac`` (the whole-design run
+named it ``u_mbsyn.u_bitrd.window[95]``, the register that feeds them). It
+was found by reading ``ntv_mbsyn`` alone with ``read_slang --keep-hierarchy``,
+as the flow reads it, then ``proc``, ``flatten`` and ``check``. ``ntv_mbsyn`` drives the three signals with
+``assign`` statements, and it also passes the whole ``ntv_cabac_if.mbsyn``
+modport down through ``u_mbctl`` to ``ntv_mbsyn_cabac``. In that modport they
+are outputs, and ``read_slang`` gives the child a driver for every output of a
+modport port, undefined where the child assigns nothing. The netlist then has
+the real driver and an undefined one on the same net, which the flow may
+resolve either way. Simulation does not show it, because Verilator treats the
+interface signals as variables with one writer.
+
+The three ``assign`` statements now sit in ``ntv_mbsyn_cabac``, and the bit
+reader outputs go down to it as plain ports, so every output of the modport
+has one driver. ``ntv_mbsyn`` read with ``--keep-hierarchy``, ``proc`` and
+``check`` then reports no problem. ``make elab`` did not report the conflict. It reads the design
+without ``--keep-hierarchy``, and the same check on ``ntv_mbsyn`` read that
+way finds no conflict.
