@@ -506,9 +506,20 @@ has not finished a run on the current tree.
 
 The failing paths of the whole design come from the ``failing paths`` and
 ``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
-produced yet. Of the parts of that run, only ``ntv_bectl`` has been timed on
-its own netlist, and it has no failing path (worst +310 ps, from
-``picq.entry`` to ``picq.ready``, and +7.7 ps of hold).
+produced yet. The finished parts of that run were timed on their own
+netlists with ``make synth-parts-report`` and none has a failing path:
+
+===========  ===========  =========  ===========================================
+Part         Setup (ps)   Hold (ps)  Worst setup path
+===========  ===========  =========  ===========================================
+ntv_bectl    +310         +7.7       ``picq.entry`` to ``picq.ready``
+ntv_mem      +707         +47.1      ``memstat.hold`` to ``bectl_rd.req_ready``
+ntv_host     +1,019       +50.6      ``s_axil_awvalid`` to ``s_axil_wready``
+===========  ===========  =========  ===========================================
+
+All three worst paths are port-to-port feedthroughs, which the 30 % port
+delays hold to 1,250 ps. Their register paths have +1,821 ps (``ntv_host``)
+and +1,657 ps (``ntv_mem``) of slack.
 
 Driver conflict in ntv_mbsyn
 ----------------------------
