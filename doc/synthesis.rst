@@ -78,7 +78,7 @@ The whole design
    ``$SYN_WORK/ntv_top``. ``syn/stages.sh`` prints the time and peak memory
    of every step.
 
-Results gives what one run took on this machine. It has not yet finished.
+Results gives what one run took on this machine before it was stopped.
 
 A single Yosys run of the whole design is not used. Run flattened, it did
 not leave the first ``check`` pass in 40 minutes. Run with
@@ -326,7 +326,7 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` has not yet finished on this machine. It was started once on
+``make synth`` has not finished on this machine. It was started once on
 commit ``2c3e900`` with ``SYN_JOBS=3``, ``SYN_CORES=3`` and ``SYN_QUICK=1``,
 on a machine shared with seven other jobs (load average 15 to 20 on 8 cores),
 where each part got 15 to 35 % of a core. The elaboration took 8 minutes
@@ -352,13 +352,15 @@ Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
 after 71 and 42 minutes (22 and 14 minutes of CPU time), when the jobs of the
 whole machine had taken its 23 GB. Both had reached technology mapping, and
 their peak memory until then was 2.4 GB and 4.5 GB. ``ntv_mbsyn``,
-``ntv_dpb`` and ``ntv_intra`` had not started, and ``ntv_nal`` started last.
-At the last reading, 115 minutes after the start, ``ntv_inter`` and
-``ntv_itq`` had been in ABC for about 40 minutes, and ``ntv_cabac`` and
-``ntv_mvp`` were in ABC too. The joined netlist, the floorplan stage and the unit table
-have therefore not been run, and the whole design has no cell count, slack or
-cross-unit path of its own yet. The floorplan step of ``ntv_bectl`` alone (33,000 instances) took
-2.5 minutes and 474 MB, which is no guide to the whole design.
+``ntv_dpb`` and ``ntv_intra`` had not started. The run was stopped 122
+minutes after its start, with ``ntv_inter`` in ABC for 50 minutes,
+``ntv_itq`` for about 20, ``ntv_cabac`` and ``ntv_mvp`` in ABC as well and
+``ntv_nal`` in its coarse synthesis, because the RTL of most units had
+changed on the main branch by then (see the macro table). The joined netlist,
+the floorplan stage and the unit table have therefore not been run, and the
+whole design has no cell count, slack or cross-unit path of its own yet. The
+floorplan step of ``ntv_bectl`` alone (33,000 instances) took 2.5 minutes
+and 474 MB, which is no guide to the whole design.
 
 The later steps were tried by hand on a reduced top: the wiring part joined
 with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
