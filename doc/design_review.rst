@@ -153,6 +153,14 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - Field rules of 8.7.2.1, and references compared by serial number and parity.
      - The field cases of ``test-dbf`` and ``test-top-long`` stream ``written_paff_mixed``.
+   * - An MBAFF frame macroblock beside a field pair, with constrained intra prediction. The corner sample of its 8x8 block 2 comes from the bottom field macroblock alone, but ``ntv_intra`` required both left macroblocks to be intra, so the corner was marked unavailable and the prediction differed.
+     - medium
+     - The corner has its own availability flag, taken from the macroblock that supplies it.
+     - ``test-intra`` cases ``intra_mbaff_corner_s16`` and ``intra_mbaff_corner_s18``.
+   * - A flush three cycles after an MBAFF top macroblock starts its neighbour read in ``ntv_mvp``. The read ran on into the next picture, whose first macroblock left its fetch state early with wrong neighbours. With a one-port line buffer the stale read could also meet a write.
+     - low
+     - A flush or a picture start clears the neighbour reader.
+     - ``test-mvp`` flush and reset cases, and the assertion ``a_line_one_port``.
    * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
      - low
      - A bad slice makes the job CONCEALED.
