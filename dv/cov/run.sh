@@ -1,0 +1,77 @@
+#!/bin/bash
+# Run a set of unit and top-level tests with coverage, merge the data and report it per unit
+set -uo pipefail
+cd "$(dirname "$0")/../.."
+build=$(mkdir -p "${1:-build/coverage}" && cd "${1:-build/coverage}" && pwd)
+make=${MAKE:-make}
+jobs=${JOBS:-2}
+units=${COV_UNITS:-host mem nal cabac dpb bectl mvp refc inter itq intra dbf}
+mbsyn_streams=${COV_MBSYN_STREAMS:-qcif_cbp_ip qcif_high_cabac_b_wp written_cabac_pcm mbaff_cabac_ip}
+top_cases=${COV_TOP_CASES:-top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap}
+damage_count=${COV_DAMAGE_COUNT:-8}
+
+for tool in verilator verilator_coverage python3; do
+  if ! command -v "$tool" >/dev/null; then
+    echo "coverage: required tool $tool is missing"
+    echo "coverage: FAILED"
+    exit 1
+  fi
+done
+
+# Put the coverage build of Verilator in front and start with no data
+export PATH="$PWD/dv/cov/bin:$PATH"
+export NTV_COV_DIR="$build/data"
+rm -rf "$NTV_COV_DIR"
+mkdir -p "$NTV_COV_DIR"
+
+# Run each test; a failed test fails the run, but the others still add their data
+failed=()
+run() {
+  local target=$1 start=$SECONDS
+  shift
+  echo "coverage: running $target"
+  if env "$@" "$make" -s --no-print-directory "$target" BUILD="$build/tests" JOBS="$jobs" \
+    >"$build/$target.log" 2>&1; then
+    echo "coverage: $target passed in $((SECONDS - start)) s"
+  else
+    grep -E "failed|FAIL|Error" "$build/$target.log" | head -n 10
+    echo "coverage: $target FAILED in $((SECONDS - start)) s, see $build/$target.log"
+    failed+=("$target")
+  fi
+}
+
+for unit in $units; do
+  run "test-$unit"
+done
+streams=""
+for stream in $mbsyn_streams; do
+  streams="$streams dv/tests/cases/$stream.264"
+done
+[ -n "$streams" ] && run test-mbsyn-long MBSYN_STREAMS="$streams"
+[ -n "$top_cases" ] && run test-top-all CASES="$top_cases"
+if [ "$damage_count" -gt 0 ]; then
+  run damage DAMAGE_JOBS="$jobs" DAMAGE_COUNT="$damage_count" DAMAGE_INTERLACED=0
+fi
+
+# Merge the runs
+shopt -s nullglob
+files=("$NTV_COV_DIR"/*.dat)
+echo "coverage: merging ${#files[@]} runs"
+if [ "${#files[@]}" -eq 0 ] || ! verilator_coverage -write "$build/merged.dat" "${files[@]}" \
+  >"$build/merge.log" 2>&1; then
+  tail -n 5 "$build/merge.log" 2>/dev/null
+  echo "coverage: FAILED: no coverage data could be merged"
+  exit 1
+fi
+
+# Report per unit and the cover points, and keep an annotated copy of the sources
+verilator_coverage --annotate "$build/annotated" "$build/merged.dat" >/dev/null 2>&1 ||
+  echo "coverage: annotation failed, the figures below do not depend on it"
+python3 dv/cov/report.py "$build/merged.dat" --json "$build/coverage.json"
+status=$?
+echo "coverage: summary in $build/coverage.json"
+if [ "${#failed[@]}" -gt 0 ]; then
+  echo "coverage: FAILED: ${failed[*]} failed"
+  exit 1
+fi
+exit "$status"
