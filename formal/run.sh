@@ -14,17 +14,19 @@ for tool in sby yosys verilator; do
   fi
 done
 
-# Copy a proof file with every file path made absolute
+# Copy a proof file with every file path made absolute, and the mode replaced when asked
 localize() {
-  local source=$1 target=$2 dir
+  local source=$1 target=$2 mode=$3 dir
   dir=$(dirname "$source")
-  python3 - "$source" "$target" "$dir" <<'PY'
+  python3 - "$source" "$target" "$dir" "$mode" <<'PY'
 import os, sys
-source, target, folder = sys.argv[1:]
+source, target, folder, mode = sys.argv[1:]
 out, in_files = [], False
 for line in open(source):
     text = line.rstrip("\n")
-    if text.startswith("["):
+    if mode and text.startswith("mode "):
+        text = "mode " + mode
+    elif text.startswith("["):
         in_files = text.strip() == "[files]"
     elif in_files and text.strip() and not text.lstrip().startswith("#"):
         words = text.split()
@@ -48,12 +50,16 @@ prove() {
   local id=$1 file=$2 task=$3 work="$build/$1"
   local start=$SECONDS
   rm -rf "$work" "$build/$id.sby"
-  if ! localize "$file" "$build/$id.sby"; then
+  local args=() mode=""
+  case "$task" in
+    -) ;;
+    mode:*) mode=${task#mode:} ;;
+    *) args=("$task") ;;
+  esac
+  if ! localize "$file" "$build/$id.sby" "$mode"; then
     echo "ERROR 0" >"$build/$id.verdict"
     return
   fi
-  local args=()
-  [ "$task" != "-" ] && args=("$task")
   timeout "$limit" sby -f -d "$work" "$build/$id.sby" "${args[@]}" >"$build/$id.log" 2>&1
   local status=$?
   local verdict=ERROR
