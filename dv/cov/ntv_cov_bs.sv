@@ -29,9 +29,16 @@ module ntv_cov_bs
     end
   end
 
-  for (genvar value = 0; value < STRENGTHS; value++) begin : g_bs
-    c_bs :
-    cover property (@(posedge clk) started && seen[value]);
-  end
+  // Name every value, because Verilator merges the cover points of a generate loop
+  c_bs_0 :
+  cover property (@(posedge clk) started && seen[0]);
+  c_bs_1 :
+  cover property (@(posedge clk) started && seen[1]);
+  c_bs_2 :
+  cover property (@(posedge clk) started && seen[2]);
+  c_bs_3 :
+  cover property (@(posedge clk) started && seen[3]);
+  c_bs_4 :
+  cover property (@(posedge clk) started && seen[4]);
 
 endmodule

@@ -63,10 +63,25 @@ module ntv_cov_points
     end
   end
 
-  for (genvar mode = 0; mode < INTRA_4X4_MODES; mode++) begin : g_intra_4x4
-    c_mode :
-    cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[mode]);
-  end
+  // Name every mode, because Verilator merges the cover points of a generate loop
+  c_intra_4x4_vertical :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[0]);
+  c_intra_4x4_horizontal :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[1]);
+  c_intra_4x4_dc :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[2]);
+  c_intra_4x4_diagonal_down_left :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[3]);
+  c_intra_4x4_diagonal_down_right :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[4]);
+  c_intra_4x4_vertical_right :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[5]);
+  c_intra_4x4_horizontal_down :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[6]);
+  c_intra_4x4_vertical_left :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[7]);
+  c_intra_4x4_horizontal_up :
+  cover property (@(posedge clk) mb_valid && (mb.mb_class == MB_I4X4) && mode_seen[8]);
 
   // Luma sample positions of the motion vectors
   logic motion_valid;
