@@ -678,15 +678,152 @@ Results
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.
 
-Cover points
-------------
+Coverage
+--------
 
-The top-level cases must reach every macroblock class of a P picture
-(I4x4, I16x16, P_Skip, and each of the four partition shapes), each 4x4
-intra mode, integer, half and quarter luma positions, every bS value from 0
-to 4, a slice boundary inside a picture, and a PIC entry whose slot was
-written on an ID with a longer write-response delay than the completion
-ring's ID. They are not measured yet.
+``make coverage`` runs a set of unit and top-level tests with Verilator line
+coverage (``--coverage-line``, which also gives a point to every branch of an
+``if`` and every case item) and with the test plan's cover points
+(``--coverage-user``). Toggle coverage is off. ``dv/cov/run.sh`` runs the
+tests through their usual make targets, with ``dv/cov/bin/verilator`` ahead of
+the real Verilator on ``PATH``. That script adds the coverage options to every
+simulator build, adds the cover point modules to every build of the whole
+decoder, and makes each simulator run write its own data file under
+``$(BUILD)/coverage/data``. It also moves the ``-O`` level of ``-CFLAGS`` into
+``OPT_FAST``, so that the rarely run files are compiled without optimization.
+The coverage setup function has one call per point, and gcc needs most of an
+hour for it at ``-O1``.
+
+The data files are merged with ``verilator_coverage``, and
+``dv/cov/report.py`` prints the figures below, the five largest uncovered
+areas of each unit, and every cover point. It writes the same figures to
+``$(BUILD)/coverage/coverage.json``, and an annotated copy of the sources is
+left in ``$(BUILD)/coverage/annotated``.
+
+* A source line counts when a line or branch point stands for it, and it is
+  hit when one of those points was hit in any instance of its module.
+* A branch is an ``if``, ``else if``, ``else`` or case item point, counted
+  once over all instances.
+* Only files under ``rtl/`` count, and a unit is its folder (``lib`` holds the
+  FIFO and the RAM wrappers). Continuous assignments have no points, so the
+  interfaces and ``ntv_top`` do not appear.
+* An uncovered area is a run of uncovered lines of one file in which no gap is
+  longer than three lines.
+
+``dv/cov/exclusions.tsv`` lists what is left out, each entry with its reason:
+the bound checker modules (``*_check.sv``), which hold only assertions, and the
+simulation models of the ASAP7 RAM macros. Nothing inside a unit's logic is
+excluded, so the default items of full case statements still count as misses.
+
+The run fails when a test fails, when no data is found, when a cover point is
+not hit, or when the lines or the branches of the whole RTL are below 90%. A
+unit below 90% is marked in the table but does not fail the run alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+   * - ``COV_UNITS``
+     - every unit test except ``test-mbsyn``: ``host mem nal cabac dpb bectl
+       mvp refc inter itq intra dbf``
+   * - ``COV_MBSYN_STREAMS``
+     - ``qcif_cbp_ip qcif_high_cabac_b_wp written_cabac_pcm mbaff_cabac_ip``,
+       run through ``test-mbsyn-long``
+   * - ``COV_TOP_CASES``
+     - ``top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal
+       top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap``, run through
+       ``test-top-all``
+   * - ``COV_DAMAGE_COUNT``
+     - 8, the first eight noise-damaged streams of ``make damage``, one per
+       clean stream
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level cases must reach every cover point below. The points are
+concurrent ``cover property`` statements in
+``dv/cov/ntv_cov_points.sv``, bound into ``ntv_top``, and
+``dv/cov/ntv_cov_bs.sv``, bound into ``ntv_dbf_bs``. Each is named, because
+Verilator merges the points of a generate loop into one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``c_mb_i4x4``, ``c_mb_i16x16``, ``c_mb_p_skip``,
+       ``c_mb_inter_16x16``, ``c_mb_inter_16x8``, ``c_mb_inter_8x16``,
+       ``c_mb_inter_8x8``
+     - A macroblock of that class and partition shape reaches step 5 on a
+       sync pulse and is not concealed. The points count macroblocks of P and
+       B pictures alike.
+   * - ``c_intra_4x4_vertical`` to ``c_intra_4x4_horizontal_up``
+     - An I4x4 macroblock at step 5 has a block with that mode.
+   * - ``c_luma_full``, ``c_luma_half``, ``c_luma_quarter``
+     - A macroblock on the ``motion_dbf`` interface has a vector of a used
+       list whose fractional parts are both zero, include a half position and
+       no quarter position, or include a quarter position.
+   * - ``c_bs_0`` to ``c_bs_4``
+     - One cycle after ``start`` of ``ntv_dbf_bs``, some edge of the
+       macroblock has that bS.
+   * - ``c_slice_boundary``
+     - Two macroblocks of one picture that follow each other at step 5 have
+       different slice slots.
+   * - ``c_pic_after_slower_pixels``
+     - The write response of a completion entry of kind PIC (ID 0) arrives
+       after a shorter delay than the latest pixel write response (ID 4). The
+       delays are measured from each write address at the top ports.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof listed in ``formal/proofs.tsv``,
+two at a time (``JOBS``), and then builds and runs the harnesses of the
+unbounded proofs as concurrent SVA in Verilator with two seeds. ``formal/run.sh``
+copies each ``.sby`` file into ``$(BUILD)/formal`` with absolute file paths,
+and a row whose task is ``mode:cover`` runs the same file in cover mode, so
+that a harness that cannot reach its interesting state is found. A row passes
+only when sby reports ``DONE (PASS``. A failed, undecided or timed-out proof
+(``FORMAL_TIMEOUT``, 3,600 s), a missing tool or a missing file fails the run.
+The depth column is read from the configuration that sby ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``cabac_step``
+     - ``ntv_cabac_step`` equals two single-bin steps of
+       ``formal/cabac/ntv_cabac_bin_ref.sv`` with the fused bypass bin, from
+       every legal engine and context state, and leaves Range at least 256
+       and Offset below Range (``doc/cabac.rst``)
+     - Unbounded. The step has no state, so k-induction at depth 1 is
+       complete.
+   * - ``mbsyn_ring_cover``, ``mbsyn_ring``
+     - The ``ntv_mbsyn`` ring writer never writes a word that the reader has
+       not read, and never writes outside the ring, on two contexts with
+       rings of three and four words, with fences (``doc/mbsyn.rst``)
+     - Bounded, 12 cycles from reset. The cover run reaches a write after the
+       reader has wrapped.
+   * - ``fifo_depth1`` to ``fifo_depth5``, ``fifo_cover``
+     - ``ntv_fifo`` of depth 1 to 5 and width 4: ``count`` equals the items
+       held and never exceeds the depth, ``out_valid`` is high exactly when an
+       item is held, ``in_ready`` is high whenever there is room, and every
+       item leaves once, unchanged and in order. The harness
+       (``formal/fifo/ntv_fifo_formal.sv``) follows one accepted item, chosen
+       freely, and counts the items ahead of it.
+     - Unbounded (``abc pdr``). The cover run reaches a watched item leaving
+       a full FIFO.
+   * - ``cabac_step_sva``, ``fifo_sva``
+     - The properties of ``cabac_step`` and of the FIFO proofs as concurrent
+       SVA in Verilator, 200,000 random legal states and 20,000 cycles of
+       random traffic with resets on five FIFO depths. The ring proof's
+       properties are asserted by the ``ntv_mbsyn`` checker in every
+       simulation that contains the ring writer (``a_no_overwrite`` in
+       ``top.ring_wrap`` and ``top.ring_wrap_direct``).
+     - Two seeds
 
 Continuous integration
 ----------------------
