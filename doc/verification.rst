@@ -728,8 +728,10 @@ unit below 90% is marked in the table but does not fail the run alone.
      - every unit test except ``test-mbsyn``: ``host mem nal cabac dpb bectl
        mvp refc inter itq intra dbf``
    * - ``COV_MBSYN_STREAMS``
-     - ``qcif_cbp_ip qcif_high_cabac_b_wp written_cabac_pcm mbaff_cabac_ip``,
-       run through ``test-mbsyn-long``
+     - ``qcif_cbp_ip gray_crop_high qcif_main_refs_b qcif_high_cabac_b_wp
+       qcif_main_slices qcif_high_cabac_slices written_cabac_pcm
+       mbaff_cabac_ip``, run through ``test-mbsyn-long``. The two-context,
+       fence and ``end_mb`` cases of that test need the first six.
    * - ``COV_TOP_CASES``
      - ``top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal
        top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap``, run through

@@ -6,7 +6,9 @@ build=$(mkdir -p "${1:-build/coverage}" && cd "${1:-build/coverage}" && pwd)
 make=${MAKE:-make}
 jobs=${JOBS:-2}
 units=${COV_UNITS:-host mem nal cabac dpb bectl mvp refc inter itq intra dbf}
-mbsyn_streams=${COV_MBSYN_STREAMS:-qcif_cbp_ip qcif_high_cabac_b_wp written_cabac_pcm mbaff_cabac_ip}
+# The ntv_mbsyn two-context, fence and end_mb cases need the first six streams
+mbsyn_streams=${COV_MBSYN_STREAMS:-qcif_cbp_ip gray_crop_high qcif_main_refs_b qcif_high_cabac_b_wp \
+  qcif_main_slices qcif_high_cabac_slices written_cabac_pcm mbaff_cabac_ip}
 top_cases=${COV_TOP_CASES:-top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap}
 damage_count=${COV_DAMAGE_COUNT:-8}
 
