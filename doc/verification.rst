@@ -827,6 +827,42 @@ The depth column is read from the configuration that sby ran.
        ``top.ring_wrap`` and ``top.ring_wrap_direct``).
      - Two seeds
 
+The FIFO harness was checked against faults: every line of
+``rtl/lib/ntv_fifo.sv`` that the fixed operator list of
+``scripts/mutate_line.py`` changes was changed in a copy, one at a time, and
+the proofs at depths 1, 3 and 4 were run. Nine of the ten faults made a proof
+fail. The tenth changes the pointer width parameter, which then does not
+elaborate at depth 1 and leaves the logic unchanged at the other depths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall time
+   * - ``cabac_step``
+     - pass
+     - 134 s
+   * - ``mbsyn_ring_cover``
+     - pass
+     - 52 s
+   * - ``mbsyn_ring``
+     - pass
+     - 385 s
+   * - ``fifo_depth1`` to ``fifo_depth5``
+     - pass
+     - 4 s, 4 s, 7 s, 10 s, 21 s
+   * - ``fifo_cover``
+     - pass
+     - 4 s
+   * - ``cabac_step_sva``, ``fifo_sva``, builds included
+     - pass
+     - 43 s, 11 s
+   * - ``make formal`` with ``JOBS=2``
+     - 11 of 11 pass
+     - 492 s (306 s of processor time), while the 8-core machine ran at a
+       load average of about 20
+
 Continuous integration
 ----------------------
 
