@@ -1,7 +1,7 @@
 // FIFO order and occupancy
 module ntv_fifo_formal #(
-    parameter int unsigned WIDTH = 4,
-    parameter int unsigned DEPTH = 3,
+    parameter  int unsigned WIDTH   = 4,
+    parameter  int unsigned DEPTH   = 3,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic clk,
@@ -47,7 +47,7 @@ module ntv_fifo_formal #(
   logic out_fire;
   logic [COUNT_W:0] held;
 
-  assign in_fire = in_valid && in_ready;
+  assign in_fire  = in_valid && in_ready;
   assign out_fire = out_valid && out_ready;
 
   always_ff @(posedge clk) begin
