@@ -740,6 +740,109 @@ unit below 90% is marked in the table but does not fail the run alone.
      - 8, the first eight noise-damaged streams of ``make damage``, one per
        clean stream
 
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` with ``JOBS=2`` on the
+RTL as it stood before the itq, mvp and intra changes that followed. Every
+test passed, all 26 cover points were hit, and the run passed. It took
+2,011 s of wall time with most C++ compiles found in the ``ccache`` of an
+earlier run, while the 8-core machine ran at a load average of 20 to 37, and
+1,587 s of processor time. The aim of about 15 minutes on two cores was not
+met on that machine. The largest parts were ``test-nal`` (447 s),
+``test-top-all`` (425 s), ``test-mbsyn-long`` (385 s) and ``damage``
+(310 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Lines %
+     - Branches hit
+     - Branches %
+   * - ``bectl``
+     - 339 / 343
+     - 98.8
+     - 164 / 170
+     - 96.5
+   * - ``cabac``
+     - 1,356 / 1,385
+     - 97.9
+     - 789 / 830
+     - 95.1
+   * - ``dbf``
+     - 541 / 548
+     - 98.7
+     - 252 / 258
+     - 97.7
+   * - ``dpb``
+     - 1,196 / 1,228
+     - 97.4
+     - 533 / 567
+     - 94.0
+   * - ``host``
+     - 410 / 433
+     - 94.7
+     - 216 / 243
+     - 88.9
+   * - ``inter``
+     - 470 / 479
+     - 98.1
+     - 159 / 169
+     - 94.1
+   * - ``intra``
+     - 747 / 760
+     - 98.3
+     - 312 / 322
+     - 96.9
+   * - ``itq``
+     - 548 / 575
+     - 95.3
+     - 205 / 233
+     - 88.0
+   * - ``lib``
+     - 26 / 26
+     - 100.0
+     - 20 / 20
+     - 100.0
+   * - ``mbsyn``
+     - 3,801 / 3,854
+     - 98.6
+     - 1,555 / 1,612
+     - 96.5
+   * - ``mem``
+     - 256 / 259
+     - 98.8
+     - 95 / 99
+     - 96.0
+   * - ``mvp``
+     - 1,028 / 1,034
+     - 99.4
+     - 485 / 490
+     - 99.0
+   * - ``nal``
+     - 1,627 / 1,836
+     - 88.6
+     - 856 / 1,015
+     - 84.3
+   * - ``refc``
+     - 651 / 687
+     - 94.8
+     - 240 / 269
+     - 89.2
+   * - total
+     - 12,996 / 13,447
+     - 96.6
+     - 5,881 / 6,297
+     - 93.4
+
+``ntv_host``, ``ntv_itq``, ``ntv_nal`` and ``ntv_refc`` are below 90% in
+branches, and ``ntv_nal`` also in lines. Some of the largest uncovered areas
+are in functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may be used
+only during elaboration. They stay counted until they are shown to be
+unreachable.
+
 Cover points
 ~~~~~~~~~~~~
 
