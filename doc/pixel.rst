@@ -10,7 +10,11 @@ ntv_itq
 
 Coefficient words arrive while their macroblock is staged for step 0, three pulses before ``ntv_itq`` works on it. The words are kept, as broadcast, in a 256-word ring, and a word count per macroblock moves along with the steps. A word in the cycle of a pulse belongs to the next macroblock. The ring holds five macroblocks (the staged one and steps 0 to 3) of at most 51 words each.
 
-On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient array, two words (sixteen pairs) per cycle, clearing the array first. The ring is split into an even and an odd bank for this. Pairs past ``coef_count`` are padding and are skipped. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
+On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient array, two words (sixteen pairs) per cycle, clearing the array first. Pairs past ``coef_count`` are padding and are skipped.
+
+The ring has one port and stores quads of four words. Broadcast words are gathered in a four-word stage, and a quad is written when its fourth word arrives. The load reads one quad every other cycle and takes lanes 0 and 1 in the cycle after the read and lanes 2 and 3 in the next, skipping the words of other macroblocks. A quad that completes in a read cycle is written from the stage in the following cycle, which never has a read, so broadcast words never wait. A quad that is still being gathered is taken from the stage instead of the RAM. Lane k of the stage takes a word of the next quad no earlier than the end of cycle k + 1 after the quad completes, so both cycles after the read still see the macroblock's words. Each pointer has a lap bit, so an unread quad of the previous lap, which the RAM still holds, is told apart from the quad being gathered at the same address. That needs more than 252 words in the ring, which the five macroblocks of at most 48 words each never reach, so it is a guard for damaged records only. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
+
+The scaling RAM has one port. A slice record word broadcast in the same cycle as a scaling read takes the port, and the read waits a cycle. The slot being written is never the slot being read, because a slice goes to a slot only when no step uses it. A slice record brings seven scaling words, so a load that overlaps its broadcast takes at most seven cycles longer, and only a macroblock with fewer than 28 coefficient words can notice, because a longer load has that much slack behind its scaling reads.
 
 .. list-table::
    :header-rows: 1
@@ -19,7 +23,7 @@ On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient 
      - Cycles
      - Work
    * - Load
-     - max(words / 2, 7) + 2
+     - max(2q, 7 + s) + 2, where q is the number of quads that the macroblock's words touch and s the number of scaling words broadcast during the load
      - Unpack pairs, read scaling words, derive QP'Y and QP'C (Table 8-15)
    * - DC
      - 3
@@ -35,10 +39,34 @@ The 4x4 pipeline takes luma blocks in raster stripes and then chroma in the orde
 
 Dequantized values and transform intermediates are 20 bits wide and the residual is the low 16 bits of the rounded result. A conforming stream stays inside 16 bits at every point (H.264, 8.5.12.1), so the extra bits only keep damaged content from wrapping early.
 
+The storage of ``ntv_itq`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Width x depth
+     - Kind
+     - Implementation
+   * - Coefficient ring (``u_coef_ram``)
+     - 1,024 x 64
+     - ``ntv_ram_sp``
+     - 4 ``fakeram7_64x256``
+   * - Quad stage
+     - 1,024
+     - register
+     - flops
+   * - Scaling words of eight slots (``u_scaling_ram``)
+     - 256 x 64
+     - ``ntv_ram_sp``
+     - 1 ``fakeram7_64x256``
+
 ntv_intra
 ---------
 
-``ntv_intra`` owns two input buffers. The prediction from ``ntv_inter`` is written one step before it is used, so its buffer has two banks selected by the bank bit. The residual from ``ntv_itq`` is written two steps before it is used, so its buffer has three banks, rotated by a counter that advances on every pulse, and ``wr_bank`` of the residual port is not used. PCM words wait in a 128-word ring, counted per step like the coefficient words of ``ntv_itq``.
+``ntv_intra`` owns two input buffers, each with two banks selected by the bank bit. The prediction from ``ntv_inter`` is written one step before it is used, so the bank being written is never the bank being read, and each bank has one port. The residual from ``ntv_itq`` is written two steps before it is used, so the bank that ``ntv_itq`` writes is the one being read. This is safe because ``ntv_itq`` writes residual row r more than 20 cycles after the pulse (load, DC and the first transform stripe come first), while ``ntv_intra`` reads row r of its own macroblock r + 1 cycles after the pulse. Each residual bank has one read and one write port, and a write in the cycle that reads the same row returns the old row. Assertions in ``ntv_intra_check`` hold the bank of every write and this order. The residual is saturated to 9 bits as it is written, which keeps each bank at 24 x 144 bits in flops. The clipped sum with any 8-bit prediction is the same as with the full value.
+
+PCM words wait in a ring, counted per step like the coefficient words of ``ntv_itq``. A PCM word is broadcast while its macroblock is staged for step 0, five pulses before ``ntv_intra`` places it, so up to seven macroblocks have words in the ring (the staged one, steps 0 to 4 and the one being placed), which is 84 words. A 16-word buffer is therefore not enough. The ring has one port and 256 words, the depth of one ``fakeram7_256x256``. A broadcast word takes the port and the PCM read waits. At most twelve words of one macroblock are broadcast in a step, so an I_PCM macroblock can take up to twelve cycles longer, and its chroma rows are released only after its last PCM word has been placed.
 
 A macroblock goes through these phases. Loading runs from the pulse on, and every later phase waits only for the rows it needs:
 
@@ -48,12 +76,14 @@ A macroblock goes through these phases. Loading runs from the pulse on, and ever
 #. Rows. Intra 16x16 luma and all intra chroma are predicted a row per cycle from DC and plane parameters computed in one setup cycle.
 #. Write. Each reconstructed row goes to ``ntv_dbf`` as soon as it is final, in row order, overlapping the phases above. At the end the last two rows and the right column are handed to the neighbor registers.
 
-The residual is saturated to 9 bits when it is loaded. The clipped sum with any 8-bit prediction is the same as with the full value. Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
+Monochrome pictures get 128 in every chroma sample. A spatially concealed macroblock arrives as an Intra 16x16 DC macroblock with DC chroma and no residual, and takes the normal path.
 
 Neighbors
 ~~~~~~~~~
 
 The neighbor samples are kept in ``ntv_intra_nbr``. Its line buffer has one entry per macroblock column with the last two lines of the macroblock row above, unfiltered, and the intra flag of the macroblock that wrote each line. Lane 0 is the last line and lane 1 the line before it. The left registers hold the right column of the pair to the left, 32 luma and 16 chroma lines in frame order. Outside MBAFF every macroblock is handled as the top frame macroblock of a pair of one, so only lane 0 and the first 16 left lines are used. The corner samples are the last samples of the entry that the previous pair read, so the line buffer can be updated in place.
+
+The line buffer has one port. The entries of the current column and the next one are read in the first two load cycles, and the entry of a finished pair is written in the finish cycle, so the reads and the write never meet. The samples of both lanes (512 bits) fill two ``fakeram7_256x256``, and the two intra flags of each entry are kept in flops beside them at the same address.
 
 A neighbor is available when it is inside the picture and its address is not below ``first_mb`` of the current macroblock's slice, which is exact because slices arrive in address order. In an MBAFF frame this is decided per pair, on the pair index (``mb_addr`` / 2), because both macroblocks of a pair are in one slice.
 
@@ -93,9 +123,39 @@ With ``constrained_intra`` set, a sample is available only when the macroblock t
 * A frame macroblock beside a field pair takes lines of both macroblocks, so both flags need both macroblocks intra.
 * A field macroblock beside a frame pair takes its upper lines from the top macroblock and its lower lines from the bottom one.
 
-Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of a block in the left column. Intra 16x16 and the horizontal and plane chroma modes need both flags. Chroma DC uses the flag of each 4x4 block row on its own, as H.264, 8.3.4.1 to 8.3.4.3 decide per block, so a field macroblock beside a frame pair whose top macroblock is inter and bottom macroblock intra predicts its upper chroma blocks from above only and its lower ones from the left.
+Intra 4x4 and 8x8 blocks use the flag of their own lines, also for the corner of a block in the left column. The corner of 8x8 block 2 is line 7 alone, which a frame macroblock beside a field pair takes from the bottom field macroblock, so it has a flag of its own. Intra 16x16 and the horizontal and plane chroma modes need both flags. Chroma DC uses the flag of each 4x4 block row on its own, as H.264, 8.3.4.1 to 8.3.4.3 decide per block, so a field macroblock beside a frame pair whose top macroblock is inter and bottom macroblock intra predicts its upper chroma blocks from above only and its lower ones from the left.
 
 Rows leave for ``ntv_dbf`` in macroblock order. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock, and ``ntv_dbf`` places it. I_PCM samples are placed in the same rows as predicted samples, so an I_PCM field macroblock fills the lines of its parity.
+
+The storage of ``ntv_intra`` is:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Width x depth
+     - Kind
+     - Implementation
+   * - Top line samples (``u_nbr.u_line_ram``)
+     - 512 x 256
+     - ``ntv_ram_sp``
+     - 2 ``fakeram7_256x256``
+   * - Top line intra flags (``u_nbr.u_line_intra``)
+     - 2 x 256
+     - ``ntv_ram_sp``
+     - flops
+   * - PCM ring (``u_pcm_ram``)
+     - 256 x 256
+     - ``ntv_ram_sp``
+     - 1 ``fakeram7_256x256``
+   * - Residual, one per bank (``g_resid_bank[k].u_resid_ram``)
+     - 144 x 24
+     - ``ntv_ram_1r1w``
+     - flops
+   * - Prediction, one per bank (``g_pred_bank[k].u_pred_ram``)
+     - 128 x 24
+     - ``ntv_ram_sp``
+     - flops
 
 The neighbors are selected while the rows load, so MBAFF costs no cycles. The MBAFF cases of ``make test-intra`` (``intra_mbaff_*``) measure the same figures as frame pictures in the table under Measured cycles.
 
@@ -216,10 +276,10 @@ The storage of ``ntv_dbf`` is:
      - 36 x 256
      - ``ntv_ram_1r1w``
      - 2 ``fakeregfile_128x64``
-   * - Reconstruction rows (``u_recon_ram``)
-     - 128 x 64
-     - ``ntv_ram_1r1w``
-     - 2 ``fakeregfile_64x64``
+   * - Reconstruction rows, one bank per step parity (``g_recon[0]`` and ``[1]``)
+     - 128 x 24
+     - ``ntv_ram_sp``
+     - flops, 3,072 bits each
    * - Motion queue
      - 1,253 x 8
      - flops
@@ -230,6 +290,8 @@ The storage of ``ntv_dbf`` is:
      - registers
 
 The line buffer has one port. It is read in the first load cycle of a unit and written in the two cycles after the unit's write-back, so a read and a write never meet. An entry holds the last eight luma lines and the last eight chroma lines of a unit, the edge facts of the bottom 4x4 row of both macroblocks of a pair (348 bits each, with references kept per 8x8 partition) and the field flag of the pair. The second set of facts is what an MBAFF field pair needs beyond a frame row, and it costs the eleventh macro.
+
+``ntv_intra`` writes the reconstruction bank of its own step, and ``ntv_dbf`` reads the other bank. The last row of a step is written two cycles before ``ntv_intra`` reports ready, so it lands before the pulse and no bank is read and written in one cycle. ``ntv_dbf_check`` asserts this. Each bank holds only the 24 rows of one macroblock, which keeps it at 3,072 bits, below the macro threshold.
 
 Write-back
 ~~~~~~~~~~
@@ -357,7 +419,9 @@ logWD is ``luma_log2_denom`` or ``chroma_log2_denom``. An entry whose ``luma_fla
 
 The weights of a window are prepared from its first beat, away from the sample lanes. The first beat reads the table word of its slice slot, list and reference index, and three cycles later the window's shift, weights and offsets are in a four-entry ring that the weighting stage reads by window. The list 0 entry of each partition is kept from its list 0 window for the list 1 window that follows. An assertion checks that a block never reaches the weighting stage before its window's weights.
 
-The table is one RAM of 128 words of four entries (``ntv_ram_1r1w``, 128 x 212 bits, four 128 x 64 macros), addressed by slice slot, list and ``entry >> 2``, where the entry is ``ref_idx`` (``ref_idx >> 1`` in a field macroblock of an MBAFF frame). It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it, each entry without its reserved bits. An implicit slice writes words 8 to 39 instead, two list words to one table word. Each entry then holds three differences, each the current POC minus a POC of the entry and saturated to 16 bits, and the entry's long-term flag.
+The table has 128 words of four entries, addressed by slice slot, list and ``entry >> 2``, where the entry is ``ref_idx`` (``ref_idx >> 1`` in a field macroblock of an MBAFF frame). It is written from ``ntv_recbc_if`` as the slice words are broadcast. An explicit slice writes words 40 to 55 into it. An entry keeps its two flags and its weights and offsets at 8 bits each, because a weight outside -128 to 127 can only be the default ``1 << denominator``, which the flag stands for. An implicit slice writes words 8 to 39 instead, two list words to one table word. Each entry then holds three differences, each the current POC minus a POC of the entry and saturated to 16 bits, and the entry's long-term flag. The read side unpacks an entry by the mode of its slice slot.
+
+Each entry is stored as a 48-bit body (the weights and offsets, or the three differences) and two side bits (the flags, or the long-term flag). The bodies are one ``ntv_ram_1r1w`` of 128 x 192 bits (three ``fakeregfile_128x64``), and the side bits one of 128 x 8 bits in flops. A single-port table is not possible here, because a window of up to nine rows arrives in one beat and its weights are read on that beat, so reads can come in every cycle while a slice record is being written.
 
 .. list-table::
    :header-rows: 1
@@ -445,12 +509,12 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - Maximum
    * - ``ntv_itq``
      - Mixed macroblocks
-     - 48
-     - 70
+     - 50
+     - 72
    * - ``ntv_itq``
      - 40 or more coefficient words (up to 48)
-     - 61
-     - 70
+     - 62
+     - 72
    * - ``ntv_intra``
      - Intra 4x4
      - 50
@@ -467,6 +531,10 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - Inter, skip, I_PCM
      - 28
      - 28
+   * - ``ntv_intra``
+     - I_PCM with PCM words broadcast during the load (``intra_tight_*``, ``intra_wide_s14``)
+     - 30
+     - 38
    * - ``ntv_dbf``
      - Mixed macroblocks, memory always ready (``dbf_mixed_s4``)
      - 79
