@@ -964,7 +964,8 @@ elaborate at depth 1 and leaves the logic unchanged at the other depths.
    * - ``make formal`` with ``JOBS=2``
      - 11 of 11 pass
      - 492 s (306 s of processor time), while the 8-core machine ran at a
-       load average of about 20
+       load average of about 20. A second run after the later RTL changes
+       also passed, in 273 s.
 
 Continuous integration
 ----------------------
