@@ -1420,6 +1420,9 @@ module ntv_top_tb;
     while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == CTX && u_dut.sync.pic.serial >= 3));
     do @(posedge clk);
     while (!(u_dut.sync.pulse && u_dut.sync.step_valid[step-1]));
+    // Force the ready after the edge, because a force in the same time step as the pulse edge
+    // hides that pulse from the flops but not from the sampled assertions
+    @(negedge clk);
     buserr_cycle = int'(cycle);
     $display("tb_top: stage stall: holding the ready of step %0d low from cycle %0d", step, cycle);
     if (step == 3) force u_dut.sync.itq_ready = 1'b0;
