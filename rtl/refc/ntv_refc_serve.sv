@@ -29,6 +29,8 @@ module ntv_refc_serve
 
   localparam int unsigned LINE_BITS = 2 * AXI_DATA_W;
   localparam int unsigned BEAT_ROWS = 9;
+  localparam int unsigned LINE_BYTES = 16;
+  localparam int unsigned ROW_BITS = 8 * LINE_BYTES;
 
   // Beat on its way through the bank read
   typedef struct packed {
@@ -263,6 +265,7 @@ module ntv_refc_serve
   logic [WIN_BYTES-1:0] pend_byte_in;
   beat_info_t out_info;
   logic [BEAT_ROWS-1:0][WIN_BYTES-1:0][7:0] out_samples;
+  logic [BEAT_ROWS-1:0][1:0][LINE_BYTES-1:0][7:0] row_bytes;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -298,6 +301,18 @@ module ntv_refc_serve
     end
   end
 
+  // Select each row's line in both column parities first, so that a byte picks one of 32
+  // bytes instead of one of the 512 bytes of all eight banks
+  always_comb begin
+    for (int r = 0; r < BEAT_ROWS; r++) begin
+      for (int c = 0; c < 2; c++) begin
+        row_bytes[r][c] = bank_data[{
+          1'(c), pend_row_phase[r]
+        }][ROW_BITS*pend_row_line[r]+:ROW_BITS];
+      end
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue) begin
       pend_info <= prep_info;
@@ -313,9 +328,7 @@ module ntv_refc_serve
       for (int r = 0; r < BEAT_ROWS; r++) begin
         for (int b = 0; b < WIN_BYTES; b++) begin
           if (pend_byte_in[b]) begin
-            out_samples[r][b] <= bank_data[{
-              pend_byte_col_low[b], pend_row_phase[r]
-            }][128*pend_row_line[r]+8*pend_byte_offset[b]+:8];
+            out_samples[r][b] <= row_bytes[r][pend_byte_col_low[b]][pend_byte_offset[b]];
           end
         end
       end
