@@ -33,103 +33,177 @@ module ntv_dpb_scan
     output logic any_pending
 );
 
+  localparam int unsigned NODES = 2 * MAX_SLOTS - 1;
+  localparam int unsigned FIRST_LEAF = MAX_SLOTS - 1;
+  localparam int unsigned COUNT_W = 6;
+
+  // Search node: whether a candidate was found, its entry and its key
+  typedef struct packed {
+    logic found;
+    logic [SLOT_W-1:0] entry;
+    poc_t poc;
+    serial_t serial;
+  } bump_node_t;
+
+  typedef struct packed {
+    logic found;
+    logic [SLOT_W-1:0] entry;
+    logic signed [17:0] wrap;
+  } wrap_node_t;
+
+  typedef struct packed {
+    logic found;
+    logic [SLOT_W-1:0] entry;
+    serial_t serial;
+  } serial_node_t;
+
+  typedef struct packed {
+    logic found;
+    logic [SLOT_W-1:0] index;
+  } first_node_t;
+
+  // Every search keeps the lower entry unless the higher one is strictly better, so each tree
+  // returns the same entry as a scan from entry 0 upwards
+  function automatic bump_node_t bump_pick(input bump_node_t low, input bump_node_t high);
+    serial_t gap;
+    gap = high.serial - low.serial;
+    if (high.found && (!low.found || (high.poc < low.poc) ||
+        ((high.poc == low.poc) && gap[SERIAL_W-1]))) begin
+      return high;
+    end
+    return low;
+  endfunction
+
+  function automatic wrap_node_t wrap_pick(input wrap_node_t low, input wrap_node_t high);
+    if (high.found && (!low.found || (high.wrap < low.wrap))) begin
+      return high;
+    end
+    return low;
+  endfunction
+
+  function automatic serial_node_t older_pick(input serial_node_t low, input serial_node_t high);
+    if (high.found && (!low.found || (high.serial < low.serial))) begin
+      return high;
+    end
+    return low;
+  endfunction
+
+  function automatic serial_node_t newer_pick(input serial_node_t low, input serial_node_t high);
+    if (high.found && (!low.found || (high.serial > low.serial))) begin
+      return high;
+    end
+    return low;
+  endfunction
+
+  function automatic first_node_t first_pick(input first_node_t low, input first_node_t high);
+    return low.found ? low : high;
+  endfunction
+
+  // Leaves of the searches, one per entry
+  logic [MAX_SLOTS-1:0] counted;
+  logic [MAX_SLOTS-1:0] short_used;
+  logic [MAX_SLOTS-1:0] long_used;
   logic [MAX_SLOTS-1:0] slot_held;
+  bump_node_t [NODES-1:0] bump_tree;
+  wrap_node_t [NODES-1:0] oldest_tree;
+  serial_node_t [NODES-1:0] long_tree;
+  serial_node_t [NODES-1:0] recent_tree;
+  first_node_t [NODES-1:0] entry_tree;
+  first_node_t [NODES-1:0] slot_tree;
+  logic [NODES-1:0][COUNT_W-1:0] used_sum;
+  logic [NODES-1:0][COUNT_W-1:0] short_sum;
+  logic [NODES-1:0][COUNT_W-1:0] long_sum;
 
   always_comb begin
-    logic signed [17:0] oldest_wrap;
-    serial_t oldest_long_serial;
-    serial_t recent_serial;
-    logic [SLOT_W-1:0] candidate;
-    poc_t entry_poc;
-    serial_t bump_serial;
-    serial_t serial_gap;
-    bump_serial = '0;
-    serial_gap = '0;
-    entry_poc = '0;
-    used_count = '0;
-    short_count = '0;
-    long_count = '0;
-    bump_found = 1'b0;
-    bump_entry = '0;
-    bump_poc = '0;
-    oldest_found = 1'b0;
-    oldest_entry = '0;
-    oldest_wrap = '0;
-    oldest_long_found = 1'b0;
-    oldest_long_entry = '0;
-    oldest_long_serial = '0;
-    recent_found = 1'b0;
-    recent_entry = '0;
-    recent_serial = '0;
-    any_pending = 1'b0;
-    for (int e = 0; e < MAX_SLOTS; e++) begin
-      // The open picture is stored only after bumping
-      if (table_q[e].used && !(pic_open && (SLOT_W'(e) == pic_entry))) begin
-        used_count = used_count + 6'd1;
-        // Equal POCs, which only damaged streams give, are output in decode order
-        entry_poc  = frame_poc(table_q[e].poc_top, table_q[e].poc_bottom);
-        serial_gap = table_q[e].serial - bump_serial;
-        if (table_q[e].out_needed && (!bump_found || (entry_poc < bump_poc) ||
-            ((entry_poc == bump_poc) && serial_gap[SERIAL_W-1]))) begin
-          bump_found = 1'b1;
-          bump_entry = SLOT_W'(e);
-          bump_poc = entry_poc;
-          bump_serial = table_q[e].serial;
-        end
-        if (table_q[e].short_fields != '0) begin
-          short_count = short_count + 6'd1;
-          if (!oldest_found || (wrap_of(
-                  table_q[e].frame_num, cur_frame_num, max_frame_num
-              ) < oldest_wrap)) begin
-            oldest_found = 1'b1;
-            oldest_entry = SLOT_W'(e);
-            oldest_wrap  = wrap_of(table_q[e].frame_num, cur_frame_num, max_frame_num);
-          end
-        end
-        if (table_q[e].long_fields != '0) begin
-          long_count = long_count + 6'd1;
-          if (!oldest_long_found || (table_q[e].serial < oldest_long_serial)) begin
-            oldest_long_found  = 1'b1;
-            oldest_long_entry  = SLOT_W'(e);
-            oldest_long_serial = table_q[e].serial;
-          end
-        end
-        if (((table_q[e].short_fields | table_q[e].long_fields) != '0) && !table_q[e].non_existing && (!recent_found || (table_q[e].serial > recent_serial))) begin
-          recent_found  = 1'b1;
-          recent_entry  = SLOT_W'(e);
-          recent_serial = table_q[e].serial;
-        end
-      end
-      if (out_wait[e] || !recon[e] || desc_wait[e] || released[e]) begin
-        any_pending = 1'b1;
-      end
-    end
-
-    // Free table entry, and the free slot output longest ago
-    free_entry = '0;
-    free_entry_found = 1'b0;
-    for (int e = MAX_SLOTS - 1; e >= 0; e--) begin
-      if (!table_q[e].used) begin
-        free_entry_found = 1'b1;
-        free_entry = SLOT_W'(e);
-      end
-    end
+    // Mark the entries, leaving out the open picture, which is stored only after bumping
     slot_held = '0;
     for (int e = 0; e < MAX_SLOTS; e++) begin
+      counted[e] = table_q[e].used && !(pic_open && (SLOT_W'(e) == pic_entry));
+      short_used[e] = counted[e] && (table_q[e].short_fields != '0);
+      long_used[e] = counted[e] && (table_q[e].long_fields != '0);
       if (table_q[e].used) begin
         slot_held[table_q[e].slot] = 1'b1;
       end
     end
-    free_found = 1'b0;
-    free_slot  = '0;
-    for (int k = MAX_SLOTS - 1; k >= 0; k--) begin
-      candidate = out_order[k];
-      if ((6'(candidate) < slot_count) && !slot_held[candidate] && recon[candidate] &&
-          !out_wait[candidate] && !desc_wait[candidate] && !released[candidate]) begin
-        free_found = free_entry_found;
-        free_slot  = candidate;
-      end
+
+    // Fill the leaves
+    for (int e = 0; e < MAX_SLOTS; e++) begin
+      logic [SLOT_W-1:0] candidate;
+      candidate = out_order[e];
+      bump_tree[FIRST_LEAF+e] = '{
+          found: counted[e] && table_q[e].out_needed,
+          entry: SLOT_W'(e),
+          poc: frame_poc(table_q[e].poc_top, table_q[e].poc_bottom),
+          serial: table_q[e].serial
+      };
+      oldest_tree[FIRST_LEAF+e] = '{
+          found: short_used[e],
+          entry: SLOT_W'(e),
+          wrap: wrap_of(table_q[e].frame_num, cur_frame_num, max_frame_num)
+      };
+      long_tree[FIRST_LEAF+e] = '{
+          found: long_used[e],
+          entry: SLOT_W'(e),
+          serial: table_q[e].serial
+      };
+      recent_tree[FIRST_LEAF+e] = '{
+          found: (short_used[e] || long_used[e]) && !table_q[e].non_existing,
+          entry: SLOT_W'(e),
+          serial: table_q[e].serial
+      };
+      entry_tree[FIRST_LEAF+e] = '{found: !table_q[e].used, index: SLOT_W'(e)};
+      slot_tree[FIRST_LEAF+e] = '{
+          found:
+          (
+          6'(candidate) < slot_count
+          ) && !
+          slot_held[candidate]
+          &&
+          recon[candidate]
+          && !
+          out_wait[candidate]
+          && !
+          desc_wait[candidate]
+          && !
+          released[candidate],
+          index: candidate
+      };
+      used_sum[FIRST_LEAF+e] = COUNT_W'(counted[e]);
+      short_sum[FIRST_LEAF+e] = COUNT_W'(short_used[e]);
+      long_sum[FIRST_LEAF+e] = COUNT_W'(long_used[e]);
+    end
+
+    // Reduce pairs towards the root; a node's left child holds the lower entries
+    for (int n = FIRST_LEAF - 1; n >= 0; n--) begin
+      bump_tree[n] = bump_pick(bump_tree[2*n+1], bump_tree[2*n+2]);
+      oldest_tree[n] = wrap_pick(oldest_tree[2*n+1], oldest_tree[2*n+2]);
+      long_tree[n] = older_pick(long_tree[2*n+1], long_tree[2*n+2]);
+      recent_tree[n] = newer_pick(recent_tree[2*n+1], recent_tree[2*n+2]);
+      entry_tree[n] = first_pick(entry_tree[2*n+1], entry_tree[2*n+2]);
+      slot_tree[n] = first_pick(slot_tree[2*n+1], slot_tree[2*n+2]);
+      used_sum[n] = used_sum[2*n+1] + used_sum[2*n+2];
+      short_sum[n] = short_sum[2*n+1] + short_sum[2*n+2];
+      long_sum[n] = long_sum[2*n+1] + long_sum[2*n+2];
     end
   end
+
+  // Take the roots
+  assign used_count = used_sum[0];
+  assign short_count = short_sum[0];
+  assign long_count = long_sum[0];
+  assign bump_found = bump_tree[0].found;
+  assign bump_entry = bump_found ? bump_tree[0].entry : '0;
+  assign bump_poc = bump_found ? bump_tree[0].poc : '0;
+  assign oldest_found = oldest_tree[0].found;
+  assign oldest_entry = oldest_found ? oldest_tree[0].entry : '0;
+  assign oldest_long_found = long_tree[0].found;
+  assign oldest_long_entry = oldest_long_found ? long_tree[0].entry : '0;
+  assign recent_found = recent_tree[0].found;
+  assign recent_entry = recent_found ? recent_tree[0].entry : '0;
+  assign free_entry_found = entry_tree[0].found;
+  assign free_entry = free_entry_found ? entry_tree[0].index : '0;
+  assign free_found = free_entry_found && slot_tree[0].found;
+  assign free_slot = slot_tree[0].found ? slot_tree[0].index : '0;
+  assign any_pending = (out_wait | ~recon | desc_wait | released) != '0;
 
 endmodule
