@@ -104,7 +104,7 @@ module ntv_mvp_check
     list_wr && mvp_busy |-> list_wr_slot != step_slot);
 
   // Count the queued list words of each slot
-  localparam int unsigned QUEUED_W = 3;
+  localparam int unsigned QUEUED_W = 6;
 
   logic [SLICE_SLOTS-1:0][QUEUED_W-1:0] queued;
 

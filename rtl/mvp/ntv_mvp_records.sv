@@ -104,7 +104,7 @@ module ntv_mvp_records
   end
 
   // Keep list entries by slice slot, an even and an odd entry per word
-  localparam int unsigned QUEUE_DEPTH = 5;
+  localparam int unsigned QUEUE_DEPTH = 16;
 
   typedef struct packed {
     logic [REF_TAB_ADDR_W-1:0] addr;
@@ -134,10 +134,11 @@ module ntv_mvp_records
     end
   end
 
-  // Queue the list words that meet a lookup read. The broadcast cannot wait, and only the four
-  // lookup reads of one macroblock go ahead of it in a step, so at most four words wait. The
-  // fifth place is there because the FIFO takes no word while full, even in a cycle that pops.
-  // Other reads wait until the queue is empty.
+  // Queue the list words that meet a lookup read. The broadcast cannot wait, and lookup reads go
+  // ahead of it. At most one pulse falls inside a slice record, because no macroblock words are
+  // broadcast during it, so at most eight lookup reads meet its 32 list words. The queue has
+  // twice that room, which stays under the flop limit of a memory. Other reads wait until the
+  // queue is empty.
   logic queue_push;
   logic queue_room;
   logic queue_valid;
