@@ -161,6 +161,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - low
      - A flush or a picture start clears the neighbour reader.
      - ``test-mvp`` flush and reset cases, and the assertion ``a_line_one_port``.
+   * - Pictures with eight short slices. A pulse fell inside a slice record, so the lookup reads of two steps went ahead of its 32 list words and the five-place list word queue of ``ntv_mvp`` overflowed. The lost words left stale reference facts in the one-port list table.
+     - high
+     - The queue holds 16 words, twice the eight lookup reads that can meet one slice record.
+     - ``test-damage`` cases ``damage.clean_qcif_cavlc_i_slices8`` and ``damage.i_slices8_drop``, and the assertions ``a_list_queue_room`` and ``a_list_read_current``.
    * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
      - low
      - A bad slice makes the job CONCEALED.
