@@ -47,6 +47,52 @@ include $(sort $(wildcard dv/*/test.mk))
 include syn/synth.mk
 include syn/elab.mk
 
+# Shared builds: one reference model and one ntv_top testbench for every test that uses them
+SHARED := $(BUILD)/shared
+MODEL_CXX = $(if $(OBJCACHE),$(OBJCACHE) )g++
+MODEL_FLAGS := -std=c++17 -O2 -Idv/model -MMD -MP \
+	-DNTV_CABAC_INIT_FILE="\"$(CURDIR)/dv/model/tables/cabac_init.txt\""
+MODEL_LIBRARY := $(filter-out %_test.cpp,$(shell grep -L "^int main" dv/model/*.cpp)) \
+	dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp
+MODEL_OBJECTS := $(patsubst dv/%.cpp,$(SHARED)/model/%.o,$(MODEL_LIBRARY))
+export NTV_MODEL := $(abspath $(SHARED)/model/ntv_model)
+export NTV_RECON_PLAY := $(abspath $(SHARED)/model/recon_play)
+export NTV_TB_TOP := $(abspath $(SHARED)/tb_top/tb_top)
+
+$(SHARED)/model/%.o: dv/%.cpp
+	@mkdir -p $(dir $@)
+	@$(MODEL_CXX) $(MODEL_FLAGS) -c $< -o $@
+
+$(NTV_MODEL): $(MODEL_OBJECTS) $(SHARED)/model/model/ntv_model.o
+	@echo "model: linking the reference model"
+	@g++ -o $@ $^
+
+$(NTV_RECON_PLAY): $(SHARED)/model/model/recon/recon.o $(SHARED)/model/model/recon/ntv_recon_dpi.o \
+	$(SHARED)/model/model/recon/recon_test.o $(SHARED)/model/model/records.o
+	@echo "model: linking the reconstruction player"
+	@g++ -o $@ $^
+
+-include $(wildcard $(SHARED)/model/model/*.d $(SHARED)/model/model/recon/*.d)
+
+.PHONY: model tb-top
+model: $(NTV_MODEL) $(NTV_RECON_PLAY)
+
+# Verilator skips the compile when nothing changed, so the testbench is always remade
+tb-top:
+	@mkdir -p $(SHARED)/tb_top
+	@echo "tb-top: building ntv_top_tb in $(SHARED)/tb_top"
+	@if ! $(VERILATOR) $(VERILATOR_SIM_FLAGS) +incdir+dv/common \
+		-f $(TOP_F) -f rtl/ntv_check.f dv/common/ntv_axil_master_bfm.sv \
+		dv/common/ntv_axi_mem_bfm.sv dv/top/ntv_tb_bus_check.sv dv/top/ntv_top_tb.sv \
+		--top-module ntv_top_tb --Mdir $(SHARED)/tb_top -o tb_top >$(SHARED)/tb_top.log 2>&1; then \
+		grep -E "%Error" $(SHARED)/tb_top.log | head -n 20; \
+		echo "tb-top: build failed"; \
+		exit 1; \
+	fi
+
+test-top test-damage test-damage-20 damage damage-bus test-top-all test-top-long: tb-top model
+test-recon test-dpb test-mbsyn test-mbsyn-long: model
+
 # Start the longest tests first, so that none of them is left to run alone at the end
 TEST_FIRST := test-top test-damage test-mbsyn test-recon
 test: $(foreach first,$(TEST_FIRST),$(filter $(first),$(TESTS))) $(filter-out $(TEST_FIRST),$(TESTS))

@@ -3,18 +3,22 @@
 set -euo pipefail
 log="$1"
 name="${2:-design}"
+checks="${3:-1}"
 if [ ! -s "$log" ]; then
   echo "elab: $name has no Yosys log at $log" >&2
   exit 1
 fi
 if grep -q "^ERROR" "$log"; then
-  grep -m 5 -A 3 "^ERROR" "$log" >&2
+  grep -m 5 -B 12 "^ERROR" "$log" | grep -E "^ERROR|Warning|found logic loop|conflicting|no driver|^ +(cell|wire) " >&2 || true
   echo "elab: $name failed" >&2
   exit 1
 fi
-if grep -q "Found and reported 0 problems" "$log"; then
+
+# Count the clean check passes, one per check command
+clean=$(grep -c "Found and reported 0 problems" "$log" || true)
+if [ "$clean" -eq "$checks" ]; then
   echo "elab: $name has no latch, loop, undriven or multiply driven net"
 else
-  echo "elab: $name: Yosys check did not report a clean design" >&2
+  echo "elab: $name: $clean of $checks Yosys checks reported a clean design" >&2
   exit 1
 fi

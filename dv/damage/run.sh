@@ -15,10 +15,12 @@ for tool in verilator g++ ffmpeg python3; do
   fi
 done
 
-echo "damage: building the reference model"
 sources=$(grep -L "^int main(" dv/model/*.cpp | grep -v "_test.cpp$")
+if [ -x "${NTV_MODEL:-}" ]; then
+  echo "damage: using the shared reference model"
+  ln -sf "$NTV_MODEL" "$build/ntv_model"
 # shellcheck disable=SC2086
-if ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
+elif echo "damage: building the reference model" && ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
   -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" dv/model/ntv_model.cpp \
   $sources dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp >"$build/model_build.log" 2>&1; then
   tail -n 10 "$build/model_build.log"
@@ -27,8 +29,11 @@ if ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
   exit 1
 fi
 
-echo "damage: building ntv_top in $build"
-if ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
+if [ -x "${NTV_TB_TOP:-}" ]; then
+  echo "damage: using the shared testbench $NTV_TB_TOP"
+  mkdir -p "$build/obj"
+  ln -sf "$NTV_TB_TOP" "$build/obj/tb_top"
+elif echo "damage: building ntv_top in $build" && ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
   --x-initial unique --x-assign unique -CFLAGS -O1 +incdir+dv/common \
   -f rtl/ntv_top.f -f rtl/ntv_check.f dv/common/ntv_axil_master_bfm.sv \
   dv/common/ntv_axi_mem_bfm.sv dv/top/ntv_tb_bus_check.sv dv/top/ntv_top_tb.sv \

@@ -28,10 +28,12 @@ if ! verilator --binary --timing --assert -Wno-fatal -j "$JOBS" \
   exit 1
 fi
 
-echo "dpb: building the reference model"
 sources=$(grep -L "^int main(" dv/model/*.cpp | grep -v "_test.cpp$")
+if [ -x "${NTV_MODEL:-}" ]; then
+  echo "dpb: using the shared reference model"
+  ln -sf "$NTV_MODEL" "$BUILD_DIR/ntv_model"
 # shellcheck disable=SC2086
-if ! g++ -std=c++17 -O2 -Idv/model -o "$BUILD_DIR/ntv_model" \
+elif echo "dpb: building the reference model" && ! g++ -std=c++17 -O2 -Idv/model -o "$BUILD_DIR/ntv_model" \
   -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" dv/model/ntv_model.cpp \
   $sources dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp >"$BUILD_DIR/model_build.log" 2>&1; then
   tail -20 "$BUILD_DIR/model_build.log"

@@ -31,10 +31,15 @@ for source in dv/model/*.cpp dv/model/recon/*.cpp; do
 done
 [ -n "$model_sources" ] || fail_setup "no reference model sources in dv/model"
 mkdir -p "$build/model"
-# shellcheck disable=SC2086
-g++ -std=c++17 -O2 -Idv/model -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" \
-  -o "$build/model/ntv_model" $model_sources >"$build/model/build.log" 2>&1 ||
-  fail_setup "reference model build failed, see $build/model/build.log"
+if [ -x "${NTV_MODEL:-}" ]; then
+  echo "test-mbsyn: using the shared reference model"
+  ln -sf "$NTV_MODEL" "$build/model/ntv_model"
+else
+  # shellcheck disable=SC2086
+  g++ -std=c++17 -O2 -Idv/model -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" \
+    -o "$build/model/ntv_model" $model_sources >"$build/model/build.log" 2>&1 ||
+    fail_setup "reference model build failed, see $build/model/build.log"
+fi
 
 # Build the testbench
 echo "test-mbsyn: building the testbench"

@@ -115,9 +115,12 @@ fail_all() {
 }
 
 # The reference model, which writes the ring records and the pictures of a stream
-echo "top: building the reference model"
 sources=$(grep -L "^int main(" dv/model/*.cpp 2>/dev/null | grep -v "_test.cpp$")
-if ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
+if [ -x "${NTV_MODEL:-}" ] && [ -x "${NTV_RECON_PLAY:-}" ]; then
+  echo "top: using the shared reference model"
+  ln -sf "$NTV_MODEL" "$build/ntv_model"
+  ln -sf "$NTV_RECON_PLAY" "$build/recon_play"
+elif echo "top: building the reference model" && ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
   -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" dv/model/ntv_model.cpp \
   $sources dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp \
   >"$build/model_build.log" 2>&1 ||
@@ -130,7 +133,11 @@ if ! g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
 fi
 
 echo "top: building in $build"
-if [ "${NO_BUILD:-0}" = 1 ] && [ -x "$build/obj/tb_top" ]; then
+if [ -x "${NTV_TB_TOP:-}" ]; then
+  echo "top: using the shared testbench $NTV_TB_TOP"
+  mkdir -p "$build/obj"
+  ln -sf "$NTV_TB_TOP" "$build/obj/tb_top"
+elif [ "${NO_BUILD:-0}" = 1 ] && [ -x "$build/obj/tb_top" ]; then
   echo "top: reusing $build/obj/tb_top"
 elif ! verilator --binary --timing --assert -Wno-fatal -j "$jobs" \
   --x-initial unique --x-assign unique -CFLAGS -O1 +incdir+dv/common \

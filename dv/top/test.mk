@@ -7,8 +7,20 @@ test-recon:
 TOP_LONG_CASES := top.cavlc_direct_temporal top.cabac_direct_spatial top.cabac_weight_p \
 	top.cavlc_weight_implicit
 
-test-top:
-	@TOP_SKIP="$(TOP_LONG_CASES)" dv/top/run.sh $(BUILD)/top
+# Make test runs the cases in three groups side by side, each group keeping the cases of one
+# stream together, so that a stream's expected pictures are made once
+TOP_GROUP_1 := top.selfcheck top.selfcheck_field top.qcif_ip top.bdelay top.ring_wrap \
+	top.few_slots top.close_waiting top.ref_slots
+TOP_GROUP_2 := top.cavlc_direct_spatial top.ring_wrap_direct top.cabac_direct_temporal \
+	top.cavlc_weight_p top.cabac_weight_implicit top.weight_b_explicit
+TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_escape_beyond \
+	top.cabac_init
+
+.PHONY: test-top test-top-1 test-top-2 test-top-3
+test-top: test-top-1 test-top-2 test-top-3
+
+test-top-1 test-top-2 test-top-3: test-top-%: tb-top model
+	@CASES="$(TOP_GROUP_$*)" TOP_SKIP="$(TOP_LONG_CASES)" dv/top/run.sh $(BUILD)/top/group$*
 
 LONG_TESTS += test-top-all test-top-long
 

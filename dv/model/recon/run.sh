@@ -39,9 +39,12 @@ fi
 # Whole streams: the syntax half writes the ring, this half rebuilds the pictures in POC order
 model_ok=0
 if [ -f dv/model/ntv_model.cpp ]; then
-  echo "recon: building the reference model"
   sources=$(grep -L "^int main(" dv/model/*.cpp | grep -v "_test.cpp$")
-  if g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
+  if [ -x "${NTV_MODEL:-}" ]; then
+    echo "recon: using the shared reference model"
+    ln -sf "$NTV_MODEL" "$build/ntv_model"
+    model_ok=1
+  elif echo "recon: building the reference model" && g++ -std=c++17 -O2 -Idv/model -o "$build/ntv_model" \
     -DNTV_CABAC_INIT_FILE="\"$PWD/dv/model/tables/cabac_init.txt\"" dv/model/ntv_model.cpp \
     $sources dv/model/recon/recon.cpp dv/model/recon/ntv_recon_dpi.cpp \
     >"$build/model_build.log" 2>&1; then
