@@ -27,8 +27,8 @@ all: lint test elab
 help:
 	@echo "make lint     Verilator -Wall and slang on every shipped build"
 	@echo "make test     unit and top-level tests"
-	@echo "make elab     Yosys elaboration check of the whole design"
-	@echo "make long     long cases, proofs and the unit elaboration checks"
+	@echo "make elab     Yosys elaboration check of every unit and of the top wiring"
+	@echo "make long     long cases, proofs and the whole-design loop check"
 	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
 	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 	@echo "make synth-units, make synth-report  every unit in turn, and their table"

@@ -9,8 +9,10 @@ if [ ! -s "$log" ]; then
   exit 1
 fi
 if grep -q "^ERROR" "$log"; then
-  grep -m 5 -B 12 "^ERROR" "$log" | grep -E "^ERROR|Warning|found logic loop|conflicting|no driver|^ +(cell|wire) " >&2 || true
-  echo "elab: $name failed" >&2
+  # Show the first problems and the error, the log has the rest
+  grep -E "^Warning|^ +(cell|wire|port) " "$log" | head -n 30 >&2 || true
+  grep -m 1 "^ERROR" "$log" >&2
+  echo "elab: $name failed, see $log" >&2
   exit 1
 fi
 
