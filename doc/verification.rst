@@ -714,25 +714,38 @@ finish with status 0, and a stage that leaves no status fails the run.
      - Every unit test and the top-level tests
      - ``make -j`` of N/2, rounded up, two Verilator threads each
    * - ``make elab``
-     - The Yosys elaboration check below
-     - 1
+     - The Yosys elaboration checks below
+     - N Yosys jobs
    * - ``make mutants``
      - The planted-fault table below
      - N - N/2 - 1, at least 1
 
-``make elab`` peaks at 8.3 GB. On a machine with less memory than about
-16 GB, set ``CI_PARALLEL=0`` so that the three stages run one after another.
+On a machine with little memory, set ``CI_PARALLEL=0`` so that the three
+stages run one after another.
 
 When ``ccache`` is installed, the Makefile passes it to the Verilator builds
-(``OBJCACHE``) with its cache in ``$(BUILD)/ccache``. A mutant copy then
-recompiles only the C++ that its fault changes.
+(``OBJCACHE``) and to the reference model compiles, with its cache in
+``$(BUILD)/ccache``. A mutant copy then recompiles only the C++ that its
+fault changes.
+
+Shared builds
+~~~~~~~~~~~~~
+
+``make test`` builds the reference model once (``make model``, one object
+per source file, into ``$(BUILD)/shared/model``) and the ``ntv_top``
+testbench once (``make tb-top``, into ``$(BUILD)/shared/tb_top``). The test
+scripts take them from ``NTV_MODEL``, ``NTV_RECON_PLAY`` and ``NTV_TB_TOP``,
+which the Makefile exports, and build their own copy when you run a script
+directly. ``dv/model/run.sh`` still compiles the model with ``-Wall
+-Wextra`` on its own, because that build is part of its test.
 
 Make test and make long
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test`` keeps the cases that find faults fastest: every unit test, one
 or two streams per feature, and the directed damaged cases. The rest run in
-``make long``, which is not part of CI.
+``make long``, which is not part of CI. Every case of ``make test`` also runs
+in ``make long``.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +762,10 @@ or two streams per feature, and the directed damaged cases. The rest run in
      - ``test-mbsyn-long``: all 64 streams of ``dv/tests/cases``, the five
        1080p ones included
    * - ``test-top``
-     - 19 cases
+     - 19 cases in three groups that run side by side (``test-top-1`` to
+       ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
+       one stream stay in one group, so that its expected pictures are made
+       once.
      - ``test-top-all`` adds ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_weight_p`` and
        ``top.cavlc_weight_implicit`` (``TOP_LONG_CASES`` in
@@ -761,105 +777,142 @@ or two streams per feature, and the directed damaged cases. The rest run in
    * - ``test-host``, ``test-mem``
      - One seed per case
      - ``test-host-long``, ``test-mem-long``: ten seeds
+   * - ``make elab``
+     - Every unit and the top wiring
+     - ``elab-top-loops``: the whole design flattened
 
 Every planted fault keeps its make target, so a fault that a moved case used
-to catch must still be caught by what is left. ``make mutants`` with
-``MUTANTS="M6 M13 M17"`` was run against the 17-stream ``test-mbsyn`` and
-killed all three.
+to catch must still be caught by what is left. ``make test-top`` runs the
+three groups one after another when make runs without ``-j``, as it does for
+a mutant.
 
 Run time
 ~~~~~~~~
 
-The aim is ten minutes for ``make ci`` on 8 cores. Before the changes above,
-``.ci/run`` took about 33 minutes on 8 cores with the stages in a row (lint
-21 s, test 992 s, elab 237 s, mutants 651 s), while a performance run shared
-the machine. The figures below were taken on the same 8-core machine while
-seven other jobs used it, at a load average of 20 to 38, so they are wall
-times of a machine shared about four ways and are far above what a free
-machine takes. They show where the time goes, not the CI time.
+The aim is ten minutes for ``make ci`` on 8 cores. The machine that
+measured the figures below was shared with other jobs, so each figure gives
+the load average during the run.
+
+``.ci/run`` was run once on a clean clone on the 8-core machine, with the
+changes above, while other jobs kept the one-minute load average between 20
+and 38 (2.5 to 4.7 times the cores). Wall times under that load are several
+times those of a free machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - Measurement
-     - Wall time
+   * - Stage
+     - Wall time, 8 cores, load 20 to 38
+     - Before these changes, 8 cores
    * - ``make lint``
-     - 137 s at a load of 35, 23 s at a load of 7
-   * - ``test-mbsyn``, all 64 streams: testbench and model builds
-     - 518 s
-   * - ``test-mbsyn``, all 64 streams: each QCIF stream, both seeds
-     - 4 to 25 s
-   * - ``test-mbsyn``, all 64 streams: each 1080p stream, both seeds
-     - 418 to 703 s
-   * - ``test-mbsyn``, 17 streams, testbench already built
-     - 862 s (145 s of processor time)
-   * - ``test-top``: model and ``ntv_top`` builds
-     - 1,599 s
-   * - ``test-top``: the 23 cases before, one after another
-     - 1,590 s
-   * - ``test-top``: the 19 cases that stay in ``make test``
-     - 1,204 s
-   * - ``test-damage``, 20 streams and the directed cases, two at a time
-     - 3,571 s, of which 1,440 s are the builds
+     - 144 s
+     - 23 s
+   * - ``make mutants``
+     - 1,253 s, 30 of 30 killed
+     - 826 s
+   * - ``make elab``
+     - not finished after 28 minutes (see the processor times below)
+     - 349 s
+   * - ``make test``
+     - not finished after 28 minutes
+     - 1,209 s
+   * - ``.ci/run`` in all
+     - not finished after 28 minutes
+     - 1,232 s
 
-A full ``make test -j4 JOBS=2`` in an empty build folder and cache ran with
-the cases of ``make test`` above, but with the earlier order of the test
-targets. It passed in 2,974 s of wall time and 2,830 s of processor time,
-while the load average fell from about 35 to 5. ``test-top`` came last in
-that order and only started after 2,488 s, when ``test-damage`` had passed.
-Its ``ntv_top`` compile was then a ``ccache`` hit on the one of
-``test-damage``, and it finished within 490 s. ``make test`` now starts
-``test-top``, ``test-damage``, ``test-mbsyn`` and ``test-recon`` first, so
-that the longest chain starts at once. The two ``ntv_top`` compiles then run
-at the same time and both miss the cache.
-
-The ``ntv_top`` builds of ``test-top`` and ``test-damage`` are the longest
-single steps. Each compiles the same Verilated model, and each test script
-also builds the reference model with one ``g++`` command, which ``ccache``
-cannot cache. One shared build of each would remove the largest compile
-steps that are repeated. The top-level cases run one after another
-in ``dv/top/run.sh``, so ``test-top`` stays the longest chain.
-
-``make elab`` and ``make mutants`` were not run again, and ``make ci`` was
-not run as a whole, so the CI time with the stages side by side has not been
-measured. The time on 2 cores has not been measured either.
+The time on 2 cores (``taskset -c 0,1``) has not been measured. The CI time
+on a free machine therefore has not been measured either, and the ten-minute
+aim is not shown to be met.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
 
-``make elab`` reads the whole design with Yosys (``read_slang``), flattened,
-in one job (``make elab-loops``). After ``proc`` it checks that no latch is
-left (a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell) and that no net is
-undriven: an undriven net shows up as a new input port after
-``setundef -undriven -expose``. It then removes every register and memory
-write port and ties the nets they drove to 0. After ``proc`` a memory read is
-an asynchronous read port followed by a register, so this also cuts every
-memory. What is left is the logic between the top-level ports and any
-combinational loop, and ``check -assert`` on it finds every loop and every
-net with two drivers among that logic. A net driven by a register and by
-other logic is not seen there, but slang stops ``make lint`` on it, because a
-variable written in ``always_ff`` may have no other driver.
-
-``make elab-units`` (in ``make long``) runs the full ``check`` on each unit
-flattened (``make elab-<unit>``), with its registers in place. Together the
-units take more than twice the processor time of ``make elab``, most of it in
-``check``.
+``make elab`` runs one Yosys job per unit and one for the top, all at once
+(``ELAB_JOBS``, the number of cores by default). Each job reads its sources
+with ``read_slang --keep-hierarchy`` and the options of the synthesis flow,
+so that a unit has the module boundaries that synthesis sees. After
+``proc`` it fails on any latch cell (``$dlatch``, ``$adlatch``,
+``$dlatchsr``) and on any divider cell (``$div``, ``$mod``, ``$divfloor``,
+``$modfloor``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Job
+     - What ``check -assert`` runs on
+     - What it finds
+   * - ``elab-<unit>``, first check
+     - Every module of the unit, with the hierarchy kept
+     - A combinational loop inside a module, a used net without a driver,
+       and a net with two drivers. An output port of a child that the child
+       does not drive is reported both as undriven in the child and, when the
+       parent also drives the net, as a second driver in the parent. This is
+       how a modport output driven in a module and in its child shows up.
+   * - ``elab-<unit>``, second check
+     - The unit flattened, with every register and memory write port removed
+       and the nets they drove tied to 0
+     - A combinational loop through two or more modules of the unit
+   * - ``elab-top``
+     - ``ntv_top`` with every unit a black box
+     - A net between units with no driver or with two drivers
+   * - ``elab-top-loops`` (``make long``)
+     - The whole design flattened, registers removed as above
+     - A combinational loop through two or more units
+
+The ``check`` pass copies a port signal for every bit edge of a cell, so its
+time grows with the square of the cell width. The arrays of structures in
+``ntv_dpb``, ``ntv_dbf`` and ``ntv_itq`` give ``proc`` muxes of several
+thousand bits and ``$bmux`` cells that read 5,472 bits, and ``check`` took
+minutes on them. Before each check, ``syn/elab_slice.v`` therefore splits
+every ``$mux``, ``$bwmux``, ``$and``, ``$or``, ``$xor``, ``$xnor`` and
+``$not`` wider than 64 bits into 64-bit slices, and ``demuxmap`` and
+``bmuxmap`` turn ``$demux`` and ``$bmux`` into muxes. These passes keep every
+bit connection.
+
+A variable that is read but never assigned is not an undriven net for Yosys,
+because ``read_slang`` gives it its initial value, X. ``make lint`` finds it
+(Verilator ``UNDRIVEN``). A loop made only of logic that drives nothing is
+removed before the second check, as synthesis would remove it.
+
+A job fails when Yosys stops, when its log is missing, or when the log does
+not hold one clean ``check`` report per check (``scripts/check_elab.sh``).
+
+The processor time and peak memory of each job come from the Yosys logs of
+the 8-core CI run above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
      - Processor time
      - Peak memory
-   * - ``make elab``
-     - 558 s
-     - 8.3 GB
-   * - ``make elab-units``, the slowest units (``ntv_inter``, ``ntv_dpb``, ``ntv_dbf``)
-     - 372 s, 264 s, 219 s
-     - 3.0 GB, 2.0 GB, 1.9 GB
+   * - ``elab-inter``
+     - 126 s
+     - 2.1 GB
+   * - ``elab-itq``
+     - 103 s
+     - 1.4 GB
+   * - ``elab-intra``
+     - 48 s
+     - 1.1 GB
+   * - ``elab-nal``
+     - 37 s
+     - 0.5 GB
+   * - ``elab-refc``
+     - 34 s
+     - 0.6 GB
+   * - ``elab-mbsyn``, ``elab-mvp``, ``elab-cabac``, ``elab-host``,
+       ``elab-bectl``, ``elab-mem``
+     - 12 s or less each
+     - 0.25 GB or less each
+   * - ``elab-dpb``, ``elab-dbf``, ``elab-top``
+     - not finished in that run
 
-A job fails when Yosys stops, when its log is missing, or when ``check`` does
-not report 0 problems (``scripts/check_elab.sh``).
+At a load of about 16, the first check of ``ntv_dpb`` took 106 s from its
+elaborated netlist with the slicing, against 354 s without it, and reading
+the whole design with the hierarchy kept, as ``elab-top`` does, took 136 s
+and 161 s in two runs. ``make elab`` is therefore not under two minutes on 8
+cores, and its longest jobs are ``elab-dpb``, ``elab-dbf`` and ``elab-top``.
 
 Planted faults
 ~~~~~~~~~~~~~~
