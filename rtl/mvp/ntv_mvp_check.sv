@@ -33,7 +33,24 @@ module ntv_mvp_check
     input logic [MB_POS_W-1:0] mb_x,
     input logic [MB_POS_W-1:0] mb_y,
     input logic nb_fetch,
-    input logic nb_fetched
+    input logic nb_fetched,
+    input logic line_rd,
+    input logic line_wr,
+    input logic col_loading,
+    input logic col_beat_kept,
+    input logic [2:0] col_beat_entry,
+    input logic [2:0] col_head_entry,
+    input logic mvp_busy,
+    input logic [SLICE_SLOT_W-1:0] step_slot,
+    input logic list_wr,
+    input logic [SLICE_SLOT_W-1:0] list_wr_slot,
+    input logic list_queue_push,
+    input logic list_queue_room,
+    input logic list_queue_pop,
+    input logic [SLICE_SLOT_W-1:0] list_queue_slot,
+    input logic list_rd,
+    input logic list_rd_ready,
+    input logic [SLICE_SLOT_W-1:0] list_rd_slot
 );
 
   // Position of the macroblock that last fetched its neighbours
@@ -56,9 +73,60 @@ module ntv_mvp_check
   assert property (@(posedge clk) disable iff (!rst_n)
     nb_fetch && mbaff && mb_y[0] |-> last_valid && (last_x == mb_x) && (last_y + 1'b1 == mb_y));
 
-  // The neighbour rows arrive within six cycles
+  // The neighbour rows arrive within six cycles unless the picture is dropped
   a_nb_fetched :
-  assert property (@(posedge clk) disable iff (!rst_n) nb_fetch |-> ##[1:6] nb_fetched);
+  assert property (@(posedge clk) disable iff (!rst_n || flush || pic_start)
+    nb_fetch |-> ##[1:6] nb_fetched);
+
+  // The one-port neighbour line is never read and written in one cycle
+  a_line_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(line_rd && line_wr));
+
+  // A response beat never lands in the entry being loaded, and a load ends although beats of the
+  // other seven entries, at most 56, take the buffer port first
+  a_col_head_whole :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    col_loading && col_beat_kept |-> col_beat_entry != col_head_entry);
+
+  logic col_loading_q;
+
+  always_ff @(posedge clk) begin
+    col_loading_q <= rst_n && col_loading;
+  end
+
+  a_col_load_ends :
+  assert property (@(posedge clk) disable iff (!rst_n || flush || pic_start)
+    col_loading && !col_loading_q |-> ##[5:61] !col_loading);
+
+  // List words never rewrite the slice slot of the macroblock in step 1
+  a_list_slot_free :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_wr && mvp_busy |-> list_wr_slot != step_slot);
+
+  // Count the queued list words of each slot
+  localparam int unsigned QUEUED_W = 3;
+
+  logic [SLICE_SLOTS-1:0][QUEUED_W-1:0] queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      queued <= '0;
+    end else begin
+      for (int slot = 0; slot < SLICE_SLOTS; slot++) begin
+        queued[slot] <= queued[slot]
+            + QUEUED_W'(list_queue_push && (list_wr_slot == SLICE_SLOT_W'(slot)))
+            - QUEUED_W'(list_queue_pop && (list_queue_slot == SLICE_SLOT_W'(slot)));
+      end
+    end
+  end
+
+  // The list word queue never overflows, and a slot is never read while its words wait
+  a_list_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) list_queue_push |-> list_queue_room);
+
+  a_list_read_current :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    list_rd && list_rd_ready |-> queued[list_rd_slot] == '0);
 
   // Motion beats hold until taken or the picture is dropped
   a_refc_stable :
@@ -153,5 +221,22 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .mb_x(rec.mb_x),
     .mb_y(rec.mb_y),
     .nb_fetch(nb_fetch),
-    .nb_fetched(nb_fetched)
+    .nb_fetched(nb_fetched),
+    .line_rd(u_nbr.line_rd),
+    .line_wr(u_nbr.line_wr),
+    .col_loading(u_col.loading),
+    .col_beat_kept(u_col.keep_beat),
+    .col_beat_entry(u_col.tag_head.entry),
+    .col_head_entry(u_col.head_entry),
+    .mvp_busy(state != ST_IDLE),
+    .step_slot(ctrl.slice_slot),
+    .list_wr(u_records.ref_wr),
+    .list_wr_slot(recbc.slice_slot),
+    .list_queue_push(u_records.queue_push),
+    .list_queue_room(u_records.queue_room),
+    .list_queue_pop(u_records.queue_pop),
+    .list_queue_slot(u_records.queue_head.addr[ntv_mvp_pkg::REF_TAB_ADDR_W-1-:ntv_pkg::SLICE_SLOT_W]),
+    .list_rd(u_records.ref_rd),
+    .list_rd_ready(u_records.ref_rd_ready),
+    .list_rd_slot(u_records.ref_rd_addr[ntv_mvp_pkg::REF_TAB_ADDR_W-1-:ntv_pkg::SLICE_SLOT_W])
 );
