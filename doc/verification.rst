@@ -803,7 +803,7 @@ times those of a free machine.
 
    * - Stage
      - Wall time, 8 cores, load 20 to 38
-     - Before these changes, 8 cores
+     - Before these changes, 8 cores, shared machine
    * - ``make lint``
      - 144 s
      - 23 s
@@ -811,18 +811,21 @@ times those of a free machine.
      - 1,253 s, 30 of 30 killed
      - 826 s
    * - ``make elab``
-     - not finished after 28 minutes (see the processor times below)
+     - 1,757 s, every job clean (see the processor times below)
      - 349 s
    * - ``make test``
-     - not finished after 28 minutes
+     - not finished after 46 minutes, when the run was stopped with
+       ``test-damage``, ``test-mbsyn``, ``test-nal`` and ``test-dpb``
+       still running. Every finished target had passed, the 19 top-level
+       cases included. The shared ``ntv_top`` testbench took 35 minutes
+       to build.
      - 1,209 s
    * - ``.ci/run`` in all
-     - not finished after 28 minutes
+     - not measured, because ``make test`` did not finish
      - 1,232 s
 
-The time on 2 cores (``taskset -c 0,1``) has not been measured. The CI time
-on a free machine therefore has not been measured either, and the ten-minute
-aim is not shown to be met.
+Neither the time on 2 cores (``taskset -c 0,1``) nor the time on a free
+machine has been measured, so the ten-minute aim is not shown to be met.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
@@ -886,6 +889,15 @@ the 8-core CI run above.
    * - Job
      - Processor time
      - Peak memory
+   * - ``elab-dbf``
+     - 205 s
+     - 3.4 GB
+   * - ``elab-dpb``
+     - 186 s
+     - 2.6 GB
+   * - ``elab-top``
+     - 163 s
+     - 1.0 GB
    * - ``elab-inter``
      - 126 s
      - 2.1 GB
@@ -905,14 +917,14 @@ the 8-core CI run above.
        ``elab-bectl``, ``elab-mem``
      - 12 s or less each
      - 0.25 GB or less each
-   * - ``elab-dpb``, ``elab-dbf``, ``elab-top``
-     - not finished in that run
 
 At a load of about 16, the first check of ``ntv_dpb`` took 106 s from its
 elaborated netlist with the slicing, against 354 s without it, and reading
 the whole design with the hierarchy kept, as ``elab-top`` does, took 136 s
-and 161 s in two runs. ``make elab`` is therefore not under two minutes on 8
-cores, and its longest jobs are ``elab-dpb``, ``elab-dbf`` and ``elab-top``.
+and 161 s in two runs. Since the jobs run side by side, ``make elab`` on a free 8-core machine
+should take about as long as its longest job, ``elab-dbf`` at 205 s of
+processor time. That is not under the two-minute aim. The jobs together need
+about 11 GB if they all run at once.
 
 Planted faults
 ~~~~~~~~~~~~~~
