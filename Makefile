@@ -32,7 +32,7 @@ help:
 	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
 	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 	@echo "make synth-units, make synth-report  every unit in turn, and their table"
-	@echo "make ci       lint, then test, elab and mutants side by side"
+	@echo "make ci       lint, then test, elab, mutants and formal side by side"
 
 # Lint every shipped build with both tools
 lint:

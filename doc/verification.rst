@@ -975,7 +975,7 @@ Continuous integration
 the image are on ``PATH`` and runs ``make ci``. You can run the same command
 in a clone. ``make ci`` (``scripts/run_ci.sh``) runs ``make lint`` first, since
 it takes seconds and a lint error makes the other stages moot. It then starts
-the other three stages side by side, each with its own share of the cores,
+the other four stages side by side, each with its own share of the cores,
 and prefixes every line they print with the stage name. Every stage must
 finish with status 0, and a stage that leaves no status fails the run.
 
@@ -998,8 +998,12 @@ finish with status 0, and a stage that leaves no status fails the run.
    * - ``make mutants``
      - The planted-fault table below
      - N - N/2 - 1, at least 1
+   * - ``make formal``
+     - Every proof of ``formal/proofs.tsv`` and the same properties in
+       Verilator
+     - 2
 
-On a machine with little memory, set ``CI_PARALLEL=0`` so that the three
+On a machine with little memory, set ``CI_PARALLEL=0`` so that the four
 stages run one after another.
 
 When ``ccache`` is installed, the Makefile passes it to the Verilator builds

@@ -2,7 +2,7 @@
 # Continuous integration stages
 #
 # Lint runs first because it is quick and a lint failure makes the rest moot.
-# Test, elab and mutants then run side by side, each with its own share of the
+# Test, elab, mutants and formal then run side by side, each with its own share of the
 # cores, and every line they print carries the stage name. CI_PARALLEL=0 runs
 # them one after another instead, for a machine with little memory.
 set -uo pipefail
@@ -52,20 +52,23 @@ fi
 test_cmd=("$make_cmd" --no-print-directory -j"$test_jobs" -O test BUILD="$build" JOBS=2)
 elab_cmd=("$make_cmd" --no-print-directory elab BUILD="$build")
 mutant_cmd=("$make_cmd" --no-print-directory mutants BUILD="$build" JOBS="$mutant_jobs")
+formal_cmd=("$make_cmd" --no-print-directory formal BUILD="$build" JOBS=2)
 if [ "$parallel" = 1 ]; then
   stage test "${test_cmd[@]}" &
   stage elab "${elab_cmd[@]}" &
   stage mutants "${mutant_cmd[@]}" &
+  stage formal "${formal_cmd[@]}" &
   wait
 else
   stage test "${test_cmd[@]}"
   stage elab "${elab_cmd[@]}"
   stage mutants "${mutant_cmd[@]}"
+  stage formal "${formal_cmd[@]}"
 fi
 
 # Report every stage, a missing status is a failure
 failed=0
-for name in test elab mutants; do
+for name in test elab mutants formal; do
   if [ ! -s "$logs/$name.status" ]; then
     echo "ci: $name left no status"
     failed=1

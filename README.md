@@ -67,7 +67,7 @@ You need Verilator 5.052, slang 11, Yosys 0.69 with `read_slang`, SymbiYosys and
 make ci
 ```
 
-It runs `make lint` (Verilator `-Wall` and slang on the whole design), `make test` (unit and top-level tests), `make elab` (Yosys reads each unit with its hierarchy kept, as synthesis does, and the top with the units as black boxes, and finds no latch, loop, divider, undriven or multiply driven net) and `make mutants` (planted faults for units whose own tests pass). Lint runs first, and the other three stages then run side by side (`CI_PARALLEL=0` runs them one after another on a machine with little memory). `.ci/run` installs the Debian packages and calls it.
+It runs `make lint` (Verilator `-Wall` and slang on the whole design), `make test` (unit and top-level tests), `make elab` (Yosys reads each unit with its hierarchy kept, as synthesis does, and the top with the units as black boxes, and finds no latch, loop, divider, undriven or multiply driven net) `make mutants` (planted faults for units whose own tests pass) and `make formal` (every SymbiYosys proof, and the same properties as assertions in Verilator). Lint runs first, and the other four stages then run side by side (`CI_PARALLEL=0` runs them one after another on a machine with little memory). `.ci/run` installs the Debian packages and calls it.
 
 `make long` runs what does not fit the CI time: every stream through `ntv_mbsyn` and through the whole decoder (`test-mbsyn-long`, `test-top-long`), all top-level cases (`test-top-all`), the proofs, the loop check of the whole design flattened (`elab-top-loops`), the 2,000 damaged streams (`make damage`), the bus-error cases (`make damage-bus`) and the performance runs (`make perf`, `make perf-mbsyn`).
 
