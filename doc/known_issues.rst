@@ -16,8 +16,8 @@ Features not built
      - The picture queue between ``ntv_mbsyn`` and ``ntv_bectl`` is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end has taken it, and the halves do not overlap across pictures.
    * - Drain to a picture boundary
      - Clearing the global enable waits until no job is in flight, not only until the running jobs reach a picture boundary.
-   * - ``make coverage``, ``make formal`` as CI targets, ``make pnr``
-     - Not set up yet. The CABAC proofs run with ``make formal-cabac`` and the ring writer's bounded proof with ``make formal-mbsyn``, outside CI.
+   * - ``make coverage`` in CI, ``make pnr``
+     - ``make formal`` runs in CI. ``make coverage`` exists and passed once, but took 2,011 s on a loaded machine (about 15 minutes is the aim for it), so it runs outside CI. ``make pnr`` is not set up.
    * - Top-level cases for the bin ceiling and the front end watchdog
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog has no top-level case.
    * - Whole-design synthesis
@@ -76,8 +76,10 @@ Weaknesses
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
    * - Modules over about 600 lines of logic
      - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (538, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
-   * - ``make elab`` and kept hierarchy
-     - ``make elab`` reads the design flattened, so a modport output driven both in a module and in its child is not seen, although the synthesis flow, which keeps the hierarchy, finds it. One such case (the engine's bit window in ``ntv_mbsyn``) was found by synthesis and fixed. No other unit was read with kept hierarchy.
+   * - ``make elab`` limits
+     - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
+   * - ``opt_expr`` topological sort message
+     - An earlier flattened read of ``ntv_top`` made ``opt_expr`` report that it cannot sort the cells topologically. ``scc`` on the whole design read with kept hierarchy, flattened and with registers cut finds no loop. The message was not reproduced, and ``scc`` was not run on the flattened ``read_slang`` read.
    * - Macro simulation models
      - The models in ``rtl/lib/sim`` assume that read data holds over writes and idle cycles. The Liberty views do not say what the macros do, so this must be checked against the real memories before tape-out. The seven models share one body, because the flow black-boxes one module per macro name.
    * - Unusable parameter sets on ``ntv_fe_evt_if``
@@ -136,5 +138,29 @@ Weaknesses
      - ffmpeg pairs a field with MMCO 5 with the open first field and drops unpaired fields, so ``written_field_mmco5_second`` and ``written_unpaired_field`` are compared with the model only.
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
+   * - One-port RAMs checked in simulation only
+     - The line buffers of ``ntv_mbsyn``, ``ntv_intra`` and ``ntv_mvp``, the list table and co-located buffer of ``ntv_mvp``, the staging banks of ``ntv_mbsyn``, the POC offsets of ``ntv_nal``, the PCM, scaling and coefficient RAMs of ``ntv_intra`` and ``ntv_itq`` and the reconstruction banks of ``ntv_dbf`` rely on a read and a write never meeting. Each rule has a concurrent assertion that runs in the unit and top-level tests, and none is proved formally.
+   * - Flops in place of macros
+     - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
+   * - I_PCM buffer size
+     - The I_PCM ring of ``ntv_intra`` takes one 65,536-bit macro, while 96 words (24,576 bits) would hold the seven macroblocks that can be in flight, because a 128-word one-port buffer comes out as 4 macros under the wrapper rule.
+   * - Weight table of ``ntv_inter``
+     - The table takes 3 regfiles. A one-port table is not possible as the unit stands, because a window's weights are read on the beat it arrives while a slice record can be broadcast at the same time.
+   * - Neighbour lines of ``ntv_mbsyn``
+     - The two lines (top and bottom macroblock of an MBAFF pair) take one 256x256 macro each. Sharing one would need entries of 128 bits or less (199 today).
+   * - List table loads in ``ntv_mvp``
+     - The per-slice list 0 table load waits up to 32 cycles for each slice record broadcast during it. In ``make test-mvp`` this raises the worst direct macroblock of the period cases from 128 (frame) and 112 (MBAFF) to 143 cycles. On the top-level cases the ``ntv_mvp`` step moves by at most 0.1 cycle per macroblock (``make test-top``).
+   * - ``ntv_fifo`` when full
+     - A full ``ntv_fifo`` takes no word even in a cycle that pops, so a FIFO that must take a word every cycle needs one place more. ``test-mvp`` does not compile ``ntv_fifo_check``, so the properties of the ``ntv_mvp`` list queue are checked in the top-level builds only.
+   * - Coefficient ring lap in ``ntv_itq``
+     - No test reaches an unread quad from the previous lap sitting at the address being gathered, which needs more than 252 words in the ring. Records of at most 48 words never reach it, so it guards only against damaged records.
+   * - MBAFF corner in the model
+     - The model decides constrained-intra availability per macroblock. Its handling of the 8x8 block 2 corner beside a field pair has not been compared with ``ntv_intra`` at unit level. ``ntv_intra`` now takes that corner from the macroblock that supplies it.
+   * - Coverage per unit
+     - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
+   * - Bounded ring proof
+     - The ring writer's proof in ``make formal`` is bounded at 12 cycles.
+   * - Mutant copies and the reference model
+     - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - CI time
      - ``.ci/run`` took 1,135 s and 1,344 s (about 19 and 22 minutes) on 8 cores in two runs, against the ten-minute aim: lint 20 to 25 s, then test 1,115 to 1,319 s, elab 302 to 386 s and mutants 651 to 799 s side by side, while long runs (``make test-top-long`` shards, ``make damage``) shared the machine. ``make test`` now runs a subset of the streams (``test-mbsyn`` 17 of 64, ``test-top`` 19 of 23, ``test-damage`` 8 noise streams plus the directed and watchdog cases); the rest run in ``make long``. The parallel stages need about 16 GB (``make elab`` peaks at 8.3 GB), and ``CI_PARALLEL=0`` runs them one after another. The time on a 2-core machine has not been measured. Five test scripts each build the reference model, and ``test-top`` and ``test-damage`` each build ``ntv_top``.
