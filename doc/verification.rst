@@ -678,15 +678,294 @@ Results
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.
 
-Cover points
-------------
+Coverage
+--------
 
-The top-level cases must reach every macroblock class of a P picture
-(I4x4, I16x16, P_Skip, and each of the four partition shapes), each 4x4
-intra mode, integer, half and quarter luma positions, every bS value from 0
-to 4, a slice boundary inside a picture, and a PIC entry whose slot was
-written on an ID with a longer write-response delay than the completion
-ring's ID. They are not measured yet.
+``make coverage`` runs a set of unit and top-level tests with Verilator line
+coverage (``--coverage-line``, which also gives a point to every branch of an
+``if`` and every case item) and with the test plan's cover points
+(``--coverage-user``). Toggle coverage is off. ``dv/cov/run.sh`` runs the
+tests through their usual make targets, with ``dv/cov/bin/verilator`` ahead of
+the real Verilator on ``PATH``. That script adds the coverage options to every
+simulator build, adds the cover point modules to every build of the whole
+decoder, and makes each simulator run write its own data file under
+``$(BUILD)/coverage/data``. It also moves the ``-O`` level of ``-CFLAGS`` into
+``OPT_FAST``, so that the rarely run files are compiled without optimization.
+The coverage setup function has one call per point, and gcc needs most of an
+hour for it at ``-O1``.
+
+The data files are merged with ``verilator_coverage``, and
+``dv/cov/report.py`` prints the figures below, the five largest uncovered
+areas of each unit, and every cover point. It writes the same figures to
+``$(BUILD)/coverage/coverage.json``, and an annotated copy of the sources is
+left in ``$(BUILD)/coverage/annotated``.
+
+* A source line counts when a line or branch point stands for it, and it is
+  hit when one of those points was hit in any instance of its module.
+* A branch is an ``if``, ``else if``, ``else`` or case item point, counted
+  once over all instances.
+* Only files under ``rtl/`` count, and a unit is its folder (``lib`` holds the
+  FIFO and the RAM wrappers). Continuous assignments have no points, so the
+  interfaces and ``ntv_top`` do not appear.
+* An uncovered area is a run of uncovered lines of one file in which no gap is
+  longer than three lines.
+
+``dv/cov/exclusions.tsv`` lists what is left out, each entry with its reason:
+the bound checker modules (``*_check.sv``), which hold only assertions, and the
+simulation models of the ASAP7 RAM macros. Nothing inside a unit's logic is
+excluded, so the default items of full case statements still count as misses.
+
+The run fails when a test fails, when no data is found, when a cover point is
+not hit, or when the lines or the branches of the whole RTL are below 90%. A
+unit below 90% is marked in the table but does not fail the run alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Variable
+     - Default
+   * - ``COV_UNITS``
+     - every unit test except ``test-mbsyn``: ``host mem nal cabac dpb bectl
+       mvp refc inter itq intra dbf``
+   * - ``COV_MBSYN_STREAMS``
+     - ``qcif_cbp_ip gray_crop_high qcif_main_refs_b qcif_high_cabac_b_wp
+       qcif_main_slices qcif_high_cabac_slices written_cabac_pcm
+       mbaff_cabac_ip``, run through ``test-mbsyn-long``. The two-context,
+       fence and ``end_mb`` cases of that test need the first six.
+   * - ``COV_TOP_CASES``
+     - ``top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal
+       top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap``, run through
+       ``test-top-all``
+   * - ``COV_DAMAGE_COUNT``
+     - 8, the first eight noise-damaged streams of ``make damage``, one per
+       clean stream
+
+Coverage results
+~~~~~~~~~~~~~~~~
+
+The figures below were measured by ``make coverage`` with ``JOBS=2`` on the
+RTL as it stood before the itq, mvp and intra changes that followed. Every
+test passed, all 26 cover points were hit, and the run passed. It took
+2,011 s of wall time with most C++ compiles found in the ``ccache`` of an
+earlier run, while the 8-core machine ran at a load average of 20 to 37, and
+1,587 s of processor time. The aim of about 15 minutes on two cores was not
+met on that machine. The largest parts were ``test-nal`` (447 s),
+``test-top-all`` (425 s), ``test-mbsyn-long`` (385 s) and ``damage``
+(310 s).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines hit
+     - Lines %
+     - Branches hit
+     - Branches %
+   * - ``bectl``
+     - 339 / 343
+     - 98.8
+     - 164 / 170
+     - 96.5
+   * - ``cabac``
+     - 1,356 / 1,385
+     - 97.9
+     - 789 / 830
+     - 95.1
+   * - ``dbf``
+     - 541 / 548
+     - 98.7
+     - 252 / 258
+     - 97.7
+   * - ``dpb``
+     - 1,196 / 1,228
+     - 97.4
+     - 533 / 567
+     - 94.0
+   * - ``host``
+     - 410 / 433
+     - 94.7
+     - 216 / 243
+     - 88.9
+   * - ``inter``
+     - 470 / 479
+     - 98.1
+     - 159 / 169
+     - 94.1
+   * - ``intra``
+     - 747 / 760
+     - 98.3
+     - 312 / 322
+     - 96.9
+   * - ``itq``
+     - 548 / 575
+     - 95.3
+     - 205 / 233
+     - 88.0
+   * - ``lib``
+     - 26 / 26
+     - 100.0
+     - 20 / 20
+     - 100.0
+   * - ``mbsyn``
+     - 3,801 / 3,854
+     - 98.6
+     - 1,555 / 1,612
+     - 96.5
+   * - ``mem``
+     - 256 / 259
+     - 98.8
+     - 95 / 99
+     - 96.0
+   * - ``mvp``
+     - 1,028 / 1,034
+     - 99.4
+     - 485 / 490
+     - 99.0
+   * - ``nal``
+     - 1,627 / 1,836
+     - 88.6
+     - 856 / 1,015
+     - 84.3
+   * - ``refc``
+     - 651 / 687
+     - 94.8
+     - 240 / 269
+     - 89.2
+   * - total
+     - 12,996 / 13,447
+     - 96.6
+     - 5,881 / 6,297
+     - 93.4
+
+``ntv_host``, ``ntv_itq``, ``ntv_nal`` and ``ntv_refc`` are below 90% in
+branches, and ``ntv_nal`` also in lines. Some of the largest uncovered areas
+are in functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may be used
+only during elaboration. They stay counted until they are shown to be
+unreachable.
+
+Cover points
+~~~~~~~~~~~~
+
+The top-level cases must reach every cover point below. The points are
+concurrent ``cover property`` statements in
+``dv/cov/ntv_cov_points.sv``, bound into ``ntv_top``, and
+``dv/cov/ntv_cov_bs.sv``, bound into ``ntv_dbf_bs``. Each is named, because
+Verilator merges the points of a generate loop into one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Points
+     - Hit when
+   * - ``c_mb_i4x4``, ``c_mb_i16x16``, ``c_mb_p_skip``,
+       ``c_mb_inter_16x16``, ``c_mb_inter_16x8``, ``c_mb_inter_8x16``,
+       ``c_mb_inter_8x8``
+     - A macroblock of that class and partition shape reaches step 5 on a
+       sync pulse and is not concealed. The points count macroblocks of P and
+       B pictures alike.
+   * - ``c_intra_4x4_vertical`` to ``c_intra_4x4_horizontal_up``
+     - An I4x4 macroblock at step 5 has a block with that mode.
+   * - ``c_luma_full``, ``c_luma_half``, ``c_luma_quarter``
+     - A macroblock on the ``motion_dbf`` interface has a vector of a used
+       list whose fractional parts are both zero, include a half position and
+       no quarter position, or include a quarter position.
+   * - ``c_bs_0`` to ``c_bs_4``
+     - One cycle after ``start`` of ``ntv_dbf_bs``, some edge of the
+       macroblock has that bS.
+   * - ``c_slice_boundary``
+     - Two macroblocks of one picture that follow each other at step 5 have
+       different slice slots.
+   * - ``c_pic_after_slower_pixels``
+     - The write response of a completion entry of kind PIC (ID 0) arrives
+       after a shorter delay than the latest pixel write response (ID 4). The
+       delays are measured from each write address at the top ports.
+
+Formal proofs
+-------------
+
+``make formal`` runs every SymbiYosys proof listed in ``formal/proofs.tsv``,
+two at a time (``JOBS``), and then builds and runs the harnesses of the
+unbounded proofs as concurrent SVA in Verilator with two seeds. ``formal/run.sh``
+copies each ``.sby`` file into ``$(BUILD)/formal`` with absolute file paths,
+and a row whose task is ``mode:cover`` runs the same file in cover mode, so
+that a harness that cannot reach its interesting state is found. A row passes
+only when sby reports ``DONE (PASS``. A failed, undecided or timed-out proof
+(``FORMAL_TIMEOUT``, 3,600 s), a missing tool or a missing file fails the run.
+The depth column is read from the configuration that sby ran.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Property
+     - Depth
+   * - ``cabac_step``
+     - ``ntv_cabac_step`` equals two single-bin steps of
+       ``formal/cabac/ntv_cabac_bin_ref.sv`` with the fused bypass bin, from
+       every legal engine and context state, and leaves Range at least 256
+       and Offset below Range (``doc/cabac.rst``)
+     - Unbounded. The step has no state, so k-induction at depth 1 is
+       complete.
+   * - ``mbsyn_ring_cover``, ``mbsyn_ring``
+     - The ``ntv_mbsyn`` ring writer never writes a word that the reader has
+       not read, and never writes outside the ring, on two contexts with
+       rings of three and four words, with fences (``doc/mbsyn.rst``)
+     - Bounded, 12 cycles from reset. The cover run reaches a write after the
+       reader has wrapped.
+   * - ``fifo_depth1`` to ``fifo_depth5``, ``fifo_cover``
+     - ``ntv_fifo`` of depth 1 to 5 and width 4: ``count`` equals the items
+       held and never exceeds the depth, ``out_valid`` is high exactly when an
+       item is held, ``in_ready`` is high whenever there is room, and every
+       item leaves once, unchanged and in order. The harness
+       (``formal/fifo/ntv_fifo_formal.sv``) follows one accepted item, chosen
+       freely, and counts the items ahead of it.
+     - Unbounded (``abc pdr``). The cover run reaches a watched item leaving
+       a full FIFO.
+   * - ``cabac_step_sva``, ``fifo_sva``
+     - The properties of ``cabac_step`` and of the FIFO proofs as concurrent
+       SVA in Verilator, 200,000 random legal states and 20,000 cycles of
+       random traffic with resets on five FIFO depths. The ring proof's
+       properties are asserted by the ``ntv_mbsyn`` checker in every
+       simulation that contains the ring writer (``a_no_overwrite`` in
+       ``top.ring_wrap`` and ``top.ring_wrap_direct``).
+     - Two seeds
+
+The FIFO harness was checked against faults: every line of
+``rtl/lib/ntv_fifo.sv`` that the fixed operator list of
+``scripts/mutate_line.py`` changes was changed in a copy, one at a time, and
+the proofs at depths 1, 3 and 4 were run. Nine of the ten faults made a proof
+fail. The tenth changes the pointer width parameter, which then does not
+elaborate at depth 1 and leaves the logic unchanged at the other depths.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Result
+     - Wall time
+   * - ``cabac_step``
+     - pass
+     - 134 s
+   * - ``mbsyn_ring_cover``
+     - pass
+     - 52 s
+   * - ``mbsyn_ring``
+     - pass
+     - 385 s
+   * - ``fifo_depth1`` to ``fifo_depth5``
+     - pass
+     - 4 s, 4 s, 7 s, 10 s, 21 s
+   * - ``fifo_cover``
+     - pass
+     - 4 s
+   * - ``cabac_step_sva``, ``fifo_sva``, builds included
+     - pass
+     - 43 s, 11 s
+   * - ``make formal`` with ``JOBS=2``
+     - 11 of 11 pass
+     - 492 s (306 s of processor time), while the 8-core machine ran at a
+       load average of about 20. A second run after the later RTL changes
+       also passed, in 273 s.
 
 Continuous integration
 ----------------------
@@ -696,7 +975,7 @@ Continuous integration
 the image are on ``PATH`` and runs ``make ci``. You can run the same command
 in a clone. ``make ci`` (``scripts/run_ci.sh``) runs ``make lint`` first, since
 it takes seconds and a lint error makes the other stages moot. It then starts
-the other three stages side by side, each with its own share of the cores,
+the other four stages side by side, each with its own share of the cores,
 and prefixes every line they print with the stage name. Every stage must
 finish with status 0, and a stage that leaves no status fails the run.
 
@@ -714,25 +993,42 @@ finish with status 0, and a stage that leaves no status fails the run.
      - Every unit test and the top-level tests
      - ``make -j`` of N/2, rounded up, two Verilator threads each
    * - ``make elab``
-     - The Yosys elaboration check below
-     - 1
+     - The Yosys elaboration checks below
+     - N Yosys jobs
    * - ``make mutants``
      - The planted-fault table below
      - N - N/2 - 1, at least 1
+   * - ``make formal``
+     - Every proof of ``formal/proofs.tsv`` and the same properties in
+       Verilator
+     - 2
 
-``make elab`` peaks at 8.3 GB. On a machine with less memory than about
-16 GB, set ``CI_PARALLEL=0`` so that the three stages run one after another.
+On a machine with little memory, set ``CI_PARALLEL=0`` so that the four
+stages run one after another.
 
 When ``ccache`` is installed, the Makefile passes it to the Verilator builds
-(``OBJCACHE``) with its cache in ``$(BUILD)/ccache``. A mutant copy then
-recompiles only the C++ that its fault changes.
+(``OBJCACHE``) and to the reference model compiles, with its cache in
+``$(BUILD)/ccache``. A mutant copy then recompiles only the C++ that its
+fault changes.
+
+Shared builds
+~~~~~~~~~~~~~
+
+``make test`` builds the reference model once (``make model``, one object
+per source file, into ``$(BUILD)/shared/model``) and the ``ntv_top``
+testbench once (``make tb-top``, into ``$(BUILD)/shared/tb_top``). The test
+scripts take them from ``NTV_MODEL``, ``NTV_RECON_PLAY`` and ``NTV_TB_TOP``,
+which the Makefile exports, and build their own copy when you run a script
+directly. ``dv/model/run.sh`` still compiles the model with ``-Wall
+-Wextra`` on its own, because that build is part of its test.
 
 Make test and make long
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make test`` keeps the cases that find faults fastest: every unit test, one
 or two streams per feature, and the directed damaged cases. The rest run in
-``make long``, which is not part of CI.
+``make long``, which is not part of CI. Every case of ``make test`` also runs
+in ``make long``.
 
 .. list-table::
    :header-rows: 1
@@ -749,7 +1045,10 @@ or two streams per feature, and the directed damaged cases. The rest run in
      - ``test-mbsyn-long``: all 64 streams of ``dv/tests/cases``, the five
        1080p ones included
    * - ``test-top``
-     - 19 cases
+     - 19 cases in three groups that run side by side (``test-top-1`` to
+       ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
+       one stream stay in one group, so that its expected pictures are made
+       once.
      - ``test-top-all`` adds ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_weight_p`` and
        ``top.cavlc_weight_implicit`` (``TOP_LONG_CASES`` in
@@ -761,105 +1060,154 @@ or two streams per feature, and the directed damaged cases. The rest run in
    * - ``test-host``, ``test-mem``
      - One seed per case
      - ``test-host-long``, ``test-mem-long``: ten seeds
+   * - ``make elab``
+     - Every unit and the top wiring
+     - ``elab-top-loops``: the whole design flattened
 
 Every planted fault keeps its make target, so a fault that a moved case used
-to catch must still be caught by what is left. ``make mutants`` with
-``MUTANTS="M6 M13 M17"`` was run against the 17-stream ``test-mbsyn`` and
-killed all three.
+to catch must still be caught by what is left. ``make test-top`` runs the
+three groups one after another when make runs without ``-j``, as it does for
+a mutant.
 
 Run time
 ~~~~~~~~
 
-The aim is ten minutes for ``make ci`` on 8 cores. Before the changes above,
-``.ci/run`` took about 33 minutes on 8 cores with the stages in a row (lint
-21 s, test 992 s, elab 237 s, mutants 651 s), while a performance run shared
-the machine. The figures below were taken on the same 8-core machine while
-seven other jobs used it, at a load average of 20 to 38, so they are wall
-times of a machine shared about four ways and are far above what a free
-machine takes. They show where the time goes, not the CI time.
+The aim is ten minutes for ``make ci`` on 8 cores. The machine that
+measured the figures below was shared with other jobs, so each figure gives
+the load average during the run.
+
+``.ci/run`` was run once on a clean clone on the 8-core machine, with the
+changes above, while other jobs kept the one-minute load average between 20
+and 38 (2.5 to 4.7 times the cores). Wall times under that load are several
+times those of a free machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - Measurement
-     - Wall time
+   * - Stage
+     - Wall time, 8 cores, load 20 to 38
+     - Before these changes, 8 cores, shared machine
    * - ``make lint``
-     - 137 s at a load of 35, 23 s at a load of 7
-   * - ``test-mbsyn``, all 64 streams: testbench and model builds
-     - 518 s
-   * - ``test-mbsyn``, all 64 streams: each QCIF stream, both seeds
-     - 4 to 25 s
-   * - ``test-mbsyn``, all 64 streams: each 1080p stream, both seeds
-     - 418 to 703 s
-   * - ``test-mbsyn``, 17 streams, testbench already built
-     - 862 s (145 s of processor time)
-   * - ``test-top``: model and ``ntv_top`` builds
-     - 1,599 s
-   * - ``test-top``: the 23 cases before, one after another
-     - 1,590 s
-   * - ``test-top``: the 19 cases that stay in ``make test``
-     - 1,204 s
-   * - ``test-damage``, 20 streams and the directed cases, two at a time
-     - 3,571 s, of which 1,440 s are the builds
+     - 144 s
+     - 23 s
+   * - ``make mutants``
+     - 1,253 s, 30 of 30 killed
+     - 826 s
+   * - ``make elab``
+     - 1,757 s, every job clean (see the processor times below)
+     - 349 s
+   * - ``make test``
+     - not finished after 46 minutes, when the run was stopped with
+       ``test-damage``, ``test-mbsyn``, ``test-nal`` and ``test-dpb``
+       still running. Every finished target had passed, the 19 top-level
+       cases included. The shared ``ntv_top`` testbench took 35 minutes
+       to build.
+     - 1,209 s
+   * - ``.ci/run`` in all
+     - not measured, because ``make test`` did not finish
+     - 1,232 s
 
-A full ``make test -j4 JOBS=2`` in an empty build folder and cache ran with
-the cases of ``make test`` above, but with the earlier order of the test
-targets. It passed in 2,974 s of wall time and 2,830 s of processor time,
-while the load average fell from about 35 to 5. ``test-top`` came last in
-that order and only started after 2,488 s, when ``test-damage`` had passed.
-Its ``ntv_top`` compile was then a ``ccache`` hit on the one of
-``test-damage``, and it finished within 490 s. ``make test`` now starts
-``test-top``, ``test-damage``, ``test-mbsyn`` and ``test-recon`` first, so
-that the longest chain starts at once. The two ``ntv_top`` compiles then run
-at the same time and both miss the cache.
-
-The ``ntv_top`` builds of ``test-top`` and ``test-damage`` are the longest
-single steps. Each compiles the same Verilated model, and each test script
-also builds the reference model with one ``g++`` command, which ``ccache``
-cannot cache. One shared build of each would remove the largest compile
-steps that are repeated. The top-level cases run one after another
-in ``dv/top/run.sh``, so ``test-top`` stays the longest chain.
-
-``make elab`` and ``make mutants`` were not run again, and ``make ci`` was
-not run as a whole, so the CI time with the stages side by side has not been
-measured. The time on 2 cores has not been measured either.
+Neither the time on 2 cores (``taskset -c 0,1``) nor the time on a free
+machine has been measured, so the ten-minute aim is not shown to be met.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
 
-``make elab`` reads the whole design with Yosys (``read_slang``), flattened,
-in one job (``make elab-loops``). After ``proc`` it checks that no latch is
-left (a ``$dlatch``, ``$adlatch`` or ``$dlatchsr`` cell) and that no net is
-undriven: an undriven net shows up as a new input port after
-``setundef -undriven -expose``. It then removes every register and memory
-write port and ties the nets they drove to 0. After ``proc`` a memory read is
-an asynchronous read port followed by a register, so this also cuts every
-memory. What is left is the logic between the top-level ports and any
-combinational loop, and ``check -assert`` on it finds every loop and every
-net with two drivers among that logic. A net driven by a register and by
-other logic is not seen there, but slang stops ``make lint`` on it, because a
-variable written in ``always_ff`` may have no other driver.
-
-``make elab-units`` (in ``make long``) runs the full ``check`` on each unit
-flattened (``make elab-<unit>``), with its registers in place. Together the
-units take more than twice the processor time of ``make elab``, most of it in
-``check``.
+``make elab`` runs one Yosys job per unit and one for the top, all at once
+(``ELAB_JOBS``, the number of cores by default). Each job reads its sources
+with ``read_slang --keep-hierarchy`` and the options of the synthesis flow,
+so that a unit has the module boundaries that synthesis sees. After
+``proc`` it fails on any latch cell (``$dlatch``, ``$adlatch``,
+``$dlatchsr``) and on any divider cell (``$div``, ``$mod``, ``$divfloor``,
+``$modfloor``).
 
 .. list-table::
    :header-rows: 1
 
-   * - Target
+   * - Job
+     - What ``check -assert`` runs on
+     - What it finds
+   * - ``elab-<unit>``, first check
+     - Every module of the unit, with the hierarchy kept
+     - A combinational loop inside a module, a used net without a driver,
+       and a net with two drivers. An output port of a child that the child
+       does not drive is reported both as undriven in the child and, when the
+       parent also drives the net, as a second driver in the parent. This is
+       how a modport output driven in a module and in its child shows up.
+   * - ``elab-<unit>``, second check
+     - The unit flattened, with every register and memory write port removed
+       and the nets they drove tied to 0
+     - A combinational loop through two or more modules of the unit
+   * - ``elab-top``
+     - ``ntv_top`` with every unit a black box
+     - A net between units with no driver or with two drivers
+   * - ``elab-top-loops`` (``make long``)
+     - The whole design flattened, registers removed as above
+     - A combinational loop through two or more units
+
+The ``check`` pass copies a port signal for every bit edge of a cell, so its
+time grows with the square of the cell width. The arrays of structures in
+``ntv_dpb``, ``ntv_dbf`` and ``ntv_itq`` give ``proc`` muxes of several
+thousand bits and ``$bmux`` cells that read 5,472 bits, and ``check`` took
+minutes on them. Before each check, ``syn/elab_slice.v`` therefore splits
+every ``$mux``, ``$bwmux``, ``$and``, ``$or``, ``$xor``, ``$xnor`` and
+``$not`` wider than 64 bits into 64-bit slices, and ``demuxmap`` and
+``bmuxmap`` turn ``$demux`` and ``$bmux`` into muxes. These passes keep every
+bit connection.
+
+A variable that is read but never assigned is not an undriven net for Yosys,
+because ``read_slang`` gives it its initial value, X. ``make lint`` finds it
+(Verilator ``UNDRIVEN``). A loop made only of logic that drives nothing is
+removed before the second check, as synthesis would remove it.
+
+A job fails when Yosys stops, when its log is missing, or when the log does
+not hold one clean ``check`` report per check (``scripts/check_elab.sh``).
+
+The processor time and peak memory of each job come from the Yosys logs of
+the 8-core CI run above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
      - Processor time
      - Peak memory
-   * - ``make elab``
-     - 558 s
-     - 8.3 GB
-   * - ``make elab-units``, the slowest units (``ntv_inter``, ``ntv_dpb``, ``ntv_dbf``)
-     - 372 s, 264 s, 219 s
-     - 3.0 GB, 2.0 GB, 1.9 GB
+   * - ``elab-dbf``
+     - 205 s
+     - 3.4 GB
+   * - ``elab-dpb``
+     - 186 s
+     - 2.6 GB
+   * - ``elab-top``
+     - 163 s
+     - 1.0 GB
+   * - ``elab-inter``
+     - 126 s
+     - 2.1 GB
+   * - ``elab-itq``
+     - 103 s
+     - 1.4 GB
+   * - ``elab-intra``
+     - 48 s
+     - 1.1 GB
+   * - ``elab-nal``
+     - 37 s
+     - 0.5 GB
+   * - ``elab-refc``
+     - 34 s
+     - 0.6 GB
+   * - ``elab-mbsyn``, ``elab-mvp``, ``elab-cabac``, ``elab-host``,
+       ``elab-bectl``, ``elab-mem``
+     - 12 s or less each
+     - 0.25 GB or less each
 
-A job fails when Yosys stops, when its log is missing, or when ``check`` does
-not report 0 problems (``scripts/check_elab.sh``).
+At a load of about 16, the first check of ``ntv_dpb`` took 106 s from its
+elaborated netlist with the slicing, against 354 s without it, and reading
+the whole design with the hierarchy kept, as ``elab-top`` does, took 136 s
+and 161 s in two runs. Since the jobs run side by side, ``make elab`` on a free 8-core machine
+should take about as long as its longest job, ``elab-dbf`` at 205 s of
+processor time. That is not under the two-minute aim. The jobs together need
+about 11 GB if they all run at once.
 
 Planted faults
 ~~~~~~~~~~~~~~
