@@ -402,8 +402,10 @@ ntv_cabac   116,592   1       12,788      not read       -103        ``make synt
                                                                      ``SYN_MOCK=1``
 ntv_mvp     82,353    36      11,127      not read       +37         ``make synth-mvp``          earlier
                                                                      ``SYN_MOCK=1``
-ntv_mem     49,529    0       6,435       +1,960         +795        ``make synth-mem``          earlier
-ntv_host    67,067    0       9,009       +1,756         +1,055      ``make synth-host``         earlier
+ntv_mem     49,529    0       6,373       +1,960         +795        ``make synth-mem``          2569ed4
+                                                                     ``SYN_QUICK=1``
+ntv_host    67,206    0       8,966       +1,658         +1,006      ``make synth-host``         2569ed4
+                                                                     ``SYN_QUICK=1``
 ntv_inter   300,088   4       35,604      +1,361         +1,234      ``make synth-inter``        earlier
 ntv_itq     427,488   12      52,059      +1,259         +795        ``make synth-itq``          earlier
 ntv_dpb     not run   2
@@ -503,8 +505,26 @@ register paths meet timing. No other unit run so far has a negative setup or
 hold slack.
 
 The one-cycle window read of ``ntv_refc`` (tag lookup, bank read and the
-byte steering of ``ntv_refc_serve``) has no figure yet, because ``ntv_refc``
-has not finished a run on the current tree.
+byte steering of ``ntv_refc_serve``) has no flow figure yet. Each window byte
+used to be picked from all 4,096 bits of the eight banks, and the unit did not
+get through synthesis. Each row now takes its 128-bit line from the two banks
+of its phase first, and each byte then picks from 32 bytes. With that,
+``make synth-refc SYN_QUICK=1`` reached ABC after 5 minutes with 211,508
+generic gates, and was stopped after 60 minutes in ABC on the loaded machine.
+Mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no
+setup margin, not the flow), ``ntv_refc_serve`` has 1,671 ps of logic and
+``ntv_refc_tags`` 2,529 ps, from the walk row through the page multiply and
+the 40-bit address add to ``look_addr``. That is the likeliest path of the
+unit to fail after placement, and registering the page and block row a stage
+earlier is the fix to try first.
+
+``ntv_dpb`` is expected to fail. Its table scan searched the 32 entries one
+after another (14,640 ps of logic when mapped alone) and is now a set of
+balanced trees that keep the lower entry on ties (3,097 ps mapped alone), which
+with the state machine behind it is still longer than the period. The next
+step is to register the scan outputs and let the state machine wait one cycle
+after every table write. ``make synth-dpb SYN_QUICK=1`` was stopped after 38
+minutes in Yosys on the loaded machine, so the unit has no flow figure.
 
 The failing paths of the whole design come from the ``failing paths`` and
 ``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
@@ -542,6 +562,6 @@ interface signals as variables with one writer.
 The three ``assign`` statements now sit in ``ntv_mbsyn_cabac``, and the bit
 reader outputs go down to it as plain ports, so every output of the modport
 has one driver. ``ntv_mbsyn`` read with ``--keep-hierarchy``, ``proc`` and
-``check`` then reports no problem. ``make elab`` did not report the conflict. It reads the design
-without ``--keep-hierarchy``, and the same check on ``ntv_mbsyn`` read that
-way finds no conflict.
+``check`` then reports no problem. ``make elab`` now reads every unit with
+``--keep-hierarchy`` as well, and finds the conflict when the fix is taken
+out.
