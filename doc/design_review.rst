@@ -165,6 +165,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - high
      - The queue holds 16 words, twice the eight lookup reads that can meet one slice record.
      - ``test-damage`` cases ``damage.clean_qcif_cavlc_i_slices8`` and ``damage.i_slices8_drop``, and the assertions ``a_list_queue_room`` and ``a_list_read_current``.
+   * - An SLVERR on a ring write fences a context while ``ntv_nal`` already sends a slice's data and ``ntv_mbsyn`` has not yet taken the slice record. The record was dropped with the fence, its data was never taken, the stream DMA stayed busy and the fence never completed.
+     - high
+     - ``ntv_mbsyn`` drains the data of a slice record that a fence drops.
+     - ``make damage-bus`` case ``damage.buserr_ring_write_slverr`` on the two-entry picture queue, which is not landed, and the assertion ``a_slice_data_taken``. No test of the landed tree reaches it.
    * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
      - low
      - A bad slice makes the job CONCEALED.
