@@ -537,11 +537,19 @@ Part         Setup (ps)   Hold (ps)  Worst setup path
 ntv_bectl    +310         +7.7       ``picq.entry`` to ``picq.ready``
 ntv_mem      +707         +47.1      ``memstat.hold`` to ``bectl_rd.req_ready``
 ntv_host     +1,019       +50.6      ``s_axil_awvalid`` to ``s_axil_wready``
+ntv_mbsyn    +234         +1.4       ``ctxtab.entry`` to ``rec_wr.req_valid``
 ===========  ===========  =========  ===========================================
 
-All three worst paths are port-to-port feedthroughs, which the 30 % port
-delays hold to 1,250 ps. Their register paths have +1,821 ps (``ntv_host``)
-and +1,657 ps (``ntv_mem``) of slack.
+All four worst paths are port-to-port feedthroughs, which the 30 % port
+delays hold to 1,250 ps. Their register paths have +1,821 ps (``ntv_host``),
++1,657 ps (``ntv_mem``) and +979 ps (``ntv_mbsyn``, from the picture width in
+``u_mbctl.u_fsm`` to the CABAC request register) of slack.
+
+The ``ntv_mbsyn`` row comes from a second ``make synth`` run, started on
+commit ``d6b6da9`` (one-port RAMs) with ``SYN_JOBS=3`` and ``SYN_QUICK=1``
+and stopped after 40 minutes, when only ``ntv_mbsyn`` had finished
+(120,256 cells, 4 macros, 23,253 um2 with the macros). ``ntv_nal`` and
+``ntv_dpb`` were still in synthesis then.
 
 Driver conflict in ntv_mbsyn
 ----------------------------
