@@ -167,4 +167,4 @@ Weaknesses
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - CI time
-     - ``.ci/run`` took 1,135 s and 1,344 s (about 19 and 22 minutes) on 8 cores in two runs, against the ten-minute aim: lint 20 to 25 s, then test 1,115 to 1,319 s, elab 302 to 386 s and mutants 651 to 799 s side by side, while long runs (``make test-top-long`` shards, ``make damage``) shared the machine. ``make test`` now runs a subset of the streams (``test-mbsyn`` 17 of 64, ``test-top`` 19 of 23, ``test-damage`` 8 noise streams plus the directed and watchdog cases); the rest run in ``make long``. The parallel stages need about 16 GB (``make elab`` peaks at 8.3 GB), and ``CI_PARALLEL=0`` runs them one after another. The time on a 2-core machine has not been measured. Five test scripts each build the reference model, and ``test-top`` and ``test-damage`` each build ``ntv_top``.
+     - ``.ci/run`` passed in 1,457 s (about 24 minutes) on 8 cores, against the ten-minute aim: lint 21 s, then test 1,436 s, elab 765 s, mutants 920 s and formal 855 s side by side, while a 2-core run of ``.ci/run`` (pinned to two of the cores) and a ``make damage-bus`` run shared the machine (load average 9 to 20). On two cores (``taskset -c 6,7``, the same machine and load) lint took 68 s, formal 1,783 s, elab 2,642 s and mutants 2,905 s, and the test stage had not finished 63 minutes after the start, so the 2-core total is not known. ``make test`` now builds the reference model and the ``ntv_top`` testbench once and runs the top-level cases in three groups. The kept-hierarchy ``make elab`` costs more processor time than the flattened check did (see ``make elab`` limits).

@@ -1076,39 +1076,47 @@ The aim is ten minutes for ``make ci`` on 8 cores. The machine that
 measured the figures below was shared with other jobs, so each figure gives
 the load average during the run.
 
-``.ci/run`` was run once on a clean clone on the 8-core machine, with the
-changes above, while other jobs kept the one-minute load average between 20
-and 38 (2.5 to 4.7 times the cores). Wall times under that load are several
-times those of a free machine.
+``.ci/run`` was run on a clean clone of the tree with every change above and
+with ``make formal`` as a fourth stage, on the 8-core machine, while a 2-core
+run of ``.ci/run`` (pinned with ``taskset -c 6,7``) and a ``make damage-bus``
+run shared it (load average 9 to 20). The 2-core run is in the last column.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - Wall time, 8 cores, load 20 to 38
+     - 8 cores, load 9 to 20
+     - 2 cores, same machine and load
      - Before these changes, 8 cores, shared machine
    * - ``make lint``
-     - 144 s
+     - 21 s
+     - 68 s
      - 23 s
-   * - ``make mutants``
-     - 1,253 s, 30 of 30 killed
-     - 826 s
-   * - ``make elab``
-     - 1,757 s, every job clean (see the processor times below)
-     - 349 s
    * - ``make test``
-     - not finished after 46 minutes, when the run was stopped with
-       ``test-damage``, ``test-mbsyn``, ``test-nal`` and ``test-dpb``
-       still running. Every finished target had passed, the 19 top-level
-       cases included. The shared ``ntv_top`` testbench took 35 minutes
-       to build.
+     - 1,436 s
+     - not finished after 63 minutes
      - 1,209 s
+   * - ``make elab``
+     - 765 s, every job clean
+     - 2,642 s
+     - 349 s
+   * - ``make mutants``
+     - 920 s, 30 of 30 killed
+     - 2,905 s
+     - 826 s
+   * - ``make formal``
+     - 855 s, 11 of 11 proved
+     - 1,783 s
+     - not in CI
    * - ``.ci/run`` in all
-     - not measured, because ``make test`` did not finish
+     - 1,457 s
+     - not known
      - 1,232 s
 
-Neither the time on 2 cores (``taskset -c 0,1``) nor the time on a free
-machine has been measured, so the ten-minute aim is not shown to be met.
+The ten-minute aim is missed on 8 cores. ``make test`` is the longest stage,
+and ``make elab`` with the hierarchy kept costs about three times the
+processor time of the flattened check it replaces. The time on a free
+machine has not been measured.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
