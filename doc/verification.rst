@@ -1105,7 +1105,7 @@ run shared it (load average 9 to 20). The 2-core run is in the last column.
      - 2,905 s
      - 826 s
    * - ``make formal``
-     - 855 s, 11 of 11 proved
+     - 855 s, 11 of 11 pass
      - 1,783 s
      - not in CI
    * - ``.ci/run`` in all
