@@ -14,8 +14,6 @@ Features not built
      - Reason and effect
    * - Two-entry picture queue
      - The picture queue between ``ntv_mbsyn`` and ``ntv_bectl`` is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end has taken it, and the halves do not overlap across pictures. A two-entry queue was built and passed ``make test``, but with it the ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` hang (see the fence weakness below), so it was taken out again. On the 1080p streams it changed no back end figure (``make perf``, capped), because the back end is the slower half there.
-   * - Drain to a picture boundary
-     - Clearing the global enable waits until no job is in flight, not only until the running jobs reach a picture boundary.
    * - ``make coverage`` in CI, ``make pnr``
      - ``make formal`` runs in CI. ``make coverage`` exists and passed once, but took 2,011 s on a loaded machine (about 15 minutes is the aim for it), so it runs outside CI. ``make pnr`` is not set up.
    * - Top-level cases for the bin ceiling and the front end watchdog
