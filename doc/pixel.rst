@@ -164,7 +164,30 @@ ntv_dbf
 
 ``ntv_dbf`` filters one macroblock at a time in the order of H.264, 8.7: luma vertical edges left to right, luma horizontal edges top to bottom, then chroma. It works on units. In an MBAFF frame a unit is a macroblock pair, and otherwise it is one macroblock. The working window holds the unit, the four right columns of the unit to its left and the last eight lines of the unit above, so each edge reads and writes the window only. One edge segment of four lines goes through a three-stage pipeline per cycle (gather, filter, scatter). Segments are ordered so that a segment never reads samples that an earlier segment is still filtering.
 
-Reconstructed rows are placed in the unit as ``ntv_intra`` hands them over. Row r of a frame macroblock is line r of its unit, or line 16 + r for the bottom macroblock of a frame pair. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock. Chroma rows are placed the same way with 8 lines per macroblock. A field macroblock is filtered in the lines of its parity, so all its edges, internal ones included, are field edges. A concealed macroblock is always a frame macroblock, whatever its ``field`` bit. Outside MBAFF every macroblock is filtered as the top frame macroblock of a unit of one.
+Reconstructed rows are placed in the unit as ``ntv_intra`` hands them over. Row r of a frame macroblock is line r of its unit, or line 16 + r for the bottom macroblock of a frame pair. Row r of a field macroblock is line 2r + p of its pair, where p is 1 for the bottom macroblock. Chroma rows are placed the same way with 8 lines per macroblock. A field macroblock is filtered in the lines of its parity, so all its edges, internal ones included, are field edges. Outside MBAFF every macroblock is filtered as the top frame macroblock of a unit of one.
+
+Pair kind
+~~~~~~~~~
+
+In an MBAFF frame the top macroblock decides the kind of its pair, and the bottom macroblock takes that kind whatever its own ``field`` bit and whether it is concealed. A decoded top macroblock gives the kind of its ``field`` bit. A concealed top macroblock is a frame macroblock, so its pair is a frame pair. Both macroblocks of a pair therefore fill the 32 lines of the pair exactly once, also when a conceal run starts or ends inside the pair:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Top macroblock
+     - Bottom macroblock
+     - Pair
+   * - Decoded field
+     - Decoded or concealed
+     - Field pair. A concealed bottom macroblock fills the odd lines.
+   * - Decoded frame
+     - Decoded or concealed
+     - Frame pair
+   * - Concealed
+     - Decoded or concealed
+     - Frame pair. A decoded field bottom macroblock fills lines 16 to 31.
+
+The kind holds for every rule of this section, for both macroblocks: where their rows are placed, the lines their edges are filtered in, the strength rules of a field macroblock and the fields that reference indices name. The samples of a concealed bottom macroblock under a field top macroblock are those that ``ntv_intra`` hands over for it, which builds it as a frame macroblock (see ``ntv_intra`` above), and its row r goes to line 2r + 1. The front end never produces a concealed top macroblock over a decoded bottom macroblock, because a slice of an MBAFF frame starts at a top macroblock and a conceal run ends where the next slice starts. ``ntv_dbf`` still places such a pair as a frame pair.
 
 Boundary strength is computed for every luma edge in one cycle before filtering. The motion of each macroblock comes from ``ntv_mvp`` through an 8-entry queue, one entry per valid macroblock in pipeline order. References are compared as pictures, by serial number and parity. ``ntv_dbf`` keeps the serial number and parity of every list entry of every slice slot and converts the reference index of each 8x8 partition while the macroblock loads. A field macroblock of an MBAFF frame names the field of entry ``ref_idx >> 1`` of its own parity for an even index and of the other parity for an odd one. Facts about the left and top neighbors (motion, references, nonzero flags, intra, QP and the conceal flag) are kept with their samples.
 
@@ -249,10 +272,43 @@ An edge is not filtered when:
 
 * the slice of the current macroblock has ``disable_deblocking`` 1,
 * the slice has ``disable_deblocking`` 2 and the neighbor's address is below the slice's ``first_mb`` (in an MBAFF frame, the address of the top macroblock of the neighbor pair),
-* exactly one of the two macroblocks is concealed (``conceal`` set or error map ``EMAP_CONCEALED``), or
+* exactly one of the p and q macroblocks of the line is concealed (see Concealed neighbours below), or
 * it is an odd internal luma edge of a macroblock with the 8x8 transform.
 
 The filter offsets and the chroma QP offsets come from the current macroblock's slice. I_PCM macroblocks filter with QP 0.
+
+Concealed neighbours
+~~~~~~~~~~~~~~~~~~~~
+
+A macroblock is concealed when its control word has ``conceal`` set or its error map byte is ``EMAP_CONCEALED``. Deblocking never filters across the border between a concealed and a decoded macroblock, so a concealed area does not spread into decoded samples and decoded samples are not smoothed into it. The decision is made for every line of a macroblock edge, from the q macroblock and the p macroblock of that line. A line that is not filtered keeps its samples on both sides, as with bS 0. Edges between two concealed macroblocks and edges between two decoded macroblocks follow the other rules of this section. The p macroblock of a line is that of the Mixed edges tables:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Edge
+     - p macroblock that decides
+   * - Left edge outside MBAFF, or beside a pair of the same kind
+     - The left macroblock of the same position
+   * - Left edge of a frame macroblock beside a field pair
+     - The left field macroblock of the line's parity, so alternate lines can differ
+   * - Left edge of a field macroblock beside a frame pair
+     - The left top macroblock for pair lines 0 to 15 and the left bottom one for lines 16 to 31
+   * - Top edge outside MBAFF
+     - The macroblock above
+   * - Top edge of a top frame macroblock under a frame pair
+     - The bottom macroblock of the pair above
+   * - Top edge of a top frame macroblock under a field pair
+     - Decided once per parity, with the field macroblock of that parity
+   * - Top edge of a bottom frame macroblock
+     - The top macroblock of its own pair
+   * - Top edge of a top field macroblock
+     - The top macroblock of a field pair above, or the bottom macroblock of a frame pair above
+   * - Top edge of a bottom field macroblock
+     - The bottom macroblock of the pair above
+   * - Internal edges
+     - None. Both sides belong to one macroblock, so the internal edges of a concealed macroblock are filtered like any other.
+
+A chroma line is filtered exactly when the luma line whose strength it takes is filtered. In a frame pair the top edge of the bottom macroblock is the only edge between the two macroblocks. The two macroblocks of a field pair share no edge, so a decoded top field macroblock and the concealed bottom macroblock of its pair are never filtered against each other.
 
 Timing
 ~~~~~~
@@ -347,7 +403,7 @@ Every write is one 64-byte burst of two beats in the layout of the DPB slot. A f
 Testbench
 ~~~~~~~~~
 
-``make test-dbf`` draws random pictures: frame pictures in both layouts, field pictures of either parity, and MBAFF frames of 1 to 3 pair rows and 1 to 6 pair columns whose pairs are field or frame pairs at random. Macroblocks are intra, I_PCM, inter or skipped, some with the 8x8 transform, and slices take ``disable_deblocking`` 0, 1 or 2. Concealed macroblocks come as whole pairs in MBAFF frames, with a random ``field`` bit. The expected picture is deblocked with the reference model's edge filter (``ntv_deblock_edge``) under the edge and strength rules of the model's ``deblock_mbaff_mb``, plus the concealment rule above. Every byte must be written once per picture, with its expected value, and the whole slot and error map are compared again after the picture. Cases 5 and 11 flush in mid picture and case 6 resets in mid picture. Cases 12 and 13 draw pictures up to 40 macroblocks wide, so that the error map spans several 64-byte chunks.
+``make test-dbf`` draws random pictures: frame pictures in both layouts, field pictures of either parity, and MBAFF frames of 1 to 3 pair rows and 1 to 6 pair columns whose pairs are field or frame pairs at random. Macroblocks are intra, I_PCM, inter or skipped, some with the 8x8 transform, and slices take ``disable_deblocking`` 0, 1 or 2. Concealed macroblocks come as whole pairs in MBAFF frames, with a random ``field`` bit, except in cases 14 and 15 (``+pair_mix=40``), where each macroblock of an MBAFF frame is concealed on its own with a 40% chance. These two cases draw every mix of the pair kind table (a concealed bottom macroblock under a field and under a frame top macroblock, a concealed pair, and a concealed top macroblock over a field and over a frame bottom macroblock), print how many pairs of each they drew, and fail if one is missing. The expected picture is deblocked with the reference model's edge filter (``ntv_deblock_edge``) under the edge and strength rules of the model's ``deblock_mbaff_mb``, with the pair kind and the concealment rules above. Every byte must be written once per picture, with its expected value, and the whole slot and error map are compared again after the picture. In MBAFF frames every luma and chroma line of every pair is also checked to have been written. Cases 5 and 11 flush in mid picture and case 6 resets in mid picture. Cases 12 and 13 draw pictures up to 40 macroblocks wide, so that the error map spans several 64-byte chunks.
 
 ntv_inter
 ---------
@@ -551,12 +607,20 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - MBAFF frames with field and frame pairs, memory ready 70% of cycles (``dbf_mbaff_s7``)
      - 81
      - 123
+   * - ``ntv_dbf``
+     - MBAFF frames with every mix of decoded and concealed macroblocks in a pair, memory ready 70% of cycles (``dbf_mbaff_conceal_s14``)
+     - 81
+     - 114
+   * - ``ntv_dbf``
+     - The same, memory ready 40% of cycles (``dbf_mbaff_conceal_s15``)
+     - 90
+     - 166
 
 The last macroblock of a picture also waits for the responses of its picture's writes before ``ntv_dbf`` raises its ready (139 to 200 cycles with the testbench's response delay of 2 to 40 cycles). The longest MBAFF macroblocks are the bottom macroblocks of the last pair of a row, which write the left pair, the pair above and their own pair.
 
 Limits
 ------
 
-* A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. ``ntv_intra`` then gives the concealed bottom macroblock the last line of the field top macroblock as its line above, and the lines of the pair that no macroblock wrote keep what the left registers held before. ``ntv_dbf`` places the concealed bottom macroblock in frame lines 16 to 31 over the even lines of the field top macroblock, takes the pair's kind for its neighbors from the top macroblock, and writes the pair as it then stands. The error map marks the bottom macroblock as concealed. The odd lines 1 to 15 of the pair are written by neither macroblock, so they keep what the slot held before, and the reference model, which has zeros there, is not bit-exact with such a picture.
+* A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. ``ntv_intra`` then gives the concealed bottom macroblock the last line of the field top macroblock as its line above, and the lines of the pair that no macroblock wrote keep what the left registers held before. ``ntv_dbf`` places the rows that ``ntv_intra`` hands over for the concealed bottom macroblock in the odd lines of the pair, as the bottom macroblock of a field pair (Pair kind), so every line of the pair is written once. The error map marks the bottom macroblock as concealed. The reference model places the concealed bottom macroblock in frame lines 16 to 31 and is not bit-exact with such a picture until it follows the pair kind.
 * A field that never gets its second field is completed by ``ntv_dpb`` with a conceal run over the missing field (``dpb.rst``, Unpaired fields). Its macroblocks predict from the present field with a zero vector, so its luma lines repeat those of the present field and its chroma lines are interpolated with the offset of H.264 Table 8-10, and their error map rows are written as concealed.
 * ``ntv_dbf`` takes the chroma QP table from ``ntv_itq_pkg``, so its file list needs ``rtl/itq/ntv_itq.f`` first, as ``rtl/ntv_top.f`` has it.

@@ -37,6 +37,8 @@ cases=(
   "dbf_mbaff_flush_s11 11 +pics=4 +mbaff=100 +flush_pic=1"
   "dbf_mbaff_wide_s12 12 +pics=4 +mbaff=100 +max_width=40"
   "dbf_wide_s13 13 +pics=4 +max_width=40"
+  "dbf_mbaff_conceal_s14 14 +pics=10 +mbaff=100 +pair_mix=40"
+  "dbf_mbaff_conceal_s15 15 +pics=10 +mbaff=100 +pair_mix=40 +ready=40"
 )
 
 passed=0

@@ -37,6 +37,7 @@ module tb_dbf;
   int   flush_pic;
   int   reset_pic;
   int   flush_cycle;
+  int   pair_mix;
 
   logic clk;
   logic rst_n;
@@ -93,6 +94,11 @@ module tb_dbf;
   int slice_cr[MAX_MBS];
   int pic_slot;
   logic [39:0] slot_base;
+
+  // Pairs of mixed concealment: field top, frame top, both concealed, concealed top over field
+  // and over frame bottom
+  int mix_count[5];
+  int unwritten_lines;
 
   // Memory image of the slot, and the expected one
   logic [7:0] memory[logic [39:0]];
@@ -387,6 +393,7 @@ module tb_dbf;
     int mx;
     int my;
     bit bottom;
+    bit concealed;
     mx = mb_x_of(addr);
     my = mb_y_of(addr);
     bottom = mbaff && addr % 2 == 1;
@@ -407,11 +414,14 @@ module tb_dbf;
     if (rec.transform_8x8) begin
       for (int k = 0; k < 4; k++) rec.nonzero[4*k+:4] = rec.nonzero[4*k] ? 4'hf : 4'h0;
     end
-    if (bottom) rec.field = ctrls[addr-1].rec.field;
+    if (bottom && (pair_mix == 0 || !is_concealed(addr - 1))) rec.field = ctrls[addr-1].rec.field;
     ctrl = '0;
     ctrl.slice_slot = 3'(slice_slot[slice]);
     ctrl.last_in_pic = addr == width * height - 1;
-    if (bottom ? is_concealed(addr - 1) : $urandom_range(0, 19) == 0) begin
+    if (mbaff && pair_mix > 0) concealed = $urandom_range(0, 99) < pair_mix;
+    else if (bottom) concealed = is_concealed(addr - 1);
+    else concealed = $urandom_range(0, 19) == 0;
+    if (concealed) begin
       ctrl.conceal = CONCEAL_TEMPORAL;
       rec.mb_class = MB_P_SKIP;
       rec.nonzero = '0;
@@ -423,6 +433,7 @@ module tb_dbf;
     ctrl.rec = rec;
     ctrls[addr] = ctrl;
     mb_slice[addr] = slice;
+    if (bottom) count_mix(addr - 1);
 
     // Motion per 8x8 partition with small vectors; a field macroblock names 2 fields per entry
     mo = '0;
@@ -450,6 +461,20 @@ module tb_dbf;
     motions[addr] = mo;
   endtask
 
+  // Count a pair whose macroblocks differ in concealment, or that is concealed whole
+  function automatic void count_mix(input int top);
+    bit top_concealed;
+    bit bottom_concealed;
+    int kind;
+    top_concealed = is_concealed(top);
+    bottom_concealed = is_concealed(top + 1);
+    kind = -1;
+    if (!top_concealed && bottom_concealed) kind = ctrls[top].rec.field ? 0 : 1;
+    else if (top_concealed && bottom_concealed) kind = 2;
+    else if (top_concealed) kind = ctrls[top+1].rec.field ? 3 : 4;
+    if (kind >= 0) mix_count[kind]++;
+  endfunction
+
   // Samples near a base level per macroblock, so that most edges pass the alpha and beta tests
   task automatic make_samples(input int addr);
     int base;
@@ -471,6 +496,58 @@ module tb_dbf;
               clip3(0, 255, cbase + $urandom_range(0, 8) - 4);
         end
       end
+    end
+  endtask
+
+  // Every sample of the picture belongs to exactly one macroblock row
+  task automatic check_placed();
+    int missing;
+    missing = 0;
+    for (int y = 0; y < height * 16; y++)
+      for (int x = 0; x < width * 16; x++) missing += int'(luma[y][x] < 0);
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < height * 8; y++)
+        for (int x = 0; x < width * 8; x++) missing += int'(chroma[c][y][x] < 0);
+    if (missing != 0) begin
+      $display("ERROR: %0d samples of the picture belong to no macroblock row", missing);
+      errors++;
+    end
+  endtask
+
+  function automatic string mb_kind(input int addr);
+    string kind;
+    kind = ctrls[addr].rec.field ? "field" : "frame";
+    return is_concealed(addr) ? {"concealed ", kind} : kind;
+  endfunction
+
+  // Check that every luma and chroma line of every pair area was written
+  task automatic check_pair_lines();
+    for (int pair = 0; pair < width * height / 2; pair++) begin
+      int px;
+      int py;
+      int lines;
+      px = pair % width;
+      py = pair / width;
+      lines = 0;
+      for (int y = 0; y < 32; y++) begin
+        bit whole;
+        whole = 1;
+        for (int x = 0; x < 16; x++) whole &= memory.exists(luma_addr(px * 16 + x, py * 32 + y));
+        if (!monochrome && y < 16) begin
+          for (int c = 0; c < 2; c++)
+          for (int x = 0; x < 8; x++)
+          whole &= memory.exists(chroma_addr(c, px * 8 + x, py * 16 + y));
+        end
+        if (!whole) begin
+          if (unwritten_lines < 8) begin
+            $display("ERROR: line %0d of pair %0d not written, top %s, bottom %s", y, pair,
+                     mb_kind(2 * pair), mb_kind(2 * pair + 1));
+          end
+          lines++;
+        end
+      end
+      unwritten_lines += lines;
+      if (lines != 0) errors++;
     end
   endtask
 
@@ -541,7 +618,11 @@ module tb_dbf;
       make_mb(addr, num_slices - 1);
       slice_left--;
     end
+    for (int y = 0; y < height * 16; y++) for (int x = 0; x < width * 16; x++) luma[y][x] = -1;
+    for (int c = 0; c < 2; c++)
+      for (int y = 0; y < height * 8; y++) for (int x = 0; x < width * 8; x++) chroma[c][y][x] = -1;
     for (int addr = 0; addr < width * height; addr++) make_samples(addr);
+    check_placed();
     recon_luma   = luma;
     recon_chroma = chroma;
     deblock_picture();
@@ -584,6 +665,7 @@ module tb_dbf;
     if (!$value$plusargs("disable=%d", force_disable)) force_disable = -1;
     if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
     if (!$value$plusargs("reset_pic=%d", reset_pic)) reset_pic = -1;
+    if (!$value$plusargs("pair_mix=%d", pair_mix)) pair_mix = 0;
     flush_cycle = -1;
     void'($urandom(seed));
     $display("tb_dbf: seed %0d, %0d pictures", seed, num_pics);
@@ -599,6 +681,8 @@ module tb_dbf;
     expect_bank = 0;
     bursts = 0;
     picdone_seen = 0;
+    unwritten_lines = 0;
+    foreach (mix_count[k]) mix_count[k] = 0;
     foreach (step_id[s]) step_id[s] = -1;
     rst_n = 1'b0;
     sync.pic_start = 1'b0;
@@ -760,6 +844,7 @@ module tb_dbf;
         end
       end
       check_memory();
+      if (mbaff) check_pair_lines();
       $display(
           "tb_dbf: picture %0d checked, %0d cycles, %0d cycles per macroblock, %0d errors so far",
           p, pic_cycles, pic_cycles / (width * height), errors);
@@ -773,6 +858,17 @@ module tb_dbf;
     if (pair_count > 0) begin
       $display("tb_dbf: cycles per macroblock of MBAFF frames: mean %0d over %0d",
                pair_sum / pair_count, pair_count);
+    end
+    if (pair_mix > 0) begin
+      $display(
+          "tb_dbf: pairs with a concealed bottom under a field top %0d, under a frame top %0d, both concealed %0d, concealed top over a field bottom %0d, over a frame bottom %0d",
+          mix_count[0], mix_count[1], mix_count[2], mix_count[3], mix_count[4]);
+      foreach (mix_count[k]) begin
+        if (mix_count[k] == 0) begin
+          $display("ERROR: no pair of mix %0d was drawn", k);
+          errors++;
+        end
+      end
     end
     $display("tb_dbf: %0d pictures run, %0d errors", num_pics, errors);
     if (errors == 0) $display("RESULT: PASS");

@@ -16,9 +16,12 @@
     return ctrls[addr].conceal != CONCEAL_NONE || ctrls[addr].rec.emap == EMAP_CONCEALED;
   endfunction
 
-  // Concealed macroblocks are frame macroblocks
+  // The top macroblock of a pair sets the kind of both, and a concealed top makes a frame pair
   function automatic bit is_field_mb(input int addr);
-    return mbaff && ctrls[addr].rec.field && !is_concealed(addr);
+    int top;
+    if (!mbaff) return 0;
+    top = addr - addr % 2;
+    return ctrls[top].rec.field && !is_concealed(top);
   endfunction
 
   function automatic int filter_qp(input int addr);
@@ -242,9 +245,9 @@
     luma_row0 = q_field ? pair_y * 32 + bottom : (pair_y * 2 + bottom) * 16;
     chroma_row0 = q_field ? pair_y * 16 + bottom : (pair_y * 2 + bottom) * 8;
 
-    // Left edge, one p macroblock per line
+    // Left edge, one p macroblock per line, each of which decides whether its line is filtered
     pair_a = pair_x > 0 ? pair - 1 : -1;
-    if (pair_a >= 0 && edge_enabled(addr, 2 * pair_a)) begin
+    if (pair_a >= 0) begin
       bit a_field;
       bit mixed;
       int p_line[16];
@@ -259,8 +262,9 @@
         p_bottom = a_field ? row % 2 : (row >= 16 ? 1 : 0);
         p_row = a_field ? row / 2 : row % 16;
         p_line[line] = 2 * pair_a + p_bottom;
-        bs_line[line] = mixed ? mixed_strength(p_line[line], blk_index(3, p_row / 4), addr, blk_index(0, line / 4), 1) :
-            strength(p_line[line], blk_index(3, p_row / 4), addr, blk_index(0, line / 4), 1, 1, q_field);
+        if (!edge_enabled(addr, p_line[line])) bs_line[line] = 0;
+        else if (mixed) bs_line[line] = mixed_strength(p_line[line], blk_index(3, p_row / 4), addr, blk_index(0, line / 4), 1);
+        else bs_line[line] = strength(p_line[line], blk_index(3, p_row / 4), addr, blk_index(0, line / 4), 1, 1, q_field);
         filter_one(0, 1, pair_x * 16, luma_row0 + step * line, 1, bs_line[line], filter_qp(p_line[line]),
                    filter_qp(addr), addr);
       end

@@ -162,9 +162,11 @@ module ntv_dbf
   assign left_exists = mb_x != '0;
   assign top_exists = unit_y != '0;
 
-  // A concealed macroblock is always a frame macroblock
+  // Take the kind of a pair from its top macroblock. A concealed top macroblock makes a frame
+  // pair, and a concealed bottom macroblock under a field one fills the odd lines, so a mixed
+  // pair still has every line placed exactly once.
   assign cur_conceal = ctrl.conceal != CONCEAL_NONE || rec.emap == EMAP_CONCEALED;
-  assign field_mb = mbaff && rec.field && !cur_conceal;
+  assign field_mb = mbaff && (bottom ? unit_field : rec.field && !cur_conceal);
   assign field_lines = field_pic || field_mb;
   assign cur_intra = rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM};
   assign cur_qp = rec.mb_class == MB_IPCM ? '0 : rec.qp;

@@ -28,7 +28,13 @@ module ntv_dbf_check
     input logic gather_valid,
     input logic write_start,
     input logic writing,
-    input segment_t segment
+    input segment_t segment,
+    input logic mbaff,
+    input logic field_mb,
+    input logic bottom,
+    input logic unit_end,
+    input logic row_valid,
+    input logic [4:0] placed_row
 );
 
   // Only the kind and group of a segment matter here
@@ -85,6 +91,44 @@ module ntv_dbf_check
   a_recon_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) (recon_wr & recon_rd) == '0);
 
+  // Track the luma and chroma lines of the unit that rows have been placed in. The first row of
+  // a top macroblock starts a unit, because the control word only changes after the pulse.
+  logic [31:0] luma_placed;
+  logic [15:0] chroma_placed;
+  logic [4:0] luma_line;
+  logic [3:0] chroma_line;
+  logic chroma_row;
+  logic unit_row;
+
+  assign chroma_row  = placed_row[4];
+  assign luma_line   = field_mb ? {placed_row[3:0], bottom} : {bottom, placed_row[3:0]};
+  assign chroma_line = field_mb ? {placed_row[2:0], bottom} : {bottom, placed_row[2:0]};
+  assign unit_row    = row_valid && placed_row == '0 && !bottom;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      luma_placed   <= '0;
+      chroma_placed <= '0;
+    end else if (unit_row) begin
+      luma_placed   <= 32'(1) << luma_line;
+      chroma_placed <= '0;
+    end else if (row_valid && !chroma_row) begin
+      luma_placed[luma_line] <= 1'b1;
+    end else if (row_valid) begin
+      chroma_placed[chroma_line] <= 1'b1;
+    end
+  end
+
+  // Rows of one unit never land on the same line, so every line of a pair is placed once
+  a_line_placed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) row_valid && !unit_row |->
+    (chroma_row ? !chroma_placed[chroma_line] : !luma_placed[luma_line]));
+
+  a_unit_lines_placed :
+  assert property (@(posedge clk) disable iff (!rst_n) write_start && unit_end |->
+    (mbaff ? (&luma_placed && &chroma_placed) :
+     (&luma_placed[15:0] && &chroma_placed[7:0])));
+
   // A segment is gathered only after its rows are in the window: luma row r
   // is there two cycles after its read, and chroma rows follow the luma rows
   a_rows_loaded :
@@ -120,5 +164,11 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .gather_valid(gather_valid),
     .write_start(filter_end),
     .writing(writing),
-    .segment(gather_segment)
+    .segment(gather_segment),
+    .mbaff(mbaff),
+    .field_mb(field_mb),
+    .bottom(bottom),
+    .unit_end(unit_end),
+    .row_valid(row_valid),
+    .placed_row(row_index_q)
 );
