@@ -235,7 +235,7 @@ Direct prediction applies only in B slices. The co-located macroblock is the mac
 
 In spatial direct mode, the reference index of each list is MinPositive over neighbours A, B and C (D when C is not available) of the whole macroblock, and each list with a reference index of 0 or more is predicted with the median predictor of a 16x16 partition. When both indices are negative, both lists use index 0 with zero vectors. A list with index 0 also takes a zero vector in every 4x4 block whose co-located block has colZeroFlag set, that is RefPicList1[0] is a short-term picture, refIdxCol is 0 and both vector components lie in -1 to 1.
 
-The co-located picture and macroblock follow Tables 8-6 and 8-8. The current macroblock is a field macroblock in a field picture and in a field pair of an MBAFF frame, and a frame macroblock otherwise. A co-located macroblock is a field macroblock when it belongs to a field picture or has the field decoding flag of the motion store set. Frame rows 2p and 2p + 1 of a macroblock pair sit in one page row of the motion store, so both are always at hand (see below). The four cases are:
+The co-located picture and macroblock follow Tables 8-6 and 8-8. The current macroblock is a field macroblock in a field picture and in a field pair of an MBAFF frame, and a frame macroblock otherwise. A co-located macroblock is a field macroblock when it belongs to a field picture, or when it belongs to a frame and the top macroblock of its pair has the field decoding flag of the motion store set. Both macroblocks of a co-located pair take the flag of the top macroblock, and the flag stored with the bottom macroblock is not read. H.264 8.4.1.2.1 assumes one flag per pair, and this keeps it for a pair that a conceal run has split into a decoded field top macroblock and a concealed bottom macroblock, which the motion store holds as a frame macroblock. Such a pair is used as a field pair: the concealed bottom macroblock is the bottom field macroblock, and its stored vectors and reference facts are taken as those of a field macroblock. A pair whose top macroblock is concealed is a frame pair. Frame rows 2p and 2p + 1 of a macroblock pair sit in one page row of the motion store, so both are always at hand (see below). The four cases are:
 
 .. list-table::
    :header-rows: 1
@@ -311,7 +311,7 @@ Each macroblock has 128 bytes in a page, written as two bursts. In a frame pictu
    * - 64 + 8 * n, 4 to 7
      - 0
    * - 96
-     - bit 0 intra macroblock, bit 1 set for a field macroblock of an MBAFF frame (0 in frame and field pictures)
+     - bit 0 intra macroblock, bit 1 set for a field macroblock of an MBAFF frame (0 in frame and field pictures, and for a concealed macroblock). Only the bit of the top macroblock of a pair is read.
    * - 97
      - structure of the picture that wrote the entry (``parity_e``)
    * - 98 and 99
@@ -329,7 +329,7 @@ Implicit weights are not derived here.
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. Each case prints how many list table and co-located buffer reads were held back by a write.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. In the ``mbaff`` cases an MBAFF frame with a pair split by a conceal run is never RefPicList1[0]. The ``split`` cases run sixteen pictures as the ``mbaff`` cases do, but slices of MBAFF frames end after a top macroblock one time in two, such frames can be RefPicList1[0] and are picked for it three times in four, and three slices in four use temporal direct. They print how many direct macroblocks had a co-located pair with a decoded field top macroblock and a concealed bottom one, and fail if there was none. Each case prints how many list table and co-located buffer reads were held back by a write.
 
 In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 

@@ -27,7 +27,8 @@ failed=0
 # case: name, seed, disruption of every picture after the first (0 none, 1 flush, 2 reset),
 # least pulse period (0 as soon as ntv_mvp is ready), error responses on co-located reads,
 # B slices cut short by a temporal conceal run (seeds from 20 on mix frames and fields, seeds from
-# 40 on are MBAFF frames), and a picture width in macroblocks if not random
+# 40 on are MBAFF frames), and a picture width in macroblocks if not random. The split cases let
+# MBAFF pictures with a pair split by a conceal run be RefPicList1[0].
 for run in "clean 1 0 0 0 0" "clean 2 0 0 0 0" "flush 3 1 0 0 0" "flush 4 1 0 0 0" "reset 5 2 0 0 0" \
     "reset 6 2 0 0 0" "period 7 0 150 0 0" "period 8 0 150 0 0" "period 9 0 100 0 0" \
     "period 11 0 100 0 0" "colerror 12 0 0 1 0" "colerror 14 0 0 1 0" "mixed 21 0 0 0 0" \
@@ -37,7 +38,8 @@ for run in "clean 1 0 0 0 0" "clean 2 0 0 0 0" "flush 3 1 0 0 0" "flush 4 1 0 0 
     "mbaff 44 0 150 0 0" "mbaff 45 0 100 0 0" "mbaff 46 2 0 0 0" "mbaff 47 0 0 1 0" \
     "mbaff 48 0 0 0 1" "mbaff 49 0 0 0 0" "mbaff 50 0 150 0 0" "mbaff 51 0 100 0 0" \
     "mbaff 52 0 150 0 0" "wide 13 0 0 0 0 256" "wide 15 2 0 0 0 256" "wide 28 0 0 0 1 256" \
-    "wide 53 0 0 0 0 256" "wide 54 1 0 0 1 256"; do
+    "wide 53 0 0 0 0 256" "wide 54 1 0 0 1 256" "split 56 0 0 0 0" "split 57 0 100 0 0" \
+    "split 61 0 150 0 0"; do
   set -- $run
   wide="${7:-0}"
   id="mvp-$1-seed$2"
@@ -45,9 +47,14 @@ for run in "clean 1 0 0 0 0" "clean 2 0 0 0 0" "flush 3 1 0 0 0" "flush 4 1 0 0 
   pictures=6
   [ "$1" = mixed ] && pictures=12
   [ "$1" = mbaff ] && pictures=8
+  split=0
+  if [ "$1" = split ]; then
+    pictures=16
+    split=1
+  fi
   echo "test-mvp: running $id"
   timeout 300 "$build/obj/tb_mvp" +seed=$2 +pictures=$pictures +disrupt=$3 +period=$4 +col_error=$5 +b_conceal=$6 \
-    +wide=$wide +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
+    +wide=$wide +split_col=$split +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "mvp: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, average [0-9]* cycles, worst [0-9]* cycles' "$log" | head -1))"
     grep "mvp: direct\|mvp: temporal concealed\|mvp: B_8x8\|co-located reads\|mvp: run of\|mvp: early\|mvp: port waits\|mvp: MBAFF" "$log" | sed "s/^mvp: /  /"

@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <vector>
 
 #include "../model/records.h"
@@ -52,6 +53,7 @@ struct Run {
   std::vector<RefEntry> pool;           // other references the lists draw from
   RefEntry intra_entry;                 // an all-intra picture in the last slot
   std::map<int, std::map<uint32_t, std::array<uint8_t, 128>>> memory;  // slot, offset
+  std::map<int, std::set<int>> split_pairs;  // field top over a concealed bottom, by serial
 };
 
 enum { BC_PIC = 0, BC_SLICE = 1, BC_MB_HEADER = 2, BC_MB_MVD = 3, BC_CONCEAL = 6 };
@@ -68,6 +70,8 @@ int b_conceal_count = 0;  // temporal concealed macroblocks after a B slice
 bool mbaff_direct = true;  // MBAFF pictures have direct macroblocks
 int pair_count[3] = {0, 0, 0};  // MBAFF pairs: frame, field, split by a conceal run
 int wide_mbs = 0;               // picture width in macroblocks when not zero, two rows or pairs high
+bool split_col = false;         // pictures with split pairs may be RefPicList1[0]
+int split_col_count = 0;        // direct macroblocks over a field top and a concealed bottom
 
 int pick(int n) { return int(rng() % unsigned(n)); }
 
@@ -301,8 +305,10 @@ int tb_mvp_setup(int seed, int picture) {
   int pair_unit = pic.mbaff ? 2 : 1;
 
   // A damaged MBAFF slice can end after the top macroblock of a pair, whose bottom macroblock is
-  // then concealed as a frame macroblock. Such a picture is never a co-located picture.
+  // then concealed as a frame macroblock. Such a picture is a co-located picture only when
+  // split_col is set.
   bool split_pair = false;
+  std::set<int> split_here;
   std::vector<MbItem> pending;
 
   // Slice words go with the next macroblock, which for a slice without macroblocks is another
@@ -326,6 +332,7 @@ int tb_mvp_setup(int seed, int picture) {
       if (mid_pair) {
         run_rec.count = uint16_t(std::min(1 + 2 * pick(3), total - addr));
         split_pair = true;
+        if (field_of_item.back() != 0) split_here.insert(addr / 2);
         pair_count[2]++;
       }
       run_rec.mode = (!b_conceal && pick(3) == 0) ? CONCEAL_SPATIAL : CONCEAL_TEMPORAL;
@@ -382,7 +389,7 @@ int tb_mvp_setup(int seed, int picture) {
     slice.num_ref_l1 = slice.slice_type == SLICE_B ? uint8_t(1 + pick(3)) : 0;
     slice.structure = pic.structure;
     slice.mbaff = pic.mbaff;
-    slice.direct_spatial = pick(2) == 0;
+    slice.direct_spatial = pick(split_col ? 4 : 2) == 0;
     slice.direct_8x8_inference = !pic.frame_mbs_only || pick(2) == 0;
     for (int l = 0; l < 2; l++)
       for (int i = 0; i < 32; i++) slice.list[l][i] = list_entry();
@@ -404,6 +411,14 @@ int tb_mvp_setup(int seed, int picture) {
           if (f.parity == FIELD_FRAME) frames.push_back(f);
         if (field_pic && !frames.empty() && pick(2) == 0)
           e = as_reference(frames[size_t(pick(int(frames.size())))]);
+
+        // Split cases mostly take a picture with a field top over a concealed bottom
+        std::vector<RefEntry> split;
+        for (const RefEntry& f : usable)
+          if (split_col && f.parity == FIELD_FRAME && run.split_pairs.count(f.serial) != 0 &&
+              !run.split_pairs[f.serial].empty())
+            split.push_back(f);
+        if (!split.empty() && pick(4) != 0) e = as_reference(split[size_t(pick(int(split.size())))]);
         e.substitute = pick(4) == 0;
         e.errored = e.substitute;
         e.long_term = pick(6) == 0;
@@ -426,7 +441,7 @@ int tb_mvp_setup(int seed, int picture) {
     add_words(slice_words, BC_SLICE, slice_rec, slot);
     carry.insert(carry.end(), slice_words.words.begin(), slice_words.words.end());
     int length = (pick(10) == 0 ? 0 : 1 + pick(pick(3) == 0 ? 3 : 12)) * pair_unit;
-    if (pic.mbaff && length > 0 && pick(6) == 0) length--;
+    if (pic.mbaff && length > 0 && pick(split_col ? 2 : 6) == 0) length--;
     for (int n = 0; n < length && addr < total; n++) {
       MbItem item;
       take_carry(item);
@@ -490,6 +505,12 @@ int tb_mvp_setup(int seed, int picture) {
             mb.mvd[l][k].y = int16_t(pick(2 * range) - range);
           }
       }
+      // Count direct macroblocks whose co-located pair has a field top and a concealed bottom
+      if (item.kind == 1 && b_slice && slice.list[1][0].valid) {
+        auto split = run.split_pairs.find(slice.list[1][0].serial);
+        int pair = field_pic ? mb_y * pic.width_mbs + mb_x : (mb_y / 2) * pic.width_mbs + mb_x;
+        if (split != run.split_pairs.end() && split->second.count(pair) != 0) split_col_count++;
+      }
       Record rec = pack_mb(mb);
       recon.record(rec);
       add_words(item, BC_MB_HEADER, rec, slot);
@@ -521,7 +542,8 @@ int tb_mvp_setup(int seed, int picture) {
     run.memory[pic.slot][store_offset(pic, mb_x, mb_y)] = item.store;
     items.push_back(item);
   }
-  if (!split_pair) run.decoded.push_back(entry_of(pic));
+  if (split_pair) run.split_pairs[pic.serial] = split_here;
+  if (!split_pair || split_col) run.decoded.push_back(entry_of(pic));
 
   // In MBAFF runs a field pair is also a frame entry, which MBAFF frames take as co-located
   if (run.mbaff && pic.second_field && !split_pair) {
@@ -555,6 +577,10 @@ void tb_mvp_mbaff_direct(int enable) { mbaff_direct = enable != 0; }
 
 // Fix the picture width of the next run
 void tb_mvp_wide(int width_mbs) { wide_mbs = width_mbs; }
+
+// Let pictures with split pairs be co-located pictures, and count direct macroblocks over them
+void tb_mvp_split_col(int enable) { split_col = enable != 0; }
+int tb_mvp_split_col_count() { return split_col_count; }
 
 // MBAFF pairs of one kind: 0 frame, 1 field, 2 split by a conceal run
 int tb_mvp_pair_count(int kind) { return pair_count[kind]; }

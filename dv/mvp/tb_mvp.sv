@@ -46,6 +46,8 @@ module tb_mvp;
   import "DPI-C" function void tb_mvp_mbaff_direct(input int enable);
   import "DPI-C" function void tb_mvp_wide(input int width_mbs);
   import "DPI-C" function int tb_mvp_pair_count(input int kind);
+  import "DPI-C" function void tb_mvp_split_col(input int enable);
+  import "DPI-C" function int tb_mvp_split_col_count();
   import "DPI-C" function void tb_mvp_col_beat(
     input int slot,
     input int offset,
@@ -107,6 +109,7 @@ module tb_mvp;
   int b_conceal = 0;
   int mbaff_direct = 1;
   int wide = 0;
+  int split_col = 0;
   int col_wait = 0;
   int col_reads = 0;
   int kind_now = 0;
@@ -407,6 +410,7 @@ module tb_mvp;
     tb_mvp_b_conceal(b_conceal);
     if ($value$plusargs("mbaff_direct=%d", mbaff_direct)) tb_mvp_mbaff_direct(mbaff_direct);
     if ($value$plusargs("wide=%d", wide)) tb_mvp_wide(wide);
+    if ($value$plusargs("split_col=%d", split_col)) tb_mvp_split_col(split_col);
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
     sync.pulse = 1'b0;
@@ -546,6 +550,11 @@ module tb_mvp;
     if (tb_mvp_run_kind() == 3)
       $display("mvp: MBAFF pairs %0d frame, %0d field, %0d split by a conceal run",
                tb_mvp_pair_count(0), tb_mvp_pair_count(1), tb_mvp_pair_count(2));
+    if (split_col != 0) begin
+      $display("mvp: direct macroblocks over a co-located field top and concealed bottom %0d",
+               tb_mvp_split_col_count());
+      if (tb_mvp_split_col_count() == 0) fail("no direct macroblock had a split co-located pair");
+    end
     if (b_conceal != 0 && tb_mvp_b_conceal_count() == 0)
       fail("no temporal concealed macroblock followed a B slice");
     if (period != 0 && col_wait != 0)

@@ -239,7 +239,7 @@ module ntv_mvp_col
   logic [ENTRIES-1:0] entry_error;
   logic [ENTRIES-1:0][1:0] entry_serial_ok;
   logic [ENTRIES-1:0][1:0] entry_intra;
-  logic [ENTRIES-1:0][1:0] entry_mb_field;
+  logic [ENTRIES-1:0] entry_pair_field;
   logic [ENTRIES-1:0] entry_bottom_nearer;
   parity_e [ENTRIES-1:0][1:0] entry_seen;
   logic [ENTRIES-1:0][3:0] entry_beats;
@@ -345,9 +345,11 @@ module ntv_mvp_col
   assign cur_parity = field_pic ? pic.structure : (bottom_mb ? FIELD_BOTTOM : FIELD_TOP);
   assign serial_ok  = entry_serial_ok[head_entry];
 
+  // Take the field decoding flag of a co-located pair from its top macroblock for both places,
+  // because a conceal run can leave a frame bottom macroblock under a field top one
   always_comb begin
     for (int p = 0; p < 2; p++) begin
-      place_field[p] = (entry_seen[head_entry][p] != FIELD_FRAME) || entry_mb_field[head_entry][p];
+      place_field[p] = (entry_seen[head_entry][p] != FIELD_FRAME) || entry_pair_field[head_entry];
     end
   end
 
@@ -370,7 +372,7 @@ module ntv_mvp_col
     end else if (field_pic && serial_ok == 2'b11 && entry_seen[head_entry][0] == FIELD_FRAME
                  && entry_seen[head_entry][1] == FIELD_FRAME) begin
       // A field macroblock pair of an MBAFF frame gives the field of the current parity
-      if (entry_mb_field[head_entry][own_place]) begin
+      if (entry_pair_field[head_entry]) begin
         place = own_place;
         head_mode = MODE_SAME;
       end else begin
@@ -584,9 +586,11 @@ module ntv_mvp_col
 
   always_ff @(posedge clk) begin
     if (keep_beat && tag_head.burst[0] && rsp_beat) begin
-      entry_seen[tag_head.entry][tag_head.burst[1]] <= parity_e'(stored_mb.structure[1:0]);
+      entry_seen[tag_head.entry][tag_head.burst[1]]  <= parity_e'(stored_mb.structure[1:0]);
       entry_intra[tag_head.entry][tag_head.burst[1]] <= stored_mb.intra;
-      entry_mb_field[tag_head.entry][tag_head.burst[1]] <= stored_mb.field;
+    end
+    if (keep_beat && tag_head.burst == 2'd1 && rsp_beat) begin
+      entry_pair_field[tag_head.entry] <= stored_mb.field;
     end
   end
 
