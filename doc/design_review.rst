@@ -173,6 +173,14 @@ These faults were found by tests and by reading after the review. Each had a fai
      - low
      - A bad slice makes the job CONCEALED.
      - ``test-damage`` case ``damage.cabac_overrun``.
+   * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, as a slice that fails at its bottom macroblock leaves it. ``ntv_dbf`` took the kind of each macroblock from its own ``field`` bit and made every concealed macroblock a frame macroblock, so the concealed macroblock was placed over lines 16 to 31 and replaced the even lines of the top field macroblock there, while the odd lines 1 to 15 were written from stale window samples. A concealed top macroblock over a decoded field bottom one failed the same way.
+     - high
+     - The top macroblock decides the kind of its pair for both macroblocks, and a concealed top macroblock makes a frame pair (pixel path page, Pair kind).
+     - ``test-dbf`` cases ``dbf_mbaff_conceal_s14`` and ``dbf_mbaff_conceal_s15``, which draw every mix of decoded and concealed macroblocks in a pair and check that every line of every pair is written with its expected value.
+   * - A co-located MBAFF pair with a decoded field top macroblock and a concealed bottom one. ``ntv_mvp`` chose the co-located case by the field flag of the current macroblock's own position, so the two positions of one pair were read as different kinds, and temporal direct and colZeroFlag did not follow one flag per pair (found by reading).
+     - medium
+     - Both positions take the field decoding flag of the top macroblock (back end page, Direct prediction).
+     - ``test-mvp`` cases ``mvp-split-seed56``, ``mvp-split-seed57`` and ``mvp-split-seed61``, which pass against the model with the same rule and are listed as known issues until the model follows it.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

@@ -36,6 +36,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - Reason
    * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``, ``top.long_written_gap_mmco12``, ``top.long_written_gap_nonref``
      - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
+   * - ``mvp-split-seed56``, ``mvp-split-seed57``, ``mvp-split-seed61`` (``make test-mvp``)
+     - The cases put MBAFF frames whose co-located pair has a decoded field top macroblock and a concealed bottom one in RefPicList1[0]. ``ntv_mvp`` takes the field decoding flag of such a pair from its top macroblock (back end page, Direct prediction), while the reference model still decides per block row, so temporal direct differs (18, 179 and 18 errors). With the model's ``col_is_field`` reading the top macroblock of the pair, all three cases pass. They leave this list when the model follows the rule.
 
 Targets
 -------
@@ -107,7 +109,7 @@ Weaknesses
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
-     - A co-located pair whose top macroblock is a decoded field macroblock and whose bottom one was concealed is read by each macroblock's own field flag in ``ntv_mvp``, while the model decides per block row. Temporal direct and colZeroFlag can differ for such pairs, which arise only after concealment, and ``test-mvp`` keeps them out of RefPicList1[0].
+     - ``ntv_mvp`` reads a co-located pair with a decoded field top macroblock and a concealed bottom one as a field pair, so the concealed bottom macroblock's frame vectors are used as the vectors of a bottom field macroblock. This follows the one flag per pair of 8.4.1.2.1 and is exact for every pair that is not split. The model does not follow the rule yet (see Failing test cases).
    * - Direct macroblocks in ``ntv_refc``
      - Every 4x4 block of a direct macroblock is served as its own partition, also with direct_8x8_inference_flag set, which costs more windows than needed.
    * - One cache set for many references
@@ -115,13 +117,13 @@ Weaknesses
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Deblocking next to concealed MBAFF macroblocks
-     - The model's ``deblock_mbaff_mb`` filters edges between a decoded and a concealed macroblock, which ``ntv_dbf`` skips as the design notes require. ``test-dbf`` applies the rule itself, so damaged MBAFF streams can differ from the model at the top level.
-   * - Mixed MBAFF pairs
-     - In a pair with a field top macroblock and a concealed bottom macroblock, ``ntv_dbf`` places the concealed macroblock over the even lines, and the odd lines 1 to 15 are never written and keep what the slot held. No committed stream reaches this case.
+     - The model's ``deblock_mbaff_mb`` filters edges between a decoded and a concealed macroblock, which ``ntv_dbf`` skips as the pixel path page requires (Concealed neighbours). ``test-dbf`` applies the rule itself, so damaged MBAFF streams can differ from the model at the top level.
+   * - Mixed MBAFF pairs in ``ntv_intra`` and the model
+     - ``ntv_dbf`` places both macroblocks of a pair by the kind of the top macroblock (pixel path page, Pair kind), so a concealed bottom macroblock under a decoded field top macroblock fills the odd lines. ``ntv_intra`` still keeps that macroblock at frame lines 16 to 31 for its neighbours: its left registers hold stale samples at the odd lines 1 to 15, and its line buffer takes row 14 of the concealed macroblock as line 30. Intra macroblocks of the pair to the right and of the pair below therefore predict from samples that differ from the picture. The model reconstructs the concealed macroblock at frame lines 16 to 31 and does not place it by the pair kind yet, so a top-level case with such a pair differs from the model. ``make test-dbf`` reaches every mix in ``ntv_dbf`` alone (cases 14 and 15), and no committed stream reaches it.
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
      - The field scale factors of ``ntv_mvp_scale`` (10 small multipliers, about 770 flops) and the MBAFF neighbour muxes in front of the prepared CABAC requests of ``ntv_mbsyn`` have not been synthesized. The intra-mode check of ``ntv_mbsyn`` runs after the residual, which costs cycles only on damaged streams. No directed case has an absMvdComp between 33 and 65.
    * - MBAFF worst case in ``ntv_dbf``
-     - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``).
+     - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``). At 40% readiness one macroblock of ``dbf_mbaff_conceal_s15`` took 166 cycles, above the 163-cycle budget, with a mean of 90 over the case (``make test-dbf``).
    * - Sync pulse
      - The pulse stays a combinational AND of every stage's ready. Before placement it is 821 ps of logic and reaches 1,860 registers in ``ntv_bectl`` and 1,113 in ``ntv_dbf`` (``make synth-bectl``, ``make synth-dbf`` with ``SYN_QUICK=1``). The fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` is not measured, and the path must be checked after placement.
    * - ``slice_num`` of unparsable headers
