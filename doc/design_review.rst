@@ -173,6 +173,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - low
      - A bad slice makes the job CONCEALED.
      - ``test-damage`` case ``damage.cabac_overrun``.
+   * - A completion entry write gets SLVERR while PIC entries are in flight. The writer pulsed ``pic_done`` only for good responses, so after the fatal error ``ntv_dpb`` waited for ever on the PIC entries in flight, the jobs never finished and STATUS.IDLE never rose.
+     - high
+     - Every response of a PIC entry pulses ``pic_done``, good or not, because the block is fatal and drops the entry anyway.
+     - ``test-host`` case ``host.fatal_cpl``, whose front end model now finishes a job only after the ``pic_done`` of its PIC entries, and the top-level case ``top.fatal_cpl``.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

@@ -185,7 +185,10 @@ always @(posedge clk) begin
         fe_pics_left = fe_now.pics;
       end
     end else if (!cmpl.pic_valid && !cmpl.job_valid) begin
-      if (fe_pics_left > 0) begin
+      if (fe_fenced[fe_now.ctx]) begin
+        // Drop the result of a job whose context was reset while it waited
+        fe_busy = 0;
+      end else if (fe_pics_left > 0) begin
         cmpl.pic_valid <= 1'b1;
         cmpl.pic <= '0;
         cmpl.pic.kind <= CPL_PIC;
@@ -195,7 +198,8 @@ always @(posedge clk) begin
         cmpl.pic.tag <= tag_t'(fe_now.tag);
         cmpl.pic.word2 <= 32'(fe_poc);
         fe_poc += 2;
-      end else begin
+      end else if (fe_pic_done_count >= fe_pics_sent.size()) begin
+        // Finish a job only once every PIC entry sent has its pic_done, as ntv_dpb does
         cmpl.job_valid <= 1'b1;
         cmpl.job <= fe_now.job;
         cmpl.status <= (fe_now.kind == JOB_DECODE && ($urandom % 100) < fe_conceal_pct) ? ST_CONCEALED : ST_OK;

@@ -162,7 +162,8 @@ module ntv_host_cpl
       failed <= 1'b0;
     end else begin
       cpl_event <= good_rsp;
-      pic_done  <= (good_rsp && flight_pic) || discard;
+      // A failed PIC write still ends its picture, because the block is fatal and drains
+      pic_done  <= (cpl_wr.rsp_valid && flight_pic) || discard;
       if (good_rsp) begin
         cpl_tail <= (cpl_tail + 1'b1) & index_mask;
       end
