@@ -185,6 +185,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - high
      - Every response of a PIC entry pulses ``pic_done``, good or not, because the block is fatal and drops the entry anyway.
      - ``test-host`` case ``host.fatal_cpl``, whose front end model now finishes a job only after the ``pic_done`` of its PIC entries, and the top-level case ``top.fatal_cpl``.
+   * - A command entry read gets SLVERR while the read of the next entry is outstanding. The next entry came back good and moved CMD_HEAD past the failing entry, where the interface keeps CMD_HEAD on it.
+     - medium
+     - After a failed entry no later entry moves CMD_HEAD until the ring is set up again.
+     - ``test-host`` case ``host.fatal_cmd`` with a good entry queued behind the failing one, and the top-level case ``top.fatal_cmd``.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

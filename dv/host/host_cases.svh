@@ -478,11 +478,15 @@ initial begin
       u_axi_mem.err_lo = CMD_BASE + 64 * 2;
       u_axi_mem.err_hi = CMD_BASE + 64 * 2 + 63;
       u_axi_mem.err_range_resp = AXI_RESP_SLVERR;
+      // Queue a good entry behind the failing one, so both reads can be outstanding together
+      h_decode(0, 200);
       h_decode(0, 200);
       fatal_case("fatal_cmd", FATAL_CMD_READ);
       drv_monitor_on = 0;
       check(drv_dones.size() == 2, $sformatf("fatal_cmd: the two earlier commands retired (%0d)",
                                              drv_dones.size()));
+      read_reg(REG_CMD_HEAD, value);
+      check(value == 32'd2, $sformatf("fatal_cmd: CMD_HEAD stays on the failing entry (%0d)", value));
     end
 
     "fatal_cpl": begin

@@ -69,10 +69,22 @@ module ntv_host_fetch
     end
   end
 
-  // Move the head when an entry has arrived without error
+  // Move the head when an entry has arrived without error. A read already issued behind a
+  // failed entry can still return good data, and it must not move the head past the failure.
   logic good_entry;
+  logic entry_failed;
 
-  assign good_entry = entry_done && !entry_err && !cmd_rd.rsp_err;
+  assign good_entry = entry_done && !entry_err && !cmd_rd.rsp_err && !entry_failed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_failed <= 1'b0;
+    end else if (ring_reset) begin
+      entry_failed <= 1'b0;
+    end else if (entry_done && (entry_err || cmd_rd.rsp_err)) begin
+      entry_failed <= 1'b1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
