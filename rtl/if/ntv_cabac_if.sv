@@ -47,11 +47,16 @@ interface ntv_cabac_if;
   // Engine errors: bin ceiling or a read past the end of the slice data
   logic err;
 
-  // Bit window from the ntv_mbsyn reader
-  logic [31:0] window;  // bit 31 is the next bit
-  logic [5:0] window_count;
-  logic window_end;  // no bits beyond the window
-  logic [5:0] consume;  // bits taken this cycle
+  // Slice data words from the ntv_mbsyn bit reader into the engine's own buffer
+  logic bits_valid;
+  logic bits_ready;
+  logic [31:0] bits_data;  // bit 31 first, zero past bits_count
+  logic [5:0] bits_count;  // 0 to 32
+  logic bits_end;  // no slice data after this word
+
+  // Bits decoded from the buffer in the previous cycle, and the return of the rest
+  logic [4:0] bits_used;
+  logic bits_release;
 
   modport mbsyn(
       output init_valid,
@@ -84,10 +89,13 @@ interface ntv_cabac_if;
       input coef_last,
       output coef_ready,
       input err,
-      output window,
-      output window_count,
-      output window_end,
-      input consume
+      output bits_valid,
+      output bits_data,
+      output bits_count,
+      output bits_end,
+      input bits_ready,
+      input bits_used,
+      input bits_release
   );
 
   modport engine(
@@ -121,9 +129,12 @@ interface ntv_cabac_if;
       output coef_last,
       input coef_ready,
       output err,
-      input window,
-      input window_count,
-      input window_end,
-      output consume
+      input bits_valid,
+      input bits_data,
+      input bits_count,
+      input bits_end,
+      output bits_ready,
+      output bits_used,
+      output bits_release
   );
 endinterface
