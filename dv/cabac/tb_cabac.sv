@@ -72,37 +72,29 @@ module tb_cabac;
   bit hold_coef;
   bit aborted;
 
-  // One clock from a falling edge: drive the window, settle, sample what the
+  // Bit reader model: pos advances by the bits the engine reports used, lend_pos by the words lent
+  int lend_pos;
+  bit offer_valid;
+  logic [31:0] offer_data;
+  int offer_count;
+  bit offer_end;
+  bit end_sent;
+
+  // One clock from a falling edge: drive the word channel, settle, sample what the
   // rising edge will take, then wait for the next falling edge
   task automatic step();
-    int count;
-    int avail;
-    avail = seg_end - pos;
-    count = (avail > 32) ? 32 : avail;
-    if (stalls && ($urandom_range(0, 3) == 0)) begin
-      int limit;
-      limit = $urandom_range(0, 31);
-      if (limit < count) count = limit;
-    end
-    if (count < 0) count = 0;
-    cabac.window = cabac_tb_window(pos);
-    cabac.window_count = 6'(count);
-    cabac.window_end = (pos + count == seg_end);
-
-    // Zero the bits past the count and place the stop bit after the data, as the reader does
-    if (count < 32) begin
-      cabac.window = cabac.window & ~(32'hFFFF_FFFF >> count);
-      if (cabac.window_end) begin
-        cabac.window = cabac.window | (32'h8000_0000 >> count);
-      end
-    end
+    cabac.bits_valid = offer_valid;
+    cabac.bits_data = offer_data;
+    cabac.bits_count = 6'(offer_count);
+    cabac.bits_end = offer_end;
     cabac.coef_ready = hold_coef ? 1'b0 : (stalls ? ($urandom_range(0, 3) != 0) : 1'b1);
     #1;
     cycles++;
     if (debug) begin
       $display(
-          "  cycle %0d pos %0d count %0d end %0d consume %0d phase %0d range %0d offset %0d rsp %0d bins %h",
-          cycles, pos, count, cabac.window_end, cabac.consume, dut.u_core.ctrl_q.phase,
+          "  cycle %0d pos %0d lend %0d offer %0d/%0d ready %0d used %0d release %0d phase %0d range %0d offset %0d rsp %0d bins %h",
+          cycles, pos, lend_pos, offer_valid, offer_count, cabac.bits_ready, cabac.bits_used,
+          cabac.bits_release, dut.u_core.ctrl_q.phase,
           dut.u_core.range_q, dut.u_core.offset_q, cabac.rsp_valid, cabac.rsp_bins);
       $display(
           "    pos %0d armed %0d ctx %0d %0d %0d two %0d%0d st %0d/%0d b0 %0d b1 %0d two %0d byp %0d/%0d",
@@ -114,7 +106,29 @@ module tb_cabac;
     end
     accepted = cabac.req_valid && cabac.req_ready;
     init_accepted = cabac.init_valid && cabac.init_ready;
-    pos += int'(cabac.consume);
+    pos += int'(cabac.bits_used);
+
+    // Lend the next word once the engine shows room, with random gaps; a release returns every
+    // bit not yet used
+    if (cabac.bits_release) begin
+      lend_pos = pos;
+      offer_valid = 1'b0;
+      end_sent = 1'b0;
+    end else begin
+      if (offer_valid && cabac.bits_ready) offer_valid = 1'b0;
+      if (!offer_valid && cabac.bits_ready && !end_sent && !(stalls && ($urandom_range(0, 3) == 0))) begin
+        int left;
+        left = seg_end - lend_pos;
+        if (left < 0) left = 0;
+        offer_count = (left > 32) ? 32 : left;
+        offer_end = (left <= 32);
+        offer_data = cabac_tb_window(lend_pos);
+        if (offer_count < 32) offer_data = offer_data & ~(32'hFFFF_FFFF >> offer_count);
+        lend_pos += offer_count;
+        end_sent = offer_end;
+        offer_valid = 1'b1;
+      end
+    end
     if (cabac.err) err_seen = 1'b1;
     if (cabac.rsp_valid) begin
       rsp_seen  = 1'b1;
@@ -276,6 +290,9 @@ module tb_cabac;
         TXN_INIT: begin
           pos = arg[4];
           seg_end = arg[7];
+          lend_pos = pos;
+          offer_valid = 1'b0;
+          end_sent = 1'b0;
           cabac.init_valid = 1'b1;
           cabac.init_slice_type = slice_type_e'(arg[0]);
           cabac.init_idc = 2'(arg[1]);
@@ -411,9 +428,16 @@ module tb_cabac;
     hold_coef = 1'b0;
     aborted = 1'b0;
     cabac.coef_ready = 1'b0;
-    cabac.window = '0;
-    cabac.window_count = '0;
-    cabac.window_end = 1'b0;
+    offer_valid = 1'b0;
+    offer_data = '0;
+    offer_count = 0;
+    offer_end = 1'b0;
+    end_sent = 1'b0;
+    lend_pos = 0;
+    cabac.bits_valid = 1'b0;
+    cabac.bits_data = '0;
+    cabac.bits_count = '0;
+    cabac.bits_end = 1'b0;
     cabac.init_slice_type = SLICE_I;
     cabac.init_idc = '0;
     cabac.init_qp = '0;

@@ -19,8 +19,21 @@ module ntv_cabac_check
     input cabac_ctx_t req_ctx0,
     input logic [6:0] req_max_coef,
     input logic rsp_valid,
-    input logic [5:0] window_count,
-    input logic [5:0] consume,
+    input logic init_accept,
+    input logic req_accept,
+    input logic bits_valid,
+    input logic bits_ready,
+    input logic [31:0] bits_data,
+    input logic [5:0] bits_count,
+    input logic bits_end,
+    input logic [4:0] bits_used,
+    input logic bits_release,
+    input logic take,
+    input logic lent_q,
+    input logic [63:0] buffer_q,
+    input logic [6:0] buffer_count_q,
+    input logic buffer_end_q,
+    input logic stop_taken_q,
     input logic coef_push,
     input logic coef_push_ready,
     input logic [2:0] coef_fill,
@@ -68,7 +81,7 @@ module ntv_cabac_check
 
   // Nothing is accepted in reset
   a_reset_ready :
-  assert property (@(posedge clk) !rst_n |-> !init_ready && !req_ready);
+  assert property (@(posedge clk) !rst_n |-> !init_ready && !req_ready && !bits_ready);
 
   // A request waits unchanged until it is taken
   logic [19:0] req_fields;
@@ -85,9 +98,38 @@ module ntv_cabac_check
   a_rsp_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |=> !rsp_valid);
 
-  // Consumption never exceeds the window
-  a_consume :
-  assert property (@(posedge clk) disable iff (!rst_n) consume <= window_count);
+  // Offered words are zero past their count, and only the last word is short
+  a_bits_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bits_valid |-> (bits_count <= 6'd32) && ((bits_data << bits_count) == '0) &&
+        (bits_end || (bits_count == 6'd32)));
+
+  // A taken word and its stop bit always fit, and nothing follows the last word
+  a_bits_fit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    take |-> (7'(buffer_count_q) + 7'(bits_count) <= 7'd63) && !buffer_end_q);
+
+  // The ready is given only while bits are lent, never with the release
+  a_bits_ready_lent :
+  assert property (@(posedge clk) disable iff (!rst_n) bits_ready |-> lent_q && !bits_release);
+
+  a_bits_release_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) bits_release |=> !bits_release);
+
+  // One step reports at most 16 bits, and never bits it does not hold
+  a_bits_used :
+  assert property (@(posedge clk) disable iff (!rst_n) bits_used <= 5'd16);
+
+  // Buffered bits past the count are zero, apart from the stop bit
+  a_buffer_clean :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (buffer_count_q <= 7'd63) &&
+        ((buffer_q << buffer_count_q) == ((buffer_end_q && !stop_taken_q) ? {1'b1, 63'd0} : '0)));
+
+  // An empty engine that no longer lends holds nothing
+  a_buffer_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !lent_q |-> (buffer_count_q == '0) && !buffer_end_q);
 
   // Coefficients go only into free queue space
   a_coef_space :
@@ -99,7 +141,10 @@ module ntv_cabac_check
     cancel |=> !live_q && !rsp_valid && (coef_fill == '0) && !req_ready);
 
   a_cancel_blocks :
-  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !init_ready && !req_ready);
+  assert property (@(posedge clk) disable iff (!rst_n) cancel |-> !init_accept && !req_accept && !take);
+
+  a_cancel_release :
+  assert property (@(posedge clk) disable iff (!rst_n) cancel && lent_q |=> bits_release && !bits_ready);
 
   a_coef_fill :
   assert property (@(posedge clk) disable iff (!rst_n) coef_fill <= 3'd4);
@@ -135,8 +180,21 @@ bind ntv_cabac_core ntv_cabac_check #(
     .req_ctx0(cabac.req_ctx0),
     .req_max_coef(cabac.req_max_coef),
     .rsp_valid(cabac.rsp_valid),
-    .window_count(cabac.window_count),
-    .consume(cabac.consume),
+    .init_accept(init_accept),
+    .req_accept(req_accept),
+    .bits_valid(cabac.bits_valid),
+    .bits_ready(cabac.bits_ready),
+    .bits_data(cabac.bits_data),
+    .bits_count(cabac.bits_count),
+    .bits_end(cabac.bits_end),
+    .bits_used(cabac.bits_used),
+    .bits_release(cabac.bits_release),
+    .take(take),
+    .lent_q(lent_q),
+    .buffer_q(buffer_q),
+    .buffer_count_q(buffer_count_q),
+    .buffer_end_q(buffer_end_q),
+    .stop_taken_q(stop_taken_q),
     .coef_push(coef_push),
     .coef_push_ready(coef_push_ready),
     .coef_fill(coef_fill),

@@ -28,6 +28,10 @@ module ntv_cabac_core
 );
 
   localparam int unsigned WINDOW_NEED = 16;
+  localparam int unsigned BUF_BITS = 64;
+  localparam int unsigned BUF_COUNT_W = 7;
+  localparam int unsigned WORD_BITS = 32;
+  localparam int unsigned USED_W = 5;
   localparam int unsigned NEED_ROWS = 9;
   localparam int unsigned COEF_W = POS_W + 16 + 1;
   localparam int unsigned COEF_DEPTH = 4;
@@ -56,29 +60,32 @@ module ntv_cabac_core
   logic [4:0] rsp_count_q;
   logic [15:0] rsp_value_q;
 
-  // Bit window. The reader leaves bits past window_count at zero and places the stop bit after the
-  // last bit of the slice data, so that no shift on window_count sits in front of the decision.
-  logic [31:16] bits;
-  logic [6:0] bits_avail;
+  // Bit buffer. Bits past buffer_count are zero, apart from the stop bit after the last word.
+  logic [BUF_BITS-1:0] buffer_q;
+  logic [BUF_COUNT_W-1:0] buffer_count_q;
+  logic buffer_end_q;
+  logic lent_q;
+  logic bits_ready_q;
+  logic [USED_W-1:0] bits_used_q;
+  logic bits_release_q;
+  logic [WINDOW_NEED-1:0] bits;
+  logic [BUF_COUNT_W-1:0] bits_avail;
   logic bits_ok;
+  logic take;
 
-  assign bits = cabac.window[31:16];
+  assign bits = buffer_q[BUF_BITS-1-:WINDOW_NEED];
+  assign bits_avail = buffer_count_q + BUF_COUNT_W'(buffer_end_q && !stop_taken_q);
+  assign bits_ok = buffer_end_q || (buffer_count_q >= BUF_COUNT_W'(WINDOW_NEED));
 
-  // A step reads at most 16 bits
-  logic unused_window;
-  assign unused_window = ^cabac.window[15:0];
-  assign bits_avail = {1'b0, cabac.window_count} + 7'(cabac.window_end && !stop_taken_q);
-  assign bits_ok = cabac.window_end || (cabac.window_count >= 6'(WINDOW_NEED));
-
-  // Decode the bit counts that fit the window ahead of the step, so that the late step result
+  // Decode the bit counts that fit the buffer ahead of the step, so that the late step result
   // only selects
   logic [31:0] fits_count;
   logic [31:0] fits_avail;
 
   always_comb begin
     for (int amount = 0; amount < 32; amount++) begin
-      fits_count[amount] = (6'(amount) <= cabac.window_count);
-      fits_avail[amount] = (7'(amount) <= bits_avail);
+      fits_count[amount] = (BUF_COUNT_W'(amount) <= buffer_count_q);
+      fits_avail[amount] = (BUF_COUNT_W'(amount) <= bits_avail);
     end
   end
 
@@ -105,7 +112,7 @@ module ntv_cabac_core
   ntv_cabac_step u_step (
       .range(range_q),
       .offset(offset_q),
-      .bits(bits[31:16]),
+      .bits(bits),
       .opt0(step_q.opt0.prob),
       .opt1_if0(step_q.opt1_if0.prob),
       .opt1_if1(step_q.opt1_if1.prob),
@@ -295,12 +302,19 @@ module ntv_cabac_core
   // Handshakes
   logic req_accept;
 
-  // An init waits for the store to finish a fill or an init that a cancel or an error left behind
-  assign cabac.init_ready = rst_n && !cabac.cancel && !fill_busy &&
-      ((ctrl_q.phase == PH_IDLE) || (ctrl_q.phase == PH_ERR));
-  assign cabac.req_ready = rst_n && !cabac.cancel && (ctrl_q.phase == PH_IDLE) && live_q && !err_q;
-  assign init_accept = cabac.init_valid && cabac.init_ready;
-  assign req_accept = cabac.req_valid && cabac.req_ready;
+  // Both readies are registers, so nothing is taken in a cancel cycle whatever they show
+  logic init_ready_q;
+  logic req_ready_q;
+  logic store_free;
+
+  assign cabac.init_ready = rst_n && init_ready_q;
+  assign cabac.req_ready = rst_n && req_ready_q;
+  assign init_accept = cabac.init_valid && cabac.init_ready && !cabac.cancel;
+  assign req_accept = cabac.req_valid && cabac.req_ready && !cabac.cancel;
+
+  // An init waits for the store to finish a fill or an init that a cancel or an error left behind.
+  // The store turns busy only on a fill or an init start, so it is free next cycle without them.
+  assign store_free = !fill_busy && !fill_req && !store_init_start;
 
   assign store_init_start = init_accept && !cabac.init_engine_only;
   assign store_init_table = (cabac.init_slice_type == SLICE_I) ? 2'd0 :
@@ -332,7 +346,7 @@ module ntv_cabac_core
       .commit(!fail && !ceiling_hit),
       .range(range_q),
       .offset(offset_q),
-      .bits(bits[31:28]),
+      .bits(bits[WINDOW_NEED-1-:4]),
       .mode(suffix_mode_q),
       .lanes(suffix_lanes),
       .offset_next(suffix_offset),
@@ -352,6 +366,7 @@ module ntv_cabac_core
   logic coef_bins_now;
   logic [1:0] step_update_en;
   logic [1:0] outcome;
+  logic term_stop;
 
   ctrl_t ctrl_d;
   step_t step_d;
@@ -403,6 +418,7 @@ module ntv_cabac_core
     bins_now = '0;
     coef_bins_now = 1'b0;
     fail = 1'b0;
+    term_stop = 1'b0;
     move = '0;
     term_range = range_q - 9'd2;
 
@@ -449,10 +465,10 @@ module ntv_cabac_core
         if (bits_ok) begin
           used = 5'd9;
           range_d = 9'd510;
-          offset_d = bits[31:23];
+          offset_d = bits[WINDOW_NEED-1-:RANGE_W];
           live_d = 1'b1;
           ctrl_d.phase = engine_only_q ? PH_IDLE : PH_INIT;
-          fail = (bits[31:23] >= 9'd510);
+          fail = (bits[WINDOW_NEED-1-:RANGE_W] >= 9'd510);
         end
       end
 
@@ -472,11 +488,12 @@ module ntv_cabac_core
             rsp_bins_d = 16'd1;
             range_d = term_range;
             live_d = 1'b0;
+            term_stop = 1'b1;
           end else begin
             rsp_bins_d = 16'd0;
             if (!term_range[8]) begin
               range_d = {term_range[7:0], 1'b0};
-              offset_d = {offset_q[7:0], bits[31]};
+              offset_d = {offset_q[7:0], bits[WINDOW_NEED-1]};
               used = 5'd1;
             end else begin
               range_d = term_range;
@@ -608,7 +625,76 @@ module ntv_cabac_core
   // A failing or cancelled step changes no context and takes no bits
   assign update_en = (fail || ceiling_hit || cabac.cancel) ? 2'b00 : step_update_en;
 
-  assign cabac.consume = cabac.cancel ? '0 : (fits_count[used] ? 6'(used) : cabac.window_count);
+  // Bits taken from the slice data; the stop bit is not counted
+  logic [USED_W-1:0] consumed;
+  logic [WORD_BITS:0] word_ext;
+  logic [BUF_BITS+WORD_BITS-1:0] joined;
+  logic [BUF_BITS-1:0] shifted;
+  logic [BUF_COUNT_W-1:0] buffer_count_d;
+  logic [BUF_COUNT_W-1:0] count_after_take;
+  logic stop_engine;
+
+  assign consumed = fits_count[used] ? used : USED_W'(buffer_count_q);
+  assign take = cabac.bits_valid && bits_ready_q && !cabac.cancel && !init_accept;
+  assign stop_engine = fail || ceiling_hit || term_stop;
+
+  // Place the new word and its stop bit behind the buffered bits ahead of the step, then shift
+  // by the step's bit count, which arrives last
+  assign word_ext = {cabac.bits_data, 1'b0} |
+      (cabac.bits_end ? ((WORD_BITS + 1)'(1) << (6'(WORD_BITS) - cabac.bits_count)) : '0);
+  assign joined = {buffer_q, WORD_BITS'(0)} |
+      (take ? ({word_ext, (BUF_BITS - 1)'(0)} >> buffer_count_q) : '0);
+  logic [BUF_BITS+WORD_BITS-1:0] moved;
+  logic unused_moved;
+
+  assign moved = joined << used;
+  assign shifted = moved[BUF_BITS+WORD_BITS-1-:BUF_BITS];
+  assign unused_moved = ^moved[WORD_BITS-1:0];
+  assign count_after_take = buffer_count_q + (take ? BUF_COUNT_W'(cabac.bits_count) : '0);
+  assign buffer_count_d = count_after_take - BUF_COUNT_W'(consumed);
+
+  // Bit buffer and word channel
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buffer_q <= '0;
+      buffer_count_q <= '0;
+      buffer_end_q <= 1'b0;
+      lent_q <= 1'b0;
+      bits_ready_q <= 1'b0;
+      bits_used_q <= '0;
+      bits_release_q <= 1'b0;
+    end else if (cabac.cancel || init_accept) begin
+      // The ready rises a cycle after the init, behind the release of the previous slice's bits
+      buffer_q <= '0;
+      buffer_count_q <= '0;
+      buffer_end_q <= 1'b0;
+      lent_q <= init_accept;
+      bits_ready_q <= 1'b0;
+      bits_used_q <= '0;
+      bits_release_q <= lent_q;
+    end else if (stop_engine) begin
+      buffer_q <= '0;
+      buffer_count_q <= '0;
+      buffer_end_q <= 1'b0;
+      lent_q <= 1'b0;
+      bits_ready_q <= 1'b0;
+      bits_used_q <= consumed;
+      bits_release_q <= lent_q;
+    end else begin
+      buffer_q <= shifted;
+      buffer_count_q <= buffer_count_d;
+      if (take && cabac.bits_end) begin
+        buffer_end_q <= 1'b1;
+      end
+      bits_ready_q <= lent_q && (count_after_take < BUF_COUNT_W'(WORD_BITS));
+      bits_used_q <= consumed;
+      bits_release_q <= 1'b0;
+    end
+  end
+
+  assign cabac.bits_ready = rst_n && bits_ready_q;
+  assign cabac.bits_used = bits_used_q;
+  assign cabac.bits_release = bits_release_q;
 
   // Bin ceiling per macroblock
   logic [BIN_COUNT_W-1:0] coef_bins_d;
@@ -629,6 +715,8 @@ module ntv_cabac_core
   // Register the engine state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      init_ready_q <= 1'b0;
+      req_ready_q <= 1'b0;
       ctrl_q <= '0;
       armed_q <= 1'b0;
       live_q <= 1'b0;
@@ -646,6 +734,8 @@ module ntv_cabac_core
       rsp_value_q <= '0;
     end else if (cabac.cancel) begin
       // Idle and not live, so only an init is taken next
+      init_ready_q <= store_free;
+      req_ready_q <= 1'b0;
       ctrl_q <= '0;
       armed_q <= 1'b0;
       live_q <= 1'b0;
@@ -656,6 +746,8 @@ module ntv_cabac_core
       other_bins_q <= '0;
       rsp_valid_q <= 1'b0;
     end else if (init_accept) begin
+      init_ready_q <= 1'b0;
+      req_ready_q <= 1'b0;
       ctrl_q <= '0;
       ctrl_q.phase <= PH_START;
       armed_q <= 1'b0;
@@ -668,6 +760,8 @@ module ntv_cabac_core
       other_bins_q <= other_bins_d;
       rsp_valid_q <= 1'b0;
     end else if (fail || ceiling_hit) begin
+      init_ready_q <= store_free;
+      req_ready_q <= 1'b0;
       ctrl_q.phase <= PH_ERR;
       armed_q <= 1'b0;
       live_q <= 1'b0;
@@ -676,6 +770,8 @@ module ntv_cabac_core
       other_bins_q <= other_bins_d;
       rsp_valid_q <= 1'b0;
     end else begin
+      init_ready_q <= store_free && ((ctrl_d.phase == PH_IDLE) || (ctrl_d.phase == PH_ERR));
+      req_ready_q <= (ctrl_d.phase == PH_IDLE) && live_d && !err_q;
       ctrl_q <= ctrl_d;
       armed_q <= armed_d;
       live_q <= live_d;
