@@ -170,6 +170,10 @@ module ntv_mbsyn
   logic rd_flush;
   logic [USE_W-1:0] decoder_consume;
   logic bits_ready;
+  logic lend_valid;
+  logic [31:0] lend_data;
+  logic [5:0] lend_count;
+  logic lend_end;
 
   ntv_mbsyn_bitrd u_bitrd (
       .clk(clk),
@@ -187,7 +191,14 @@ module ntv_mbsyn
       .avail(avail),
       .ended(ended),
       .byte_phase(byte_phase),
-      .consume(decoder_consume + cabac.consume)
+      .consume(decoder_consume),
+      .lend_valid(lend_valid),
+      .lend_ready(cabac.bits_ready),
+      .lend_data(lend_data),
+      .lend_count(lend_count),
+      .lend_end(lend_end),
+      .lend_used(cabac.bits_used),
+      .lend_release(cabac.bits_release)
   );
 
   assign bits.ready = bits_ready && rst_n;
@@ -220,11 +231,6 @@ module ntv_mbsyn
     end
   end
 
-  // Bit window for the engine, driven through the CABAC sequencer
-  logic [31:0] engine_window;
-  logic [5:0] engine_window_count;
-  logic engine_window_end;
-
   ntv_mbsyn_mbctl u_mbctl (
       .clk(clk),
       .rst_n(rst_n),
@@ -251,9 +257,10 @@ module ntv_mbsyn
       .commit(commit),
       .commit_bank(commit_bank),
       .commit_words(commit_words),
-      .engine_window(engine_window),
-      .engine_window_count(engine_window_count),
-      .engine_window_end(engine_window_end),
+      .engine_bits_valid(lend_valid),
+      .engine_bits_data(lend_data),
+      .engine_bits_count(lend_count),
+      .engine_bits_end(lend_end),
       .cabac(cabac)
   );
 
@@ -352,12 +359,6 @@ module ntv_mbsyn
   assign ctxrst.mbsyn_done = ctxrst.req && !(decoder_busy && (slice_ctx == ctxrst.ctx)) &&
       !(slice_pending && (slice_ctx == ctxrst.ctx)) && stage_empty && ctx_idle[ctxrst.ctx];
   assign clear = ctxrst.mbsyn_done;
-
-  // Place the removed rbsp_stop_one_bit after the last data bit for the engine
-  assign engine_window = window[WIN_BITS-1-:32] |
-      ((ended && (avail < WIN_COUNT_W'(32))) ? (32'h8000_0000 >> avail) : 32'h0);
-  assign engine_window_count = (avail > WIN_COUNT_W'(32)) ? 6'd32 : avail[5:0];
-  assign engine_window_end = ended && (avail <= WIN_COUNT_W'(32));
 
   // Completion fields of the context table are for other units
   logic unused;

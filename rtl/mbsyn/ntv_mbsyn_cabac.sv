@@ -42,19 +42,20 @@ module ntv_mbsyn_cabac
     output logic [5:0] coef_scan,
     output logic signed [15:0] coef_level,
 
-    // Bit window, passed on to the engine
-    input logic [31:0] engine_window,
-    input logic [5:0] engine_window_count,
-    input logic engine_window_end,
+    // Words lent by the bit reader, passed on to the engine
+    input logic engine_bits_valid,
+    input logic [31:0] engine_bits_data,
+    input logic [5:0] engine_bits_count,
+    input logic engine_bits_end,
 
     ntv_cabac_if.mbsyn cabac
 );
 
   // Drive every modport output here, so the hierarchy above has one driver each
-  assign cabac.window = engine_window;
-  assign cabac.window_count = engine_window_count;
-  assign cabac.window_end = engine_window_end;
-
+  assign cabac.bits_valid = engine_bits_valid;
+  assign cabac.bits_data  = engine_bits_data;
+  assign cabac.bits_count = engine_bits_count;
+  assign cabac.bits_end   = engine_bits_end;
 
   typedef enum logic [2:0] {
     E_IDLE,
@@ -554,7 +555,7 @@ module ntv_mbsyn_cabac
     el_code = taken.adv.code;
     el_bits = taken.adv.bits;
     case (state)
-      E_INIT: el_done = cabac.init_ready;
+      E_INIT: el_done = cabac.init_ready && !cancel;
       E_WAIT: begin
         if (pos_q.op == CABAC_BYPASS) begin
           // Sign of a nonzero mvd, mapped like se(v)
