@@ -39,10 +39,11 @@ module ntv_mbsyn_mbctl
     output logic commit_bank,
     output logic [STAGE_WORD_W-1:0] commit_words,
 
-    // CABAC engine requests and its bit window
-    input logic [31:0] engine_window,
-    input logic [5:0] engine_window_count,
-    input logic engine_window_end,
+    // CABAC engine requests and the words lent to it
+    input logic engine_bits_valid,
+    input logic [31:0] engine_bits_data,
+    input logic [5:0] engine_bits_count,
+    input logic engine_bits_end,
     ntv_cabac_if.mbsyn cabac
 );
 
@@ -573,9 +574,10 @@ module ntv_mbsyn_mbctl
       .coef_we(cabac_coef_we),
       .coef_scan(cabac_coef_scan),
       .coef_level(cabac_coef_level),
-      .engine_window(engine_window),
-      .engine_window_count(engine_window_count),
-      .engine_window_end(engine_window_end),
+      .engine_bits_valid(engine_bits_valid),
+      .engine_bits_data(engine_bits_data),
+      .engine_bits_count(engine_bits_count),
+      .engine_bits_end(engine_bits_end),
       .cabac(cabac)
   );
 
