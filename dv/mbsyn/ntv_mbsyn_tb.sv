@@ -154,6 +154,91 @@ module ntv_mbsyn_tb;
              bits_data.size(), slices_total, used);
   endtask
 
+  // Cancel a slice by a fence after it starts and before its first data word arrives. The data of
+  // that slice then follows, and every word of it must be taken; the whole stream is decoded
+  // again from the start afterwards.
+  task automatic fence_first();
+    int slice;
+    int first_index;
+    int last_index;
+    int waited;
+    int seen;
+    if (!$value$plusargs("fence_slice=%d", slice)) slice = 1;
+    first_index = -1;
+    seen = 0;
+    foreach (bits_first[index]) begin
+      if (bits_first[index] && (first_index < 0)) begin
+        if (seen == slice) first_index = index;
+        seen++;
+      end
+    end
+    if (first_index < 0) begin
+      $display("tb: ERROR the stream has no slice %0d", slice);
+      errors++;
+      return;
+    end
+    last_index = first_index;
+    while (!bits_last[last_index] && (last_index + 1 < bits_data.size())) last_index++;
+    $display("tb: holding data word %0d, the first of slice %0d (words %0d to %0d)", first_index,
+             slice, first_index, last_index);
+    bits_limit = first_index;
+
+    // Wait until the slice has started and its reader waits for the first word
+    waited = 0;
+    while (!((bits_index == first_index) && !bits.valid && u_dut.decoder_busy &&
+             (u_dut.u_bitrd.state == 1)) && (waited < 200000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 200000) begin
+      $display("tb: ERROR slice %0d never started", slice);
+      errors++;
+      bits_limit = 32'h7fff_ffff;
+      return;
+    end
+    $display("tb: context reset fence at cycle %0d, before the first data word", cycle);
+    fencing = 1'b1;
+    fence_bits = 1'b1;
+    fence_req <= 1'b1;
+
+    // Send the slice's data once the cancel has reached the bit reader
+    waited = 0;
+    while (u_dut.decoder_busy && (waited < 1000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("tb: slice cancelled at cycle %0d, sending its %0d data words", cycle,
+             last_index + 1 - first_index);
+    bits_limit = last_index + 1;
+    waited = 0;
+    while (!(ctxrst.mbsyn_done && (bits_index == last_index + 1) && !bits.valid) &&
+           (waited < 20000)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (!ctxrst.mbsyn_done) begin
+      $display("tb: ERROR no fence acknowledge within %0d cycles", waited);
+      errors++;
+    end
+    if (bits_index != last_index + 1) begin
+      $display("tb: ERROR %0d of the %0d data words of the cancelled slice were taken",
+               bits_index - first_index, last_index + 1 - first_index);
+      errors++;
+    end else begin
+      $display(
+          "tb: every data word of the cancelled slice taken, fence acknowledged after %0d cycles",
+          waited);
+    end
+    @(posedge clk);
+    fence_req <= 1'b0;
+    fencing = 1'b0;
+    fence_bits = 1'b0;
+    bits_limit = 32'h7fff_ffff;
+    tb_clear = 1'b1;
+    @(posedge clk);
+    tb_clear = 1'b0;
+  endtask
+
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
   endfunction
@@ -182,6 +267,8 @@ module ntv_mbsyn_tb;
   // Context reset fence driven by the test sequence
   logic fence_req;
   logic fencing;
+  logic fence_bits;
+  int   bits_limit;
   logic tb_clear;
   assign ctxrst.req = fence_req;
   assign ctxrst.ctx = 4'(ctx_id);
@@ -196,6 +283,7 @@ module ntv_mbsyn_tb;
   always @(posedge clk) begin
     int next_recw;
     int next_bits;
+    bit sending;
     next_recw = recw_index + (recw.valid ? 1 : 0);
     next_bits = bits_index + (bits.valid ? 1 : 0);
     if (!rst_n || tb_clear) begin
@@ -203,11 +291,15 @@ module ntv_mbsyn_tb;
       bits.valid <= 1'b0;
       recw_index <= 0;
       bits_index <= 0;
-    end else if (fencing) begin
+    end else if (fencing && !fence_bits) begin
       recw.valid <= 1'b0;
       bits.valid <= 1'b0;
     end else begin
-      if (!recw.valid || recw.ready) begin
+      // A fence that keeps the data flowing stops the records only, as the front end goes on
+      // sending the data of a slice it has started
+      if (fencing) begin
+        recw.valid <= 1'b0;
+      end else if (!recw.valid || recw.ready) begin
         if (recw.valid) begin
           recw_index <= recw_index + 1;
         end
@@ -226,7 +318,8 @@ module ntv_mbsyn_tb;
         if (bits.valid) begin
           bits_index <= bits_index + 1;
         end
-        if ((next_bits < bits_data.size()) && !chance(stall_percent)) begin
+        sending = (next_bits < bits_data.size()) && (next_bits < bits_limit);
+        if (sending && !chance(stall_percent)) begin
           bits.valid <= 1'b1;
           bits.data  <= bits_data[next_bits];
           bits.count <= bits_count[next_bits];
@@ -544,6 +637,8 @@ module ntv_mbsyn_tb;
     cycle = 0;
     fence_req = 1'b0;
     fencing = 1'b0;
+    fence_bits = 1'b0;
+    bits_limit = 32'h7fff_ffff;
     tb_clear = 1'b0;
     load_vectors();
     rst_n = 1'b0;
@@ -551,8 +646,10 @@ module ntv_mbsyn_tb;
     rst_n = 1'b1;
 
     // Stop the run in mid-traffic, then decode everything again from the start. Drive the reset
-  // and the fence with nonblocking assignments so that the design sees them one edge later.
-    if (restart_at != 0) begin
+    // and the fence with nonblocking assignments so that the design sees them one edge later.
+    if (restart_kind == "fence_first") begin
+      fence_first();
+    end else if (restart_at != 0) begin
       repeat (restart_at) @(posedge clk);
       if (restart_kind == "reset") begin
         $display("tb: reset at cycle %0d", cycle);
@@ -579,8 +676,8 @@ module ntv_mbsyn_tb;
         end
         $display("tb: fence acknowledged after %0d cycles", fence_wait);
         fence_req <= 1'b0;
-        fencing   = 1'b0;
-        tb_clear  = 1'b1;
+        fencing  = 1'b0;
+        tb_clear = 1'b1;
         @(posedge clk);
         tb_clear = 1'b0;
       end

@@ -166,6 +166,18 @@ else
   record mbsyn-cabac-fence 0
 fi
 
+# A fence between a slice's start and its first data word, whose data words arrive afterwards and
+# must all be taken, then a full decode from the start
+for name in qcif_main_slices qcif_high_cabac_slices; do
+  id="mbsyn-fence-first-$name"
+  if [ -s "$build/cases/$name/ring.hex" ]; then
+    echo "test-mbsyn: case fence before the first data word in $name"
+    simulate "$id" "$name" 5 +restart=fence_first +fence_slice=1 +ring_bytes=4096 +reader=20
+  else
+    record "$id" 0
+  fi
+done
+
 # Slice records with end_mb: at the next slice, and one macroblock short in every other slice
 for name in qcif_main_slices qcif_high_cabac_slices; do
   for mode in next short; do
