@@ -629,7 +629,9 @@ module ntv_cabac_core
   logic [USED_W-1:0] consumed;
   logic [WORD_BITS:0] word_ext;
   logic [BUF_BITS+WORD_BITS-1:0] joined;
+  logic [BUF_BITS+WORD_BITS-1:0] moved;
   logic [BUF_BITS-1:0] shifted;
+  logic unused_moved;
   logic [BUF_COUNT_W-1:0] buffer_count_d;
   logic [BUF_COUNT_W-1:0] count_after_take;
   logic stop_engine;
@@ -644,9 +646,6 @@ module ntv_cabac_core
       (cabac.bits_end ? ((WORD_BITS + 1)'(1) << (6'(WORD_BITS) - cabac.bits_count)) : '0);
   assign joined = {buffer_q, WORD_BITS'(0)} |
       (take ? ({word_ext, (BUF_BITS - 1)'(0)} >> buffer_count_q) : '0);
-  logic [BUF_BITS+WORD_BITS-1:0] moved;
-  logic unused_moved;
-
   assign moved = joined << used;
   assign shifted = moved[BUF_BITS+WORD_BITS-1-:BUF_BITS];
   assign unused_moved = ^moved[WORD_BITS-1:0];
