@@ -84,9 +84,9 @@ module tb_cabac;
   // rising edge will take, then wait for the next falling edge
   task automatic step();
     cabac.bits_valid = offer_valid;
-    cabac.bits_data = offer_data;
+    cabac.bits_data  = offer_data;
     cabac.bits_count = 6'(offer_count);
-    cabac.bits_end = offer_end;
+    cabac.bits_end   = offer_end;
     cabac.coef_ready = hold_coef ? 1'b0 : (stalls ? ($urandom_range(0, 3) != 0) : 1'b1);
     #1;
     cycles++;
@@ -94,8 +94,8 @@ module tb_cabac;
       $display(
           "  cycle %0d pos %0d lend %0d offer %0d/%0d ready %0d used %0d release %0d phase %0d range %0d offset %0d rsp %0d bins %h",
           cycles, pos, lend_pos, offer_valid, offer_count, cabac.bits_ready, cabac.bits_used,
-          cabac.bits_release, dut.u_core.ctrl_q.phase,
-          dut.u_core.range_q, dut.u_core.offset_q, cabac.rsp_valid, cabac.rsp_bins);
+          cabac.bits_release, dut.u_core.ctrl_q.phase, dut.u_core.range_q, dut.u_core.offset_q,
+          cabac.rsp_valid, cabac.rsp_bins);
       $display(
           "    pos %0d armed %0d ctx %0d %0d %0d two %0d%0d st %0d/%0d b0 %0d b1 %0d two %0d byp %0d/%0d",
           dut.u_core.ctrl_q.pos, dut.u_core.armed_q, dut.u_core.step_q.desc.ctx0,
@@ -116,13 +116,15 @@ module tb_cabac;
       end_sent = 1'b0;
     end else begin
       if (offer_valid && cabac.bits_ready) offer_valid = 1'b0;
-      if (!offer_valid && cabac.bits_ready && !end_sent && !(stalls && ($urandom_range(0, 3) == 0))) begin
+      if (!offer_valid && cabac.bits_ready && !end_sent && !(stalls && ($urandom_range(
+              0, 3
+          ) == 0))) begin
         int left;
         left = seg_end - lend_pos;
         if (left < 0) left = 0;
         offer_count = (left > 32) ? 32 : left;
-        offer_end = (left <= 32);
-        offer_data = cabac_tb_window(lend_pos);
+        offer_end   = (left <= 32);
+        offer_data  = cabac_tb_window(lend_pos);
         if (offer_count < 32) offer_data = offer_data & ~(32'hFFFF_FFFF >> offer_count);
         lend_pos += offer_count;
         end_sent = offer_end;
