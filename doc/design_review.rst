@@ -173,6 +173,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - low
      - A bad slice makes the job CONCEALED.
      - ``test-damage`` case ``damage.cabac_overrun``.
+   * - A context fence cancels a slice after the slice has started and before its first data word arrives. The bit reader went to its flush state, which stopped at a word with ``first`` without taking it, so the slice's data was never taken, the stream DMA stayed busy and the fence never completed.
+     - high
+     - The bit reader notes whether it has taken the slice's first word. Until it has, the flush takes a word with ``first`` as well, and it always takes the slice's words up to the one with ``last``.
+     - ``test-mbsyn`` cases ``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``, and the assertions ``a_flush_takes_first`` and ``a_flush_stops_next``.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

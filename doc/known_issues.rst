@@ -57,7 +57,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -141,7 +141,7 @@ Weaknesses
    * - Job events during a fence
      - ``ntv_dpb`` takes no job event of any context while a fence is up, not only none of the fenced context. With the two-entry picture queue this deadlocked: the fence waited for the stream DMA of the fenced context, which was stuck behind ``ntv_nal``'s job event for another context. Without the queue the same cases pass (``make damage-bus``), but the dependency is still there and no test shows it cannot form.
    * - Fenced slice records in ``ntv_mbsyn``
-     - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen only with the two-entry picture queue, so no test of the landed tree reaches the drain. A fence that cancels a slice after it starts and before its first data word arrives sends the bit reader to its flush state, which stops at a first word without taking it, so that slice's data can be left in the same way (found by reading, not run).
+     - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen only with the two-entry picture queue, so no test of the landed tree reaches the drain. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
    * - One-port RAMs checked in simulation only
      - The line buffers of ``ntv_mbsyn``, ``ntv_intra`` and ``ntv_mvp``, the list table and co-located buffer of ``ntv_mvp``, the staging banks of ``ntv_mbsyn``, the POC offsets of ``ntv_nal``, the PCM, scaling and coefficient RAMs of ``ntv_intra`` and ``ntv_itq`` and the reconstruction banks of ``ntv_dbf`` rely on a read and a write never meeting. Each rule has a concurrent assertion that runs in the unit and top-level tests, and none is proved formally.
    * - Flops in place of macros
