@@ -398,8 +398,8 @@ ntv_bectl   31,585    4       5,137       +1,255         +65         ``make synt
                                                                      ``SYN_QUICK=1``
 ntv_dbf     227,216   15      56,549      +1,500         +649        ``make synth-dbf``          current
                                                                      ``SYN_QUICK=1``
-ntv_cabac   116,592   1       12,788      not read       -103        ``make synth-cabac``        earlier
-                                                                     ``SYN_MOCK=1``
+ntv_cabac   120,048   1       13,327      +748           +3.8        ``make synth-cabac``        f4eeca9
+                                                                     ``SYN_QUICK=1``
 ntv_mvp     82,353    36      11,127      not read       +37         ``make synth-mvp``          earlier
                                                                      ``SYN_MOCK=1``
 ntv_mem     49,529    0       6,373       +1,960         +795        ``make synth-mem``          2569ed4
@@ -439,6 +439,7 @@ Unit        Register path (start to end)                      All paths (start t
 ==========  ================================================  ==========================================
 ntv_bectl   ``u_fetch.fetch_ptr`` to ``u_fetch.fetch_ptr``    ``picq.entry`` to ``picq.ready``
 ntv_dbf     ``pic`` to ``pix_wr.req_addr``                    ``sync.step_ctrl`` to ``u_filter.tc0``
+ntv_cabac   ``u_core.ctrl_q`` to the context RAM macro         ``cabac.req_max_coef`` to ``u_core.step_q``
 ==========  ================================================  ==========================================
 
 The worst path of ``ntv_bectl`` is a feedthrough from the picture queue entry
@@ -497,12 +498,14 @@ input (``ctxrst.ctx``), with 481 ps of logic between the two port delays and
 Failing paths
 -------------
 
-``ntv_cabac`` is the only unit that misses 3.125 ns at the floorplan stage.
-After two attempts its best figure is -103 ps, on the path from the input
-``cabac.window[31]`` through both bins and their renormalization to the
-output ``cabac.consume[1]``, which the port delays hold to 1,250 ps. Its
-register paths meet timing. No other unit run so far has a negative setup or
-hold slack.
+No unit run so far has a negative setup or hold slack. ``ntv_cabac`` missed
+by 103 ps on the path from the input ``cabac.window[31]`` through both bins
+and their renormalization to the output ``cabac.consume[1]``, which the port
+delays held to 1,250 ps. The engine now decodes from its own bit buffer and
+every port of the unit is registered, so that path is gone. Its worst path is
+now the request input ``req_max_coef`` through the first step that an idle
+engine prepares to ``step_q`` (2,174 ps of logic after the input delay,
++3.8 ps), which is too little margin to carry into placement without a check.
 
 The one-cycle window read of ``ntv_refc`` (tag lookup, bank read and the
 byte steering of ``ntv_refc_serve``) has no flow figure yet. Each window byte
@@ -567,9 +570,10 @@ the real driver and an undefined one on the same net, which the flow may
 resolve either way. Simulation does not show it, because Verilator treats the
 interface signals as variables with one writer.
 
-The three ``assign`` statements now sit in ``ntv_mbsyn_cabac``, and the bit
+The ``assign`` statements now sit in ``ntv_mbsyn_cabac``, and the bit
 reader outputs go down to it as plain ports, so every output of the modport
-has one driver. ``ntv_mbsyn`` read with ``--keep-hierarchy``, ``proc`` and
+has one driver. The word channel that replaced the window (``bits_valid``,
+``bits_data``, ``bits_count``, ``bits_end``) is driven the same way. ``ntv_mbsyn`` read with ``--keep-hierarchy``, ``proc`` and
 ``check`` then reports no problem. ``make elab`` now reads every unit with
 ``--keep-hierarchy`` as well, and finds the conflict when the fix is taken
 out.
