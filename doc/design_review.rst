@@ -189,6 +189,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - After a failed entry no later entry moves CMD_HEAD until the ring is set up again.
      - ``test-host`` case ``host.fatal_cmd`` with a good entry queued behind the failing one, and the top-level case ``top.fatal_cmd``.
+   * - A context fence cancels a slice after the slice has started and before its first data word arrives. The bit reader went to its flush state, which stopped at a word with ``first`` without taking it, so the slice's data was never taken, the stream DMA stayed busy and the fence never completed.
+     - high
+     - The bit reader notes whether it has taken the slice's first word. Until it has, the flush takes a word with ``first`` as well, and it always takes the slice's words up to the one with ``last``.
+     - ``test-mbsyn`` cases ``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``, and the assertions ``a_flush_takes_first`` and ``a_flush_stops_next``.
 
 Neither half waits on the other in a cycle
 ------------------------------------------
