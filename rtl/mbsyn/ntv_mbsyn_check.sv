@@ -24,6 +24,7 @@ module ntv_mbsyn_check
     input logic cabac_init_ready,
     input logic cabac_req_valid,
     input logic cabac_req_ready,
+    input logic cabac_cancel,
     input logic [15:0] cabac_req_fields,
     input logic slice_record_end,
     input logic bit_reader_start
@@ -78,12 +79,13 @@ module ntv_mbsyn_check
   assert property (@(posedge clk) disable iff (!rst_n)
     slice_record_end |-> ##[0:1] bit_reader_start);
 
-  // CABAC requests are held until taken, and never overlap an init
+  // CABAC requests are held until taken or cancelled, and never overlap an init. The front end
+  // watchdog and a slice error withdraw a waiting request together with cancel.
   a_cabac_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n || rst_req)
-    cabac_req_valid && !cabac_req_ready |=> cabac_req_valid && $stable(
+    cabac_req_valid && !cabac_req_ready |=> cabac_cancel || (cabac_req_valid && $stable(
       cabac_req_fields
-  ));
+  )));
 
   a_cabac_init_hold :
   assert property (@(posedge clk) disable iff (!rst_n || rst_req)
@@ -117,6 +119,7 @@ bind ntv_mbsyn ntv_mbsyn_check u_mbsyn_check (
     .cabac_init_ready(cabac.init_ready),
     .cabac_req_valid(cabac.req_valid),
     .cabac_req_ready(cabac.req_ready),
+    .cabac_cancel(cabac.cancel),
     .cabac_req_fields({cabac.req_op, cabac.req_ctx0, cabac.req_block_cat[2:0]}),
     .slice_record_end(recw.valid && recw.ready && recw.last && (word_kind == REC_SLICE)),
     .bit_reader_start(rd_start || drain_start)
