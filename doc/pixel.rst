@@ -113,9 +113,11 @@ In an MBAFF frame a frame macroblock takes its neighbors in frame lines and a fi
      - Lane 0 (line 31) of the pairs above and above right
      - Lane 0 of the pair above left
 
-The top macroblock of a pair keeps its right column and its last line until the bottom macroblock finishes. The column of the whole pair then goes into the left registers, and lines 30 and 31 of the pair go into the line buffer entry of its column. Line 30 of a field pair is the last line of the top macroblock. A concealed macroblock is always a frame macroblock, whatever its ``field`` bit.
+The top macroblock of a pair keeps its right column and its last line until the bottom macroblock finishes. The column of the whole pair then goes into the left registers, and lines 30 and 31 of the pair go into the line buffer entry of its column. Line 30 of a field pair is the last line of the top macroblock. A concealed macroblock is always predicted as a frame macroblock, whatever its ``field`` bit.
 
-A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. The concealed bottom macroblock takes the last row of its top macroblock, line 30 of the pair (chroma line 14), as its line above, because frame line 15 of the pair belongs to the bottom field and no macroblock has written it. Under constrained intra prediction that line is available when the top macroblock is intra. The reference model follows the same rule.
+The samples of a pair are kept where ``ntv_dbf`` places them, by the kind of the pair (Pair kind under ``ntv_dbf``), so every neighbor sample is the sample of the picture before deblocking at that place. The top macroblock decides the kind, and the bottom macroblock follows it whatever its own kind. In a field pair its right column goes to the odd lines of the left registers and its last row to line 31. In a frame pair its column goes to lines 16 to 31 and its rows 14 and 15 to lines 30 and 31. A concealed bottom macroblock under a decoded field top macroblock therefore fills the odd lines, and a decoded field bottom macroblock under a concealed top macroblock fills lines 16 to 31, while each is predicted from the neighbors of its own kind.
+
+A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. The concealed bottom macroblock takes the last row of its top macroblock, line 30 of the pair (chroma line 14), as its line above, because frame line 15 of the pair is in the bottom field, which the concealed macroblock fills itself. Under constrained intra prediction that line is available when the top macroblock is intra. The reference model predicts the macroblock the same way.
 
 With ``constrained_intra`` set, a sample is available only when the macroblock that holds it is intra. The flag of that macroblock is kept with every lane of the line buffer and for both macroblocks of the left pair. The left edge has one flag for its upper eight lines (four in chroma) and one for its lower eight:
 

@@ -41,6 +41,8 @@ cases=(
   "intra_wide_mbaff_s15 15 +pics=2 +width=256 +mbaff=100 +constrained=50"
   "intra_mbaff_corner_s16 16 +pics=2 +width=256 +mbaff=100 +constrained=50"
   "intra_mbaff_corner_s18 18 +pics=4 +width=32 +mbaff=100 +constrained=100"
+  "intra_mbaff_pair_kind_s19 19 +pics=60 +mbaff=100 +pair_mix=40"
+  "intra_mbaff_pair_kind_s20 20 +pics=60 +mbaff=100 +pair_mix=40 +constrained=50 +tight"
 )
 
 passed=0
@@ -50,7 +52,7 @@ for entry in "${cases[@]}"; do
   log="$build/$name.log"
   echo "intra: running $name"
   timeout 300 "$build/obj/tb_intra" +verilator+rand+reset+2 "+verilator+seed+$seed" "+seed=$seed" $args >"$log" 2>&1
-  grep -E "^tb_intra: (MB_|modes seen)" "$log" | sed "s/^/intra: $name: /"
+  grep -E "^tb_intra: (MB_|modes seen|pairs with)" "$log" | sed "s/^/intra: $name: /"
   if grep -q "RESULT: PASS" "$log"; then
     echo "intra: $name passed"
     passed=$((passed + 1))

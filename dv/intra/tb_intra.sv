@@ -54,6 +54,7 @@ module tb_intra;
   int flush_pic;
   int forced_width;
   int pcm_percent;
+  int pair_mix;
   bit tight;
   bit no_write_window;
 
@@ -108,6 +109,16 @@ module tb_intra;
   logic [11:0][255:0] mb_pcm[int];
   int step_id[INTRA_STEP+1];
 
+  // Pairs of mixed concealment: field top, frame top, both concealed, concealed top over field
+  // and over frame bottom, with the intra macroblocks to the right and below (through lane 0,
+  // line 31, or lane 1, line 30) that read them
+  int pair_kind[MAX_H][MAX_W];
+  int mix_count[5];
+  int right_reads[5];
+  int below_reads[5][2];
+  bit top_conceal;
+  bit top_field_bit;
+
   // Results
   int errors;
   int checked;
@@ -161,6 +172,8 @@ module tb_intra;
   int cur_pair_y;
   bit cur_bottom;
   bit cur_field;
+  bit cur_pair_field;
+  int cur_luma[16][16];
 
   // Frame line of macroblock row y (luma) or chroma row y; row -1 is the line above
   function automatic int luma_row(input int y);
@@ -172,6 +185,31 @@ module tb_intra;
   function automatic int chroma_row(input int y);
     if (!mbaff) return cur_my * 8 + y;
     if (cur_field) return cur_pair_y * 16 + 2 * y + int'(cur_bottom);
+    return cur_pair_y * 16 + int'(cur_bottom) * 8 + y;
+  endfunction
+
+  // Frame line of a neighbour sample. A frame bottom macroblock of a field pair (concealed under
+  // a field top) takes the last row of its top macroblock, pair line 30, as its line above,
+  // because line 15 is in its own field.
+  function automatic int neighbour_row(input bit chroma, input int x, input int y);
+    int size;
+    size = chroma ? 8 : 16;
+    if (mbaff && cur_bottom && !cur_field && cur_pair_field && y < 0 && x >= 0 && x < size) begin
+      return chroma ? cur_pair_y * 16 + 14 : cur_pair_y * 32 + 30;
+    end
+    return chroma ? chroma_row(y) : luma_row(y);
+  endfunction
+
+  // Frame line where ntv_dbf places row y: the top macroblock decides the kind of its pair
+  function automatic int luma_place(input int y);
+    if (!mbaff) return cur_my * 16 + y;
+    if (cur_pair_field) return cur_pair_y * 32 + 2 * y + int'(cur_bottom);
+    return cur_pair_y * 32 + int'(cur_bottom) * 16 + y;
+  endfunction
+
+  function automatic int chroma_place(input int y);
+    if (!mbaff) return cur_my * 8 + y;
+    if (cur_pair_field) return cur_pair_y * 16 + 2 * y + int'(cur_bottom);
     return cur_pair_y * 16 + int'(cur_bottom) * 8 + y;
   endfunction
 
@@ -209,7 +247,7 @@ module tb_intra;
     if (!unit) return 0;
     if (!(intra && slice_constrained)) return 1;
     column = cur_mx + (x < 0 ? -1 : (x >= size ? 1 : 0));
-    row = chroma ? chroma_row(y) : luma_row(y);
+    row = neighbour_row(chroma, x, y);
     return chroma ? chroma_intra[row][column] : luma_intra[row][column];
   endfunction
 
@@ -222,12 +260,14 @@ module tb_intra;
     return 1;
   endfunction
 
-  // Sample at a position relative to the current macroblock, or 0 outside the picture
+  // Sample at a position relative to the current macroblock, or 0 outside the picture. Samples
+  // of the macroblock itself come from its own rows, which are placed in the picture at the end.
   function automatic int luma_nb(input int x, input int y);
     int fx;
     int fy;
+    if (x >= 0 && x < 16 && y >= 0 && y < 16) return cur_luma[y][x];
     fx = cur_mx * 16 + x;
-    fy = luma_row(y);
+    fy = neighbour_row(1'b0, x, y);
     if (fx < 0 || fy < 0 || fx >= width * 16 || fy >= height * 16) return 0;
     return pic_luma[fy][fx];
   endfunction
@@ -236,7 +276,7 @@ module tb_intra;
     int fx;
     int fy;
     fx = cur_mx * 8 + x;
-    fy = chroma_row(y);
+    fy = neighbour_row(1'b1, x, y);
     if (fx < 0 || fy < 0 || fx >= width * 8 || fy >= height * 8) return 0;
     return pic_chroma[c][fy][fx];
   endfunction
@@ -264,7 +304,7 @@ module tb_intra;
 
   // Build one macroblock and its expected reconstruction
   task automatic make_mb(input int id, input int addr, input int slot, input bit pair_field,
-                         input bit pair_conceal);
+                         input bit mb_conceal);
     mb_rec_t rec;
     mb_ctrl_t ctrl;
     rows_t pred_rows;
@@ -306,9 +346,9 @@ module tb_intra;
     if (pcm_percent > 0 && $urandom_range(0, 99) < pcm_percent) rec.mb_class = MB_IPCM;
     conceal = rec.mb_class == MB_I16X16 && $urandom_range(0, 4) == 0;
 
-    // Pairs are concealed whole and as frame macroblocks; rec.field is then left random
+    // Concealed macroblocks are frame macroblocks; rec.field is then left random
     if (mbaff) begin
-      conceal = pair_conceal;
+      conceal = mb_conceal;
       if (conceal) begin
         rec.mb_class = MB_I16X16;
       end else begin
@@ -317,12 +357,22 @@ module tb_intra;
       end
     end
     cur_field = mbaff && !conceal && rec.field;
+    if (!mbaff) cur_pair_field = 1'b0;
+    else if (!cur_bottom) cur_pair_field = cur_field;
     if (cur_field) field_checked++;
     intra = rec.mb_class inside {MB_I4X4, MB_I8X8, MB_I16X16, MB_IPCM};
 
     left = run_available(1'b0, -1, 0, 16, 1'b0, intra);
     top = run_available(1'b0, 0, -1, 16, 1'b1, intra);
     corner = sample_available(1'b0, -1, -1, intra);
+
+    // Count the intra readers of mixed pairs, to the right and, through the line buffer, below
+    if (mbaff && pair_mix > 0 && intra) begin
+      if (left && pair_kind[cur_pair_y][cur_mx-1] >= 0) right_reads[pair_kind[cur_pair_y][cur_mx-1]]++;
+      if (top && (cur_field || !cur_bottom) && pair_kind[cur_pair_y-1][cur_mx] >= 0) begin
+        below_reads[pair_kind[cur_pair_y-1][cur_mx]][cur_field && !cur_bottom]++;
+      end
+    end
 
     // Residual, zero for skipped and PCM macroblocks
     foreach (resid_rows[r, c]) begin
@@ -380,7 +430,7 @@ module tb_intra;
         for (int k = 0; k < 16; k++) begin
           int value;
           value = clip(out[k] + resid_rows[y0+k/4][x0+k%4]);
-          pic_luma[luma_row(y0+k/4)][cur_mx*16+x0+k%4] = value;
+          cur_luma[y0+k/4][x0+k%4] = value;
           expected[y0+k/4][x0+k%4] = value;
         end
       end
@@ -433,7 +483,7 @@ module tb_intra;
         for (int k = 0; k < 64; k++) begin
           int value;
           value = clip(out[k] + resid_rows[y0+k/8][x0+k%8]);
-          pic_luma[luma_row(y0+k/8)][cur_mx*16+x0+k%8] = value;
+          cur_luma[y0+k/8][x0+k%8] = value;
           expected[y0+k/8][x0+k%8] = value;
         end
       end
@@ -518,17 +568,31 @@ module tb_intra;
       if (monochrome) for (int r = 16; r < 24; r++) for (int c = 0; c < 16; c++) expected[r][c] = 128;
     end
 
-    // Keep the picture and the writer of every line for later neighbors
+    // Keep the picture as ntv_dbf places it and the writer of every line for later neighbors
     for (int r = 0; r < 16; r++) begin
-      for (int c = 0; c < 16; c++) pic_luma[luma_row(r)][cur_mx*16+c] = expected[r][c];
-      luma_intra[luma_row(r)][cur_mx] = intra;
+      for (int c = 0; c < 16; c++) pic_luma[luma_place(r)][cur_mx*16+c] = expected[r][c];
+      luma_intra[luma_place(r)][cur_mx] = intra;
     end
     for (int r = 0; r < 8; r++) begin
       for (int c = 0; c < 8; c++) begin
-        pic_chroma[0][chroma_row(r)][cur_mx*8+c] = expected[16+r][c];
-        pic_chroma[1][chroma_row(r)][cur_mx*8+c] = expected[16+r][8+c];
+        pic_chroma[0][chroma_place(r)][cur_mx*8+c] = expected[16+r][c];
+        pic_chroma[1][chroma_place(r)][cur_mx*8+c] = expected[16+r][8+c];
       end
-      chroma_intra[chroma_row(r)][cur_mx] = intra;
+      chroma_intra[chroma_place(r)][cur_mx] = intra;
+    end
+
+    // Classify the pair once its bottom macroblock is built
+    if (mbaff && !cur_bottom) begin
+      top_conceal = conceal;
+      top_field_bit = rec.field;
+    end else if (mbaff) begin
+      int kind;
+      kind = -1;
+      if (!top_conceal && conceal) kind = top_field_bit ? 0 : 1;
+      else if (top_conceal && conceal) kind = 2;
+      else if (top_conceal) kind = rec.field ? 3 : 4;
+      pair_kind[cur_pair_y][cur_mx] = kind;
+      if (kind >= 0) mix_count[kind]++;
     end
 
     // Count the modes of field macroblocks
@@ -662,6 +726,7 @@ module tb_intra;
     if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
     if (!$value$plusargs("width=%d", forced_width)) forced_width = 0;
     if (!$value$plusargs("pcm=%d", pcm_percent)) pcm_percent = 0;
+    if (!$value$plusargs("pair_mix=%d", pair_mix)) pair_mix = 0;
     tight = $test$plusargs("tight");
     no_write_window = 1'b0;
     void'($urandom(seed));
@@ -678,6 +743,11 @@ module tb_intra;
       cycles_count[k] = 0;
     end
     foreach (step_id[s]) step_id[s] = -1;
+    foreach (mix_count[k]) begin
+      mix_count[k] = 0;
+      right_reads[k] = 0;
+      below_reads[k] = '{0, 0};
+    end
     rst_n = 1'b0;
     sync.pic_start = 1'b0;
     sync.pic = '0;
@@ -715,6 +785,7 @@ module tb_intra;
       int abandon_at;
       bit pair_field;
       bit pair_conceal;
+      bit mb_conceal;
       width = $urandom_range(2, RANDOM_MAX_W);
       height = $urandom_range(2, MAX_H);
       if (forced_width > 0) begin
@@ -797,8 +868,12 @@ module tb_intra;
           pair_field = $urandom_range(0, 99) < field_percent;
           pair_conceal = $urandom_range(0, 9) == 0;
         end
+
+        // Conceal each macroblock on its own to mix the kinds of a pair
+        mb_conceal = pair_conceal;
+        if (mbaff && pair_mix > 0) mb_conceal = $urandom_range(0, 99) < pair_mix;
         id = next_id++;
-        make_mb(id, addr, slot, pair_field, pair_conceal);
+        make_mb(id, addr, slot, pair_field, mb_conceal);
         slice_left--;
 
         // Step traffic, then the staged macroblock's words, or both at once in a tight case
@@ -834,6 +909,20 @@ module tb_intra;
       end
     end
     $display("tb_intra: %0d field macroblocks of MBAFF pairs among them", field_checked);
+    if (pair_mix > 0) begin
+      string names[5];
+      names = '{"a concealed bottom under a field top", "a concealed bottom under a frame top",
+                "both macroblocks concealed", "a concealed top over a field bottom",
+                "a concealed top over a frame bottom"};
+      foreach (mix_count[k]) begin
+        $display("tb_intra: pairs with %s: %0d, read by %0d intra macroblocks to the right, %0d below through line 31 and %0d through line 30",
+                 names[k], mix_count[k], right_reads[k], below_reads[k][0], below_reads[k][1]);
+        if (mix_count[k] == 0 || right_reads[k] == 0 || below_reads[k][0] == 0 || below_reads[k][1] == 0) begin
+          $display("ERROR: pairs with %s were not drawn or not read to the right and below", names[k]);
+          errors++;
+        end
+      end
+    end
     if (field_checked > 0) begin
       int seen[4];
       foreach (field_modes[k, m]) seen[k] += int'(field_modes[k][m]);

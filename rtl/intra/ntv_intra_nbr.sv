@@ -127,12 +127,13 @@ module ntv_intra_nbr
     end
   end
 
+  // Take lines 30 and 31 by the kind of the pair, which its top macroblock decides
   always_comb begin
     line_wr_data = '0;
     line_wr_data.luma[0] = last_luma_rows[1];
     line_wr_data.chroma[0] = last_chroma_rows[1];
     line_wr_intra[0] = mb_intra;
-    if (mbaff && field_mb) begin
+    if (mbaff && upper_field) begin
       line_wr_data.luma[1] = upper_row_luma;
       line_wr_data.chroma[1] = upper_row_chroma;
       line_wr_intra[1] = upper_intra;
@@ -274,7 +275,9 @@ module ntv_intra_nbr
     end
   end
 
-  // Move the pair into the left registers; the later macroblock wins a line both claim
+  // Move the pair into the left registers by the kind of the pair. A bottom macroblock of the
+  // other kind (concealed under a field top, or decoded field under a concealed top) is placed as
+  // ntv_dbf places it, so the pair fills its 32 lines once.
   always_ff @(posedge clk) begin
     if (finish && pair_end) begin
       for (int y = 0; y < 16; y++) begin
@@ -285,7 +288,7 @@ module ntv_intra_nbr
         end
         if (!mbaff) begin
           pair_luma[{1'b0, 4'(y)}] <= right_luma_column[y];
-        end else if (field_mb) begin
+        end else if (upper_field) begin
           pair_luma[{4'(y), 1'b1}] <= right_luma_column[y];
         end else begin
           pair_luma[{1'b1, 4'(y)}] <= right_luma_column[y];
@@ -300,7 +303,7 @@ module ntv_intra_nbr
           end
           if (!mbaff) begin
             pair_chroma[c][{1'b0, 3'(y)}] <= right_chroma_column[c][y];
-          end else if (field_mb) begin
+          end else if (upper_field) begin
             pair_chroma[c][{3'(y), 1'b1}] <= right_chroma_column[c][y];
           end else begin
             pair_chroma[c][{1'b1, 3'(y)}] <= right_chroma_column[c][y];
