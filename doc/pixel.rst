@@ -623,6 +623,6 @@ The last macroblock of a picture also waits for the responses of its picture's w
 Limits
 ------
 
-* A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. ``ntv_intra`` then gives the concealed bottom macroblock the last line of the field top macroblock as its line above, and the lines of the pair that no macroblock wrote keep what the left registers held before. ``ntv_dbf`` places the rows that ``ntv_intra`` hands over for the concealed bottom macroblock in the odd lines of the pair, as the bottom macroblock of a field pair (Pair kind), so every line of the pair is written once. The error map marks the bottom macroblock as concealed. The reference model places the concealed bottom macroblock in frame lines 16 to 31 and is not bit-exact with such a picture until it follows the pair kind.
+* A pair whose top macroblock is a field macroblock and whose bottom macroblock is concealed (a slice that fails at its bottom macroblock) mixes both kinds. ``ntv_intra`` then gives the concealed bottom macroblock the last line of the field top macroblock as its line above, and keeps it in the odd lines of the pair for the neighbours that follow. ``ntv_dbf`` places the rows that ``ntv_intra`` hands over for the concealed bottom macroblock in the odd lines of the pair, as the bottom macroblock of a field pair (Pair kind), so every line of the pair is written once. The error map marks the bottom macroblock as concealed. The reference model places the concealed bottom macroblock in frame lines 16 to 31 and is not bit-exact with such a picture until it follows the pair kind.
 * A field that never gets its second field is completed by ``ntv_dpb`` with a conceal run over the missing field (``dpb.rst``, Unpaired fields). Its macroblocks predict from the present field with a zero vector, so its luma lines repeat those of the present field and its chroma lines are interpolated with the offset of H.264 Table 8-10, and their error map rows are written as concealed.
 * ``ntv_dbf`` takes the chroma QP table from ``ntv_itq_pkg``, so its file list needs ``rtl/itq/ntv_itq.f`` first, as ``rtl/ntv_top.f`` has it.
