@@ -181,6 +181,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - Both positions take the field decoding flag of the top macroblock (back end page, Direct prediction).
      - ``test-mvp`` cases ``mvp-split-seed56``, ``mvp-split-seed57`` and ``mvp-split-seed61``, which pass against the model with the same rule and are listed as known issues until the model follows it.
+   * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, read by intra macroblocks of the pair to the right and the pair below. ``ntv_dbf`` places the concealed macroblock in the odd lines, but ``ntv_intra`` kept it at frame lines 16 to 31 for its neighbours, so its left registers held stale samples at the odd lines 1 to 15 and its line buffer took row 14 of the concealed macroblock as line 30. Under a concealed top macroblock a decoded field bottom one was kept in the odd lines and line 30 came from the top macroblock. The predictions to the right and below differed from the picture before deblocking.
+     - medium
+     - The bottom macroblock is kept in the left registers and the line buffer by the kind of its pair, which the top macroblock decides (pixel path page, ``ntv_intra``, Neighbors).
+     - ``test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``, which conceal each macroblock of an MBAFF frame on its own, draw every mix of the Pair kind table with intra macroblocks to the right and below that read it, and take the expected neighbours from a picture that the testbench places by the pair kind.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

@@ -119,7 +119,7 @@ Weaknesses
    * - Deblocking next to concealed MBAFF macroblocks
      - The model's ``deblock_mbaff_mb`` filters edges between a decoded and a concealed macroblock, which ``ntv_dbf`` skips as the pixel path page requires (Concealed neighbours). ``test-dbf`` applies the rule itself, so damaged MBAFF streams can differ from the model at the top level.
    * - Mixed MBAFF pairs in ``ntv_intra`` and the model
-     - ``ntv_dbf`` places both macroblocks of a pair by the kind of the top macroblock (pixel path page, Pair kind), so a concealed bottom macroblock under a decoded field top macroblock fills the odd lines. ``ntv_intra`` still keeps that macroblock at frame lines 16 to 31 for its neighbours: its left registers hold stale samples at the odd lines 1 to 15, and its line buffer takes row 14 of the concealed macroblock as line 30. Intra macroblocks of the pair to the right and of the pair below therefore predict from samples that differ from the picture. The model reconstructs the concealed macroblock at frame lines 16 to 31 and does not place it by the pair kind yet, so a top-level case with such a pair differs from the model. ``make test-dbf`` reaches every mix in ``ntv_dbf`` alone (cases 14 and 15), and no committed stream reaches it.
+     - ``ntv_dbf`` places both macroblocks of a pair by the kind of the top macroblock (pixel path page, Pair kind), so a concealed bottom macroblock under a decoded field top macroblock fills the odd lines. ``ntv_intra`` keeps both macroblocks in the same lines for its neighbours (``make test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``). Those cases still take their expected neighbour samples from a picture that the testbench places by the pair kind itself (``luma_place``, ``chroma_place`` and ``neighbour_row`` in ``dv/intra/tb_intra.sv``), with the model's prediction functions on top. The model reconstructs the concealed macroblock at frame lines 16 to 31 and does not place it by the pair kind yet, so a top-level case with such a pair differs from the model. ``make test-dbf`` reaches every mix in ``ntv_dbf`` alone (cases 14 and 15), and no committed stream reaches it.
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
      - The field scale factors of ``ntv_mvp_scale`` (10 small multipliers, about 770 flops) and the MBAFF neighbour muxes in front of the prepared CABAC requests of ``ntv_mbsyn`` have not been synthesized. The intra-mode check of ``ntv_mbsyn`` runs after the residual, which costs cycles only on damaged streams. No directed case has an absMvdComp between 33 and 65.
    * - MBAFF worst case in ``ntv_dbf``
