@@ -173,6 +173,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - low
      - A bad slice makes the job CONCEALED.
      - ``test-damage`` case ``damage.cabac_overrun``.
+   * - A NAL unit whose header byte arrives in its own stream item, with the next item held back by the stream DMA. The first Exp-Golomb field of the header (first_mb_in_slice, or profile_idc's neighbours in a parameter set) was read from an empty bit window, found no set bit and was taken as a bad code, so a clean slice or parameter set was rejected. Seen after a damaged slice of ``make damage`` (``qcif_cavlc_ip.noise11``, the slice at macroblock 66 of picture 3), and possible on any clean stream under memory latency.
+     - high
+     - An Exp-Golomb code without a set bit in its first 32 bits is bad only once 32 bits or the end of the NAL unit are in the window. Until then the read waits.
+     - ``test-nal`` case ``nal.header_gap``, whose stream beats end after every NAL header byte and stall for 40 cycles, and ``make damage``.
    * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, as a slice that fails at its bottom macroblock leaves it. ``ntv_dbf`` took the kind of each macroblock from its own ``field`` bit and made every concealed macroblock a frame macroblock, so the concealed macroblock was placed over lines 16 to 31 and replaced the even lines of the top field macroblock there, while the odd lines 1 to 15 were written from stale window samples. A concealed top macroblock over a decoded field bottom one failed the same way.
      - high
      - The top macroblock decides the kind of its pair for both macroblocks, and a concealed top macroblock makes a frame pair (pixel path page, Pair kind).

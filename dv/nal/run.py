@@ -229,6 +229,7 @@ CASES = [
     ("no_vui", lambda b: case_clean(b, "no_vui")),
     ("l1_default_31", lambda b: case_clean(b, "l1_default_31")),
     ("reset", case_reset),
+    ("header_gap", lambda b: case_clean(b, "main_b")),
 ]
 
 OWN_CASES = [name for name, _ in CASES]
@@ -242,6 +243,8 @@ if os.path.isdir(CASE_DIR):
 SEEDS = [1, 2]
 # Cases whose stand-in picture manager rejects every n-th good slice
 REJECT_EVERY = {"main_b": 3, "two_ctx": 4}
+# Cases whose stream beats end after each NAL header byte and then stall
+HEADER_GAP = {"header_gap": 40}
 
 
 def main():
@@ -271,6 +274,7 @@ def main():
                                       f"+reset_at={1500 * seed}",
                                       f"+ready={ready}", f"+random_beats={seed - 1}",
                                       f"+reject_every={REJECT_EVERY.get(name, 0)}",
+                                      f"+header_gap={HEADER_GAP.get(name, 0)}",
                                       f"+verilator+rand+reset+2", f"+verilator+seed+{seed}"],
                                      capture_output=True, text=True, timeout=300)
                 errors = []

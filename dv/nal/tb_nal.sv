@@ -35,6 +35,7 @@ module tb_nal;
   int seed;
   int ready_pct;
   int random_beats;
+  int header_gap;
   int max_cycles;
 
   // Context table: ibuf of context c at 0x1000_0000 + c * 0x0100_0000
@@ -209,6 +210,7 @@ module tb_nal;
   task automatic drive_jobs(input int first, input int last);
     for (int i = first; i < last; i++) begin
       int pos;
+      bit gap_after;
       send_beat(1'b1, jobs[i].desc, '0, 0, 1'b0);
       pos = 0;
       while (pos < jobs[i].data.size()) begin
@@ -216,11 +218,25 @@ module tb_nal;
         beat_t d;
         n = (random_beats != 0) ? $urandom_range(1, 32) : 32;
         if (pos + n > jobs[i].data.size()) n = jobs[i].data.size() - pos;
+        // End the beat after a NAL header byte and hold the next one back, so that the first
+        // header field is read before its bytes arrive
+        gap_after = 1'b0;
+        if (header_gap != 0) begin
+          for (int p = pos; p < pos + n; p++) begin
+            if (p >= 3 && jobs[i].data[p-3] == 8'h00 && jobs[i].data[p-2] == 8'h00 &&
+                jobs[i].data[p-1] == 8'h01) begin
+              n = p - pos + 1;
+              gap_after = 1'b1;
+              break;
+            end
+          end
+        end
         d = '0;
         for (int b = 0; b < n; b++) d[8*b+:8] = jobs[i].data[pos+b];
         while ($urandom_range(0, 99) >= ready_pct) @(negedge clk);
         send_beat(1'b0, '0, d, n, pos + n == jobs[i].data.size());
         pos += n;
+        if (gap_after) repeat (header_gap) @(negedge clk);
       end
     end
   endtask
@@ -384,6 +400,7 @@ module tb_nal;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ready=%d", ready_pct)) ready_pct = 70;
     if (!$value$plusargs("random_beats=%d", random_beats)) random_beats = 1;
+    if (!$value$plusargs("header_gap=%d", header_gap)) header_gap = 0;
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 2000000;
     void'($urandom(seed));
     log_fd = $fopen(log_name, "w");

@@ -144,9 +144,15 @@ module ntv_nal_bitrd
     endcase
   end
 
+  // An Exp-Golomb code without a set bit in its first 32 bits is bad only once those bits are
+  // known. Until then the read waits, because the next item of the NAL may not have arrived yet.
+  logic code_known;
+
+  assign code_known = tail || (avail >= AVAIL_W'(32));
   assign rd_value = value;
   assign rd_ok = (rd_op != RD_NONE) && nal_active && !bad_code && (AVAIL_W'(need) <= avail);
-  assign rd_err = (rd_op != RD_NONE) && nal_active && (bad_code || (tail && (AVAIL_W'(need) > avail)));
+  assign rd_err = (rd_op != RD_NONE) && nal_active &&
+      ((bad_code && code_known) || (tail && (AVAIL_W'(need) > avail)));
 
   // more_rbsp_data: bits beyond avail are always zero
   assign more_data = (win[WIN_W-2:0] != '0);
