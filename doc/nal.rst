@@ -278,6 +278,8 @@ no_vui         main_b with its SPS at level 1.0 and without VUI, so ``dpb_frames
 l1_default_31  main_b with ``num_ref_idx_l1_default_active_minus1`` 31 in its PPS
 reset          ``rst_n`` asserted in the middle of main_b (reads outstanding), then
                OPEN and baseline offered in the first cycle out of reset
+header_gap     main_b with every stream beat ended after a NAL header byte and the
+               next beat held back 40 cycles, so header fields wait for their bits
 =============  ===================================================================
 
 All runs pass. The context reset fence is run by the ``ntv_dpb`` test (case
