@@ -121,15 +121,36 @@ Every other field is 0. The macroblock position is counted on from the previous 
 ntv_bectl
 ---------
 
-``ntv_bectl`` takes one picture queue entry at a time. It starts reading the context's ring at the entry's offset. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
+``ntv_bectl`` decodes one picture at a time. It starts reading the context's ring at the offset of the picture's queue entry. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
 
 The next picture starts only after three things: the previous picture's end record has been read, every step is empty, and ``ntv_picdone_if`` has reported the previous picture. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
 
-A picture queue entry is taken only when its offset lies in the published span of its ring, from the read pointer up to and including the write pointer. The read pointer is then set to the entry's offset, so it never passes the write pointer, and both the ring writer's free space and the fetch compare against a read pointer that trails the write pointer. While ``ntv_bectl`` is idle, the read pointer of the last picture's context, and of a queued entry's context whose offset is not yet published, follows the write pointer. Those words belong to a picture that has ended, because a picture queue entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry could be taken while the end of the flushed picture is still in flight.
+Picture queue
+~~~~~~~~~~~~~
+
+The picture queue (``ntv_bectl_picq``) holds two pictures: the one that the back end decodes and the next one, which the front end decodes meanwhile. ``ntv_mbsyn`` pushes an entry (context, job and the ring offset of the picture record) in the cycle in which it takes the picture record. Two registers keep the entries that the back end has not taken yet, oldest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+   * - Push accepted (``picq.ready``)
+     - Not in reset, and the queued entries plus the picture in the back end (any state but idle) number fewer than two
+   * - Head taken
+     - The back end is idle, the prefetch reader has drained, the head's offset is published, and no context reset names the head's context
+   * - Entry dropped
+     - A context reset names its context. Every queued entry of that context is dropped in the cycle the reset is seen, and so is a push for it.
+
+Because of the push rule, the front end waits at the picture record of picture N+1 until the back end has finished picture N-1, so it is never more than one picture ahead, and a push never finds both registers full. The ready depends only on registers, not on the entry offered.
+
+An entry is taken only when its offset lies in the published span of its ring, from the read pointer up to and including the write pointer. The read pointer is then set to the entry's offset, so it never passes the write pointer, and both the ring writer's free space and the fetch compare against a read pointer that trails the write pointer.
+
+The read pointer of every context that has no picture in the back end follows the write pointer, but never past the offset of that context's oldest queued entry. The words it passes belong to pictures that have ended, because an entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry of the context could be taken while the end of the flushed picture is still in flight. The rule applies to every context, and not only to the last one decoded, because the back end can take a picture of another context in the first idle cycle after a flush, while the flushed context still has words in flight.
 
 The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush``. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
 
-During a context reset (``ntv_ctxrst_if``), picture queue entries of that context are taken and dropped. A picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end and the flushed picture has been reported done, and the context's read pointer is then cleared to 0.
+During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end or the queue and the flushed picture has been reported done, and the context's read pointer is then cleared to 0. Entries of other contexts keep their order and are decoded as usual.
 
 ntv_mvp
 -------
@@ -495,4 +516,4 @@ With random vectors and references most blocks miss, and the read port, at two c
 Measured back end control
 -------------------------
 
-The ``test-bectl`` testbench (case 4) runs small pictures with 19 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.
+The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 72 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.

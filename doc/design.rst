@@ -41,7 +41,7 @@ Units
 Front end flow
 --------------
 
-``ntv_host`` hands each dispatched command to ``ntv_nal`` as a job beat on ``ntv_stream_if``, followed for a DECODE by its bytes, 32 per beat. ``ntv_nal`` sends ``ntv_dpb`` one event per job start, slice header and job end on ``ntv_fe_evt_if``, and the slice data RBSP to ``ntv_mbsyn`` on ``ntv_bits_if`` with the stop bit removed. ``ntv_dpb`` completes each slice record with the reference lists and hands whole records to ``ntv_mbsyn`` on ``ntv_recw_if``. ``ntv_mbsyn`` is the only writer of the ring. It appends every record it is given and, after each slice record, decodes that slice's macroblocks. A macroblock record is committed only when the macroblock decoded without error. When a picture record is written, its ring position goes to ``ntv_bectl`` through the two-entry picture queue (``ntv_picq_if``).
+``ntv_host`` hands each dispatched command to ``ntv_nal`` as a job beat on ``ntv_stream_if``, followed for a DECODE by its bytes, 32 per beat. ``ntv_nal`` sends ``ntv_dpb`` one event per job start, slice header and job end on ``ntv_fe_evt_if``, and the slice data RBSP to ``ntv_mbsyn`` on ``ntv_bits_if`` with the stop bit removed. ``ntv_dpb`` completes each slice record with the reference lists and hands whole records to ``ntv_mbsyn`` on ``ntv_recw_if``. ``ntv_mbsyn`` is the only writer of the ring. It appends every record it is given and, after each slice record, decodes that slice's macroblocks. A macroblock record is committed only when the macroblock decoded without error. When a picture record is written, its ring position goes to ``ntv_bectl`` through the two-entry picture queue (``ntv_picq_if``). The queue holds the picture that the back end decodes and the next one, so the front end decodes picture N while the back end decodes picture N-1, and it waits at the picture record of N+1 until the back end has finished N-1.
 
 Ring records
 ------------

@@ -168,7 +168,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - An SLVERR on a ring write fences a context while ``ntv_nal`` already sends a slice's data and ``ntv_mbsyn`` has not yet taken the slice record. The record was dropped with the fence, its data was never taken, the stream DMA stayed busy and the fence never completed.
      - high
      - ``ntv_mbsyn`` drains the data of a slice record that a fence drops.
-     - ``make damage-bus`` case ``damage.buserr_ring_write_slverr`` on the two-entry picture queue, which is not landed, and the assertion ``a_slice_data_taken``. No test of the landed tree reaches it.
+     - ``make damage-bus`` case ``damage.buserr_ring_write_slverr`` with the two-entry picture queue, and the assertion ``a_slice_data_taken``.
    * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
      - low
      - A bad slice makes the job CONCEALED.
@@ -177,13 +177,21 @@ These faults were found by tests and by reading after the review. Each had a fai
 Neither half waits on the other in a cycle
 ------------------------------------------
 
-The front end (FE) can wait on the back end (BE) in three ways: for ring space, for the BE to take the next picture (the picture queue is built as a direct handshake, so the FE waits until the BE has finished the previous picture; the design's two entries are a listed known issue), and for a free slot. The BE can wait on the FE in one way: for the records of its current macroblock.
+The front end (FE) can wait on the back end (BE) in three ways: for ring space, for the BE to finish picture N-1 before the FE pushes picture N+1 into the picture queue, and for a free slot. The BE can wait on the FE in one way: for the records of its current macroblock. It also waits for the picture record of the queue's head to be published, but that depends only on write responses.
 
-A cycle of waits would need the BE to wait for records that the FE has not published while the FE waits on the BE. Consider each FE wait in turn.
+Three facts carry the argument.
 
-* Ring space. The FE publishes every record of picture N, because the ring write pointer moves on each write response, before it can wait on anything for picture N+1. The BE needs only the records of its current macroblock, so it can always consume the records already in the ring and free ring space. Read data and write responses are never back-pressured (a read is issued only when its client has room for the data), so the shared AXI channels cannot couple the halves.
-* The picture queue. The FE waits for an entry only after every record of picture N is in the ring, so the BE can finish picture N-1 and picture N without the FE.
-* A slot. A slot becomes free when it is unreferenced, output and reconstructed. Reconstruction depends only on pictures already fully in the ring, which the BE finishes without the FE. Output depends on completion-ring space, which the driver provides. Unreference depends on the FE's own marking; if every slot is held by reference pictures and none waits for output or reconstruction, the stream is in error and the oldest short-term reference (or, if none, the oldest long-term one) is unmarked. Bumping uses min(dpb_size, slots - 2) frames, so a shortage of slots always leads to output and never to a wait.
+* The FE hands every record of picture N to the ring writer before it can wait on anything for picture N+1, because ``ntv_dpb`` writes the end record of N before it parses the next picture's first slice. The ring writer issues each word without waiting for a later one, and the ring write pointer moves on each write response, so every record of N is published without further help from the FE.
+* Read data and write responses are never back-pressured (a read is issued only when its client has room for the data), so the shared AXI channels cannot couple the halves.
+* The BE streams. It needs only the records of its current macroblock and never waits for a picture to be complete, and it finishes a picture (its end record read and ``ntv_picdone_if`` reported) without the FE. A flushed picture that is never reported is given up after another 65,536 cycles.
+
+A cycle of waits would need the BE to wait for records that the FE has not published while the FE waits on the BE. Consider each FE wait in turn, with the FE on picture N+1 or at its start.
+
+* The picture queue. The queue holds two pictures, the one in the BE and the next, and refuses a push while it holds both. When the FE offers N+1, the BE holds N-1 and N is queued, and both are entirely in the ring by the first fact. The BE finishes N-1 without the FE, the push is then accepted, and the BE takes N once its picture record is published. So the FE is never more than one picture ahead and two entries always suffice. Assertions in ``ntv_bectl_picq_check`` check that a push never finds the queue full, that the queue and the BE never hold more than two pictures, and that a refused push is always accepted later.
+* Ring space. While the FE writes picture N of a context, the BE holds N-1 (of any context) or N. If it holds N, it consumes the records of N as they are published. If it holds N-1, it finishes N-1 without the FE and then takes N. Meanwhile the read pointer of every context that has no picture in the BE follows its write pointer up to the oldest queued picture record, so the tail of a flushed or finished picture never holds ring space. The space that the FE waits for is therefore freed by the BE alone.
+* A slot. ``ntv_dpb`` allocates the slot of N+1 before its picture record is pushed, so N-1 and N can both still be in the BE side. A slot becomes free when it is unreferenced, output and reconstructed, and the pictures that released it are reconstructed. Reconstruction depends only on N-1, N and earlier pictures, all entirely in the ring. Output depends on completion-ring space, which the driver provides. Unreference depends on the FE's own marking. If every slot is held by reference pictures and none waits for output or reconstruction, the stream is in error and the oldest short-term reference (or, if none, the oldest long-term one) is unmarked. Bumping uses min(dpb_size, slots - 2) frames, so a shortage of slots always leads to output and never to a wait. The two slots beyond the references are those of the picture in the BE and the picture in the FE.
+
+A context reset does not add a wait of the BE on the FE. The BE drops the context's queued entries and flushes its picture, and ``be_done`` depends only on the flushed picture's report.
 
 Inside the BE, ``ntv_refc`` never gates the pulse. It allocates cache lines strictly in window order and ``ntv_inter`` releases them in the same order, so the oldest unconsumed window can always be allocated and the memory stage never waits on a pulse that waits on it.
 

@@ -24,11 +24,16 @@ fi
 passed=0
 failed=0
 # case 0 random stalls, 1 watchdog, 2 slow front end, 3 ring wrap, 4 throughput, 5 context reset,
-# 6 watchdog with the end record still unpublished
-for run in "0 1" "0 2" "0 3" "1 1" "2 1" "3 1" "3 2" "4 1" "5 1" "5 2" "6 1" "6 2"; do
+# 6 watchdog with the end record still unpublished, 7 slow back end with two pictures held,
+# 8 context reset with two pictures of the context held and one of another waiting,
+# 9 flushed picture followed by a queued picture of another context in a small ring,
+# 10 context reset with a picture of another context in the back end and one of the context queued
+for run in "0 1" "0 2" "0 3" "1 1" "2 1" "3 1" "3 2" "4 1" "5 1" "5 2" "6 1" "6 2" \
+    "7 1" "7 2" "8 1" "8 2" "8 3" "9 1" "9 2" "10 1" "10 2"; do
   set -- $run
   id="bectl-case$1-seed$2"
   log="$build/$id.log"
+  echo "$id: running"
   timeout 300 "$build/obj/tb_bectl" +case=$1 +seed=$2 +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "passed$" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, [0-9]* pulses, [0-9]* cycles' "$log"))"

@@ -12,7 +12,8 @@ using namespace ntv;
 
 namespace {
 
-constexpr unsigned RING_BYTES = 0x10000;
+constexpr unsigned MAX_RING_BYTES = 0x10000;
+constexpr unsigned RINGS = 2;
 
 enum BcKind { BC_PIC = 0, BC_SLICE = 1, BC_MB_HEADER = 2, BC_MB_MVD = 3, BC_MB_COEF = 4, BC_MB_PCM = 5, BC_CONCEAL = 6 };
 
@@ -35,22 +36,31 @@ struct Ctrl {
 struct Picture {
   unsigned start;
   unsigned end;
+  unsigned ring;
+  size_t first_word;
+  size_t last_word;
 };
 
-std::vector<uint8_t> ring(RING_BYTES);
+unsigned ring_bytes = MAX_RING_BYTES;
+std::vector<uint8_t> rings[RINGS];
 std::vector<Picture> pictures;
 std::deque<BcWord> expect_bc;
 std::deque<Ctrl> expect_ctrl;
 unsigned slices_sent = 0;
 unsigned errors = 0;
-unsigned write_pos = 0;
-unsigned current_pic = 0;
+unsigned write_pos[RINGS] = {};
+bool wrapped[RINGS] = {};
+// Words of each ring in order; a word enters the ring image only when the front end issues it
+std::vector<Word> stream[RINGS];
+size_t issue_index[RINGS] = {};
+unsigned stream_start = 0;
 std::deque<int> ctrl_slots;
 
-void put_record(const Record& rec) {
+void put_record(unsigned r, const Record& rec) {
   for (const Word& w : rec) {
-    for (unsigned i = 0; i < WORD_BYTES; i++) ring[(write_pos + i) % RING_BYTES] = w.b[i];
-    write_pos = (write_pos + WORD_BYTES) % RING_BYTES;
+    stream[r].push_back(w);
+    if (write_pos[r] + WORD_BYTES >= ring_bytes) wrapped[r] = true;
+    write_pos[r] = (write_pos[r] + WORD_BYTES) % ring_bytes;
   }
 }
 
@@ -109,31 +119,41 @@ void build_mb_class(MbRec& mb, std::mt19937& rng) {
 
 extern "C" {
 
-// Build the ring image of a few pictures; returns the number of pictures
-int tb_build(int seed, int pictures_wanted, int start_offset) {
+// Build the ring images of a few pictures; bit p of ring_mask puts picture p in the second ring
+int tb_build(int seed, int pictures_wanted, int start_offset, int bytes, int ring_mask) {
   std::mt19937 rng(unsigned(seed) * 7919u + 1u);
   pictures.clear();
   expect_bc.clear();
   expect_ctrl.clear();
   slices_sent = 0;
   errors = 0;
-  current_pic = 0;
   ctrl_slots.clear();
-  write_pos = unsigned(start_offset) % RING_BYTES;
-  for (auto& b : ring) b = uint8_t(rng());
+  ring_bytes = unsigned(bytes);
+  stream_start = unsigned(start_offset) % ring_bytes;
+  for (unsigned r = 0; r < RINGS; r++) {
+    rings[r].assign(ring_bytes, 0);
+    for (auto& b : rings[r]) b = uint8_t(rng());
+    write_pos[r] = unsigned(start_offset) % ring_bytes;
+    wrapped[r] = false;
+    stream[r].clear();
+    issue_index[r] = 0;
+  }
 
   for (int p = 0; p < pictures_wanted; p++) {
     Picture pic;
-    pic.start = write_pos;
+    unsigned r = (unsigned(ring_mask) >> p) & 1u;
+    pic.ring = r;
+    pic.start = write_pos[r];
+    pic.first_word = stream[r].size();
     PicRec pr;
     pr.pic_num = unsigned(p);
-    pr.ctx = 3;
+    pr.ctx = uint8_t(r ? 5 : 3);
     pr.job = uint8_t(p & 15);
     pr.width_mbs = uint16_t(2 + rng() % 4);
     pr.height_mbs = uint8_t(1 + rng() % 3);
     pr.serial = uint16_t(p + 1);
     Record rec = pack_pic(pr);
-    put_record(rec);
+    put_record(r, rec);
     expect_record(rec, BC_PIC, unsigned(p), false);
 
     unsigned total = unsigned(pr.width_mbs) * pr.height_mbs;
@@ -150,7 +170,7 @@ int tb_build(int seed, int pictures_wanted, int start_offset) {
         cr.ref_pic.slot = uint8_t(rng() % 32);
         cr.ref_pic.serial = uint16_t(rng());
         cr.ref_pic.valid = true;
-        put_record(pack_conceal(cr));
+        put_record(r, pack_conceal(cr));
         for (unsigned i = 0; i < cr.count; i++, addr++) {
           ConcealRec one = cr;
           one.first_mb = uint16_t(addr);
@@ -187,7 +207,7 @@ int tb_build(int seed, int pictures_wanted, int start_offset) {
         for (auto& l : sr.scaling4)
           for (auto& v : l) v = uint8_t(rng());
         rec = pack_slice(sr);
-        put_record(rec);
+        put_record(r, rec);
         expect_record(rec, BC_SLICE, unsigned(p), true);
         last_qp = sr.slice_qp;
         have_slice = true;
@@ -198,7 +218,7 @@ int tb_build(int seed, int pictures_wanted, int start_offset) {
       mb.mb_y = uint8_t(addr / pr.width_mbs);
       build_mb_class(mb, rng);
       rec = pack_mb(mb);
-      put_record(rec);
+      put_record(r, rec);
       for (unsigned i = 0; i < rec.size(); i++) {
         BcWord b;
         b.index = int(i);
@@ -227,21 +247,39 @@ int tb_build(int seed, int pictures_wanted, int start_offset) {
     }
     EndRec er;
     er.slices = 1;
-    put_record(pack_end(er));
-    pic.end = write_pos;
+    put_record(r, pack_end(er));
+    pic.end = write_pos[r];
+    pic.last_word = stream[r].size();
     pictures.push_back(pic);
   }
   return int(pictures.size());
 }
 
-int tb_ring_bytes() { return int(RING_BYTES); }
 int tb_pic_start(int i) { return int(pictures[unsigned(i)].start); }
 int tb_pic_end(int i) { return int(pictures[unsigned(i)].end); }
+int tb_pic_ring(int i) { return int(pictures[unsigned(i)].ring); }
+int tb_pic_words(int i) { return int(pictures[unsigned(i)].last_word - pictures[unsigned(i)].first_word); }
+int tb_ring_wraps(int r) { return wrapped[unsigned(r)] ? 1 : 0; }
 
-void tb_ring_word(int offset, svBitVecVal* data) {
+// Write the next word of a ring into the ring image
+void tb_issue_word(int r) {
+  unsigned ring_index = unsigned(r);
+  size_t k = issue_index[ring_index]++;
+  unsigned offset = unsigned((stream_start + k * WORD_BYTES) % ring_bytes);
+  for (unsigned i = 0; i < WORD_BYTES; i++) rings[ring_index][offset + i] = stream[ring_index][k].b[i];
+}
+
+// Skip the words of a picture that the front end abandons
+void tb_skip_picture(int pic) {
+  const Picture& p = pictures[unsigned(pic)];
+  issue_index[p.ring] = p.last_word;
+}
+
+void tb_ring_word(int r, int offset, svBitVecVal* data) {
   for (unsigned i = 0; i < 8; i++) {
     uint32_t v = 0;
-    for (unsigned j = 0; j < 4; j++) v |= uint32_t(ring[(unsigned(offset) + 4 * i + j) % RING_BYTES]) << (8 * j);
+    for (unsigned j = 0; j < 4; j++)
+      v |= uint32_t(rings[unsigned(r)][(unsigned(offset) + 4 * i + j) % ring_bytes]) << (8 * j);
     data[i] = v;
   }
 }
@@ -257,7 +295,6 @@ int tb_check_bc(int kind, int index, int slot, const svBitVecVal* data, int last
   if (b.is_slice && b.index == 0) slices_sent++;
   int want_slot = b.is_slice ? int((slices_sent + 7) % 8) : slot;
   if (b.kind == BC_MB_HEADER || b.kind == BC_CONCEAL) ctrl_slots.push_back(int((slices_sent + 7) % 8));
-  if (b.kind == BC_PIC) current_pic = b.pic;
   if (b.kind != kind || b.index != index || want_slot != slot || bool(last) != b.last || !same(b.data, to_word(data))) {
     std::printf("bectl: broadcast mismatch pic %u: got kind %d index %d slot %d last %d, want kind %d index %d slot %d last %d%s\n",
                 b.pic, kind, index, slot, last, b.kind, b.index, want_slot, int(b.last),
@@ -291,9 +328,9 @@ int tb_check_ctrl(const svBitVecVal* rec, int slot, int conceal, int last) {
   return 0;
 }
 
-// Drop what is left of the current picture after a flush
-void tb_flush() {
-  unsigned pic = current_pic;
+// Drop what is left of a picture after a flush
+void tb_flush(int flushed) {
+  unsigned pic = unsigned(flushed);
   ctrl_slots.clear();
   while (!expect_bc.empty() && expect_bc.front().pic == pic) expect_bc.pop_front();
   while (!expect_ctrl.empty() && expect_ctrl.front().pic == pic) expect_ctrl.pop_front();

@@ -5,12 +5,17 @@ module tb_bectl;
   import "DPI-C" function int tb_build(
     input int seed,
     input int pictures,
-    input int start_offset
+    input int start_offset,
+    input int bytes,
+    input int ring_mask
   );
-  import "DPI-C" function int tb_ring_bytes();
   import "DPI-C" function int tb_pic_start(input int i);
   import "DPI-C" function int tb_pic_end(input int i);
+  import "DPI-C" function int tb_pic_ring(input int i);
+  import "DPI-C" function int tb_pic_words(input int i);
+  import "DPI-C" function int tb_ring_wraps(input int r);
   import "DPI-C" function void tb_ring_word(
+    input int r,
     input int offset,
     output bit [255:0] data
   );
@@ -27,13 +32,17 @@ module tb_bectl;
     input int conceal,
     input int last
   );
-  import "DPI-C" function void tb_flush();
+  import "DPI-C" function void tb_flush(input int pic);
   import "DPI-C" function int tb_remaining();
   import "DPI-C" function void tb_drop(input int pic);
+  import "DPI-C" function void tb_issue_word(input int r);
+  import "DPI-C" function void tb_skip_picture(input int pic);
 
-  localparam int unsigned CTX = 3;
-  localparam addr_t IBUF_BASE = 40'h12_3450_0000;
-  localparam int unsigned MAX_CYCLES = 400000;
+  localparam int RINGS = 2;
+  localparam int MAX_PICTURES = 16;
+  localparam int MAX_CYCLES = 600000;
+  localparam addr_t IBUF_BASE[RINGS] = '{40'h12_3450_0000, 40'h12_3480_0000};
+  localparam ctx_t RING_CTX[RINGS] = '{ctx_t'(3), ctx_t'(5)};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -66,105 +75,252 @@ module tb_bectl;
   int seed;
   int pictures;
   int ring_bytes;
+  int ring_mask = 0;
   int errors = 0;
   int cycle = 0;
   int stall_step = -1;  // step that never finishes one macroblock
   int stall_pic = -1;
-  int fe_pause = 0;  // cycles the write pointer stops mid-picture
-  int fe_rate = 4;
+  int fe_pause = 0;  // cycles the front end stops mid-picture
+  int fe_rate = 4;  // the front end issues a word on three of this many cycles
+  int publish_lag = 8;  // most cycles from issue to write response
+  int stage_cycles = 60;  // most cycles a stand-in stage spends on a macroblock
   int hold_pic = -1;  // picture whose end record waits until after a flush
   int flush_cycle = 0;
-  bit fast = 0;  // stand-in stages finish at once  // the write pointer moves on three of this many cycles
+  bit fast = 0;  // stand-in stages finish at once
   int flushes = 0;
   int want_flushes = 0;
+  int want_full = 0;  // cycles with two pictures held and a push refused that the case needs
+  int full_cycles = 0;
   int pulses = 0;
   int mbs = 0;
   int pic_starts = 0;
   int pics_done = 0;
   int start_cycle = 0;
-  int busy_cycles = 0;
+
+  function automatic int ring_of(ctx_t ctx);
+    return (ctx == RING_CTX[1]) ? 1 : 0;
+  endfunction
 
   // Context table
   always_comb begin
     ctxtab.entry = '0;
-    ctxtab.entry[CTX].open = 1'b1;
-    ctxtab.entry[CTX].ibuf_base = IBUF_BASE;
-    ctxtab.entry[CTX].ibuf_bytes = IBUF_RING_OFFSET + 32'(tb_ring_bytes());
+    for (int r = 0; r < RINGS; r++) begin
+      ctxtab.entry[RING_CTX[r]].open = 1'b1;
+      ctxtab.entry[RING_CTX[r]].ibuf_base = IBUF_BASE[r];
+      ctxtab.entry[RING_CTX[r]].ibuf_bytes = IBUF_RING_OFFSET + 32'(ring_bytes);
+    end
     ctxtab.cpl_base = '0;
     ctxtab.cpl_bytes = '0;
     ctxrst.req = fence;
-    ctxrst.ctx = ctx_t'(CTX);
+    ctxrst.ctx = RING_CTX[0];
   end
 
-  // Context reset fence in the middle of the second picture
+  // Pictures the back end has taken, in order, and those it has finished or that were dropped
+  int queued[$];
+  int be_pic = -1;
+  bit finished[MAX_PICTURES];
+  int dropped = 0;
+
+  // Context reset fence of the first ring
   bit fence = 0;
+  bit fence_used = 0;
+  int fence_case = 0;
   int pic_pulses = 0;
   always_ff @(posedge clk) begin
     if (sync.pic_start) pic_pulses <= 0;
     else if (sync.pulse) pic_pulses <= pic_pulses + 1;
   end
-  bit fence_used = 0;
-  int fence_case = 0;
-  int dropped = 0;
-  always_ff @(posedge clk) begin
-    if (rst_n && fence_case != 0) begin
-      if (!fence && !fence_used && pic_starts == 2 && pic_pulses >= 3) begin
-        fence <= 1;
-        fence_used <= 1;
-      end
-      if (fence && ctxrst.be_done) begin
-        fence <= 0;
-      end
-      if (fence && picq.valid && picq.ready) begin
-        tb_drop(next_pic);
-        dropped <= dropped + 1;
+
+  // Start the fence in the second picture, or with a picture of the ring in the back end, the
+  // next one queued and a picture of the other ring refused
+  logic fence_start;
+  always_comb begin
+    fence_start = 1'b0;
+    if (rst_n && !fence && !fence_used) begin
+      if (fence_case == 1) begin
+        fence_start = (pic_starts == 2) && (pic_pulses >= 3);
+      end else if (fence_case == 2) begin
+        fence_start = dut.be_busy && (dut.cur_ctx == RING_CTX[0]) && !dut.flushed
+            && dut.queue_valid[0] && (dut.queue_entry[0].ctx == RING_CTX[0])
+            && picq.valid && !picq.ready && (picq.entry.ctx == RING_CTX[1]);
+      end else if (fence_case == 3) begin
+        fence_start = dut.be_busy && (dut.cur_ctx == RING_CTX[1]) && dut.queue_valid[0]
+            && (dut.queue_entry[0].ctx == RING_CTX[0]);
       end
     end
   end
 
-  // Front end: picture queue and a write pointer that moves one word at a time
-  int next_pic = 0;
-  int published = 0;
+  // Front end: issue ring words in picture order, push each entry with its picture record, and
+  // publish words in order a few cycles later
+  typedef struct {
+    int ring;
+    int after;
+    int due;
+    int pic;
+    bit last;
+  } issued_t;
+  issued_t issued[$];
+  int fe_pic = 0;
+  bit fe_pushed = 0;
+  int fe_left = 0;  // words of the front end's picture still to issue
+  int fe_pos[RINGS];
   int pause_left = 0;
-  bit paused = 0;
-  logic [31:0] wr_ptr;
+  bit pause_done = 0;
+  logic [RINGS-1:0][31:0] wr_ptr;
+
+  function automatic int ring_free(int r, int pos);
+    int read = int'(ring.rd_ptr[RING_CTX[r]]);
+    return (read > pos) ? read - pos : ring_bytes - pos + read;
+  endfunction
+
+  function automatic bit fe_skip(int p);
+    return (fence || fence_used) && (tb_pic_ring(p) == 0);
+  endfunction
+
+  // Offer the next entry from registers, so the model's blocking updates never race the design
+  logic offer_valid;
+  picq_entry_t offer_entry;
 
   always_comb begin
     ring.wr_ptr = '0;
-    ring.wr_ptr[CTX] = wr_ptr;
-    picq.valid = rst_n && (next_pic < pictures);
-    picq.entry.ctx = ctx_t'(CTX);
-    picq.entry.job = job_t'(next_pic);
-    picq.entry.ring_offset = 32'(tb_pic_start(next_pic < pictures ? next_pic : 0));
+    for (int r = 0; r < RINGS; r++) ring.wr_ptr[RING_CTX[r]] = wr_ptr[r];
+    picq.valid = offer_valid;
+    picq.entry = offer_entry;
   end
 
-  always_ff @(posedge clk) begin
+  // Issue one word of the front end's picture
+  function automatic void fe_issue();
+    int r = tb_pic_ring(fe_pic);
+    issued_t w;
+    tb_issue_word(r);
+    fe_pos[r] = (fe_pos[r] + 32 >= ring_bytes) ? fe_pos[r] + 32 - ring_bytes : fe_pos[r] + 32;
+    w.ring = r;
+    w.after = fe_pos[r];
+    w.due = cycle + 1 + int'($urandom % publish_lag);
+    w.pic = fe_pic;
+    w.last = (fe_left == 1);
+    if (issued.size() > 0 && issued[$].due > w.due) w.due = issued[$].due;
+    issued.push_back(w);
+    fe_left--;
+    if (fe_left == 0) begin
+      fe_pic++;
+      fe_pushed = 0;
+    end
+  endfunction
+
+  always @(posedge clk) begin
     if (!rst_n) begin
-      wr_ptr <= 32'(tb_pic_start(0));
-      pause_left <= fe_pause;
+      for (int r = 0; r < RINGS; r++) begin
+        fe_pos[r] = tb_pic_start(0);
+        wr_ptr[r] <= 32'(tb_pic_start(0));
+      end
+      pause_left = fe_pause;
     end else begin
+      // Check the wait rule: at most one earlier picture is unfinished at a push
       if (picq.valid && picq.ready) begin
-        next_pic <= next_pic + 1;
-      end
-      if (fe_pause != 0 && !paused && pulses > 5) begin
-        if (pause_left == 0) begin
-          paused <= 1;
-        end else begin
-          pause_left <= pause_left - 1;
+        int open_pics;
+        open_pics = 0;
+        for (int p = 0; p < fe_pic; p++) begin
+          if (!finished[p]) open_pics++;
         end
-      end else if (hold_pic >= 0 && wr_ptr == 32'(tb_pic_end(hold_pic) - 32)
-                   && (flushes == 0 || cycle < flush_cycle + 1000)) begin
-        // Hold the end record back until the picture has been flushed and the reader is idle
-      end else if (wr_ptr != 32'(tb_pic_end(pictures - 1)) && (($urandom % fe_rate) < 3)) begin
-        wr_ptr <= (wr_ptr + 32 >= 32'(ring_bytes)) ? wr_ptr + 32 - 32'(ring_bytes) : wr_ptr + 32;
+        if (open_pics > 1) begin
+          $display("bectl: picture %0d pushed with %0d earlier pictures unfinished", fe_pic,
+                   open_pics);
+          errors++;
+        end
+        if ($test$plusargs("trace")) $display("bectl: push %0d at %0d, queue %b, busy %0d", fe_pic, cycle, dut.queue_valid, dut.be_busy);
+        queued.push_back(fe_pic);
+        fe_pushed = 1;
+        fe_left = tb_pic_words(fe_pic);
+        fe_issue();
+      end else if (fe_pic < pictures && fe_skip(fe_pic)) begin
+        tb_drop(fe_pic);
+        tb_skip_picture(fe_pic);
+        finished[fe_pic] = 1;
+        dropped++;
+        fe_pos[tb_pic_ring(fe_pic)] = tb_pic_end(fe_pic);
+        fe_pic++;
+        fe_pushed = 0;
+      end else if (fe_pause != 0 && !pause_done && pulses > 5) begin
+        if (pause_left == 0) pause_done = 1;
+        else pause_left--;
+      end else if (fe_pic < pictures && fe_pushed && (($urandom % fe_rate) < 3)
+                   && ring_free(tb_pic_ring(fe_pic), fe_pos[tb_pic_ring(fe_pic)]) > 32) begin
+        fe_issue();
       end
+
+      // Publish words in order; hold the end record of one picture until after its flush
+      if (issued.size() > 0 && issued[0].due <= cycle) begin
+        if (issued[0].pic == hold_pic && issued[0].last
+            && (flushes == 0 || cycle < flush_cycle + 1000)) begin
+        end else begin
+          wr_ptr[issued[0].ring] <= 32'(issued[0].after);
+          void'(issued.pop_front());
+        end
+      end
+
+      // Follow the picture queue
+      if (dut.picq_take && $test$plusargs("trace")) $display("bectl: take %0d at %0d", queued[0], cycle);
+      if (dut.picq_take) begin
+        be_pic = queued.pop_front();
+      end
+      if (picdone.valid) begin
+        finished[be_pic] = 1;
+      end
+
+      // Fence: drop the ring's queued entries and unpublished words, then clear its pointer
+      if (fence_start) begin
+        fence <= 1;
+        fence_used <= 1;
+        foreach (queued[i]) begin
+          if (tb_pic_ring(queued[i]) == 0) begin
+            tb_drop(queued[i]);
+            finished[queued[i]] = 1;
+            dropped++;
+          end
+        end
+        queued = queued.find(q) with (tb_pic_ring(q) != 0);
+        issued = issued.find(w) with (w.ring != 0);
+        if (fe_pic < pictures && tb_pic_ring(fe_pic) == 0 && fe_pushed) begin
+          tb_skip_picture(fe_pic);
+          fe_pos[0] = tb_pic_end(fe_pic);
+          fe_pic++;
+          fe_pushed = 0;
+        end
+      end
+      if (fence && ctxrst.be_done) begin
+        if (dut.queue_valid != '0 && (dut.queue_entry[0].ctx == RING_CTX[0]
+            || (dut.queue_valid[1] && dut.queue_entry[1].ctx == RING_CTX[0]))) begin
+          $display("bectl: fence done with an entry of the context still queued");
+          errors++;
+        end
+        fence <= 0;
+        wr_ptr[0] <= '0;
+      end
+
+      // Count cycles in which two pictures are held and the front end waits
+      if (picq.valid && !picq.ready && dut.be_busy && dut.queue_valid[0]) begin
+        full_cycles++;
+      end
+    end
+
+    // Offer the entry of the next picture once its record is due and has ring space
+    offer_valid <= 1'b0;
+    offer_entry <= '0;
+    if (rst_n && (fe_pic < pictures) && !fe_pushed && !fe_skip(fe_pic) && !fence_start) begin
+      offer_valid <= (fe_pos[tb_pic_ring(fe_pic)] == tb_pic_start(fe_pic))
+          && (ring_free(tb_pic_ring(fe_pic), tb_pic_start(fe_pic)) > 32);
+      offer_entry.ctx <= RING_CTX[tb_pic_ring(fe_pic)];
+      offer_entry.job <= job_t'(fe_pic);
+      offer_entry.ring_offset <= 32'(tb_pic_start(fe_pic));
     end
   end
 
   // Memory model with random latency and back-pressure, responses in order
   typedef struct {
     longint due;
-    addr_t  addr;
+    int ring;
+    int offset;
   } rd_req_t;
   rd_req_t rd_queue[$];
   int beat = 0;
@@ -175,44 +331,43 @@ module tb_bectl;
   assign rec_rd.req_ready = rst_n && req_ready_random;
 
   // Distance of a ring offset from the read pointer
-  function automatic int ring_dist(int offset);
-    int d = offset - int'(ring.rd_ptr[CTX]);
+  function automatic int ring_dist(int r, int offset);
+    int d = offset - int'(ring.rd_ptr[RING_CTX[r]]);
     if (d < 0) d += ring_bytes;
     return d;
   endfunction
 
   always_ff @(posedge clk) begin
     if (rst_n && rec_rd.req_valid && rec_rd.req_ready) begin
-      rd_req_t r;
+      rd_req_t q;
+      int r;
       int offset;
+      int write;
       longint last_due;
-      offset = int'(rec_rd.req_addr - IBUF_BASE - addr_t'(IBUF_RING_OFFSET));
-      if (offset < 0 || offset + 64 > ring_bytes || rec_rd.req_ctx != ctx_t'(CTX)) begin
+      r = ring_of(rec_rd.req_ctx);
+      offset = int'(rec_rd.req_addr - IBUF_BASE[r] - addr_t'(IBUF_RING_OFFSET));
+      write = int'(wr_ptr[r]);
+      if (offset < 0 || offset + 64 > ring_bytes || rec_rd.req_ctx != RING_CTX[r]) begin
         $display("bectl: read outside the ring at %h", rec_rd.req_addr);
         errors++;
       end
-      if (ring_dist(
-              offset
-          ) >= ring_dist(
-              int'(wr_ptr)
-          ) && ring_dist(
-              offset + 32
-          ) >= ring_dist(
-              int'(wr_ptr)
+      if (ring_dist(r, offset) >= ring_dist(r, write) && ring_dist(r, offset + 32) >= ring_dist(
+              r, write
           )) begin
-        $display("bectl: read of offset %0d at or past the write pointer %0d", offset, wr_ptr);
+        $display("bectl: read of offset %0d at or past the write pointer %0d", offset, write);
         errors++;
-      end else if (tb_pic_end(pictures - 1) > tb_pic_start(0) && offset >= int'(wr_ptr)) begin
-        // Check against the write pointer alone when the pictures do not wrap, so that a read
+      end else if (tb_ring_wraps(r) == 0 && offset >= write) begin
+        // Check against the write pointer alone when the ring does not wrap, so that a read
         // pointer that has run ahead of it cannot hide the read
-        $display("bectl: read of offset %0d past the write pointer %0d", offset, wr_ptr);
+        $display("bectl: read of offset %0d past the write pointer %0d", offset, write);
         errors++;
       end
       last_due = (rd_queue.size() > 0) ? rd_queue[$].due : 0;
-      r.due = longint'(cycle) + 20 + longint'($urandom % 130);
-      if (r.due <= last_due) r.due = last_due + 1;
-      r.addr = rec_rd.req_addr;
-      rd_queue.push_back(r);
+      q.due = longint'(cycle) + 20 + longint'($urandom % 130);
+      if (q.due <= last_due) q.due = last_due + 1;
+      q.ring = r;
+      q.offset = offset;
+      rd_queue.push_back(q);
     end
   end
 
@@ -223,8 +378,7 @@ module tb_bectl;
     rec_rd.rsp_data = '0;
     rsp_word = '0;
     if (rst_n && rd_queue.size() > 0 && rd_queue[0].due <= longint'(cycle)) begin
-      tb_ring_word(int'(rd_queue[0].addr - IBUF_BASE - addr_t'(IBUF_RING_OFFSET)) + 32 * beat,
-                   rsp_word);
+      tb_ring_word(rd_queue[0].ring, rd_queue[0].offset + 32 * beat, rsp_word);
       rec_rd.rsp_valid = 1'b1;
       rec_rd.rsp_last  = (beat == 1);
       rec_rd.rsp_data  = rsp_word;
@@ -261,7 +415,7 @@ module tb_bectl;
     end else begin
       for (int s = 1; s < BE_STEPS; s++) begin
         if (sync.pulse) begin
-          busy[s] <= (fast || ($urandom % 3) == 0) ? 0 : int'($urandom % 60);
+          busy[s] <= (fast || ($urandom % 3) == 0) ? 0 : int'($urandom % stage_cycles);
           stage_ready[s] <= 1'b0;
         end else if (sync.flush) begin
           busy[s] <= 0;
@@ -325,6 +479,10 @@ module tb_bectl;
         end
       end
       check_step0 <= sync.pulse;
+      if ($test$plusargs("trace") && ((cycle % 2000 == 0)))
+        $display("bectl: cycle %0d state %0d head %0d rd %0d/%0d wr %0d/%0d fe %0d issued %0d",
+                 cycle, dut.state, dut.head_valid, ring.rd_ptr[RING_CTX[0]],
+                 ring.rd_ptr[RING_CTX[1]], wr_ptr[0], wr_ptr[1], fe_pic, issued.size());
       if ($test$plusargs("trace") && sync.pulse)
         $display("bectl: pulse at %0d, steps %b", cycle, sync.step_valid);
       if (check_step0 && sync.step_valid[0]) begin
@@ -354,7 +512,7 @@ module tb_bectl;
                  sync.step_valid, stage_ready);
         flushes <= flushes + 1;
         flush_cycle <= cycle;
-        tb_flush();
+        tb_flush(be_pic);
       end
       if (sync.pulse && pulses == 0) begin
         start_cycle <= cycle;
@@ -367,7 +525,7 @@ module tb_bectl;
     if (!$value$plusargs("case=%d", case_id)) case_id = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     pictures   = 4;
-    ring_bytes = tb_ring_bytes();
+    ring_bytes = 32'h10000;
     case (case_id)
       1: begin
         stall_step = 4;
@@ -396,17 +554,57 @@ module tb_bectl;
         fe_rate  = 40;
         pictures = 2;
       end
+      7: begin
+        // Slow back end, so the front end waits with two pictures held
+        stage_cycles = 400;
+        pictures = 8;
+        ring_mask = 'b1001_0100;
+        want_full = 1000;
+      end
+      8: begin
+        // Fence with a picture of the context in the back end, its next picture queued and a
+        // picture of another context refused
+        fence_case = 2;
+        stage_cycles = 200;
+        want_flushes = 1;
+        pictures = 7;
+        ring_mask = 'b010_0100;
+      end
+      10: begin
+        // Fence with a picture of another context in the back end and one of the context queued
+        fence_case = 3;
+        stage_cycles = 200;
+        pictures = 6;
+        ring_mask = 'b10_1001;
+      end
+      9: begin
+        // Flushed picture whose end record is published late, followed by a queued picture of
+        // another context, in a ring smaller than a picture
+        stall_step = 4;
+        stall_pic = 1;
+        want_flushes = 1;
+        hold_pic = 1;
+        pictures = 6;
+        ring_mask = 'b00_0100;
+        ring_bytes = 4096;
+        publish_lag = 200;
+      end
       default: begin
       end
     endcase
-    void'(tb_build(seed, pictures, (case_id == 3) ? ring_bytes - 1024 : 96));
+    void'(tb_build(seed, pictures, (case_id == 3) ? ring_bytes - 1024 : 96, ring_bytes, ring_mask));
+    if ($test$plusargs("trace")) begin
+      for (int p = 0; p < pictures; p++)
+        $display("bectl: picture %0d in ring %0d from %0d to %0d", p, tb_pic_ring(p), tb_pic_start(p),
+                 tb_pic_end(p));
+    end
     repeat (4) @(posedge clk);
     rst_n = 1'b1;
     while (cycle < MAX_CYCLES && !(pics_done + dropped == pictures && !rec_rd.rsp_valid))
     @(posedge clk);
     repeat (20) @(posedge clk);
     if (fence_case != 0) begin
-      $display("bectl: fence dropped %0d queued pictures", dropped);
+      $display("bectl: fence dropped %0d pictures", dropped);
       if (!fence_used) begin
         $display("bectl: the fence never started");
         errors++;
@@ -424,17 +622,29 @@ module tb_bectl;
       $display("bectl: %0d flushes, expected %0d", flushes, want_flushes);
       errors++;
     end
-    if (ring.rd_ptr[CTX] != 32'(tb_pic_end(pictures - 1)) && want_flushes == 0) begin
-      $display("bectl: read pointer %0d, expected %0d", ring.rd_ptr[CTX], tb_pic_end(pictures - 1));
+    if (full_cycles < want_full) begin
+      $display("bectl: two pictures held with a push refused for %0d cycles, expected %0d",
+               full_cycles, want_full);
       errors++;
+    end
+    for (int r = 0; r < RINGS; r++) begin
+      int last;
+      last = -1;
+      for (int p = 0; p < pictures; p++) if (tb_pic_ring(p) == r) last = p;
+      if (last >= 0 && want_flushes == 0 && !(fence_used && r == 0)
+          && ring.rd_ptr[RING_CTX[r]] != 32'(tb_pic_end(last))) begin
+        $display("bectl: read pointer of ring %0d at %0d, expected %0d", r,
+                 ring.rd_ptr[RING_CTX[r]], tb_pic_end(last));
+        errors++;
+      end
     end
     if (fast) begin
       $display(
           "bectl: %0d words per macroblock on average, %0d cycles per macroblock from first pulse",
           (tb_pic_end(pictures - 1) - tb_pic_start(0)) / 32 / mbs, (cycle - start_cycle) / mbs);
     end
-    $display("bectl: case %0d seed %0d: %0d macroblocks, %0d pulses, %0d cycles, %s", case_id,
-             seed, mbs, pulses, cycle, (errors == 0) ? "passed" : "FAILED");
+    $display("bectl: case %0d seed %0d: %0d macroblocks, %0d pulses, %0d cycles, %0d cycles waiting with two pictures held, %s",
+             case_id, seed, mbs, pulses, cycle, full_cycles, (errors == 0) ? "passed" : "FAILED");
     $finish;
   end
 

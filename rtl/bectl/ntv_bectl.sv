@@ -114,13 +114,20 @@ module ntv_bectl
   pic_rec_t pic;
   logic pic_start;
   logic [NUM_CTX-1:0][31:0] rd_ptr;
+  logic [NUM_CTX-1:0][31:0] follow_ptr;
   logic fence_hit;
-  logic fence_drop;
   logic be_done;
+
+  // Picture queue
+  localparam int unsigned QUEUE_DEPTH = 2;
+  logic [QUEUE_DEPTH-1:0] queue_valid;
+  picq_entry_t [QUEUE_DEPTH-1:0] queue_entry;
+  logic [QUEUE_DEPTH-1:0] queue_published;
+  logic queue_holds_fenced;
+  picq_entry_t head_entry;
+  logic head_fenced;
+  logic be_busy;
   logic picq_take;
-  logic [31:0] entry_rd;
-  logic [31:0] entry_wr;
-  logic entry_published;
 
   assign head_kind = rec_kind_e'(head_data[7:0]);
   assign head_words = head_data[15:8];
@@ -129,18 +136,36 @@ module ntv_bectl
   assign head_conceal = conceal_rec_t'(head_data);
   assign head_pic = pic_rec_t'(head_data);
 
-  // Ring of the picture queue entry
-  assign ring_base = ctxtab.entry[picq.entry.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET);
-  assign ring_bytes = ctxtab.entry[picq.entry.ctx].ibuf_bytes - IBUF_RING_OFFSET;
+  // Queue pictures from the front end
+  assign be_busy = (state != ST_IDLE);
+
+  ntv_bectl_picq u_picq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .picq(picq),
+      .be_busy(be_busy),
+      .entry_valid(queue_valid),
+      .entry(queue_entry),
+      .take(picq_take),
+      .drop(ctxrst.req),
+      .drop_ctx(ctxrst.ctx),
+      .holds_drop_ctx(queue_holds_fenced)
+  );
+
+  assign head_entry = queue_entry[0];
+
+  // Ring of the head entry
+  assign ring_base  = ctxtab.entry[head_entry.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET);
+  assign ring_bytes = ctxtab.entry[head_entry.ctx].ibuf_bytes - IBUF_RING_OFFSET;
 
   ntv_bectl_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
       .start(fetch_start),
       .run(fetch_run),
-      .start_ctx(picq.entry.ctx),
-      .start_job(picq.entry.job),
-      .start_offset(picq.entry.ring_offset),
+      .start_ctx(head_entry.ctx),
+      .start_job(head_entry.job),
+      .start_offset(head_entry.ring_offset),
       .start_base(ring_base),
       .start_ring_bytes(ring_bytes),
       .wr_ptr(ring.wr_ptr[cur_ctx]),
@@ -155,22 +180,28 @@ module ntv_bectl
 
   // Context reset fence
   assign fence_hit = ctxrst.req && (cur_ctx == ctxrst.ctx) && (state != ST_IDLE);
-  assign fence_drop = ctxrst.req && (picq.entry.ctx == ctxrst.ctx);
-  assign be_done = ctxrst.req && !fence_hit;
+  assign head_fenced = ctxrst.req && (head_entry.ctx == ctxrst.ctx);
+  assign be_done = ctxrst.req && !fence_hit && !queue_holds_fenced;
   assign ctxrst.be_done = be_done;
 
-  // Check that the entry's first word lies in the published span [rd_ptr, wr_ptr]
-  assign entry_rd = rd_ptr[picq.entry.ctx];
-  assign entry_wr = ring.wr_ptr[picq.entry.ctx];
-  assign entry_published = (entry_rd <= entry_wr) ?
-      ((picq.entry.ring_offset >= entry_rd) && (picq.entry.ring_offset <= entry_wr)) :
-      ((picq.entry.ring_offset >= entry_rd) || (picq.entry.ring_offset <= entry_wr));
+  // Check that each queued first word lies in the published span [rd_ptr, wr_ptr]
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      logic [31:0] read;
+      logic [31:0] write;
+      logic [31:0] offset;
+      read = rd_ptr[queue_entry[i].ctx];
+      write = ring.wr_ptr[queue_entry[i].ctx];
+      offset = queue_entry[i].ring_offset;
+      queue_published[i] = (read <= write) ? ((offset >= read) && (offset <= write)) :
+          ((offset >= read) || (offset <= write));
+    end
+  end
 
-  // Take a queue entry once the reader has drained and its picture record is published
-  assign picq_take = (state == ST_IDLE) && fetch_idle && picq.valid
-      && (entry_published || fence_drop);
-  assign picq.ready = rst_n && (state == ST_IDLE) && fetch_idle && (entry_published || fence_drop);
-  assign fetch_start = picq_take && !fence_drop;
+  // Take the head once the reader has drained and its picture record is published
+  assign picq_take = (state == ST_IDLE) && fetch_idle && queue_valid[0] && queue_published[0]
+      && !head_fenced;
+  assign fetch_start = picq_take;
   assign fetch_run = (state == ST_PIC) || (state == ST_RECORD) || (state == ST_SLICE)
       || (state == ST_MB_WORDS) || (state == ST_CONCEAL);
 
@@ -322,7 +353,7 @@ module ntv_bectl
         ST_IDLE: begin
           if (fetch_start) begin
             state   <= ST_PIC;
-            cur_ctx <= picq.entry.ctx;
+            cur_ctx <= head_entry.ctx;
             flushed <= 1'b0;
           end
         end
@@ -562,23 +593,30 @@ module ntv_bectl
     end
   end
 
+  // Choose where an idle context's read pointer may go. Every published word of a context ahead
+  // of its oldest queued picture record belongs to a picture that has ended, because an entry is
+  // pushed with the first word of its picture. Following the write pointer up to that record frees
+  // the ring behind a flushed picture, and stopping there keeps the queued picture's words.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      follow_ptr[c] = ring.wr_ptr[c];
+      for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+        if (queue_valid[i] && (queue_entry[i].ctx == CTX_W'(c))) begin
+          follow_ptr[c] = queue_published[i] ? queue_entry[i].ring_offset : ring.wr_ptr[c];
+        end
+      end
+    end
+  end
+
   // Read pointers move as words are consumed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_ptr <= '0;
     end else begin
-      // Follow the write pointer while idle. A flushed picture leaves the read pointer in mid
-      // picture, and the front end must still write the rest of it before the next picture
-      // record, so holding the pointer there could leave it waiting for ring space forever.
-      // Every word published before the next picture record belongs to an ended picture.
-      if ((state == ST_IDLE) && !fetch_start) begin
-        rd_ptr[cur_ctx] <= ring.wr_ptr[cur_ctx];
-        if (picq.valid && !entry_published) begin
-          rd_ptr[picq.entry.ctx] <= ring.wr_ptr[picq.entry.ctx];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!be_busy || (cur_ctx != CTX_W'(c))) begin
+          rd_ptr[c] <= follow_ptr[c];
         end
-      end
-      if (fetch_start) begin
-        rd_ptr[picq.entry.ctx] <= picq.entry.ring_offset;
       end
       if (head_valid && head_pop) begin
         rd_ptr[cur_ctx] <= head_next_offset;

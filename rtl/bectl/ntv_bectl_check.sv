@@ -87,7 +87,7 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     .picq_ready(picq.ready),
     .staged(staged),
     .fetch_start(fetch_start),
-    .start_offset(picq.entry.ring_offset),
-    .start_rd(rd_ptr[picq.entry.ctx]),
-    .start_wr(ring.wr_ptr[picq.entry.ctx])
+    .start_offset(head_entry.ring_offset),
+    .start_rd(rd_ptr[head_entry.ctx]),
+    .start_wr(ring.wr_ptr[head_entry.ctx])
 );

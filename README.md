@@ -46,7 +46,7 @@ The block is under construction. The status below says what is built and measure
 | Concealment, missing-reference and gap substitution, bus-error and watchdog fences | built, tested at the top level by `make test-damage` and `make damage-bus` |
 | Not supported | FMO, ASO, redundant pictures, High 10, 4:2:2, 4:4:4 |
 
-The product is Constrained Baseline, Main and High in 8-bit 4:2:0 and 4:0:0. Every feature of that subset is built except the two-entry picture queue and the drain to a picture boundary. See `doc/known_issues.rst` for what is not built yet, what fails and which targets are missed.
+The product is Constrained Baseline, Main and High in 8-bit 4:2:0 and 4:0:0. Every feature of that subset is built except the drain to a picture boundary. See `doc/known_issues.rst` for what is not built yet, what fails and which targets are missed.
 
 ## Repository
 
