@@ -36,15 +36,37 @@ A macroblock enters step 0 on a pulse and moves one step on each later pulse.
 Sync rules
 ----------
 
-You can rely on these rules in every stage.
+``ntv_bectl`` decides each pulse one cycle ahead, from the stage readies and its own state, and drives it from flops on ``ntv_sync_if``, one copy per stage, so no net carries the pulse across the back end.
 
-* ``pulse`` is high for one cycle. It is a combinational AND of the stage readies and the state of ``ntv_bectl``, so every stage must drive its ready straight from a flop.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driver
+     - Used by
+   * - ``mvp_pulse``, ``inter_pulse``, ``itq_pulse``, ``intra_pulse``, ``dbf_pulse``
+     - ``ntv_bectl``, one flop each, equal in every cycle
+     - the stage of the same name only
+   * - ``mvp_ready``, ``inter_ready``, ``itq_ready``, ``intra_ready``, ``dbf_ready``
+     - the stage of the same name, from a flop
+     - ``ntv_bectl``
+   * - ``step_valid``, ``step_ctrl``, ``pic_start``, ``pic``
+     - ``ntv_bectl``, registers
+     - every stage and ``ntv_refc``
+   * - ``flush``
+     - ``ntv_bectl``
+     - every stage and ``ntv_refc``
+
+``ntv_refc`` connects through the ``stage`` modport, which carries no pulse, because it runs ahead of the pulse. ``ntv_bectl`` keeps its own copy for the step registers and the watchdog. You can rely on these rules in every stage. "The pulse" below means the stage's own copy.
+
+* The pulse is high for one cycle. It is raised in the cycle after one in which every ready was high. A stage must therefore keep its ready high from the cycle it raises it until its pulse, and it may lower it only on the pulse edge or on ``flush``.
+* Readies are not sampled in the pulse cycle, because a stage lowers its ready only on the edge at the end of it. Two pulses are therefore at least two cycles apart, and a pulse costs one cycle more per macroblock than the readies alone.
 * ``step_valid[s]`` and ``step_ctrl[s]`` change on the clock edge at the end of the pulse cycle. From the next cycle on they name the macroblock that step ``s`` holds, until the next pulse. A stage that sees the pulse at an edge reads its new control in the following cycle.
-* A stage lowers its ready on the pulse edge if its step received a valid macroblock, and raises it again when it has finished that macroblock and has room for its output. A stage whose step holds a bubble may keep its ready high, so pulses can come on back-to-back cycles when the pipeline is empty.
+* A stage lowers its ready on the pulse edge if its step received a valid macroblock, and raises it again when it has finished that macroblock and has room for its output. A stage whose step holds a bubble may keep its ready high.
 * Ready is low during reset.
-* A pulse is raised when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
-* ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle. Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
-* ``flush`` is high for one cycle when the picture is abandoned (watchdog, abort record or context reset). Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set once its issued writes have their responses. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, so the window channel is the one handshake whose valid may fall without a transfer, and only in the flush cycle.
+* A pulse is decided when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
+* ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle or the next, so every stage has seen ``pic_start`` for a cycle before it can be asked for a ready. Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
+* ``flush`` is high for one cycle when the picture is abandoned (watchdog, abort record or context reset). It is never raised in a pulse cycle (a cause that arises then waits one cycle), and no pulse follows it in the next cycle, so a stage never sees a pulse and ``flush`` together. Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set once its issued writes have their responses. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, so the window channel is the one handshake whose valid may fall without a transfer, and only in the flush cycle.
 * ``last_in_pic`` is set in the control of the macroblock whose address is PicSizeInMbs - 1.
 * The motion writes of ``ntv_mvp`` are acknowledged before the last macroblock of a picture leaves step 1, because ``ntv_mvp`` holds its ready low until then. ``ntv_dbf`` can therefore raise ``ntv_picdone_if`` after its own write responses alone.
 

@@ -78,7 +78,7 @@ Scaling words hold the six 4x4 lists (Intra Y, Cb, Cr, then Inter Y, Cb, Cr), tw
 Back end pipeline
 -----------------
 
-The back end is the synchronized pipeline of the thesis High-Performance Video Codec Chip Architecture Design (section 3.3.3). ``ntv_bectl`` raises the pulse on ``ntv_sync_if`` when every stage has finished its macroblock and has room for its output, and every stage starts its next macroblock on that cycle.
+The back end is the synchronized pipeline of the thesis High-Performance Video Codec Chip Architecture Design (section 3.3.3). ``ntv_bectl`` raises the pulse on ``ntv_sync_if`` in the cycle after every stage has finished its macroblock and has room for its output, and every stage starts its next macroblock on that cycle. The pulse comes from flops, one copy per stage.
 
 .. list-table::
    :header-rows: 1

@@ -6,8 +6,12 @@ interface ntv_sync_if;
   logic pic_start;
   pic_rec_t pic;
 
-  // Every stage moves to its next macroblock on the pulse
-  logic pulse;
+  // One registered copy of the sync pulse per stage, all equal
+  logic mvp_pulse;
+  logic inter_pulse;
+  logic itq_pulse;
+  logic intra_pulse;
+  logic dbf_pulse;
   logic [BE_STEPS-1:0] step_valid;
   mb_ctrl_t [BE_STEPS-1:0] step_ctrl;
 
@@ -24,7 +28,11 @@ interface ntv_sync_if;
   modport ctl(
       output pic_start,
       output pic,
-      output pulse,
+      output mvp_pulse,
+      output inter_pulse,
+      output itq_pulse,
+      output intra_pulse,
+      output dbf_pulse,
       output step_valid,
       output step_ctrl,
       output flush,
@@ -35,11 +43,56 @@ interface ntv_sync_if;
       input dbf_ready
   );
 
-  modport stage(input pic_start, input pic, input pulse, input step_valid, input step_ctrl, input flush);
+  // Stages that run ahead of the pulse (ntv_refc) see no copy of it
+  modport stage(input pic_start, input pic, input step_valid, input step_ctrl, input flush);
 
-  modport mvp(input pic_start, input pic, input pulse, input step_valid, input step_ctrl, input flush, output mvp_ready);
-  modport inter(input pic_start, input pic, input pulse, input step_valid, input step_ctrl, input flush, output inter_ready);
-  modport itq(input pic_start, input pic, input pulse, input step_valid, input step_ctrl, input flush, output itq_ready);
-  modport intra(input pic_start, input pic, input pulse, input step_valid, input step_ctrl, input flush, output intra_ready);
-  modport dbf(input pic_start, input pic, input pulse, input step_valid, input step_ctrl, input flush, output dbf_ready);
+  modport mvp(
+      input pic_start,
+      input pic,
+      input mvp_pulse,
+      input step_valid,
+      input step_ctrl,
+      input flush,
+      output mvp_ready
+  );
+
+  modport inter(
+      input pic_start,
+      input pic,
+      input inter_pulse,
+      input step_valid,
+      input step_ctrl,
+      input flush,
+      output inter_ready
+  );
+
+  modport itq(
+      input pic_start,
+      input pic,
+      input itq_pulse,
+      input step_valid,
+      input step_ctrl,
+      input flush,
+      output itq_ready
+  );
+
+  modport intra(
+      input pic_start,
+      input pic,
+      input intra_pulse,
+      input step_valid,
+      input step_ctrl,
+      input flush,
+      output intra_ready
+  );
+
+  modport dbf(
+      input pic_start,
+      input pic,
+      input dbf_pulse,
+      input step_valid,
+      input step_ctrl,
+      input flush,
+      output dbf_ready
+  );
 endinterface
