@@ -121,6 +121,14 @@ module tb_bectl;
   bit finished[MAX_PICTURES];
   int dropped = 0;
 
+  // Pulse copies: the checks follow the dbf copy, and each stand-in stage its own
+  logic pulse;
+  logic [BE_STEPS-1:0] stage_pulse;
+
+  assign pulse = sync.dbf_pulse;
+  assign stage_pulse = {sync.dbf_pulse, sync.intra_pulse, sync.inter_pulse, sync.itq_pulse, 1'b0,
+                        sync.mvp_pulse, 1'b0};
+
   // Context reset fence of the first ring
   bit fence = 0;
   bit fence_used = 0;
@@ -128,7 +136,7 @@ module tb_bectl;
   int pic_pulses = 0;
   always_ff @(posedge clk) begin
     if (sync.pic_start) pic_pulses <= 0;
-    else if (sync.pulse) pic_pulses <= pic_pulses + 1;
+    else if (pulse) pic_pulses <= pic_pulses + 1;
   end
 
   // Start the fence in the second picture, or with a picture of the ring in the back end, the
@@ -414,7 +422,7 @@ module tb_bectl;
       for (int s = 0; s < BE_STEPS; s++) busy[s] <= 0;
     end else begin
       for (int s = 1; s < BE_STEPS; s++) begin
-        if (sync.pulse) begin
+        if (stage_pulse[s]) begin
           busy[s] <= (fast || ($urandom % 3) == 0) ? 0 : int'($urandom % stage_cycles);
           stage_ready[s] <= 1'b0;
         end else if (sync.flush) begin
@@ -470,7 +478,7 @@ module tb_bectl;
             int'(recbc.last)
         );
       end
-      if (sync.pulse) begin
+      if (pulse) begin
         pulses <= pulses + 1;
         if (!(sync.mvp_ready && sync.inter_ready && sync.itq_ready && sync.intra_ready
               && sync.dbf_ready)) begin
@@ -478,12 +486,16 @@ module tb_bectl;
           errors <= errors + 1;
         end
       end
-      check_step0 <= sync.pulse;
+      if ({sync.mvp_pulse, sync.inter_pulse, sync.itq_pulse, sync.intra_pulse} != {4{pulse}}) begin
+        $display("bectl: pulse copies differ at cycle %0d", cycle);
+        errors <= errors + 1;
+      end
+      check_step0 <= pulse;
       if ($test$plusargs("trace") && ((cycle % 2000 == 0)))
         $display("bectl: cycle %0d state %0d head %0d rd %0d/%0d wr %0d/%0d fe %0d issued %0d",
                  cycle, dut.state, dut.head_valid, ring.rd_ptr[RING_CTX[0]],
                  ring.rd_ptr[RING_CTX[1]], wr_ptr[0], wr_ptr[1], fe_pic, issued.size());
-      if ($test$plusargs("trace") && sync.pulse)
+      if ($test$plusargs("trace") && pulse)
         $display("bectl: pulse at %0d, steps %b", cycle, sync.step_valid);
       if (check_step0 && sync.step_valid[0]) begin
         mbs <= mbs + 1;
@@ -514,7 +526,7 @@ module tb_bectl;
         flush_cycle <= cycle;
         tb_flush(be_pic);
       end
-      if (sync.pulse && pulses == 0) begin
+      if (pulse && pulses == 0) begin
         start_cycle <= cycle;
       end
     end

@@ -91,7 +91,9 @@ module ntv_bectl
   logic any_valid;
   logic waiting;
   logic bubble_ok;
+  logic pulse_next;
   logic pulse;
+  logic flush_cause;
   logic flush;
   logic [WATCHDOG_W-1:0] watchdog;
   logic watchdog_fire;
@@ -238,23 +240,54 @@ module ntv_bectl
   assign pos_x = (state == ST_CONCEAL) ? next_x : head_mb.mb_x;
   assign pos_y = (state == ST_CONCEAL) ? next_y : head_mb.mb_y;
 
-  // Pulse when every stage is ready and the next macroblock is staged, or as a bubble
+  // Decide the pulse when every stage is ready and the next macroblock is staged, or as a bubble
   assign all_ready = sync.mvp_ready && sync.inter_ready && sync.itq_ready && sync.intra_ready
       && sync.dbf_ready;
   assign any_valid = |step_valid;
   assign waiting = ((state == ST_RECORD) && (!head_valid || ((head_kind == REC_SLICE) && slot_busy)))
       || ((state == ST_SLICE) && !head_valid) || (state == ST_DRAIN);
   assign bubble_ok = !staged && !stage_pending && any_valid && waiting;
-  assign pulse = rst_n && all_ready && (staged || bubble_ok) && !flush
+  assign pulse_next = rst_n && all_ready && (staged || bubble_ok) && !flush && !pulse
       && ((state == ST_RECORD) || (state == ST_SLICE) || (state == ST_MB_WORDS)
           || (state == ST_CONCEAL) || (state == ST_DRAIN));
 
+  // Register the pulse once per stage. The readies of a pulse cycle are stale, because the
+  // stages lower them on its edge, so that cycle decides no pulse.
+  (* keep *) logic pulse_mvp;
+  (* keep *) logic pulse_inter;
+  (* keep *) logic pulse_itq;
+  (* keep *) logic pulse_intra;
+  (* keep *) logic pulse_dbf;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pulse <= 1'b0;
+      pulse_mvp <= 1'b0;
+      pulse_inter <= 1'b0;
+      pulse_itq <= 1'b0;
+      pulse_intra <= 1'b0;
+      pulse_dbf <= 1'b0;
+    end else begin
+      pulse <= pulse_next;
+      pulse_mvp <= pulse_next;
+      pulse_inter <= pulse_next;
+      pulse_itq <= pulse_next;
+      pulse_intra <= pulse_next;
+      pulse_dbf <= pulse_next;
+    end
+  end
+
   // Abandon the picture on the watchdog, an abort record or a fence
   assign watchdog_fire = (watchdog == WATCHDOG_W'(BE_WATCHDOG_CYCLES - 1));
-  assign flush = (state != ST_IDLE) && (state != ST_START) && !(flushed && (state == ST_DONE_WAIT))
+  assign flush_cause = (state != ST_IDLE) && (state != ST_START)
+      && !(flushed && (state == ST_DONE_WAIT))
       && (watchdog_fire || fence_hit || fetch_error
           || ((state == ST_RECORD) && head_valid && (head_kind != REC_MB) && (head_kind != REC_SLICE)
               && (head_kind != REC_CONCEAL) && (head_kind != REC_END)));
+
+  // Hold a flush out of the pulse cycle, so no stage sees both. Every cause but the watchdog
+  // stays until the flush, and the pulse restarts the watchdog.
+  assign flush = flush_cause && !pulse;
 
   // Describe one macroblock in each conceal word
   always_comb begin
@@ -632,7 +665,11 @@ module ntv_bectl
   // Outputs
   assign sync.pic_start = pic_start_q;
   assign sync.pic = pic;
-  assign sync.pulse = pulse;
+  assign sync.mvp_pulse = pulse_mvp;
+  assign sync.inter_pulse = pulse_inter;
+  assign sync.itq_pulse = pulse_itq;
+  assign sync.intra_pulse = pulse_intra;
+  assign sync.dbf_pulse = pulse_dbf;
   assign sync.step_valid = step_valid;
   assign sync.step_ctrl = step_ctrl;
   assign sync.flush = flush;

@@ -1,10 +1,14 @@
 // Back end control assertions
 module ntv_bectl_check
   import ntv_pkg::*;
-(
+#(
+    localparam int unsigned SYNC_COPIES = 5
+) (
     input logic clk,
     input logic rst_n,
     input logic pulse,
+    input logic [SYNC_COPIES-1:0] pulse_copy,
+    input logic [SYNC_COPIES-1:0] stage_ready,
     input logic pic_start,
     input logic flush,
     input logic [BE_STEPS-1:0] step_valid,
@@ -33,6 +37,25 @@ module ntv_bectl_check
   // Pulse, picture start and flush never meet
   a_pulse_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(pulse && (pic_start || flush)));
+
+  // Every stage copy of the pulse equals the own copy
+  a_pulse_copies :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse_copy == {SYNC_COPIES{pulse}});
+
+  // No pulse while a stage is not ready
+  a_pulse_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse |-> (&stage_ready));
+
+  // A raised ready holds until the pulse or a flush, so the one-cycle-old decision stands
+  for (genvar copy = 0; copy < SYNC_COPIES; copy++) begin : g_ready
+    a_ready_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      stage_ready[copy] && !pulse && !flush |=> stage_ready[copy]);
+  end
+
+  // Pulses are two cycles apart, and none follows a flush or a picture start at once
+  a_pulse_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) pulse || flush || pic_start |=> !pulse);
 
   // A picture starts on an empty pipeline
   a_start_empty :
@@ -76,6 +99,8 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     .clk(clk),
     .rst_n(rst_n),
     .pulse(pulse),
+    .pulse_copy({pulse_mvp, pulse_inter, pulse_itq, pulse_intra, pulse_dbf}),
+    .stage_ready({sync.mvp_ready, sync.inter_ready, sync.itq_ready, sync.intra_ready, sync.dbf_ready}),
     .pic_start(sync.pic_start),
     .flush(flush),
     .step_valid(step_valid),
