@@ -184,7 +184,7 @@ module ntv_dbf
   end
 
   // Motion and reference pictures
-  assign mb_start = state == S_IDLE && sync.pulse && sync.step_valid[DBF_STEP-1];
+  assign mb_start = state == S_IDLE && sync.dbf_pulse && sync.step_valid[DBF_STEP-1];
 
   ntv_dbf_motion u_motion (
       .clk(clk),
@@ -207,7 +207,7 @@ module ntv_dbf
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank <= 1'b0;
-    end else if (sync.pulse) begin
+    end else if (sync.dbf_pulse) begin
       bank <= !bank;
     end
   end
@@ -289,7 +289,7 @@ module ntv_dbf
             errmb   <= '0;
             aborted <= 1'b0;
           end
-          if (sync.pulse && sync.step_valid[DBF_STEP-1]) begin
+          if (sync.dbf_pulse && sync.step_valid[DBF_STEP-1]) begin
             state   <= S_LOAD;
             ready_q <= 1'b0;
           end

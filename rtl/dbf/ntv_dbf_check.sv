@@ -97,7 +97,7 @@ endmodule
 bind ntv_dbf ntv_dbf_check u_dbf_check (
     .clk(clk),
     .rst_n(rst_n),
-    .pulse(sync.pulse),
+    .pulse(sync.dbf_pulse),
     .ready(sync.dbf_ready),
     .motion_valid(motion.valid),
     .motion_ready(motion.ready),

@@ -396,7 +396,7 @@ module ntv_inter
   assign dirty_set = (write_info.list ? block_rows : '0) | (drained ? held : '0);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || sync.flush || sync.pulse) begin
+    if (!rst_n || sync.flush || sync.inter_pulse) begin
       held <= '0;
     end else if (drained) begin
       held <= '0;
@@ -435,7 +435,7 @@ module ntv_inter
     if (!rst_n || sync.flush) begin
       accepting <= 1'b0;
       windows_done <= 1'b0;
-    end else if (sync.pulse) begin
+    end else if (sync.inter_pulse) begin
       accepting <= 1'b0;
       windows_done <= 1'b0;
     end else begin
@@ -456,7 +456,7 @@ module ntv_inter
       bank  <= 1'b0;
     end else if (sync.flush) begin
       ready <= 1'b1;
-    end else if (sync.pulse) begin
+    end else if (sync.inter_pulse) begin
       ready <= 1'b0;
       bank  <= !bank;
     end else if (!needs_windows) begin

@@ -85,7 +85,7 @@ bind ntv_inter ntv_inter_check u_inter_check (
     .win_last_of_mb(win.last_of_mb),
     .win_row(win.row),
     .entering_valid(sync.step_valid[3]),
-    .pulse(sync.pulse),
+    .pulse(sync.inter_pulse),
     .inter_ready(sync.inter_ready),
     .wr_en(pred.wr_en),
     .wr_bank(pred.wr_bank),

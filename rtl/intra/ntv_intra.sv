@@ -165,7 +165,7 @@ module ntv_intra
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank <= 1'b0;
-    end else if (sync.pulse) begin
+    end else if (sync.intra_pulse) begin
       bank <= !bank;
     end
   end
@@ -235,7 +235,7 @@ module ntv_intra
       if (pcm_word) begin
         pcm_wr_ptr <= pcm_wr_ptr + 1'b1;
       end
-      if (sync.pulse) begin
+      if (sync.intra_pulse) begin
         pcm_incoming   <= pcm_count_t'(pcm_word);
         pcm_step_words <= {pcm_step_words[INTRA_STEP-1:0], pcm_incoming};
       end else if (pcm_word) begin
@@ -278,7 +278,7 @@ module ntv_intra
       case (state)
         S_IDLE: begin
           ready_q <= 1'b1;
-          if (sync.pulse && sync.step_valid[INTRA_STEP-1]) begin
+          if (sync.intra_pulse && sync.step_valid[INTRA_STEP-1]) begin
             state <= S_LOAD;
             ready_q <= 1'b0;
             pcm_count <= pcm_step_words[INTRA_STEP-1];
@@ -356,7 +356,7 @@ module ntv_intra
       load_step <= '0;
       rows_loaded <= '0;
     end else if (state == S_IDLE) begin
-      loading <= sync.pulse && sync.step_valid[INTRA_STEP-1];
+      loading <= sync.intra_pulse && sync.step_valid[INTRA_STEP-1];
       load_step <= '0;
       rows_loaded <= '0;
     end else begin

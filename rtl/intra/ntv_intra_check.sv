@@ -107,7 +107,7 @@ bind ntv_intra ntv_intra_check u_intra_check (
     .clk(clk),
     .rst_n(rst_n),
     .flush(sync.flush),
-    .pulse(sync.pulse),
+    .pulse(sync.intra_pulse),
     .ready(sync.intra_ready),
     .recon_wr_en(recon.wr_en),
     .recon_wr_addr(recon.wr_addr),

@@ -253,7 +253,7 @@ module ntv_itq
       if (coef_word) begin
         {wr_lap, wr_ptr} <= {wr_lap, wr_ptr} + 1'b1;
       end
-      if (sync.pulse) begin
+      if (sync.itq_pulse) begin
         incoming_words <= mb_words_t'(coef_word);
         step_words <= {step_words[ITQ_STEP-1:0], incoming_words};
       end else if (coef_word) begin
@@ -295,7 +295,7 @@ module ntv_itq
       case (state)
         S_IDLE: begin
           ready_q <= 1'b1;
-          if (sync.pulse && sync.step_valid[ITQ_STEP-1]) begin
+          if (sync.itq_pulse && sync.step_valid[ITQ_STEP-1]) begin
             state <= S_LOAD;
             ready_q <= 1'b0;
             load_count <= step_words[ITQ_STEP-1];
@@ -335,7 +335,7 @@ module ntv_itq
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       bank <= 1'b0;
-    end else if (sync.pulse) begin
+    end else if (sync.itq_pulse) begin
       bank <= !bank;
     end
   end
@@ -410,7 +410,7 @@ module ntv_itq
   assign pairs = half_words;
 
   always_ff @(posedge clk) begin
-    if (sync.pulse) begin
+    if (sync.itq_pulse) begin
       coef_luma  <= '0;
       coef_other <= '0;
     end else if (deliver_first || deliver_second) begin

@@ -60,7 +60,7 @@ endmodule
 bind ntv_itq ntv_itq_check u_itq_check (
     .clk(clk),
     .rst_n(rst_n),
-    .pulse(sync.pulse),
+    .pulse(sync.itq_pulse),
     .flush(sync.flush),
     .ready(sync.itq_ready),
     .coef_word(coef_word),

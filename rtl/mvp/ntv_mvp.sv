@@ -46,7 +46,7 @@ module ntv_mvp
   ntv_mvp_records u_records (
       .clk(clk),
       .rst_n(rst_n),
-      .pulse(sync.pulse),
+      .pulse(sync.mvp_pulse),
       .pic_start(sync.pic_start),
       .recbc(recbc),
       .mvd(mvd_s1),
@@ -516,7 +516,7 @@ module ntv_mvp
       end
     end else begin
       direct_start <= 1'b0;
-      if (sync.pulse) begin
+      if (sync.mvp_pulse) begin
         ready <= !sync.step_valid[MVP_STEP-1];
       end
       if (to_refc.ready) begin
@@ -527,7 +527,7 @@ module ntv_mvp
       end
       case (state)
         ST_IDLE: begin
-          if (!sync.step_valid[MVP_STEP] && !sync.pulse) begin
+          if (!sync.step_valid[MVP_STEP] && !sync.mvp_pulse) begin
             ready <= 1'b1;
           end
           if (start) begin

@@ -193,7 +193,7 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .clk(clk),
     .rst_n(rst_n),
     .mvp_ready(sync.mvp_ready),
-    .pulse(sync.pulse),
+    .pulse(sync.mvp_pulse),
     .entering_valid(sync.step_valid[0]),
     .refc_valid(to_refc.valid),
     .refc_ready(to_refc.ready),

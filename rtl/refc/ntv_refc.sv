@@ -567,7 +567,7 @@ module ntv_refc
 
   // Record and picture fields the cache does not use
   logic unused;
-  assign unused = ^{queue_count, list_word[5], recbc.last, sync.pulse, sync.step_valid, sync.step_ctrl,
+  assign unused = ^{queue_count, list_word[5], recbc.last, sync.step_valid, sync.step_ctrl,
                     sync.pic, ref_rd.rsp_err, ctxtab.cpl_base, ctxtab.cpl_bytes, cur,
                     list_pair, bc_mb, bc_conceal};
 
