@@ -31,7 +31,7 @@ module ntv_cov_points
   logic mb_valid;
   mb_rec_t mb;
 
-  assign mb_valid = rst_n && sync.pulse && sync.step_valid[RECON_STEP] &&
+  assign mb_valid = rst_n && sync.intra_pulse && sync.step_valid[RECON_STEP] &&
       (sync.step_ctrl[RECON_STEP].conceal == CONCEAL_NONE);
   assign mb = sync.step_ctrl[RECON_STEP].rec;
 

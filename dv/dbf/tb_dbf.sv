@@ -123,7 +123,7 @@ module tb_dbf;
   int   drain_max;
   always @(posedge clk) begin
     ready_prev <= sync.dbf_ready;
-    if (sync.pulse && sync.step_valid[DBF_STEP-1]) begin
+    if (sync.dbf_pulse && sync.step_valid[DBF_STEP-1]) begin
       pulse_cycle <= cycle;
       counting <= 1'b1;
       last_in_step <= sync.step_ctrl[DBF_STEP-1].last_in_pic;
@@ -515,9 +515,9 @@ module tb_dbf;
     @(negedge clk);
     while (sync.dbf_ready !== 1'b1) @(negedge clk);
     repeat ($urandom_range(0, 2)) @(negedge clk);
-    sync.pulse = 1'b1;
+    sync.dbf_pulse = 1'b1;
     @(negedge clk);
-    sync.pulse = 1'b0;
+    sync.dbf_pulse = 1'b0;
     for (int s = DBF_STEP; s > 0; s--) step_id[s] = step_id[s-1];
     step_id[0] = staged;
     sync.step_valid = {sync.step_valid[BE_STEPS-2:0], staged >= 0};
@@ -603,7 +603,7 @@ module tb_dbf;
     rst_n = 1'b0;
     sync.pic_start = 1'b0;
     sync.pic = '0;
-    sync.pulse = 1'b0;
+    sync.dbf_pulse = 1'b0;
     sync.step_valid = '0;
     sync.step_ctrl = '0;
     sync.flush = 1'b0;

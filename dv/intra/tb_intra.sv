@@ -129,7 +129,7 @@ module tb_intra;
   // Cycles from the pulse that brings a macroblock to its last reconstructed row
   int last_busy;
   always @(posedge clk) begin
-    if (rst_n && sync.pulse && sync.step_valid[INTRA_STEP-1]) pulse_cycle <= cycle;
+    if (rst_n && sync.intra_pulse && sync.step_valid[INTRA_STEP-1]) pulse_cycle <= cycle;
     if (rst_n && recon.wr_en && recon.wr_addr == 5'd23) last_busy <= cycle - pulse_cycle;
   end
 
@@ -638,9 +638,9 @@ module tb_intra;
     while (sync.intra_ready !== 1'b1) @(negedge clk);
     if (!tight) repeat ($urandom_range(0, 2)) @(negedge clk);
     check_step5();
-    sync.pulse = 1'b1;
+    sync.intra_pulse = 1'b1;
     @(negedge clk);
-    sync.pulse = 1'b0;
+    sync.intra_pulse = 1'b0;
     for (int s = INTRA_STEP; s > 0; s--) step_id[s] = step_id[s-1];
     step_id[0] = staged_id;
     sync.step_valid = {sync.step_valid[BE_STEPS-2:0], staged_id >= 0};
@@ -681,7 +681,7 @@ module tb_intra;
     rst_n = 1'b0;
     sync.pic_start = 1'b0;
     sync.pic = '0;
-    sync.pulse = 1'b0;
+    sync.intra_pulse = 1'b0;
     sync.step_valid = '0;
     sync.step_ctrl = '0;
     sync.flush = 1'b0;

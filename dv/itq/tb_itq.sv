@@ -470,7 +470,7 @@ module tb_itq;
   int pulse_cycle;
   int last_busy;
   always @(posedge clk) begin
-    if (rst_n && sync.pulse && sync.step_valid[ITQ_STEP-1]) pulse_cycle <= cycle;
+    if (rst_n && sync.itq_pulse && sync.step_valid[ITQ_STEP-1]) pulse_cycle <= cycle;
     if (rst_n && resid.wr_en && resid.wr_addr == 5'd23) last_busy <= cycle - pulse_cycle;
   end
 
@@ -530,9 +530,9 @@ module tb_itq;
     delay = $urandom_range(0, 3);
     repeat (delay) @(negedge clk);
     check_step3();
-    sync.pulse = 1'b1;
+    sync.itq_pulse = 1'b1;
     @(negedge clk);
-    sync.pulse = 1'b0;
+    sync.itq_pulse = 1'b0;
     for (int s = ITQ_STEP; s > 0; s--) step_id[s] = step_id[s-1];
     step_id[0] = staged_id;
     sync.step_valid = {sync.step_valid[BE_STEPS-2:0], staged_id >= 0};
@@ -618,7 +618,7 @@ module tb_itq;
     rst_n = 1'b0;
     sync.pic_start = 1'b0;
     sync.pic = '0;
-    sync.pulse = 1'b0;
+    sync.itq_pulse = 1'b0;
     sync.step_valid = '0;
     sync.step_ctrl = '0;
     sync.flush = 1'b0;

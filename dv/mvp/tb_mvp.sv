@@ -373,7 +373,7 @@ module tb_mvp;
 
   task automatic pulse(input bit valid, input mb_ctrl_t ctrl, input int kind);
     longint wait_start;
-    // Sample ready after the edge, as the combinational pulse of ntv_bectl does
+    // Sample ready after the edge, as ntv_bectl does
     #1;
     wait_start = cycle;
     while (!sync.mvp_ready || cycle < last_pulse + longint'(period)) begin
@@ -385,9 +385,9 @@ module tb_mvp;
     last_pulse = cycle;
     kind_now   = sync.step_valid[0] ? kind_next : 0;
     kind_next  = kind;
-    sync.pulse <= 1'b1;
+    sync.mvp_pulse <= 1'b1;
     @(posedge clk);
-    sync.pulse <= 1'b0;
+    sync.mvp_pulse <= 1'b0;
     sync.step_valid <= {sync.step_valid[BE_STEPS-2:0], valid};
     sync.step_ctrl <= {sync.step_ctrl[BE_STEPS-2:0], ctrl};
     timing = sync.step_valid[0];
@@ -409,7 +409,7 @@ module tb_mvp;
     if ($value$plusargs("wide=%d", wide)) tb_mvp_wide(wide);
     recbc.valid = 1'b0;
     sync.pic_start = 1'b0;
-    sync.pulse = 1'b0;
+    sync.mvp_pulse = 1'b0;
     sync.flush = 1'b0;
     sync.step_valid = '0;
     sync.step_ctrl = '0;

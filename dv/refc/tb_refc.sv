@@ -452,7 +452,6 @@ module tb_refc;
     covered = '0;
     motion.valid = 1'b0;
     sync.pic_start = 1'b0;
-    sync.pulse = 1'b0;
     sync.flush = 1'b0;
     sync.step_valid = '0;
     sync.step_ctrl = '0;

@@ -781,7 +781,7 @@ module ntv_top_tb;
         $display("tb_top: back end flushes picture serial %0d at cycle %0d", u_dut.sync.pic.serial,
                  cycle);
       end
-      pulse_seen <= u_dut.sync.pulse;
+      pulse_seen <= u_dut.sync.dbf_pulse;
       if (pulse_seen) begin
         if (recon_pending && before_frames.size() > 0) check_recon_mb(recon_picture, recon_mb);
         recon_pending <= u_dut.sync.step_valid[5];
@@ -846,7 +846,7 @@ module ntv_top_tb;
         end
       end
       // Pulse spacing while the first step holds a macroblock
-      if (u_dut.sync.pulse) begin
+      if (u_dut.sync.dbf_pulse) begin
         if (last_pulse >= 0 && u_dut.sync.step_valid[0]) begin
           pulse_cycles += longint'(cycle) - last_pulse;
           pulse_mbs++;
@@ -1065,7 +1065,7 @@ module ntv_top_tb;
         stages_busy = 0;
         for (int stage = 0; stage < STAGES; stage++) stages_busy |= stage_busy[stage];
         if (stages_busy) perf_be_busy[index]++;
-        if (u_dut.sync.pulse) begin
+        if (u_dut.sync.dbf_pulse) begin
           perf_be_pulses[index]++;
           if (u_dut.sync.step_valid != '0) perf_be_end[index] = longint'(cycle);
         end
@@ -1419,7 +1419,7 @@ module ntv_top_tb;
     do @(posedge clk);
     while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == CTX && u_dut.sync.pic.serial >= 3));
     do @(posedge clk);
-    while (!(u_dut.sync.pulse && u_dut.sync.step_valid[step-1]));
+    while (!(u_dut.sync.dbf_pulse && u_dut.sync.step_valid[step-1]));
     // Force the ready after the edge, because a force in the same time step as the pulse edge
     // hides that pulse from the flops but not from the sampled assertions
     @(negedge clk);
