@@ -177,23 +177,81 @@ These faults were found by tests and by reading after the review. Each had a fai
 Neither half waits on the other in a cycle
 ------------------------------------------
 
-The front end (FE) can wait on the back end (BE) in three ways: for ring space, for the BE to finish picture N-1 before the FE pushes picture N+1 into the picture queue, and for a free slot. The BE can wait on the FE in one way: for the records of its current macroblock. It also waits for the picture record of the queue's head to be published, but that depends only on write responses.
+The front end (FE) runs at most one picture ahead of the back end (BE). The table lists every wait in the decoder and what releases it. A release depends only on work that is further along (an older picture, a record already in the ring, a memory response or the driver), so when you follow the releases from any wait you end at the memory or the driver, and no cycle forms. The one exception is row 11, which is open. The last column names the test or assertion that covers each link.
 
-Three facts carry the argument.
+Two facts are used throughout. First, the FE hands every record of picture N to the ring writer before it can wait on anything for picture N+1, because ``ntv_dpb`` writes the end record of N before the first slice of N+1 is parsed, and the ring writer issues each word without waiting for a later one. Second, read data and write responses are never back-pressured, so the shared AXI channels cannot couple the halves.
 
-* The FE hands every record of picture N to the ring writer before it can wait on anything for picture N+1, because ``ntv_dpb`` writes the end record of N before it parses the next picture's first slice. The ring writer issues each word without waiting for a later one, and the ring write pointer moves on each write response, so every record of N is published without further help from the FE.
-* Read data and write responses are never back-pressured (a read is issued only when its client has room for the data), so the shared AXI channels cannot couple the halves.
-* The BE streams. It needs only the records of its current macroblock and never waits for a picture to be complete, and it finishes a picture (its end record read and ``ntv_picdone_if`` reported) without the FE. A flushed picture that is never reported is given up after another 65,536 cycles.
+.. list-table::
+   :header-rows: 1
+   :widths: 3 20 25 27 25
 
-A cycle of waits would need the BE to wait for records that the FE has not published while the FE waits on the BE. Consider each FE wait in turn, with the FE on picture N+1 or at its start.
+   * - #
+     - Wait
+     - Released by
+     - Why the release does not wait back
+     - Covered by
+   * - 1
+     - FE: ring space of its context for a record of picture N (``ntv_mbsyn`` ring writer)
+     - The BE reading older words of the context. While the context has no picture in the BE, its read pointer follows the write pointer up to its oldest queued picture record, so the tail of a flushed picture holds no space.
+     - The BE holds N-1 or N. N-1 is entirely in the ring, so the BE finishes it alone and then takes N, whose records it reads as they are published.
+     - Assertion ``a_no_overwrite`` and proof ``mbsyn_ring`` (``make formal``). ``test-top`` cases ``top.ring_wrap`` and ``top.ring_wrap_direct``. ``test-bectl`` cases 3 (ring wrap) and 9 (flushed picture in a small ring).
+   * - 2
+     - FE: picture queue push of N+1, refused while the queue and the BE hold two pictures
+     - The BE finishing N-1
+     - N-1 and N are entirely in the ring when N+1 is offered.
+     - Assertions ``a_no_overflow``, ``a_one_ahead``, ``a_refusal_has_cause`` and ``a_push_served`` (``ntv_bectl_picq_check``). ``test-bectl`` case 7 (slow back end with two pictures held).
+   * - 3
+     - BE: the picture record of the queue head, and the records of its current macroblock
+     - FE ring write responses, which alone move the write pointer
+     - Write responses are never back-pressured. The BE never waits for a whole picture.
+     - Assertions ``a_start_published`` (``ntv_bectl_check``) and ``a_pointer_on_response`` (ring writer). ``test-bectl`` cases 2 (slow front end) and 6 (end record unpublished).
+   * - 4
+     - BE: the sync pulse, until every stage is ready
+     - Each stage finishing its macroblock. ``ntv_inter`` waits only for the windows of its own macroblock, and ``ntv_mvp`` and ``ntv_dbf`` wait only for memory.
+     - ``ntv_refc`` never waits on the pulse. It allocates lines in window order and ``ntv_inter`` releases them in the same order. A stage that never finishes is flushed by the watchdog after 65,536 cycles.
+     - Assertions ``a_pulse_ready`` and ``a_ready_held`` (``ntv_bectl_check``). ``test-damage`` cases ``damage.watchdog_itq`` and ``damage.watchdog_inter``. ``top.long_written_cache_set`` (``make long``).
+   * - 5
+     - BE: the report of the picture's last write (``ntv_picdone_if``) before the next picture starts
+     - ``ntv_dbf``, after its own write responses
+     - Memory only. A flushed picture that is never reported is given up after another 65,536 cycles.
+     - ``test-bectl`` cases 1 and 6 (watchdog)
+   * - 6
+     - Every client: read data and write responses
+     - The memory. RREADY and BREADY are high outside reset, because a read is issued only when its client has room for the data.
+     - These are the leaves. Grants on the shared port come within a bounded number of grants to others.
+     - Assertions ``a_rid_known``, ``a_bid_known``, ``a_read_limit``, ``a_write_limit``, ``a_rd_bounded_wait`` and ``a_wr_bounded_wait`` (``ntv_mem_check``). No assertion checks that RREADY and BREADY stay high; it holds by construction in ``ntv_mem_rd`` and ``ntv_mem_wr``.
+   * - 7
+     - FE: a free slot for picture N+1 (``ntv_dpb``)
+     - Unmarking (the FE's own marking, or the forced unmark when every slot holds a reference), output (row 8) and reconstruction (row 5 for N-1 and N)
+     - N-1 and N are entirely in the ring. Bumping uses min(dpb_size, slots - 2) frames, so a shortage of slots leads to output and never to a wait.
+     - Assertion ``a_slot_free`` (``ntv_dpb_check``). ``test-top`` cases ``top.few_slots``, ``top.ref_slots`` and ``top.close_waiting``.
+   * - 8
+     - PIC and DONE entries: completion ring space
+     - The driver moving the software head
+     - The driver's. The decoder stalls and drops nothing.
+     - ``test-host`` case ``cpl_full``
+   * - 9
+     - Stream DMA: a DECODE's bytes wait for ``ntv_nal`` (``ntv_stream_if``)
+     - ``ntv_nal`` passing slice data to ``ntv_mbsyn`` and events to ``ntv_dpb``
+     - ``ntv_mbsyn`` takes slice data after the slice record, which waits only on rows 1 and 7. Events depend on row 11.
+     - Assertion ``a_stream_stable`` (holding only). No assertion of progress.
+   * - 10
+     - ``ntv_mbsyn``: slice records and reference lists from ``ntv_dpb`` (``ntv_recw_if``)
+     - ``ntv_dpb`` once the slot of the picture is allocated (row 7)
+     - As row 7
+     - Assertion ``a_recw_hold`` (holding only)
+   * - 11
+     - ``ntv_nal``: job start, slice and job end events wait for ``ntv_dpb`` (``ntv_fe_evt_if``)
+     - ``ntv_dpb`` in its idle state. A slice event of a fenced context is taken and rejected.
+     - Open. ``ntv_dpb`` takes no job start or end event of any context while a fence is up. A fence waits for the stream DMA to leave its context (row 12), the stream DMA can wait on ``ntv_nal`` (row 9), and ``ntv_nal`` waits here, so the cycle closes. The fix (taking the events of other contexts during a fence) belongs in ``ntv_dpb`` and is not on this tree.
+     - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` show the cycle and fail, listed as known issues. Assertion ``a_evt_hold`` (holding only).
+   * - 12
+     - Host: fence completion of a context, then its next command
+     - Every unit dropping the context's work. ``ntv_bectl`` drops its queued entries and flushes its picture, ``ntv_mbsyn`` drains the data of a dropped slice record, ``ntv_dpb`` rejects its slice events, and every transaction of the context completes (row 6).
+     - None of these waits for new work of the context, and other contexts go on. Row 11 is the exception.
+     - Assertions ``a_fence_held`` (``ntv_host_check``), ``a_fence_empties`` (``ntv_bectl_picq_check``) and ``a_slice_data_taken`` (``ntv_mbsyn_check``). ``test-bectl`` cases 5, 8 and 10. ``make damage-bus``.
 
-* The picture queue. The queue holds two pictures, the one in the BE and the next, and refuses a push while it holds both. When the FE offers N+1, the BE holds N-1 and N is queued, and both are entirely in the ring by the first fact. The BE finishes N-1 without the FE, the push is then accepted, and the BE takes N once its picture record is published. So the FE is never more than one picture ahead and two entries always suffice. Assertions in ``ntv_bectl_picq_check`` check that a push never finds the queue full, that the queue and the BE never hold more than two pictures, and that a refused push is always accepted later.
-* Ring space. While the FE writes picture N of a context, the BE holds N-1 (of any context) or N. If it holds N, it consumes the records of N as they are published. If it holds N-1, it finishes N-1 without the FE and then takes N. Meanwhile the read pointer of every context that has no picture in the BE follows its write pointer up to the oldest queued picture record, so the tail of a flushed or finished picture never holds ring space. The space that the FE waits for is therefore freed by the BE alone.
-* A slot. ``ntv_dpb`` allocates the slot of N+1 before its picture record is pushed, so N-1 and N can both still be in the BE side. A slot becomes free when it is unreferenced, output and reconstructed, and the pictures that released it are reconstructed. Reconstruction depends only on N-1, N and earlier pictures, all entirely in the ring. Output depends on completion-ring space, which the driver provides. Unreference depends on the FE's own marking. If every slot is held by reference pictures and none waits for output or reconstruction, the stream is in error and the oldest short-term reference (or, if none, the oldest long-term one) is unmarked. Bumping uses min(dpb_size, slots - 2) frames, so a shortage of slots always leads to output and never to a wait. The two slots beyond the references are those of the picture in the BE and the picture in the FE.
-
-A context reset does not add a wait of the BE on the FE. The BE drops the context's queued entries and flushes its picture, and ``be_done`` depends only on the flushed picture's report.
-
-Inside the BE, ``ntv_refc`` never gates the pulse. It allocates cache lines strictly in window order and ``ntv_inter`` releases them in the same order, so the oldest unconsumed window can always be allocated and the memory stage never waits on a pulse that waits on it.
+Contexts share the queue, the halves and the memory port, and each has its own ring, slots and fence. The queue holds pictures of any context in decode order, so a wait of the FE on the ring space or a slot of context A, while the BE holds a picture of context B, is released when the BE finishes B's picture (rows 1, 2 and 7) and takes A's. A fence of A removes only A's entries and flushes only A's picture (``test-bectl`` cases 8 and 10, where the other context's picture is in the BE or waits behind). The one link across contexts that can close a cycle is row 11, where a fence of A stops ``ntv_dpb`` from taking the job events of B.
 
 A DPB slot is reused only when unreferenced, output and reconstructed
 ---------------------------------------------------------------------
