@@ -97,7 +97,7 @@ $(syn_top_results)/1_1_yosys_canonicalize.rtlil: $(wildcard rtl/*.f rtl/*/*.sv) 
 		>/dev/null
 
 # Nets traced from their driver to every register they reach
-SYN_TRACE_NETS := sync.pulse sync.* picq.* recbc.*
+SYN_TRACE_NETS := sync.*_pulse sync.* picq.* recbc.*
 
 synth-top-report:
 	@set -eo pipefail; \

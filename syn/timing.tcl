@@ -44,7 +44,7 @@ puts $out "hold_wns_ps [format %.1f [worst_slack -min]]"
 # Measure the sync handshake ports so that the top-level budget can be added up
 set period 3125.0
 set port_max [expr {$period * 0.30}]
-foreach port [get_ports -quiet {sync.pulse sync.*_ready sync.flush}] {
+foreach port [get_ports -quiet {sync.*_pulse sync.*_ready sync.flush}] {
   set name [get_full_name $port]
   if { [get_property $port direction] eq "input" } {
     set ends [get_fanout -from $port -endpoints_only -flat]
