@@ -538,4 +538,4 @@ With random vectors and references most blocks miss, and the read port, at two c
 Measured back end control
 -------------------------
 
-The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 72 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.
+The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles, because the next macroblock is staged from the pulse cycle on, and two pulses are at least three cycles apart with these stand-in stages.

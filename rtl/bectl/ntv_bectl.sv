@@ -85,6 +85,7 @@ module ntv_bectl
   mb_ctrl_t staged_ctrl;
   logic staged;
   logic stage_pending;
+  logic stage_free;
   logic [BE_STEPS-1:0] step_valid;
   mb_ctrl_t [BE_STEPS-1:0] step_ctrl;
   logic all_ready;
@@ -247,6 +248,10 @@ module ntv_bectl
   assign waiting = ((state == ST_RECORD) && (!head_valid || ((head_kind == REC_SLICE) && slot_busy)))
       || ((state == ST_SLICE) && !head_valid) || (state == ST_DRAIN);
   assign bubble_ok = !staged && !stage_pending && any_valid && waiting;
+
+  // Stage the next macroblock from the pulse cycle on. Its words reach the stages a cycle later,
+  // after the pulse, and the step registers take the old control on the same edge.
+  assign stage_free = (!staged || pulse) && !stage_pending;
   assign pulse_next = rst_n && all_ready && (staged || bubble_ok) && !flush && !pulse
       && ((state == ST_RECORD) || (state == ST_SLICE) || (state == ST_MB_WORDS)
           || (state == ST_CONCEAL) || (state == ST_DRAIN));
@@ -320,12 +325,12 @@ module ntv_bectl
             bc_send_kind = BC_SLICE;
             bc_send_slot = new_slot;
             bc_send_last = (head_words <= 8'd1);
-          end else if (head_kind == REC_MB && !staged && !stage_pending) begin
+          end else if (head_kind == REC_MB && stage_free) begin
             head_pop = 1'b1;
             bc_send = 1'b1;
             bc_send_kind = BC_MB_HEADER;
             bc_send_last = (head_words <= 8'd1);
-          end else if (head_kind == REC_CONCEAL && !staged && !stage_pending) begin
+          end else if (head_kind == REC_CONCEAL && stage_free) begin
             head_pop = 1'b1;
           end else if (head_kind == REC_END) begin
             head_pop = 1'b1;
@@ -357,7 +362,7 @@ module ntv_bectl
     end
 
     // Send one conceal word per macroblock of the run
-    if (!flush && (state == ST_CONCEAL) && !staged && !stage_pending) begin
+    if (!flush && (state == ST_CONCEAL) && stage_free) begin
       bc_send = 1'b1;
       bc_send_kind = BC_CONCEAL;
       bc_send_last = 1'b1;
