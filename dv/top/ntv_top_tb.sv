@@ -1113,9 +1113,14 @@ module ntv_top_tb;
         end
       end
 
-      // Whole decoder: from the DECODE command to its DONE entry
-      if (perf_decode_cycle < 0 && drv_expect.size() > 0 && drv_expect[drv_expect.size()-1].tag == 77)
+      // Whole decoder: from the DECODE command to its DONE entry, and each picture's last write
+      if (perf_decode_cycle < 0 && drv_expect.size() > 0 && drv_expect[drv_expect.size()-1].tag == 77) begin
         perf_decode_cycle = longint'(cycle);
+        $display("perf: decode command at cycle %0d", cycle);
+      end
+      if (u_dut.picdone.valid)
+        $display("perf: picture done serial %0d aborted %0d at cycle %0d", u_dut.picdone.info.serial,
+                 u_dut.picdone.info.aborted, cycle);
       while (drv_dones.size() > perf_dones_seen) begin
         if (drv_dones[perf_dones_seen].tag == 77) perf_done_cycle = longint'(cycle);
         perf_dones_seen++;
