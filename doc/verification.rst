@@ -285,8 +285,10 @@ with the model and ffmpeg. ``dv/perf/report.py`` prints one line per
 picture and the figures below, and the run fails when a target is missed or
 a figure is missing. Each picture's line is printed as the next picture
 starts, so a run that an assertion stops still leaves the figures of its
-finished pictures. ``CYCLES`` caps the cycles of every run and ``STREAMS``
-picks the streams.
+finished pictures. Every stream runs to its end, and the cycle bound only
+ends a hang. ``CYCLES`` cuts every run short for a quick check of the
+printing, and the report then counts the whole decoder as not measured.
+``STREAMS`` picks the streams.
 
 .. list-table::
    :header-rows: 1
@@ -301,6 +303,13 @@ picks the streams.
        unfinished macroblock, which leaves out waiting for records.
      - at most 150 on every picture of the five inter streams, the MBAFF
        one (``perf_1080_mbaff``) included
+   * - Whole decoder cycles per macroblock, per picture
+     - Cycles from the report of the previous picture's last write (for the
+       first picture, from the DECODE command) to the report of this
+       picture's last write, over the macroblocks of the picture. The front
+       end and the picture queue are in the loop, so a picture that waits for
+       the front end shows it.
+     - none of its own
    * - Whole decoder cycles per macroblock, per stream
      - Cycles from the DECODE command to its DONE entry over every
        macroblock of the stream

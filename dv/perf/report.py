@@ -108,6 +108,24 @@ def main():
                 print(f"perf: {stream} slice {index} (serial {entry['pic']}, I): {entry['residual_bins']} residual bins "
                       f"in {cycles} cycles, {entry['residual_bins'] / int(cycles):.2f} bins per cycle")
 
+        # Whole decoder per picture: from the previous picture's last write (the DECODE command for
+        # the first) to this picture's, so front end and picture queue waits count where they fall
+        command = re.search(r"^perf: decode command at cycle (\d+)", log, re.M)
+        done = re.findall(r"^perf: picture done serial (\d+) aborted (\d) at cycle (\d+)", log, re.M)
+        if command and done:
+            previous = int(command.group(1))
+            for index, (serial, aborted, at) in enumerate(done):
+                serial = int(serial)
+                per_mb = (int(at) - previous) / picture_mbs
+                note = ", abandoned" if aborted == "1" else ""
+                print(f"perf: {stream} picture {index} (serial {serial}, {types.get(serial, '?')}): "
+                      f"whole decoder {per_mb:.1f} cycles per macroblock{note}")
+                previous = int(at)
+            if len(done) < len(types):
+                failures.append(f"{stream}: {len(done)} of {len(types)} pictures finished")
+        else:
+            failures.append(f"{stream}: no picture finished")
+
         # Whole decoder over the stream
         decode = re.search(r"^perf: decode cycles (-?\d+)", log, re.M)
         if decode and int(decode.group(1)) > 0:
@@ -118,7 +136,9 @@ def main():
             if int(decode.group(1)) / mbs > DECODER_TARGET:
                 failures.append(f"{stream}: whole decoder {int(decode.group(1)) / mbs:.1f} cycles per macroblock")
         else:
-            failures.append(f"{stream}: the DECODE never retired")
+            capped = re.search(r"^perf: capped at (\d+) cycles", log, re.M)
+            reason = f"capped at {capped.group(1)} cycles" if capped else "never retired"
+            failures.append(f"{stream}: the DECODE {reason}")
 
     if decoder_mbs:
         per_mb = decoder_cycles / decoder_mbs

@@ -64,13 +64,20 @@ simulate() {
   height=${size#*,}
   frames=$(($(stat -c %s "$work/ffmpeg.yuv") / (width * height * 3 / 2)))
   coded=$(sed -n "s/^recon: coded size //p" "$work/recon.log")
-  timeout=${CYCLES:-$((frames * (width / 16) * (${coded#*x} / 16) * 800 + 2000000))}
-  echo "perf: running $stream ($frames pictures, at most $timeout cycles)"
+  # Run to the end of the stream; the bound only ends a hang. CYCLES cuts a check run short.
+  timeout=$((frames * (width / 16) * (${coded#*x} / 16) * 800 + 2000000))
+  if [ -n "${CYCLES:-}" ]; then
+    timeout=$CYCLES
+    echo "perf: running $stream ($frames pictures, capped at $timeout cycles)"
+  else
+    echo "perf: running $stream ($frames pictures to the end, hang bound $timeout cycles)"
+  fi
   "$build/obj/tb_top" +verilator+rand+reset+2 +verilator+seed+11 +test=stream +perf \
     "+read_latency=$latency" "+timeout=$timeout" "+job_cycles=$timeout" +stall=400000 "+stream=$path" \
     "+ffmpeg=$work/ffmpeg.yuv" "+width=$width" "+height=$height" "+coded_height=${coded#*x}" \
     "+model=$work/output_ctx2.yuv" "+before=$work/before.yuv" "+motion=$work/motion.txt" \
     "+ring=$work/records_ctx2.bin" >"$work/tb.log" 2>&1
+  if [ -n "${CYCLES:-}" ]; then echo "perf: capped at $CYCLES cycles" >>"$work/tb.log"; fi
   echo "perf: $stream finished: $(grep -E '^RESULT' "$work/tb.log" || echo 'no result')"
 }
 export -f prepare simulate
