@@ -252,17 +252,18 @@ module ntv_bectl
   // Stage the next macroblock from the pulse cycle on. Its words reach the stages a cycle later,
   // after the pulse, and the step registers take the old control on the same edge.
   assign stage_free = (!staged || pulse) && !stage_pending;
-  assign pulse_next = rst_n && all_ready && (staged || bubble_ok) && !flush && !pulse
+  assign pulse_next = rst_n && all_ready && (staged || bubble_ok) && !flush
       && ((state == ST_RECORD) || (state == ST_SLICE) || (state == ST_MB_WORDS)
           || (state == ST_CONCEAL) || (state == ST_DRAIN));
 
   // Register the pulse once per stage. The readies of a pulse cycle are stale, because the
-  // stages lower them on its edge, so that cycle decides no pulse.
-  (* keep *) logic pulse_mvp;
-  (* keep *) logic pulse_inter;
-  (* keep *) logic pulse_itq;
-  (* keep *) logic pulse_intra;
-  (* keep *) logic pulse_dbf;
+  // stages lower them on its edge, so no copy rises again after a pulse. Each copy is gated with
+  // its own output, which also keeps synthesis from merging the copies into one flop.
+  logic pulse_mvp;
+  logic pulse_inter;
+  logic pulse_itq;
+  logic pulse_intra;
+  logic pulse_dbf;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -273,12 +274,12 @@ module ntv_bectl
       pulse_intra <= 1'b0;
       pulse_dbf <= 1'b0;
     end else begin
-      pulse <= pulse_next;
-      pulse_mvp <= pulse_next;
-      pulse_inter <= pulse_next;
-      pulse_itq <= pulse_next;
-      pulse_intra <= pulse_next;
-      pulse_dbf <= pulse_next;
+      pulse <= pulse_next && !pulse;
+      pulse_mvp <= pulse_next && !pulse_mvp;
+      pulse_inter <= pulse_next && !pulse_inter;
+      pulse_itq <= pulse_next && !pulse_itq;
+      pulse_intra <= pulse_next && !pulse_intra;
+      pulse_dbf <= pulse_next && !pulse_dbf;
     end
   end
 
