@@ -7,7 +7,7 @@ configuration (``syn/config.mk``) and the same constraints
 (``syn/constraint.sdc``). A unit has SystemVerilog interface ports, so the
 slang frontend is run with ``--allow-toplevel-iface-ports``, which turns each
 modport signal into a plain port named after the interface instance (for
-example ``sync.pulse``). No wrapper module is needed.
+example ``sync.dbf_pulse``). No wrapper module is needed.
 
 Running the flow
 ----------------
@@ -389,12 +389,14 @@ no tiling in these units). Rows marked "earlier" were run on commit
 ``3b6eaac`` with the uncommitted working tree of 2026-12-20 between 12:14 and
 12:20 UTC, before the wrappers were tiled, so they need a new run. The macro
 column of every row is the count of ``make macros`` on commit ``2c3e900``.
+The ``ntv_bectl`` row was run again after the picture queue came back and the
+sync pulse was registered.
 
 ==========  ========  ======  ==========  =============  ==========  ==========================  ========
 Unit        Cells     Macros  Area        Register path  All paths   Target                      Run
                               (um2)       slack (ps)     slack (ps)
 ==========  ========  ======  ==========  =============  ==========  ==========================  ========
-ntv_bectl   31,585    4       5,137       +1,255         +65         ``make synth-bectl``        current
+ntv_bectl   33,562    4       5,344       +1,457         +941        ``make synth-bectl``        current
                                                                      ``SYN_QUICK=1``
 ntv_dbf     227,216   15      56,549      +1,500         +649        ``make synth-dbf``          current
                                                                      ``SYN_QUICK=1``
@@ -437,62 +439,51 @@ Worst paths of the current runs:
 ==========  ================================================  ==========================================
 Unit        Register path (start to end)                      All paths (start to end)
 ==========  ================================================  ==========================================
-ntv_bectl   ``u_fetch.fetch_ptr`` to ``u_fetch.fetch_ptr``    ``picq.entry`` to ``picq.ready``
+ntv_bectl   ``u_fetch.fetch_ptr`` to ``u_fetch.fetch_ptr``    ``ctxrst.ctx`` to ``sync.flush``
 ntv_dbf     ``pic`` to ``pix_wr.req_addr``                    ``sync.step_ctrl`` to ``u_filter.tc0``
 ==========  ================================================  ==========================================
 
-The worst path of ``ntv_bectl`` is a feedthrough from the picture queue entry
-to its ``ready`` (1,185 ps of logic against the 1,250 ps that the port delays
-leave). At the top level the entry comes from the registers of the picture
-queue, so the path has about 2 ns there. The worst path of ``ntv_dbf`` starts
+The worst path of ``ntv_bectl`` is a feedthrough from the context reset
+input to ``sync.flush`` (941 ps of slack with the port delays). The worst path of ``ntv_dbf`` starts
 at the macroblock control that ``ntv_bectl`` holds in registers and ends in
 the filter threshold (1,538 ps of logic after the port).
 
 Sync pulse
 ----------
 
-The sync pulse of ``ntv_bectl`` is the AND of the five stage readies with the
-state of its own record reader. Every ready is a register gated with
-``rst_n``. ``syn/timing.tcl`` reports each ``sync`` port of a unit with the
-registers it reaches and its slack, and a run of ``find_timing_paths`` from
-each ready to ``sync.pulse`` on the ``ntv_bectl`` database gave the AND
-itself.
+The sync pulse is registered in ``ntv_bectl``, one flop per stage and one for
+``ntv_bectl`` itself (see the sync rules of the back end). The stage readies go
+only into the decision logic, and each stage copy leaves ``ntv_bectl``
+straight from its flop, so no net carries the pulse from one unit into the
+others. Each copy is gated with its own output (the next value is the
+decision and not the copy itself). Without that, Yosys merged the five copies
+into one flop, because the ``keep`` attribute on a variable does not reach its
+flop through ``read_slang``.
 
-======================================================  ==========  ==========
-Segment                                                 Logic (ps)  Registers
-======================================================  ==========  ==========
-``ntv_dbf`` ``ready_q`` to its ``sync.dbf_ready`` port  134
-``ntv_bectl`` any ready port to ``sync.pulse``          302 to 310
-``ntv_bectl`` any ready port to its own registers       1,247       1,860
-``ntv_dbf`` ``sync.pulse`` port to its registers        377         1,113
-======================================================  ==========  ==========
+``make synth-bectl SYN_QUICK=1`` gives these figures before placement, with
+``syn/timing.tcl`` for the ports and a ``find_timing_paths`` and
+``get_fanout`` run from each pulse flop on the same database.
 
-From the ``ntv_dbf`` ready register through the AND back into ``ntv_dbf``
-the logic takes 821 ps of the 3,125 ps period, so about 2.3 ns are left for
-the buffer tree and the wires of the pulse net at the top level. The pulse
-reaches 2,973 registers in the two units measured. ``ntv_mvp``,
-``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` have not been run with this
-report, so their share of the fanout is not known. The net is ideal before
-placement, and with ten thousand loads a buffer tree would be about seven
-levels deep (about 0.3 ns of buffers at the slow corner), which still leaves
-about 2 ns for the wires. The pulse therefore stays combinational, and it must
-be checked again after placement. If it fails there, the first step is to register the
-pulse in ``ntv_bectl`` and suppress the pulse that follows it, which costs
-one cycle per macroblock. Repeating the AND inside each stage removes the
-shared net but changes every stage.
+======================================================  =====================  ===========
+Segment                                                 Timing                 Endpoints
+======================================================  =====================  ===========
+Any ready port to the decision flops and the watchdog   455 to 462 ps logic    23
+Each stage copy flop to its ``sync.*_pulse`` port       105 ps arrival         1 each
+Own copy to the registers of ``ntv_bectl``              1,948 ps slack         3,533
+Worst path of the unit (``ctxrst.ctx`` to ``flush``)    941 ps slack
+======================================================  =====================  ===========
 
-At the top level ``syn/units.tcl`` traces ``sync.pulse`` from its driver to
-every register it reaches and reports, per unit, the count and the worst
-slack through the net. That needs the floorplan database of the whole design,
-so the fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``
-and the slack of the pulse at the top are still not measured.
+The fanout of each copy inside its stage is not measured on this design. An
+earlier ``make synth-dbf SYN_QUICK=1`` found 1,113 registers and 377 ps of
+logic behind the pulse port of ``ntv_dbf``. ``ntv_mvp``, ``ntv_inter``,
+``ntv_itq`` and ``ntv_intra`` have not been run with this report, and the
+copy nets across the floorplan are timed only by ``make synth``, which has
+not been run on this design. The register costs one cycle per macroblock
+when a stage limits the step (see the back end figures of ``make test-top``).
 
-The ``ntv_bectl`` part of the ``make synth`` run, timed on its own netlist by
-``make synth-parts-report``, gives the same ready fan-in as above (1,860
-registers, 1,256 to 1,264 ps of logic after the port). Its worst path to
-the ``sync.pulse`` output does not start at a ready but at the context reset
-input (``ctxrst.ctx``), with 481 ps of logic between the two port delays and
-769 ps of slack.
+At the top level ``syn/units.tcl`` traces ``sync.*_pulse`` from the drivers to
+every register they reach and reports, per unit, the count and the worst
+slack through the nets.
 
 Failing paths
 -------------
