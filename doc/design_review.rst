@@ -169,6 +169,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - high
      - ``ntv_mbsyn`` drains the data of a slice record that a fence drops.
      - ``make damage-bus`` case ``damage.buserr_ring_write_slverr`` with the two-entry picture queue, and the assertion ``a_slice_data_taken``.
+   * - The registered sync pulse with one flop per stage. Synthesis merged the five stage copies into one flop, because the ``keep`` attribute on a variable does not reach its flop through ``read_slang``, so one net would again have carried the pulse into every stage.
+     - medium
+     - Each copy is gated with its own output, so no two copies have the same logic.
+     - ``make synth-bectl SYN_QUICK=1`` reports a separate flop behind each ``sync.*_pulse`` port, and the assertion ``a_pulse_copies`` holds the copies equal in ``test-bectl`` and the top-level tests.
    * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
      - low
      - A bad slice makes the job CONCEALED.
