@@ -80,7 +80,7 @@ Every figure below names the make target that measured it. The targets of the re
 | QCIF CAVLC I and P stream (15 pictures) from the command ring to deblocked, tiled write-back | every ring word, every reconstructed macroblock, all motion and every output picture match the reference model and ffmpeg, also with write responses delayed per AXI ID | `make test-top` |
 | Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture and a ring that wraps | match the reference model and ffmpeg | `make test-top` |
 | Every clean stream of `dv/tests/cases` through the whole decoder | 62 of 66 streams match the reference model and ffmpeg, every MBAFF, PAFF, mixed PAFF and MBAFF, B, direct, weighted, CABAC corner-case and 4096-wide stream among them; the other four refer to missing pictures on purpose and end CONCEALED as `make test-damage` expects | `make test-top-long` |
-| Back end cycles per macroblock on the QCIF CAVLC I and P stream | 85.1 between pulses, slowest stage `ntv_dbf` at 88.8 (`top.qcif_ip`); 138.4 and 147.7 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
+| Back end cycles per macroblock on the QCIF CAVLC I and P stream, with the registered sync pulse | 87.1 between pulses, slowest stage `ntv_dbf` at 90.1 (`top.qcif_ip`); 142.0 and 150.6 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
 | Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, B pictures 87.8 to 88.2 (the first three B pictures of `perf_1080_pan` and `perf_1080_objects`, run capped at 4,000,000 cycles) | `make perf` |
 | Back end cycles per macroblock, 1920x1088 MBAFF High CABAC B-pyramid stream (`perf_1080_mbaff`) at 120 cycles of read latency | 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) on the first four pictures, 1.22 prediction read bytes per sample used; run with the `make perf` script without its build step, capped at 3,000,000 cycles | `make perf` |
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
@@ -94,7 +94,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
 | Planted faults | 30 of 30 killed; M20, M25 and M31 left the table when their line text was gone, and M31, M32 and M33 were drawn in their place | `make mutants` |
-| Synthesis at 320 MHz, slow corner | `ntv_cabac` misses by 103 ps (floorplan stage); before placement `ntv_bectl` +65 ps, `ntv_dbf` +649 ps, `ntv_mem` +795 ps, `ntv_host` +1,006 ps, `ntv_mbsyn` +234 ps; `ntv_dpb` expected to miss; the whole top has not finished synthesis; see `doc/synthesis.rst` | `make synth-<unit> SYN_QUICK=1`, `make synth` |
+| Synthesis at 320 MHz, slow corner | `ntv_cabac` misses by 103 ps (floorplan stage); before placement `ntv_bectl` +941 ps, `ntv_dbf` +649 ps, `ntv_mem` +795 ps, `ntv_host` +1,006 ps, `ntv_mbsyn` +234 ps; `ntv_dpb` expected to miss; the whole top has not finished synthesis; see `doc/synthesis.rst` | `make synth-<unit> SYN_QUICK=1`, `make synth` |
 | Line and branch coverage over the RTL, test plan cover points | 96.6% of lines and 93.4% of branches, every cover point hit; `ntv_nal`, `ntv_itq`, `ntv_host` and `ntv_refc` under 90% in branches; run on the tree before the one-port RAMs, outside CI | `make coverage` |
 | Proofs | 11 of 11 pass: the two-bin CABAC step (unbounded), the ring writer (bounded at 12 cycles), `ntv_fifo` order at depths 1 to 5 (unbounded), with covers and the same properties in Verilator | `make formal` |
 | Memory macros in the design | 62 (145 before the one-port line buffers and staging RAMs) | `make macros` |
