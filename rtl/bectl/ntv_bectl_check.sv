@@ -100,7 +100,9 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     .rst_n(rst_n),
     .pulse(pulse),
     .pulse_copy({pulse_mvp, pulse_inter, pulse_itq, pulse_intra, pulse_dbf}),
-    .stage_ready({sync.mvp_ready, sync.inter_ready, sync.itq_ready, sync.intra_ready, sync.dbf_ready}),
+    .stage_ready({
+      sync.mvp_ready, sync.inter_ready, sync.itq_ready, sync.intra_ready, sync.dbf_ready
+    }),
     .pic_start(sync.pic_start),
     .flush(flush),
     .step_valid(step_valid),
