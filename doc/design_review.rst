@@ -247,7 +247,7 @@ Two facts are used throughout. First, the FE hands every record of picture N to 
    * - 11
      - ``ntv_nal``: job start, slice and job end events wait for ``ntv_dpb`` (``ntv_fe_evt_if``)
      - ``ntv_dpb`` in its idle state. A slice event of a fenced context is taken and rejected.
-     - Open. ``ntv_dpb`` takes no job start or end event of any context while a fence is up. A fence waits for the stream DMA to leave its context (row 12), the stream DMA can wait on ``ntv_nal`` (row 9), and ``ntv_nal`` waits here, so the cycle closes. The fix (taking the events of other contexts during a fence) belongs in ``ntv_dpb`` and is not on this tree.
+     - Open. ``ntv_dpb`` takes no job start or end event of any context while a fence is up. A fence waits for the stream DMA to leave its context (row 12), the stream DMA can wait on ``ntv_nal`` (row 9), and ``ntv_nal`` waits here, so the cycle closes. Taking the events of other contexts during a fence does not close it alone. A simulation with that change still hangs on a JOB_START of the fenced context itself, which ``ntv_dpb`` holds back while the stream DMA holds the data of that job. The fix belongs in ``ntv_dpb`` and ``ntv_nal`` and is not on this tree.
      - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` show the cycle and fail, listed as known issues. Assertion ``a_evt_hold`` (holding only).
    * - 12
      - Host: fence completion of a context, then its next command

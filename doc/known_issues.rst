@@ -35,7 +35,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``, ``top.long_written_gap_mmco12``, ``top.long_written_gap_nonref``
      - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
    * - ``damage.buserr_dma_read_slverr``, ``damage.buserr_dma_read_decerr`` (``make damage-bus``)
-     - With the two-entry picture queue these cases hang. An error on a stream DMA read fences the context while the stream DMA still holds its job, and ``ntv_nal`` waits in a job event of another context, which ``ntv_dpb`` does not take while any fence is up. The fence never completes and the watchdog of the testbench fires. The fix belongs in ``ntv_dpb`` (take job events of other contexts during a fence) and is not on this tree. See the weakness "Job events during a fence".
+     - With the two-entry picture queue these cases hang. An error on a stream DMA read fences the context while the stream DMA still holds its job, and ``ntv_nal`` waits in a job event of another context, which ``ntv_dpb`` does not take while any fence is up. The fence never completes and the watchdog of the testbench fires. The fix belongs in ``ntv_dpb`` and is not on this tree. Taking the job events of other contexts during a fence is not enough. A simulation of both cases with that change still hangs, because ``ntv_nal`` then holds a JOB_START of the fenced context, which ``ntv_dpb`` holds back during the fence, while the stream DMA holds the data of that job. See the weakness "Job events during a fence".
 
 Targets
 -------
