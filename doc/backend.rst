@@ -36,15 +36,37 @@ A macroblock enters step 0 on a pulse and moves one step on each later pulse.
 Sync rules
 ----------
 
-You can rely on these rules in every stage.
+``ntv_bectl`` decides each pulse one cycle ahead, from the stage readies and its own state, and drives it from flops on ``ntv_sync_if``, one copy per stage, so no net carries the pulse across the back end.
 
-* ``pulse`` is high for one cycle. It is a combinational AND of the stage readies and the state of ``ntv_bectl``, so every stage must drive its ready straight from a flop.
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Driver
+     - Used by
+   * - ``mvp_pulse``, ``inter_pulse``, ``itq_pulse``, ``intra_pulse``, ``dbf_pulse``
+     - ``ntv_bectl``, one flop each, equal in every cycle
+     - the stage of the same name only
+   * - ``mvp_ready``, ``inter_ready``, ``itq_ready``, ``intra_ready``, ``dbf_ready``
+     - the stage of the same name, from a flop
+     - ``ntv_bectl``
+   * - ``step_valid``, ``step_ctrl``, ``pic_start``, ``pic``
+     - ``ntv_bectl``, registers
+     - every stage and ``ntv_refc``
+   * - ``flush``
+     - ``ntv_bectl``
+     - every stage and ``ntv_refc``
+
+``ntv_refc`` connects through the ``stage`` modport, which carries no pulse, because it runs ahead of the pulse. ``ntv_bectl`` keeps its own copy for the step registers and the watchdog. You can rely on these rules in every stage. "The pulse" below means the stage's own copy.
+
+* The pulse is high for one cycle. It is raised in the cycle after one in which every ready was high. A stage must therefore keep its ready high from the cycle it raises it until its pulse, and it may lower it only on the pulse edge or on ``flush``.
+* Readies are not sampled in the pulse cycle, because a stage lowers its ready only on the edge at the end of it. Two pulses are therefore at least two cycles apart, and a pulse costs one cycle more per macroblock than the readies alone.
 * ``step_valid[s]`` and ``step_ctrl[s]`` change on the clock edge at the end of the pulse cycle. From the next cycle on they name the macroblock that step ``s`` holds, until the next pulse. A stage that sees the pulse at an edge reads its new control in the following cycle.
-* A stage lowers its ready on the pulse edge if its step received a valid macroblock, and raises it again when it has finished that macroblock and has room for its output. A stage whose step holds a bubble may keep its ready high, so pulses can come on back-to-back cycles when the pipeline is empty.
+* A stage lowers its ready on the pulse edge if its step received a valid macroblock, and raises it again when it has finished that macroblock and has room for its output. A stage whose step holds a bubble may keep its ready high.
 * Ready is low during reset.
-* A pulse is raised when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
-* ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle. Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
-* ``flush`` is high for one cycle when the picture is abandoned (watchdog, abort record or context reset). Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set once its issued writes have their responses. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, so the window channel is the one handshake whose valid may fall without a transfer, and only in the flush cycle.
+* A pulse is decided when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
+* ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle or the next, so every stage has seen ``pic_start`` for a cycle before it can be asked for a ready. Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
+* ``flush`` is high for one cycle when the picture is abandoned (watchdog, abort record or context reset). It is never raised in a pulse cycle (a cause that arises then waits one cycle), and no pulse follows it in the next cycle, so a stage never sees a pulse and ``flush`` together. Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set once its issued writes have their responses. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, so the window channel is the one handshake whose valid may fall without a transfer, and only in the flush cycle.
 * ``last_in_pic`` is set in the control of the macroblock whose address is PicSizeInMbs - 1.
 * The motion writes of ``ntv_mvp`` are acknowledged before the last macroblock of a picture leaves step 1, because ``ntv_mvp`` holds its ready low until then. ``ntv_dbf`` can therefore raise ``ntv_picdone_if`` after its own write responses alone.
 
@@ -121,15 +143,36 @@ Every other field is 0. The macroblock position is counted on from the previous 
 ntv_bectl
 ---------
 
-``ntv_bectl`` takes one picture queue entry at a time. It starts reading the context's ring at the entry's offset. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
+``ntv_bectl`` decodes one picture at a time. It starts reading the context's ring at the offset of the picture's queue entry. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
 
 The next picture starts only after three things: the previous picture's end record has been read, every step is empty, and ``ntv_picdone_if`` has reported the previous picture. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
 
-A picture queue entry is taken only when its offset lies in the published span of its ring, from the read pointer up to and including the write pointer. The read pointer is then set to the entry's offset, so it never passes the write pointer, and both the ring writer's free space and the fetch compare against a read pointer that trails the write pointer. While ``ntv_bectl`` is idle, the read pointer of the last picture's context, and of a queued entry's context whose offset is not yet published, follows the write pointer. Those words belong to a picture that has ended, because a picture queue entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry could be taken while the end of the flushed picture is still in flight.
+Picture queue
+~~~~~~~~~~~~~
+
+The picture queue (``ntv_bectl_picq``) holds two pictures: the one that the back end decodes and the next one, which the front end decodes meanwhile. ``ntv_mbsyn`` pushes an entry (context, job and the ring offset of the picture record) in the cycle in which it takes the picture record. Two registers keep the entries that the back end has not taken yet, oldest first.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule
+     - Condition
+   * - Push accepted (``picq.ready``)
+     - Not in reset, and the queued entries plus the picture in the back end (any state but idle) number fewer than two
+   * - Head taken
+     - The back end is idle, the prefetch reader has drained, the head's offset is published, and no context reset names the head's context
+   * - Entry dropped
+     - A context reset names its context. Every queued entry of that context is dropped in the cycle the reset is seen, and so is a push for it.
+
+Because of the push rule, the front end waits at the picture record of picture N+1 until the back end has finished picture N-1, so it is never more than one picture ahead, and a push never finds both registers full. The ready depends only on registers, not on the entry offered.
+
+An entry is taken only when its offset lies in the published span of its ring, from the read pointer up to and including the write pointer. The read pointer is then set to the entry's offset, so it never passes the write pointer, and both the ring writer's free space and the fetch compare against a read pointer that trails the write pointer.
+
+The read pointer of every context that has no picture in the back end follows the write pointer, but never past the offset of that context's oldest queued entry. The words it passes belong to pictures that have ended, because an entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry of the context could be taken while the end of the flushed picture is still in flight. The rule applies to every context, and not only to the last one decoded, because the back end can take a picture of another context in the first idle cycle after a flush, while the flushed context still has words in flight.
 
 The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush``. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
 
-During a context reset (``ntv_ctxrst_if``), picture queue entries of that context are taken and dropped. A picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end and the flushed picture has been reported done, and the context's read pointer is then cleared to 0.
+During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end or the queue and the flushed picture has been reported done, and the context's read pointer is then cleared to 0. Entries of other contexts keep their order and are decoded as usual.
 
 ntv_mvp
 -------
@@ -495,4 +538,4 @@ With random vectors and references most blocks miss, and the read port, at two c
 Measured back end control
 -------------------------
 
-The ``test-bectl`` testbench (case 4) runs small pictures with 19 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles.
+The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles, because the next macroblock is staged from the pulse cycle on, and two pulses are at least three cycles apart with these stand-in stages.

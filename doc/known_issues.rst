@@ -12,8 +12,6 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - Two-entry picture queue
-     - The picture queue between ``ntv_mbsyn`` and ``ntv_bectl`` is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end has taken it, and the halves do not overlap across pictures. A two-entry queue was built and passed ``make test``, but with it the ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` hang (see the fence weakness below), so it was taken out again. On the 1080p streams it changed no back end figure (``make perf``, capped), because the back end is the slower half there.
    * - ``make coverage`` in CI, ``make pnr``
      - ``make formal`` runs in CI. ``make coverage`` exists and passed once, but took 2,011 s on a loaded machine (about 15 minutes is the aim for it), so it runs outside CI. ``make pnr`` is not set up.
    * - Top-level cases for the bin ceiling and the front end watchdog
@@ -36,6 +34,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
    * - ``mvp-split-seed56``, ``mvp-split-seed57``, ``mvp-split-seed61`` (``make test-mvp``)
      - The cases put MBAFF frames whose co-located pair has a decoded field top macroblock and a concealed bottom one in RefPicList1[0]. ``ntv_mvp`` takes the field decoding flag of such a pair from its top macroblock (back end page, Direct prediction), while the reference model still decides per block row, so temporal direct differs (18, 179 and 18 errors). With the model's ``col_is_field`` reading the top macroblock of the pair, all three cases pass. They leave this list when the model follows the rule.
+   * - ``damage.buserr_dma_read_slverr``, ``damage.buserr_dma_read_decerr`` (``make damage-bus``)
+     - With the two-entry picture queue these cases hang. An error on a stream DMA read fences the context while the stream DMA still holds its job, and ``ntv_nal`` waits in a job event of another context, which ``ntv_dpb`` does not take while any fence is up. The fence never completes and the watchdog of the testbench fires. The fix belongs in ``ntv_dpb`` and is not on this tree. Taking the job events of other contexts during a fence is not enough. A simulation of both cases with that change still hangs, because ``ntv_nal`` then holds a JOB_START of the fenced context, which ``ntv_dpb`` holds back during the fence, while the stream DMA holds the data of that job. See the weakness "Job events during a fence".
 
 Targets
 -------
@@ -57,7 +57,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +941 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -123,7 +123,7 @@ Weaknesses
    * - MBAFF worst case in ``ntv_dbf``
      - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``). At 40% readiness one macroblock of ``dbf_mbaff_conceal_s15`` took 166 cycles, above the 163-cycle budget, with a mean of 90 over the case (``make test-dbf``).
    * - Sync pulse
-     - The pulse stays a combinational AND of every stage's ready. Before placement it is 821 ps of logic and reaches 1,860 registers in ``ntv_bectl`` and 1,113 in ``ntv_dbf`` (``make synth-bectl``, ``make synth-dbf`` with ``SYN_QUICK=1``). The fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` is not measured, and the path must be checked after placement.
+     - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). The fanout of each copy inside ``ntv_mvp``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because ``make synth`` has not been run on it.
    * - ``slice_num`` of unparsable headers
      - The specification does not say whether a slice header that cannot be parsed counts in ``slice_num``. The model counts it, ``ntv_dpb`` does not, so the next slice's number differs (``qcif_cavlc_ip.noise17`` of ``make damage``, picture 2).
    * - CABAC end of data, stream 171
@@ -139,9 +139,9 @@ Weaknesses
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
    * - Job events during a fence
-     - ``ntv_dpb`` takes no job event of any context while a fence is up, not only none of the fenced context. With the two-entry picture queue this deadlocked: the fence waited for the stream DMA of the fenced context, which was stuck behind ``ntv_nal``'s job event for another context. Without the queue the same cases pass (``make damage-bus``), but the dependency is still there and no test shows it cannot form.
+     - ``ntv_dpb`` takes no job event of any context while a fence is up, not only none of the fenced context. With the two-entry picture queue this deadlocks: the fence waits for the stream DMA of the fenced context, which is stuck behind ``ntv_nal``'s job event for another context. ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` of ``make damage-bus`` show it and are listed as failing.
    * - Fenced slice records in ``ntv_mbsyn``
-     - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen only with the two-entry picture queue, so no test of the landed tree reaches the drain. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
+     - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen with the two-entry picture queue, in ``damage.buserr_ring_write_slverr`` of ``make damage-bus``. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
    * - One-port RAMs checked in simulation only
      - The line buffers of ``ntv_mbsyn``, ``ntv_intra`` and ``ntv_mvp``, the list table and co-located buffer of ``ntv_mvp``, the staging banks of ``ntv_mbsyn``, the POC offsets of ``ntv_nal``, the PCM, scaling and coefficient RAMs of ``ntv_intra`` and ``ntv_itq`` and the reconstruction banks of ``ntv_dbf`` rely on a read and a write never meeting. Each rule has a concurrent assertion that runs in the unit and top-level tests, and none is proved formally.
    * - Flops in place of macros

@@ -781,7 +781,7 @@ module ntv_top_tb;
         $display("tb_top: back end flushes picture serial %0d at cycle %0d", u_dut.sync.pic.serial,
                  cycle);
       end
-      pulse_seen <= u_dut.sync.pulse;
+      pulse_seen <= u_dut.sync.dbf_pulse;
       if (pulse_seen) begin
         if (recon_pending && before_frames.size() > 0) check_recon_mb(recon_picture, recon_mb);
         recon_pending <= u_dut.sync.step_valid[5];
@@ -846,7 +846,7 @@ module ntv_top_tb;
         end
       end
       // Pulse spacing while the first step holds a macroblock
-      if (u_dut.sync.pulse) begin
+      if (u_dut.sync.dbf_pulse) begin
         if (last_pulse >= 0 && u_dut.sync.step_valid[0]) begin
           pulse_cycles += longint'(cycle) - last_pulse;
           pulse_mbs++;
@@ -1065,7 +1065,7 @@ module ntv_top_tb;
         stages_busy = 0;
         for (int stage = 0; stage < STAGES; stage++) stages_busy |= stage_busy[stage];
         if (stages_busy) perf_be_busy[index]++;
-        if (u_dut.sync.pulse) begin
+        if (u_dut.sync.dbf_pulse) begin
           perf_be_pulses[index]++;
           if (u_dut.sync.step_valid != '0) perf_be_end[index] = longint'(cycle);
         end
@@ -1113,9 +1113,14 @@ module ntv_top_tb;
         end
       end
 
-      // Whole decoder: from the DECODE command to its DONE entry
-      if (perf_decode_cycle < 0 && drv_expect.size() > 0 && drv_expect[drv_expect.size()-1].tag == 77)
+      // Whole decoder: from the DECODE command to its DONE entry, and each picture's last write
+      if (perf_decode_cycle < 0 && drv_expect.size() > 0 && drv_expect[drv_expect.size()-1].tag == 77) begin
         perf_decode_cycle = longint'(cycle);
+        $display("perf: decode command at cycle %0d", cycle);
+      end
+      if (u_dut.picdone.valid)
+        $display("perf: picture done serial %0d aborted %0d at cycle %0d", u_dut.picdone.info.serial,
+                 u_dut.picdone.info.aborted, cycle);
       while (drv_dones.size() > perf_dones_seen) begin
         if (drv_dones[perf_dones_seen].tag == 77) perf_done_cycle = longint'(cycle);
         perf_dones_seen++;
@@ -1419,7 +1424,7 @@ module ntv_top_tb;
     do @(posedge clk);
     while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == CTX && u_dut.sync.pic.serial >= 3));
     do @(posedge clk);
-    while (!(u_dut.sync.pulse && u_dut.sync.step_valid[step-1]));
+    while (!(u_dut.sync.dbf_pulse && u_dut.sync.step_valid[step-1]));
     // Force the ready after the edge, because a force in the same time step as the pulse edge
     // hides that pulse from the flops but not from the sampled assertions
     @(negedge clk);

@@ -85,13 +85,16 @@ module ntv_bectl
   mb_ctrl_t staged_ctrl;
   logic staged;
   logic stage_pending;
+  logic stage_free;
   logic [BE_STEPS-1:0] step_valid;
   mb_ctrl_t [BE_STEPS-1:0] step_ctrl;
   logic all_ready;
   logic any_valid;
   logic waiting;
   logic bubble_ok;
+  logic pulse_next;
   logic pulse;
+  logic flush_cause;
   logic flush;
   logic [WATCHDOG_W-1:0] watchdog;
   logic watchdog_fire;
@@ -114,13 +117,20 @@ module ntv_bectl
   pic_rec_t pic;
   logic pic_start;
   logic [NUM_CTX-1:0][31:0] rd_ptr;
+  logic [NUM_CTX-1:0][31:0] follow_ptr;
   logic fence_hit;
-  logic fence_drop;
   logic be_done;
+
+  // Picture queue
+  localparam int unsigned QUEUE_DEPTH = 2;
+  logic [QUEUE_DEPTH-1:0] queue_valid;
+  picq_entry_t [QUEUE_DEPTH-1:0] queue_entry;
+  logic [QUEUE_DEPTH-1:0] queue_published;
+  logic queue_holds_fenced;
+  picq_entry_t head_entry;
+  logic head_fenced;
+  logic be_busy;
   logic picq_take;
-  logic [31:0] entry_rd;
-  logic [31:0] entry_wr;
-  logic entry_published;
 
   assign head_kind = rec_kind_e'(head_data[7:0]);
   assign head_words = head_data[15:8];
@@ -129,18 +139,36 @@ module ntv_bectl
   assign head_conceal = conceal_rec_t'(head_data);
   assign head_pic = pic_rec_t'(head_data);
 
-  // Ring of the picture queue entry
-  assign ring_base = ctxtab.entry[picq.entry.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET);
-  assign ring_bytes = ctxtab.entry[picq.entry.ctx].ibuf_bytes - IBUF_RING_OFFSET;
+  // Queue pictures from the front end
+  assign be_busy = (state != ST_IDLE);
+
+  ntv_bectl_picq u_picq (
+      .clk(clk),
+      .rst_n(rst_n),
+      .picq(picq),
+      .be_busy(be_busy),
+      .entry_valid(queue_valid),
+      .entry(queue_entry),
+      .take(picq_take),
+      .drop(ctxrst.req),
+      .drop_ctx(ctxrst.ctx),
+      .holds_drop_ctx(queue_holds_fenced)
+  );
+
+  assign head_entry = queue_entry[0];
+
+  // Ring of the head entry
+  assign ring_base  = ctxtab.entry[head_entry.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET);
+  assign ring_bytes = ctxtab.entry[head_entry.ctx].ibuf_bytes - IBUF_RING_OFFSET;
 
   ntv_bectl_fetch u_fetch (
       .clk(clk),
       .rst_n(rst_n),
       .start(fetch_start),
       .run(fetch_run),
-      .start_ctx(picq.entry.ctx),
-      .start_job(picq.entry.job),
-      .start_offset(picq.entry.ring_offset),
+      .start_ctx(head_entry.ctx),
+      .start_job(head_entry.job),
+      .start_offset(head_entry.ring_offset),
       .start_base(ring_base),
       .start_ring_bytes(ring_bytes),
       .wr_ptr(ring.wr_ptr[cur_ctx]),
@@ -155,22 +183,28 @@ module ntv_bectl
 
   // Context reset fence
   assign fence_hit = ctxrst.req && (cur_ctx == ctxrst.ctx) && (state != ST_IDLE);
-  assign fence_drop = ctxrst.req && (picq.entry.ctx == ctxrst.ctx);
-  assign be_done = ctxrst.req && !fence_hit;
+  assign head_fenced = ctxrst.req && (head_entry.ctx == ctxrst.ctx);
+  assign be_done = ctxrst.req && !fence_hit && !queue_holds_fenced;
   assign ctxrst.be_done = be_done;
 
-  // Check that the entry's first word lies in the published span [rd_ptr, wr_ptr]
-  assign entry_rd = rd_ptr[picq.entry.ctx];
-  assign entry_wr = ring.wr_ptr[picq.entry.ctx];
-  assign entry_published = (entry_rd <= entry_wr) ?
-      ((picq.entry.ring_offset >= entry_rd) && (picq.entry.ring_offset <= entry_wr)) :
-      ((picq.entry.ring_offset >= entry_rd) || (picq.entry.ring_offset <= entry_wr));
+  // Check that each queued first word lies in the published span [rd_ptr, wr_ptr]
+  always_comb begin
+    for (int i = 0; i < QUEUE_DEPTH; i++) begin
+      logic [31:0] read;
+      logic [31:0] write;
+      logic [31:0] offset;
+      read = rd_ptr[queue_entry[i].ctx];
+      write = ring.wr_ptr[queue_entry[i].ctx];
+      offset = queue_entry[i].ring_offset;
+      queue_published[i] = (read <= write) ? ((offset >= read) && (offset <= write)) :
+          ((offset >= read) || (offset <= write));
+    end
+  end
 
-  // Take a queue entry once the reader has drained and its picture record is published
-  assign picq_take = (state == ST_IDLE) && fetch_idle && picq.valid
-      && (entry_published || fence_drop);
-  assign picq.ready = rst_n && (state == ST_IDLE) && fetch_idle && (entry_published || fence_drop);
-  assign fetch_start = picq_take && !fence_drop;
+  // Take the head once the reader has drained and its picture record is published
+  assign picq_take = (state == ST_IDLE) && fetch_idle && queue_valid[0] && queue_published[0]
+      && !head_fenced;
+  assign fetch_start = picq_take;
   assign fetch_run = (state == ST_PIC) || (state == ST_RECORD) || (state == ST_SLICE)
       || (state == ST_MB_WORDS) || (state == ST_CONCEAL);
 
@@ -207,23 +241,59 @@ module ntv_bectl
   assign pos_x = (state == ST_CONCEAL) ? next_x : head_mb.mb_x;
   assign pos_y = (state == ST_CONCEAL) ? next_y : head_mb.mb_y;
 
-  // Pulse when every stage is ready and the next macroblock is staged, or as a bubble
+  // Decide the pulse when every stage is ready and the next macroblock is staged, or as a bubble
   assign all_ready = sync.mvp_ready && sync.inter_ready && sync.itq_ready && sync.intra_ready
       && sync.dbf_ready;
   assign any_valid = |step_valid;
   assign waiting = ((state == ST_RECORD) && (!head_valid || ((head_kind == REC_SLICE) && slot_busy)))
       || ((state == ST_SLICE) && !head_valid) || (state == ST_DRAIN);
   assign bubble_ok = !staged && !stage_pending && any_valid && waiting;
-  assign pulse = rst_n && all_ready && (staged || bubble_ok) && !flush
+
+  // Stage the next macroblock from the pulse cycle on. Its words reach the stages a cycle later,
+  // after the pulse, and the step registers take the old control on the same edge.
+  assign stage_free = (!staged || pulse) && !stage_pending;
+  assign pulse_next = rst_n && all_ready && (staged || bubble_ok) && !flush
       && ((state == ST_RECORD) || (state == ST_SLICE) || (state == ST_MB_WORDS)
           || (state == ST_CONCEAL) || (state == ST_DRAIN));
 
+  // Register the pulse once per stage. The readies of a pulse cycle are stale, because the
+  // stages lower them on its edge, so no copy rises again after a pulse. Each copy is gated with
+  // its own output, which also keeps synthesis from merging the copies into one flop.
+  logic pulse_mvp;
+  logic pulse_inter;
+  logic pulse_itq;
+  logic pulse_intra;
+  logic pulse_dbf;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pulse <= 1'b0;
+      pulse_mvp <= 1'b0;
+      pulse_inter <= 1'b0;
+      pulse_itq <= 1'b0;
+      pulse_intra <= 1'b0;
+      pulse_dbf <= 1'b0;
+    end else begin
+      pulse <= pulse_next && !pulse;
+      pulse_mvp <= pulse_next && !pulse_mvp;
+      pulse_inter <= pulse_next && !pulse_inter;
+      pulse_itq <= pulse_next && !pulse_itq;
+      pulse_intra <= pulse_next && !pulse_intra;
+      pulse_dbf <= pulse_next && !pulse_dbf;
+    end
+  end
+
   // Abandon the picture on the watchdog, an abort record or a fence
   assign watchdog_fire = (watchdog == WATCHDOG_W'(BE_WATCHDOG_CYCLES - 1));
-  assign flush = (state != ST_IDLE) && (state != ST_START) && !(flushed && (state == ST_DONE_WAIT))
+  assign flush_cause = (state != ST_IDLE) && (state != ST_START)
+      && !(flushed && (state == ST_DONE_WAIT))
       && (watchdog_fire || fence_hit || fetch_error
           || ((state == ST_RECORD) && head_valid && (head_kind != REC_MB) && (head_kind != REC_SLICE)
               && (head_kind != REC_CONCEAL) && (head_kind != REC_END)));
+
+  // Hold a flush out of the pulse cycle, so no stage sees both. Every cause but the watchdog
+  // stays until the flush, and the pulse restarts the watchdog.
+  assign flush = flush_cause && !pulse;
 
   // Describe one macroblock in each conceal word
   always_comb begin
@@ -256,12 +326,12 @@ module ntv_bectl
             bc_send_kind = BC_SLICE;
             bc_send_slot = new_slot;
             bc_send_last = (head_words <= 8'd1);
-          end else if (head_kind == REC_MB && !staged && !stage_pending) begin
+          end else if (head_kind == REC_MB && stage_free) begin
             head_pop = 1'b1;
             bc_send = 1'b1;
             bc_send_kind = BC_MB_HEADER;
             bc_send_last = (head_words <= 8'd1);
-          end else if (head_kind == REC_CONCEAL && !staged && !stage_pending) begin
+          end else if (head_kind == REC_CONCEAL && stage_free) begin
             head_pop = 1'b1;
           end else if (head_kind == REC_END) begin
             head_pop = 1'b1;
@@ -293,7 +363,7 @@ module ntv_bectl
     end
 
     // Send one conceal word per macroblock of the run
-    if (!flush && (state == ST_CONCEAL) && !staged && !stage_pending) begin
+    if (!flush && (state == ST_CONCEAL) && stage_free) begin
       bc_send = 1'b1;
       bc_send_kind = BC_CONCEAL;
       bc_send_last = 1'b1;
@@ -322,7 +392,7 @@ module ntv_bectl
         ST_IDLE: begin
           if (fetch_start) begin
             state   <= ST_PIC;
-            cur_ctx <= picq.entry.ctx;
+            cur_ctx <= head_entry.ctx;
             flushed <= 1'b0;
           end
         end
@@ -562,23 +632,30 @@ module ntv_bectl
     end
   end
 
+  // Choose where an idle context's read pointer may go. Every published word of a context ahead
+  // of its oldest queued picture record belongs to a picture that has ended, because an entry is
+  // pushed with the first word of its picture. Following the write pointer up to that record frees
+  // the ring behind a flushed picture, and stopping there keeps the queued picture's words.
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      follow_ptr[c] = ring.wr_ptr[c];
+      for (int i = QUEUE_DEPTH - 1; i >= 0; i--) begin
+        if (queue_valid[i] && (queue_entry[i].ctx == CTX_W'(c))) begin
+          follow_ptr[c] = queue_published[i] ? queue_entry[i].ring_offset : ring.wr_ptr[c];
+        end
+      end
+    end
+  end
+
   // Read pointers move as words are consumed
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       rd_ptr <= '0;
     end else begin
-      // Follow the write pointer while idle. A flushed picture leaves the read pointer in mid
-      // picture, and the front end must still write the rest of it before the next picture
-      // record, so holding the pointer there could leave it waiting for ring space forever.
-      // Every word published before the next picture record belongs to an ended picture.
-      if ((state == ST_IDLE) && !fetch_start) begin
-        rd_ptr[cur_ctx] <= ring.wr_ptr[cur_ctx];
-        if (picq.valid && !entry_published) begin
-          rd_ptr[picq.entry.ctx] <= ring.wr_ptr[picq.entry.ctx];
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (!be_busy || (cur_ctx != CTX_W'(c))) begin
+          rd_ptr[c] <= follow_ptr[c];
         end
-      end
-      if (fetch_start) begin
-        rd_ptr[picq.entry.ctx] <= picq.entry.ring_offset;
       end
       if (head_valid && head_pop) begin
         rd_ptr[cur_ctx] <= head_next_offset;
@@ -594,7 +671,11 @@ module ntv_bectl
   // Outputs
   assign sync.pic_start = pic_start_q;
   assign sync.pic = pic;
-  assign sync.pulse = pulse;
+  assign sync.mvp_pulse = pulse_mvp;
+  assign sync.inter_pulse = pulse_inter;
+  assign sync.itq_pulse = pulse_itq;
+  assign sync.intra_pulse = pulse_intra;
+  assign sync.dbf_pulse = pulse_dbf;
   assign sync.step_valid = step_valid;
   assign sync.step_ctrl = step_ctrl;
   assign sync.flush = flush;
