@@ -220,7 +220,8 @@ for entry in "${cases[@]}"; do
     "+ffmpeg=$work/ffmpeg.yuv" "+width=$width" "+height=$height" "+model=$work/output_ctx2.yuv" \
     "${hooks[@]}" "+ring=$work/records_ctx2.bin" >"$log" 2>&1
   grep -E "^tb_top: (ring|[0-9]|back end)" "$log" | sed "s/^/top: $name: /"
-  if grep -q "RESULT: PASS" "$log"; then
+  # An assertion that fires fails the case, also when the testbench itself reports a pass
+  if grep -q "RESULT: PASS" "$log" && ! grep -qE "%Error|Assertion failed" "$log"; then
     result "$name" 1
   else
     grep -E "ERROR|Assertion|%Error" "$log" | head -n 10
