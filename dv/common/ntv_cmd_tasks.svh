@@ -41,6 +41,16 @@ int unsigned drv_poll_cycles = 400;
 bit drv_verbose = 1;
 bit drv_monitor_on = 0;
 
+// A slow driver polls at most every drv_min_gap cycles, whatever the interrupt says
+int unsigned drv_min_gap = 20;
+
+// Submissions give up once drv_abort is set, for a decoder that has stopped fetching
+bit drv_abort = 0;
+
+// Times the driver found a ring full
+int unsigned drv_cmd_full = 0;
+int unsigned drv_cpl_full = 0;
+
 function automatic string drv_status_name(int status);
   case (status)
     ST_OK: return "OK";
@@ -98,10 +108,12 @@ task automatic drv_submit(input logic [7:0] opcode, input logic [7:0] ctx, input
 
   // Wait for a free entry
   u_axil.axil_read(REG_CMD_HEAD, head);
-  while ((drv_cmd_tail + 1) % drv_cmd_entries == head) begin
+  if ((drv_cmd_tail + 1) % drv_cmd_entries == head) drv_cmd_full++;
+  while ((drv_cmd_tail + 1) % drv_cmd_entries == head && !drv_abort) begin
     repeat (drv_poll_cycles) @(posedge clk);
     u_axil.axil_read(REG_CMD_HEAD, head);
   end
+  if (drv_abort) return;
 
   // Fill the entry
   entry = drv_cmd_base + longint'(drv_cmd_tail) * 64;
@@ -175,6 +187,7 @@ task automatic drv_cpl_poll();
     drv_errors++;
     return;
   end
+  if ((tail + 1) % drv_cpl_entries == drv_cpl_head) drv_cpl_full++;
   while (drv_cpl_head != tail) begin
     entry = drv_cpl_base + longint'(drv_cpl_head) * 32;
     kind = int'(u_axi_mem.mem_read8(entry + 0));
@@ -234,8 +247,8 @@ task automatic drv_cpl_monitor();
   int unsigned waited;
   drv_monitor_on = 1;
   while (drv_monitor_on) begin
-    repeat (20) @(posedge clk);
-    waited = 20;
+    repeat (drv_min_gap) @(posedge clk);
+    waited = drv_min_gap;
     while (!irq && waited < drv_poll_cycles) begin
       @(posedge clk);
       waited++;

@@ -67,6 +67,8 @@ module ntv_tb_bus_check
   longint unsigned oldest_age = 0;
   int unsigned errors = 0;
   int unsigned retired = 0;
+  int unsigned fetched = 0;
+  int unsigned fetch_requests = 0;
 
   function automatic void report(string message);
     errors++;
@@ -136,6 +138,7 @@ module ntv_tb_bus_check
     command.generation = ctx < NUM_CTX ? open_count[ctx] : 0;
     if (commands.size() == 0) oldest_age = 0;
     commands.push_back(command);
+    fetched++;
   endfunction
 
   // Collect command entries from the fetch reads of the command ring
@@ -145,8 +148,20 @@ module ntv_tb_bus_check
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      // Reset closes every context, forgets every command and clears the ring registers
       fetch_addresses.delete();
       fetch_beat = 0;
+      commands.delete();
+      next_fetch = 0;
+      cmd_base = 0;
+      cpl_base = 0;
+      cmd_entries = 0;
+      cpl_entries = 0;
+      oldest_age = 0;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        ordered_open[ctx] = 0;
+        buffers[ctx].open = 0;
+      end
     end else begin
       // Take the ring placement from register writes
       if (s_axil_awvalid && s_axil_awready && s_axil_wvalid && s_axil_wready) begin
@@ -164,8 +179,10 @@ module ntv_tb_bus_check
         endcase
       end
 
-      if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_HOST_CMD)
+      if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_HOST_CMD) begin
         fetch_addresses.push_back(longint'(m_axi_araddr));
+        fetch_requests++;
+      end
       if (m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == RD_HOST_CMD) begin
         fetch_entry[fetch_beat*256+:256] = m_axi_rdata;
         fetch_beat = m_axi_rlast ? 0 : 1;

@@ -18,6 +18,7 @@ module ntv_top_tb;
   localparam int unsigned CPL_ENTRIES = 64;
   longint unsigned slot_dpb_base = DPB_BASE;
   bit dump_mode = 0;
+  bit plan_mode = 0;
 
   logic clk;
   logic rst_n;
@@ -344,7 +345,7 @@ module ntv_top_tb;
     int descriptor_structure;
     int descriptor_chroma;
     pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
-    base = DPB_BASE + longint'(slot) * slot_bytes;
+    base = slot_dpb_base + longint'(slot) * slot_bytes;
     map = base + longint'(pages) * PAGE_BYTES;
     errored = 0;
     for (int unsigned mb = 0; mb < width_mbs * height_mbs; mb++) begin
@@ -471,7 +472,7 @@ module ntv_top_tb;
         drv_pic_t pic;
         frame_t   frame;
         pic = drv_pics[pics_checked];
-        if (dump_mode) begin
+        if (dump_mode || plan_mode) begin
           pics_checked++;
           continue;
         end
@@ -528,7 +529,7 @@ module ntv_top_tb;
 
   // Every write must fall in_buffer the rings and buffers the test registered
   always @(posedge clk) begin
-    if (rst_n && m_axi_awvalid && m_axi_awready && test_name != "buserr") begin
+    if (rst_n && m_axi_awvalid && m_axi_awready && test_name != "buserr" && !plan_mode) begin
       longint unsigned address;
       bit in_buffer;
       address = longint'(m_axi_awaddr);
@@ -594,6 +595,10 @@ module ntv_top_tb;
               ) == CPL_PIC) begin
             int unsigned slot;
             slot = int'(u_axi_mem.mem_read8(entry + 3));
+            if (plan_mode) begin
+              plan_check_pic(entry);
+              continue;
+            end
             checks++;
             if (dump_mode) begin
               dump_picture(slot, entry);
@@ -1136,6 +1141,8 @@ module ntv_top_tb;
              perf_done_cycle - perf_decode_cycle : -1);
   endfunction
 
+  `include "ntv_top_plan.svh"
+
   // Watchdogs end a test that stops making progress
   task automatic watchdog();
     forever begin
@@ -1169,6 +1176,7 @@ module ntv_top_tb;
       );
     report_stage_cycles();
     perf_report();
+    if (plan_mode) plan_perf_report();
     if (u_axi_mem.protocol_errors != 0)
       fail($sformatf("%0d AXI protocol errors", u_axi_mem.protocol_errors));
     if (drv_errors != 0) fail($sformatf("%0d completion ring errors", drv_errors));
@@ -1184,6 +1192,9 @@ module ntv_top_tb;
              pics_checked, checks, errors);
     $display("RESULT: %s", errors == 0 ? "PASS" : "FAIL");
     $finish;
+
+    // The caller must not go on with its sequence after the result
+    forever @(posedge clk);
   endtask
 
   // Picture management cases: OPEN with +open_slots, and CLOSE with pictures waiting. The model
@@ -1562,6 +1573,7 @@ module ntv_top_tb;
     if (!$value$plusargs("motion=%s", motion_path)) motion_path = "";
     if (!$value$plusargs("ring=%s", ring_path)) ring_path = "";
     if (!$value$plusargs("completions=%s", completions_path)) completions_path = "";
+    if (!$value$plusargs("plan=%s", plan_path)) plan_path = "";
     void'($value$plusargs("width=%d", width));
     void'($value$plusargs("height=%d", height));
     void'($value$plusargs("timeout=%d", timeout_cycles));
@@ -1578,7 +1590,8 @@ module ntv_top_tb;
     // Expected pictures
     frame_bytes = width * height * 3 / 2;
     dump_mode = test_name == "damage" || test_name == "buserr";
-    if (!dump_mode && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
+    plan_mode = test_name == "plan";
+    if (!dump_mode && !plan_mode && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
       fail($sformatf("cannot read ffmpeg frames from '%s'", ffmpeg_path));
     if (model_path != "" && load_frames(model_path, frame_bytes, model_frames) <= 0)
       fail($sformatf("cannot read model frames from '%s'", model_path));
@@ -1627,6 +1640,12 @@ module ntv_top_tb;
       watchdog();
       check_pictures();
     join_none
+
+    // Multi-context plans bring their own streams and commands
+    if (plan_mode) begin
+      plan_run();
+      finish_test();
+    end
 
     length = u_axi_mem.mem_load_file(STREAM_BASE, stream_path);
     if (length <= 0) begin

@@ -16,16 +16,34 @@ TOP_GROUP_2 := top.cavlc_direct_spatial top.ring_wrap_direct top.cabac_direct_te
 TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_escape_beyond \
 	top.cabac_init
 
-.PHONY: test-top test-top-1 test-top-2 test-top-3
-test-top: test-top-1 test-top-2 test-top-3
+# Multi-context plans of dv/top/plan.py in two more groups: sixteen contexts, fences, the enable
+# drain, fatal errors and the front end watchdog
+TOP_GROUP_4 := top.multi16 top.drain top.fe_watchdog_bound
+TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top.fe_watchdog
+
+.PHONY: test-top test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-plan-long
+test-top: test-top-1 test-top-2 test-top-3 test-top-4 test-top-5
+
+test-top-4 test-top-5: test-top-%: tb-top model
+	@dv/top/plan.py $(BUILD)/top/group$* $(TOP_GROUP_$*)
 
 test-top-1 test-top-2 test-top-3: test-top-%: tb-top model
 	@CASES="$(TOP_GROUP_$*)" TOP_SKIP="$(TOP_LONG_CASES)" dv/top/run.sh $(BUILD)/top/group$*
 
-LONG_TESTS += test-top-all test-top-long
+LONG_TESTS += test-top-all test-top-long test-top-plan-long
+
+test-top-plan-long: tb-top model
+	@dv/top/plan.py $(BUILD)/top/plan_long top.multi16_long
 
 test-top-all:
 	@dv/top/run.sh $(BUILD)/top
 
 test-top-long:
 	@dv/top/run.sh --long $(BUILD)/top/long
+
+# Four 1920x1088 contexts, one access unit of each in turn, at 120 cycles of read latency.
+# It runs for hours; CYCLES caps it.
+LONG_TESTS += perf-contexts
+.PHONY: perf-contexts
+perf-contexts: tb-top model
+	@dv/top/plan.py $(BUILD)/perf_contexts perf.contexts

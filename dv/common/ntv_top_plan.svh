@@ -1,0 +1,860 @@
+// Multi-context command plans
+
+// Included inside ntv_top_tb after its checks and driver tasks. A plan from dv/top/plan.py
+// names the streams, which context outputs which stream from which tag on, the commands in
+// ring order and one fault or drain event.
+
+localparam int PLAN_STREAMS = 32;
+localparam int PLAN_SETTLE_CYCLES = 20_000;
+
+string plan_path;
+
+// Streams and their expected pictures
+int plan_stream_count = 0;
+longint unsigned plan_stream_address[PLAN_STREAMS];
+int unsigned plan_stream_length[PLAN_STREAMS];
+int unsigned plan_stream_width[PLAN_STREAMS];
+int unsigned plan_stream_height[PLAN_STREAMS];
+int unsigned plan_stream_width_mbs[PLAN_STREAMS];
+int unsigned plan_stream_height_mbs[PLAN_STREAMS];
+bit plan_stream_mono[PLAN_STREAMS];
+bit plan_stream_field[PLAN_STREAMS];
+int unsigned plan_stream_frames[PLAN_STREAMS];
+frame_t plan_ffmpeg[PLAN_STREAMS][$];
+frame_t plan_model[PLAN_STREAMS][$];
+
+// Bindings per context: from a tag on, PIC entries show one stream from its first picture
+int unsigned plan_bind_tag[NUM_CTX][$];
+int plan_bind_stream[NUM_CTX][$];
+bit plan_bind_whole[NUM_CTX][$];
+int unsigned plan_bind_pics[NUM_CTX][$];
+
+// Buffers given at the latest OPEN of each context
+longint unsigned plan_dpb[NUM_CTX];
+longint unsigned plan_ibuf[NUM_CTX];
+int unsigned plan_ibuf_bytes[NUM_CTX];
+int unsigned plan_slots[NUM_CTX];
+int unsigned plan_slot_bytes[NUM_CTX];
+
+// Events
+int plan_fault_ctx[$];
+int plan_fault_status[$];
+int plan_saved_ctx = -1;
+int plan_later_ctx = -1;
+bit plan_expect_full = 0;
+int unsigned plan_loose_tag[NUM_CTX];
+bit plan_fatal_seen = 0;
+bit plan_fatal_done = 0;
+int unsigned plan_pictures = 0;
+
+// Address of the first ring access answered with an error, taken from the responses because
+// every client keeps its responses in order
+bit plan_fatal_armed = 0;
+longint plan_fatal_address = -1;
+longint unsigned plan_cmd_reads[$];
+int unsigned plan_cmd_history[$];
+longint unsigned plan_cpl_writes[$];
+bit plan_cmd_read_failed = 0;
+
+always @(posedge clk) begin
+  if (!rst_n) begin
+    plan_cmd_reads.delete();
+    plan_cpl_writes.delete();
+    plan_cmd_read_failed = 0;
+  end else if (plan_mode) begin
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_HOST_CMD) begin
+      plan_cmd_reads.push_back(longint'(m_axi_araddr));
+      plan_cmd_history.push_back(int'((longint'(m_axi_araddr) - CMD_BASE) / 64));
+      if (plan_cmd_history.size() > 6) void'(plan_cmd_history.pop_front());
+    end
+    if (m_axi_awvalid && m_axi_awready && int'(m_axi_awid) == WR_HOST_CPL)
+      plan_cpl_writes.push_back(longint'(m_axi_awaddr));
+    if (m_axi_rvalid && m_axi_rready && int'(m_axi_rid) == RD_HOST_CMD &&
+        plan_cmd_reads.size() > 0) begin
+      if (m_axi_rresp != 2'b00) plan_cmd_read_failed = 1;
+      if (m_axi_rlast) begin
+        if (plan_cmd_read_failed && plan_fatal_armed && plan_fatal_address < 0)
+          plan_fatal_address = plan_cmd_reads[0];
+        void'(plan_cmd_reads.pop_front());
+        plan_cmd_read_failed = 0;
+      end
+    end
+    if (m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == WR_HOST_CPL &&
+        plan_cpl_writes.size() > 0) begin
+      if (m_axi_bresp != 2'b00 && plan_fatal_armed && plan_fatal_address < 0)
+        plan_fatal_address = plan_cpl_writes[0];
+      void'(plan_cpl_writes.pop_front());
+    end
+  end
+end
+
+// Several contexts under +perf
+longint plan_perf_first_decode = -1;
+int plan_perf_ctx = -1;
+int unsigned plan_perf_serial = 0;
+longint plan_perf_pic_start = 0;
+longint plan_perf_last_step = 0;
+longint plan_perf_refc = 0;
+longint plan_perf_mbs = 0;
+bit plan_perf_start_seen = 0;
+int unsigned plan_perf_switches = 0;
+longint plan_perf_switch_cycles = 0;
+int plan_perf_fe_ctx = -1;
+longint plan_perf_fe_last = 0;
+int unsigned plan_perf_fe_switches = 0;
+longint plan_perf_fe_switch_cycles = 0;
+
+// Front end context at each fence, from the syntax ring writes
+int plan_record_ctx = -1;
+bit plan_fence_seen = 0;
+int plan_fence_other[NUM_CTX];
+int unsigned plan_fences = 0;
+
+function automatic int plan_ctx_of_ring(longint unsigned address);
+  for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+    if (plan_ibuf_bytes[ctx] != 0 && address >= plan_ibuf[ctx] + longint'(IBUF_RING_OFFSET) &&
+        address < plan_ibuf[ctx] + longint'(plan_ibuf_bytes[ctx]))
+      return ctx;
+  end
+  return -1;
+endfunction
+
+always @(posedge clk) begin
+  if (plan_mode && rst_n) begin
+    if (m_axi_awvalid && m_axi_awready && int'(m_axi_awid) == WR_MBSYN_REC)
+      plan_record_ctx <= plan_ctx_of_ring(longint'(m_axi_awaddr));
+    plan_fence_seen <= u_dut.ctxrst.req;
+    if (u_dut.ctxrst.req && !plan_fence_seen) begin
+      plan_fences++;
+      plan_fence_other[u_dut.ctxrst.ctx] = plan_record_ctx;
+      $display("tb_top: plan: fence of context %0d begins at cycle %0d, the front end last wrote records of context %0d",
+               u_dut.ctxrst.ctx, cycle, plan_record_ctx);
+    end
+  end
+end
+
+// Check one PIC entry at its write response against the stream bound to its context and tag
+function automatic void plan_check_pic(longint unsigned entry);
+  int ctx;
+  int unsigned slot;
+  int unsigned tag;
+  int poc;
+  int structure;
+  int unsigned errmb;
+  int binding;
+  int stream;
+  int unsigned index;
+  string label;
+  bit loose;
+  ctx = int'(u_axi_mem.mem_read8(entry + 1));
+  structure = int'(u_axi_mem.mem_read8(entry + 2));
+  slot = int'(u_axi_mem.mem_read8(entry + 3));
+  tag = u_axi_mem.mem_read32(entry + 4);
+  poc = int'(u_axi_mem.mem_read32(entry + 8));
+  errmb = u_axi_mem.mem_read32(entry + 12);
+  checks++;
+  plan_pictures++;
+  binding = -1;
+  if (ctx < NUM_CTX) begin
+    foreach (plan_bind_tag[ctx][b]) if (tag >= plan_bind_tag[ctx][b]) binding = b;
+  end
+  if (binding < 0) begin
+    fail($sformatf("PIC ctx=%0d tag=%0d slot=%0d: no stream is bound to this context and tag", ctx,
+                   tag, slot));
+    return;
+  end
+  stream = plan_bind_stream[ctx][binding];
+  index = plan_bind_pics[ctx][binding];
+  plan_bind_pics[ctx][binding]++;
+  label = $sformatf("context %0d picture %0d (tag %0d, slot %0d, poc %0d)", ctx, index, tag, slot,
+                    poc);
+  if (index >= plan_stream_frames[stream]) begin
+    fail($sformatf("%s: the stream has only %0d pictures", label, plan_stream_frames[stream]));
+    return;
+  end
+
+  // Geometry of the context's stream for the slot readers
+  width = plan_stream_width[stream];
+  height = plan_stream_height[stream];
+  width_mbs = plan_stream_width_mbs[stream];
+  height_mbs = plan_stream_height_mbs[stream];
+  frame_mbs_only = !plan_stream_field[stream];
+  monochrome = plan_stream_mono[stream];
+  slot_bytes = plan_slot_bytes[ctx];
+  slot_dpb_base = plan_dpb[ctx];
+
+  // Pictures from a held front end on are concealed, so only the stalled one is checked for it
+  loose = plan_loose_tag[ctx] != 0 && tag >= plan_loose_tag[ctx];
+  if (loose && tag == plan_loose_tag[ctx] && errmb == 0)
+    fail($sformatf("%s: the picture of the stalled job reports no concealed macroblock", label));
+  concealed_mode = loose;
+  check_slot_tail(label, slot, poc, structure);
+  concealed_mode = 0;
+  if (!loose) begin
+    if (errmb != 0) fail($sformatf("%s reports %0d errored macroblocks", label, errmb));
+    void'(compare_frame({label, " vs ffmpeg"}, read_slot(slot), plan_ffmpeg[stream][index], width,
+                        height));
+    if (index < plan_model[stream].size())
+      void'(compare_frame({label, " vs model"}, read_slot(slot), plan_model[stream][index], width,
+                          height));
+  end
+  $display("tb_top: plan: %s checked at cycle %0d%s", label, cycle, loose ? " (concealed)" : "");
+endfunction
+
+// Bus error on one client of a context once its back end starts a picture
+task automatic plan_buserr(int ctx, string client, int unsigned serial, int unsigned delay);
+  int unsigned pulses;
+  longint unsigned low;
+  longint unsigned high;
+  bit is_write;
+  int unsigned id;
+  low = plan_dpb[ctx];
+  high = plan_dpb[ctx] + longint'(plan_slots[ctx]) * plan_slot_bytes[ctx] - 1;
+  is_write = 0;
+  case (client)
+    "ring_read": begin
+      id = RD_BECTL_REC;
+      low = plan_ibuf[ctx] + longint'(IBUF_RING_OFFSET);
+      high = plan_ibuf[ctx] + longint'(plan_ibuf_bytes[ctx]) - 1;
+    end
+    "col_read": id = RD_MVP_COL;
+    "refc_read": id = RD_REFC;
+    "motion_write": begin
+      id = WR_MVP_MOTION;
+      is_write = 1;
+    end
+    "pixel_write": begin
+      id = WR_DBF_PIXEL;
+      is_write = 1;
+    end
+    "desc_write": begin
+      id = WR_DPB_DESC;
+      is_write = 1;
+    end
+    default: begin
+      fail($sformatf("plan: unknown bus error client %s", client));
+      return;
+    end
+  endcase
+  do @(posedge clk);
+  while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
+           u_dut.sync.pic.serial >= serial));
+
+  // Let the front end move on to the next job before the error: a delay of 0 waits until the
+  // syntax ring records come from another context, at most until the back end ends the picture
+  pulses = 0;
+  if (delay == 0) begin
+    while (plan_record_ctx == ctx && !(u_dut.sync.pic_start && pulses > 0)) begin
+      @(posedge clk);
+      if (u_dut.sync.pulse) pulses++;
+    end
+  end else begin
+    while (pulses < delay) begin
+      @(posedge clk);
+      if (u_dut.sync.pulse) pulses++;
+    end
+  end
+  u_axi_mem.err_lo = low;
+  u_axi_mem.err_hi = high;
+  u_axi_mem.err_range_resp = 2'b10;
+  u_axi_mem.err_range_read_ids = '0;
+  u_axi_mem.err_range_write_ids = '0;
+  if (is_write) u_axi_mem.err_range_write_ids[id] = 1'b1;
+  else u_axi_mem.err_range_read_ids[id] = 1'b1;
+  u_axi_mem.err_range_once = 1;
+  u_axi_mem.err_range_en = 1;
+  $display("tb_top: plan: SLVERR armed on %s of context %0d at cycle %0d, %0d macroblocks into the picture, the front end last wrote records of context %0d",
+           client, ctx, cycle, pulses, plan_record_ctx);
+endtask
+
+// Back end watchdog: hold one stage's ready low while it holds a macroblock of a context
+task automatic plan_stage_stall(int ctx, string stage, int unsigned serial);
+  int unsigned step;
+  int unsigned held;
+  step = stage == "itq" ? 3 : 4;
+  do @(posedge clk);
+  while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
+           u_dut.sync.pic.serial >= serial));
+  do @(posedge clk);
+  while (!(u_dut.sync.pulse && u_dut.sync.step_valid[step-1]));
+  // Force after the edge, so the pulse of this cycle still reaches every flop
+  @(negedge clk);
+  $display("tb_top: plan: holding the %s ready of context %0d low from cycle %0d", stage, ctx, cycle);
+  if (step == 3) force u_dut.sync.itq_ready = 1'b0;
+  else force u_dut.sync.inter_ready = 1'b0;
+  held = 0;
+  while (!u_dut.sync.flush && held < 3 * BE_WATCHDOG_CYCLES) begin
+    @(posedge clk);
+    held++;
+  end
+  if (step == 3) release u_dut.sync.itq_ready;
+  else release u_dut.sync.inter_ready;
+  if (held >= 3 * BE_WATCHDOG_CYCLES) fail("plan: the back end did not abandon the held picture");
+  else if (held < BE_WATCHDOG_CYCLES - 1)
+    fail($sformatf("plan: the back end abandoned the held picture after %0d cycles", held));
+  else $display("tb_top: plan: picture abandoned after %0d held cycles, at cycle %0d", held, cycle);
+endtask
+
+// Front end watchdog: hold the CABAC request ready low in one macroblock for a number of cycles
+task automatic plan_fe_stall(int unsigned mb, int unsigned hold);
+  int unsigned seen;
+  seen = 0;
+  while (seen <= mb) begin
+    @(posedge clk);
+    if (u_dut.cabac.mb_start) seen++;
+  end
+  @(negedge clk);
+  $display("tb_top: plan: holding the CABAC request ready low in macroblock %0d for %0d cycles from cycle %0d",
+           mb, hold, cycle);
+  force u_dut.cabac.req_ready = 1'b0;
+  repeat (hold) @(posedge clk);
+  @(negedge clk);
+  release u_dut.cabac.req_ready;
+  $display("tb_top: plan: CABAC request ready released at cycle %0d", cycle);
+endtask
+
+// Count AXI address requests of the decoder over a number of cycles
+task automatic plan_quiet(input int unsigned span, output int unsigned requests);
+  requests = 0;
+  repeat (span) begin
+    @(posedge clk);
+    if (m_axi_arvalid || m_axi_awvalid) requests++;
+  end
+endtask
+
+// Wait for STATUS.IDLE while the decoder still makes requests; 150,000 quiet cycles end the wait
+localparam int unsigned PLAN_QUIET_LIMIT = 150_000;
+
+task automatic plan_wait_idle(input string label, output bit idle);
+  logic [31:0] status;
+  idle = 0;
+  forever begin
+    u_axil.axil_read(REG_STATUS, status);
+    if (status[0]) begin
+      idle = 1;
+      return;
+    end
+    if (cycle - last_activity > PLAN_QUIET_LIMIT) break;
+    repeat (50) @(posedge clk);
+  end
+  fail($sformatf("%s: STATUS 0x%0h, IDLE not set and no AXI request for %0d cycles, at cycle %0d",
+                 label, status, PLAN_QUIET_LIMIT, cycle));
+endtask
+
+// Clear the enable in mid picture, check the drain, then enable again
+task automatic plan_drain(int ctx, int unsigned serial);
+  logic [31:0] head_clear;
+  logic [31:0] head_idle;
+  logic [31:0] irq_status;
+  int unsigned fetches_clear;
+  int unsigned fetched_clear;
+  int unsigned retired_clear;
+  int unsigned requests;
+  int unsigned pulses;
+  longint unsigned clear_cycle;
+  bit idle;
+  do @(posedge clk);
+  while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
+           u_dut.sync.pic.serial >= serial));
+  pulses = 0;
+  while (pulses < 30) begin
+    @(posedge clk);
+    if (u_dut.sync.pulse) pulses++;
+  end
+  u_axil.axil_write(REG_IRQ_STATUS, 1 << IRQ_IDLE_BIT);
+  u_axil.axil_write(REG_CTRL, 32'h0);
+  clear_cycle = cycle;
+  fetches_clear = u_dut.u_tb_bus_check.fetch_requests;
+  fetched_clear = u_dut.u_tb_bus_check.fetched;
+  retired_clear = u_dut.u_tb_bus_check.retired;
+  u_axil.axil_read(REG_CMD_HEAD, head_clear);
+  $display("tb_top: drain: enable cleared at cycle %0d in mid picture of context %0d, CMD_HEAD %0d, %0d commands fetched and not retired",
+           clear_cycle, ctx, head_clear, fetched_clear - retired_clear);
+  plan_wait_idle("drain", idle);
+  if (!idle) return;
+  u_axil.axil_read(REG_CMD_HEAD, head_idle);
+  u_axil.axil_read(REG_IRQ_STATUS, irq_status);
+  checks++;
+  $display("tb_top: drain: STATUS.IDLE at cycle %0d, CMD_HEAD %0d, %0d command reads after the clear, %0d commands retired after the clear",
+           cycle, head_idle, u_dut.u_tb_bus_check.fetch_requests - fetches_clear,
+           u_dut.u_tb_bus_check.retired - retired_clear);
+  if (u_dut.u_tb_bus_check.fetch_requests != fetches_clear)
+    fail($sformatf("drain: %0d command reads issued after the enable was cleared",
+                   u_dut.u_tb_bus_check.fetch_requests - fetches_clear));
+  if ((head_idle - head_clear) % drv_cmd_entries > 2)
+    fail($sformatf("drain: CMD_HEAD moved from %0d to %0d after the clear, more than two entries",
+                   head_clear, head_idle));
+  if (u_dut.u_tb_bus_check.commands.size() != 0)
+    fail($sformatf("drain: %0d fetched commands not retired at STATUS.IDLE",
+                   u_dut.u_tb_bus_check.commands.size()));
+  if (!irq_status[IRQ_IDLE_BIT]) fail("drain: IRQ_STATUS.IDLE not set when STATUS.IDLE rose");
+  if (drv_expect.size() == 0) fail("drain: no command was left queued in the ring");
+
+  // Nothing may be fetched or written while idle
+  plan_quiet(PLAN_SETTLE_CYCLES, requests);
+  if (requests != 0)
+    fail($sformatf("drain: %0d cycles with an AXI address request while idle", requests));
+  else $display("tb_top: drain: no AXI request in %0d cycles while idle", PLAN_SETTLE_CYCLES);
+  u_axil.axil_write(REG_CTRL, 32'h1);
+  $display("tb_top: drain: enable set again at cycle %0d with %0d commands queued", cycle,
+           drv_expect.size());
+endtask
+
+// Fatal error on the completion ring or the command ring, then drain
+task automatic plan_fatal(string kind, int ctx, int unsigned serial);
+  logic [31:0] status;
+  logic [31:0] info;
+  logic [31:0] irq_status;
+  logic [31:0] head_idle;
+  logic [31:0] tail_idle;
+  logic [31:0] head_later;
+  logic [31:0] tail_later;
+  int unsigned requests;
+  int unsigned waited;
+  bit idle;
+  do @(posedge clk);
+  while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
+           u_dut.sync.pic.serial >= serial));
+  u_axi_mem.err_range_resp = 2'b10;
+  u_axi_mem.err_range_read_ids = '0;
+  u_axi_mem.err_range_write_ids = '0;
+  if (kind == "cpl") begin
+    u_axi_mem.err_lo = CPL_BASE;
+    u_axi_mem.err_hi = CPL_BASE + longint'(drv_cpl_entries) * 32 - 1;
+    u_axi_mem.err_range_write_ids[WR_HOST_CPL] = 1'b1;
+  end else begin
+    u_axi_mem.err_lo = CMD_BASE;
+    u_axi_mem.err_hi = CMD_BASE + longint'(drv_cmd_entries) * 64 - 1;
+    u_axi_mem.err_range_read_ids[RD_HOST_CMD] = 1'b1;
+  end
+  u_axi_mem.err_range_once = 1;
+  u_axi_mem.err_range_en = 1;
+  plan_fatal_armed = 1;
+  $display("tb_top: fatal: SLVERR armed on the %s ring at cycle %0d", kind == "cpl" ? "completion" :
+           "command", cycle);
+
+  // Wait for the fatal status
+  waited = 0;
+  status = '0;
+  while (!status[1] && waited < 2_000_000) begin
+    repeat (50) @(posedge clk);
+    waited += 50;
+    u_axil.axil_read(REG_STATUS, status);
+  end
+  checks++;
+  if (!status[1]) begin
+    fail("fatal: STATUS.FATAL not set");
+    plan_fatal_seen = 1;
+    drv_abort = 1;
+    plan_fatal_done = 1;
+    return;
+  end
+  plan_fatal_seen = 1;
+  drv_abort = 1;
+  u_axil.axil_read(REG_FATAL_INFO, info);
+  u_axil.axil_read(REG_IRQ_STATUS, irq_status);
+  $display("tb_top: fatal: STATUS 0x%0h FATAL_INFO 0x%0h IRQ_STATUS 0x%0h irq %0b at cycle %0d",
+           status, info, irq_status, irq, cycle);
+  if (info[3:0] != (kind == "cpl" ? 4'd2 : 4'd1))
+    fail($sformatf("fatal: FATAL_INFO.CAUSE %0d", info[3:0]));
+  if (!irq_status[IRQ_FATAL_BIT] || !irq) fail("fatal: IRQ_STATUS.FATAL or irq not set");
+
+  // Drain, then nothing moves
+  plan_wait_idle("fatal", idle);
+  if (idle) begin
+    u_axil.axil_read(REG_CMD_HEAD, head_idle);
+    u_axil.axil_read(REG_CPL_TAIL, tail_idle);
+    $display("tb_top: fatal: STATUS.IDLE at cycle %0d, CMD_HEAD %0d, CPL_TAIL %0d", cycle,
+             head_idle, tail_idle);
+    // The failing entry keeps its ring index: a 64-byte completion burst holds two entries
+    if (plan_fatal_address < 0) begin
+      fail("fatal: no ring access was seen after arming");
+    end else if (kind == "cmd") begin
+      $display("tb_top: fatal: the last command entries read were %p, entry %0d failed",
+               plan_cmd_history, (plan_fatal_address - CMD_BASE) / 64);
+      if (head_idle != (plan_fatal_address - CMD_BASE) / 64)
+        fail($sformatf("fatal: CMD_HEAD %0d, the failing entry is %0d", head_idle,
+                       (plan_fatal_address - CMD_BASE) / 64));
+    end else if (tail_idle != (plan_fatal_address - CPL_BASE) / 32 &&
+                 tail_idle != (plan_fatal_address - CPL_BASE) / 32 + 1) begin
+      fail($sformatf("fatal: CPL_TAIL %0d, the failing burst holds entries %0d and %0d", tail_idle,
+                     (plan_fatal_address - CPL_BASE) / 32, (plan_fatal_address - CPL_BASE) / 32 + 1));
+    end
+    plan_quiet(PLAN_SETTLE_CYCLES, requests);
+    u_axil.axil_read(REG_CMD_HEAD, head_later);
+    u_axil.axil_read(REG_CPL_TAIL, tail_later);
+    if (requests != 0)
+      fail($sformatf("fatal: %0d cycles with an AXI address request while idle", requests));
+    if (head_later != head_idle || tail_later != tail_idle)
+      fail("fatal: CMD_HEAD or CPL_TAIL moved while idle");
+    else
+      $display("tb_top: fatal: no AXI request and no ring index change in %0d cycles while idle",
+               PLAN_SETTLE_CYCLES);
+  end else begin
+    $display("tb_top: fatal: the decoder is reset together with the memory model instead");
+  end
+  plan_fatal_done = 1;
+endtask
+
+// Reset at idle after a fatal error, then program the rings again
+task automatic plan_recover();
+  logic [31:0] status;
+  logic [31:0] info;
+  logic [31:0] head;
+  wait (plan_fatal_done);
+  drv_monitor_on = 0;
+  repeat (drv_min_gap + 2 * drv_poll_cycles) @(posedge clk);
+  $display("tb_top: fatal: %0d commands without a DONE, reset at cycle %0d", drv_expect.size(),
+           cycle);
+  drv_expect.delete();
+  rst_n = 1'b0;
+  repeat (20) @(posedge clk);
+  rst_n <= 1'b1;
+  repeat (2) @(posedge clk);
+  u_axil.axil_read(REG_STATUS, status);
+  u_axil.axil_read(REG_FATAL_INFO, info);
+  u_axil.axil_read(REG_CMD_HEAD, head);
+  checks++;
+  if (status != 32'h1 || info != 0 || head != 0)
+    fail($sformatf("fatal: after reset STATUS 0x%0h FATAL_INFO 0x%0h CMD_HEAD %0d", status, info,
+                   head));
+  drv_abort = 0;
+  drv_init(CMD_BASE, drv_cmd_entries, CPL_BASE, drv_cpl_entries);
+  fork
+    drv_cpl_monitor();
+  join_none
+endtask
+
+// Wait until every command of a context has retired
+task automatic plan_wait_context(int ctx);
+  bit waiting;
+  int unsigned waited;
+  waited = 0;
+  do begin
+    waiting = 0;
+    foreach (drv_expect[i]) if (drv_expect[i].ctx == ctx) waiting = 1;
+    if (waiting) begin
+      repeat (100) @(posedge clk);
+      waited += 100;
+    end
+  end while (waiting && waited < timeout_cycles);
+  $display("tb_top: plan: every command of context %0d retired at cycle %0d", ctx, cycle);
+endtask
+
+function automatic int plan_status(string name);
+  case (name)
+    "OK": return ST_OK;
+    "CONCEALED": return ST_CONCEALED;
+    "BUS_ERROR": return ST_BUS_ERROR;
+    "TIMEOUT": return ST_TIMEOUT;
+    "ABORTED": return ST_ABORTED;
+    "UNSUPPORTED": return ST_UNSUPPORTED;
+    "BAD_COMMAND": return ST_BAD_COMMAND;
+    default: return -1;
+  endcase
+endfunction
+
+// Run the plan file line by line
+task automatic plan_run();
+  int fd;
+  string line;
+  string verb;
+  string text;
+  string status;
+  string name;
+  string ffmpeg_file;
+  string model_file;
+  int ctx;
+  int id;
+  longint unsigned address;
+  longint unsigned ibuf;
+  int unsigned length;
+  int unsigned tag;
+  int unsigned value;
+  int unsigned cmd_entries;
+  int unsigned cpl_entries;
+  int unsigned slow;
+  int unsigned serial;
+  int unsigned frame_bytes;
+  int count;
+  bit ok;
+  frame_t frames[$];
+  fd = $fopen(plan_path, "r");
+  if (fd == 0) begin
+    fail($sformatf("cannot read the plan '%s'", plan_path));
+    return;
+  end
+  for (int c = 0; c < NUM_CTX; c++) begin
+    plan_loose_tag[c] = 0;
+    plan_ibuf_bytes[c] = 0;
+    plan_fence_other[c] = -2;
+  end
+  while ($fgets(line, fd) > 0) begin
+    if ($sscanf(line, "%s", verb) != 1) continue;
+    case (verb)
+      "rings": begin
+        void'($sscanf(line, "%s %d %d %d", verb, cmd_entries, cpl_entries, slow));
+        if (slow != 0) drv_min_gap = slow;
+        drv_init(CMD_BASE, cmd_entries, CPL_BASE, cpl_entries);
+        fork
+          drv_cpl_monitor();
+        join_none
+      end
+      "stream": begin
+        count = $sscanf(line, "%s %d %s %h %d %d %d %d %d %d %d %s %s", verb, id, name, address,
+                        plan_stream_width[plan_stream_count], plan_stream_height[plan_stream_count],
+                        plan_stream_width_mbs[plan_stream_count],
+                        plan_stream_height_mbs[plan_stream_count],
+                        plan_stream_mono[plan_stream_count], plan_stream_field[plan_stream_count],
+                        plan_stream_frames[plan_stream_count], ffmpeg_file, model_file);
+        if (count != 13 || id != plan_stream_count || id >= PLAN_STREAMS) begin
+          fail($sformatf("plan: bad stream line '%s'", line));
+          continue;
+        end
+        plan_stream_address[id] = address;
+        value = u_axi_mem.mem_load_file(address, name);
+        plan_stream_length[id] = value;
+        frame_bytes = plan_stream_width[id] * plan_stream_height[id] * 3 / 2;
+        frames.delete();
+        if (int'(value) <= 0 || load_frames(ffmpeg_file, frame_bytes, frames) <= 0)
+          fail($sformatf("plan: cannot load stream %0d (%s) or its ffmpeg pictures", id, name));
+        plan_ffmpeg[id] = frames;
+        frames.delete();
+        if (load_frames(model_file, frame_bytes, frames) <= 0)
+          fail($sformatf("plan: cannot load the model pictures of stream %0d", id));
+        plan_model[id] = frames;
+        if (plan_ffmpeg[id].size() != plan_stream_frames[id])
+          fail($sformatf("plan: stream %0d has %0d ffmpeg pictures, the plan says %0d", id,
+                         plan_ffmpeg[id].size(), plan_stream_frames[id]));
+        plan_stream_count++;
+      end
+      "bind": begin
+        void'($sscanf(line, "%s %d %d %d %d", verb, ctx, tag, id, value));
+        plan_bind_tag[ctx].push_back(tag);
+        plan_bind_stream[ctx].push_back(id);
+        plan_bind_whole[ctx].push_back(value != 0);
+        plan_bind_pics[ctx].push_back(0);
+      end
+      "buserr": begin
+        void'($sscanf(line, "%s %d %s %d %d", verb, ctx, text, serial, value));
+        plan_fault_ctx.push_back(ctx);
+        plan_fault_status.push_back(ST_BUS_ERROR);
+        fork
+          plan_buserr(ctx, text, serial, value);
+        join_none
+      end
+      "watchdog": begin
+        void'($sscanf(line, "%s %d %s %d", verb, ctx, text, serial));
+        plan_fault_ctx.push_back(ctx);
+        plan_fault_status.push_back(ST_TIMEOUT);
+        fork
+          plan_stage_stall(ctx, text, serial);
+        join_none
+      end
+      "drain": begin
+        void'($sscanf(line, "%s %d %d", verb, ctx, serial));
+        fork
+          plan_drain(ctx, serial);
+        join_none
+      end
+      "fatal": begin
+        void'($sscanf(line, "%s %s %d %d", verb, text, ctx, serial));
+        fork
+          plan_fatal(text, ctx, serial);
+        join_none
+      end
+      "fe_stall": begin
+        void'($sscanf(line, "%s %d %d %d %d", verb, ctx, tag, serial, value));
+        if (value > FE_WATCHDOG_CYCLES) plan_loose_tag[ctx] = tag;
+        // The stall starts in macroblock serial of the access unit that tag carries
+        fork
+          plan_fe_stall((tag % 100) * plan_stream_width_mbs[0] * plan_stream_height_mbs[0] + serial,
+                        value);
+        join_none
+      end
+      "expect_saved": void'($sscanf(line, "%s %d", verb, plan_saved_ctx));
+      "expect_later_aborted": void'($sscanf(line, "%s %d", verb, plan_later_ctx));
+      "expect_full": plan_expect_full = 1;
+      "open": begin
+        void'($sscanf(line, "%s %d %h %d %d %h %d %d %s", verb, ctx, address, serial, value, ibuf,
+                      length, tag, status));
+        if (plan_fatal_seen) continue;
+        plan_dpb[ctx] = address;
+        plan_ibuf[ctx] = ibuf;
+        plan_ibuf_bytes[ctx] = length;
+        plan_slots[ctx] = serial;
+        plan_slot_bytes[ctx] = value;
+        cmd_open(ctx, address, serial, value, ibuf, length, tag, plan_status(status));
+      end
+      "decode": begin
+        void'($sscanf(line, "%s %d %h %d %d %s", verb, ctx, address, length, tag, status));
+        if (plan_fatal_seen) continue;
+        if (plan_perf_first_decode < 0) plan_perf_first_decode = longint'(cycle);
+        if (tag % 1000 == 500) begin
+          foreach (plan_fault_ctx[i]) if (plan_fault_ctx[i] == ctx) plan_wait_context(ctx);
+        end
+        cmd_decode(ctx, address, length, tag, plan_status(status));
+      end
+      "flush": begin
+        void'($sscanf(line, "%s %d %d %s", verb, ctx, tag, status));
+        if (!plan_fatal_seen) cmd_flush(ctx, tag, plan_status(status));
+      end
+      "close": begin
+        void'($sscanf(line, "%s %d %d %s", verb, ctx, tag, status));
+        if (!plan_fatal_seen) cmd_close(ctx, tag, plan_status(status));
+      end
+      "recover": begin
+        plan_recover();
+        plan_fatal_seen = 0;
+      end
+      "end": ;
+      default: fail($sformatf("plan: unknown line '%s'", line));
+    endcase
+  end
+  $fclose(fd);
+  drv_wait_done(timeout_cycles, ok);
+  repeat (2 * drv_poll_cycles + drv_min_gap) @(posedge clk);
+  plan_summary();
+endtask
+
+// Results per context: pictures, fault statuses and the rings
+function automatic void plan_summary();
+  for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+    foreach (plan_bind_tag[ctx][b]) begin
+      int stream;
+      stream = plan_bind_stream[ctx][b];
+      checks++;
+      $display("tb_top: plan: context %0d from tag %0d: %0d of %0d pictures output%s", ctx,
+               plan_bind_tag[ctx][b], plan_bind_pics[ctx][b], plan_stream_frames[stream],
+               plan_bind_whole[ctx][b] ? "" : " (a prefix may be output)");
+      if (plan_bind_whole[ctx][b] && plan_bind_pics[ctx][b] != plan_stream_frames[stream])
+        fail($sformatf("context %0d from tag %0d output %0d pictures, ffmpeg has %0d", ctx,
+                       plan_bind_tag[ctx][b], plan_bind_pics[ctx][b],
+                       plan_stream_frames[stream]));
+    end
+  end
+
+  // A fenced context: jobs before the fault end OK, exactly one ends with the fault status, and
+  // later jobs of the first binding end ABORTED or run on a cleared context
+  foreach (plan_fault_ctx[f]) begin
+    int ctx;
+    int faults;
+    int aborted;
+    int unsigned fault_tag;
+    int unsigned restart_tag;
+    bit next_checked;
+    ctx = plan_fault_ctx[f];
+    faults = 0;
+    aborted = 0;
+    fault_tag = 0;
+    next_checked = 0;
+    restart_tag = plan_bind_tag[ctx].size() > 1 ? plan_bind_tag[ctx][1] : 32'hFFFF_FFFF;
+    checks++;
+    foreach (drv_dones[i]) begin
+      if (drv_dones[i].ctx != ctx || drv_dones[i].tag >= restart_tag) continue;
+      if (drv_dones[i].status == plan_fault_status[f]) begin
+        faults++;
+        fault_tag = drv_dones[i].tag;
+      end else if (faults == 0 && drv_dones[i].status != ST_OK) begin
+        fail($sformatf("context %0d: DONE tag=%0d %s before the fault", ctx, drv_dones[i].tag,
+                       drv_status_name(drv_dones[i].status)));
+      end else if (faults > 0) begin
+        if (drv_dones[i].status == ST_ABORTED) aborted++;
+        else if (drv_dones[i].status inside {ST_BUS_ERROR, ST_TIMEOUT, ST_BAD_COMMAND})
+          fail($sformatf("context %0d: DONE tag=%0d %s after the fault", ctx, drv_dones[i].tag,
+                         drv_status_name(drv_dones[i].status)));
+        if (ctx == plan_later_ctx && !next_checked && drv_dones[i].tag % 1000 >= 100) begin
+          next_checked = 1;
+          if (drv_dones[i].status != ST_ABORTED)
+            fail($sformatf("context %0d: the job after the %s job, tag=%0d, ended %s, not ABORTED",
+                           ctx, drv_status_name(plan_fault_status[f]), drv_dones[i].tag,
+                           drv_status_name(drv_dones[i].status)));
+        end
+      end
+    end
+    $display("tb_top: plan: context %0d: %0d %s (tag %0d) and %0d ABORTED jobs", ctx, faults,
+             drv_status_name(plan_fault_status[f]), fault_tag, aborted);
+    if (faults != 1)
+      fail($sformatf("context %0d: %0d jobs ended %s, expected 1", ctx, faults,
+                     drv_status_name(plan_fault_status[f])));
+    if (ctx == plan_later_ctx && !next_checked)
+      fail($sformatf("context %0d: no job followed the %s job", ctx,
+                     drv_status_name(plan_fault_status[f])));
+  end
+  if (plan_saved_ctx >= 0) begin
+    checks++;
+    if (plan_fence_other[plan_saved_ctx] < 0 || plan_fence_other[plan_saved_ctx] == plan_saved_ctx)
+      fail($sformatf("context %0d was not fenced while another context held the front end (last records of context %0d)",
+                     plan_saved_ctx, plan_fence_other[plan_saved_ctx]));
+  end
+  $display("tb_top: plan: %0d pictures, %0d fences, command ring full %0d times, completion ring full %0d times",
+           plan_pictures, plan_fences, drv_cmd_full, drv_cpl_full);
+  if (plan_expect_full && (drv_cmd_full == 0 || drv_cpl_full == 0))
+    fail("the command ring or the completion ring never ran full");
+endfunction
+
+// Several contexts under +perf: whole-decoder cycles per macroblock, the gaps at each context
+// switch and the prediction read bytes of every back end picture
+always @(posedge clk) begin
+  if (plan_mode && perf_mode && rst_n && plan_perf_first_decode >= 0) begin
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_REFC)
+      plan_perf_refc += longint'(m_axi_arlen + 1) * (AXI_DATA_W / 8);
+    if (u_dut.sync.pulse && u_dut.sync.step_valid[6]) plan_perf_mbs++;
+    if (u_dut.sync.pulse && u_dut.sync.step_valid != '0) plan_perf_last_step = longint'(cycle);
+
+    // Back end: one line per picture, and the gap at each change of context
+    plan_perf_start_seen <= u_dut.sync.pic_start;
+    if (u_dut.sync.pic_start && !plan_perf_start_seen) begin
+      if (plan_perf_ctx >= 0) begin
+        $display("perf: contexts: picture ctx=%0d serial=%0d cycles=%0d refc_bytes=%0d end=%0d",
+                 plan_perf_ctx, plan_perf_serial, plan_perf_last_step - plan_perf_pic_start,
+                 plan_perf_refc, plan_perf_last_step);
+        if (int'(u_dut.sync.pic.ctx) != plan_perf_ctx) begin
+          plan_perf_switches++;
+          plan_perf_switch_cycles += longint'(cycle) - plan_perf_last_step;
+          $display("perf: contexts: back end switch %0d from context %0d to %0d: %0d cycles",
+                   plan_perf_switches, plan_perf_ctx, u_dut.sync.pic.ctx,
+                   longint'(cycle) - plan_perf_last_step);
+        end
+        $display("perf: contexts: whole decoder %0d cycles for %0d macroblocks, %0.1f cycles per macroblock",
+                 longint'(cycle) - plan_perf_first_decode, plan_perf_mbs,
+                 real'(longint'(cycle) - plan_perf_first_decode) / real'(plan_perf_mbs));
+        $fflush();
+      end
+      plan_perf_ctx = int'(u_dut.sync.pic.ctx);
+      plan_perf_serial = int'(u_dut.sync.pic.serial);
+      plan_perf_pic_start = longint'(cycle);
+      plan_perf_refc = 0;
+    end
+
+    // Front end: the gap between the last ring record of one context and the first of the next
+    if (m_axi_awvalid && m_axi_awready && int'(m_axi_awid) == WR_MBSYN_REC) begin
+      int ctx;
+      ctx = plan_ctx_of_ring(longint'(m_axi_awaddr));
+      if (plan_perf_fe_ctx >= 0 && ctx != plan_perf_fe_ctx) begin
+        plan_perf_fe_switches++;
+        plan_perf_fe_switch_cycles += longint'(cycle) - plan_perf_fe_last;
+        $display("perf: contexts: front end switch %0d from context %0d to %0d: %0d cycles",
+                 plan_perf_fe_switches, plan_perf_fe_ctx, ctx, longint'(cycle) - plan_perf_fe_last);
+      end
+      plan_perf_fe_ctx = ctx;
+      plan_perf_fe_last = longint'(cycle);
+    end
+  end
+end
+
+function automatic void plan_perf_report();
+  if (!perf_mode) return;
+  $display("perf: contexts: picture ctx=%0d serial=%0d cycles=%0d refc_bytes=%0d end=%0d (last, may be partial)",
+           plan_perf_ctx, plan_perf_serial, plan_perf_last_step - plan_perf_pic_start, plan_perf_refc,
+           plan_perf_last_step);
+  $display("perf: contexts: whole decoder %0d cycles for %0d macroblocks, %0.1f cycles per macroblock",
+           longint'(cycle) - plan_perf_first_decode, plan_perf_mbs,
+           plan_perf_mbs ? real'(longint'(cycle) - plan_perf_first_decode) / real'(plan_perf_mbs) :
+           0.0);
+  $display("perf: contexts: back end %0d switches, %0.1f cycles each on average; front end %0d switches, %0.1f cycles each",
+           plan_perf_switches,
+           plan_perf_switches ? real'(plan_perf_switch_cycles) / plan_perf_switches : 0.0,
+           plan_perf_fe_switches,
+           plan_perf_fe_switches ? real'(plan_perf_fe_switch_cycles) / plan_perf_fe_switches : 0.0);
+endfunction
