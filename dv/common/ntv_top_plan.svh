@@ -240,14 +240,28 @@ task automatic plan_buserr(int ctx, string client, int unsigned serial, int unsi
   while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
            u_dut.sync.pic.serial >= serial));
 
-  // Let the front end move on to the next job before the error: a delay of 0 waits until the
-  // syntax ring records come from another context, at most until the back end ends the picture
+  // Let the front end move on to the next job before the error. The halves work on one picture
+  // at a time, so with a delay of 0 the back end is held in mid picture, below its watchdog,
+  // until the syntax ring records come from another context.
   pulses = 0;
   if (delay == 0) begin
-    while (plan_record_ctx == ctx && !(u_dut.sync.pic_start && pulses > 0)) begin
+    int unsigned held;
+    while (pulses < 30) begin
       @(posedge clk);
       if (u_dut.sync.pulse) pulses++;
     end
+    @(negedge clk);
+    force u_dut.sync.inter_ready = 1'b0;
+    held = 0;
+    while (plan_record_ctx == ctx && held < BE_WATCHDOG_CYCLES / 2) begin
+      @(posedge clk);
+      held++;
+    end
+    repeat (2000) @(posedge clk);
+    @(negedge clk);
+    release u_dut.sync.inter_ready;
+    $display("tb_top: plan: back end held %0d cycles in a picture of context %0d until the front end moved on",
+             held + 2000, ctx);
   end else begin
     while (pulses < delay) begin
       @(posedge clk);

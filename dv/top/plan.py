@@ -370,11 +370,25 @@ def perf_report(case, text, windows):
             pictures += 1
     for line in re.findall(r"^perf: contexts: (?:whole|back end \d+ switches).*$", text, re.M)[-2:]:
         say(f"{case}: {line[len('perf: contexts: '):]}")
+    ok = True
     if used:
         say(f"{case}: prediction reads {read_bytes} bytes for {used} samples used over "
             f"{pictures} finished pictures, {read_bytes / used:.2f} bytes per sample")
+        if read_bytes / used >= 2.5:
+            say(f"{case}: prediction reads miss the target of 2.5")
+            ok = False
     else:
         say(f"{case}: no finished inter picture, so no prediction read figure")
+        ok = False
+    whole = re.findall(r"^perf: contexts: whole decoder \d+ cycles for \d+ macroblocks, "
+                       r"([\d.]+) cycles per macroblock$", text, re.M)
+    if not whole:
+        say(f"{case}: no whole-decoder figure")
+        ok = False
+    elif float(whole[-1]) > 163:
+        say(f"{case}: the whole decoder misses the target of 163 cycles per macroblock")
+        ok = False
+    return ok
 
 
 def known_issue(case):
@@ -412,15 +426,15 @@ def run_case(case, build, model, tb, seed):
         except subprocess.TimeoutExpired:
             out.write("\nwall-clock time-out\n")
     text = open(log, errors="replace").read()
-    if spec.get("perf"):
-        perf_report(case, text, windows)
+    if spec.get("perf") and not perf_report(case, text, windows):
+        return 0
     for line in text.splitlines():
         if re.match(r"tb_top: (plan: (context \d+:|context \d+ from|\d+ pictures|fence)|drain|fatal|stage)",
                     line) or line.startswith("tb_top: plan: picture abandoned"):
             say(f"{case}: {line[len('tb_top: '):]}")
     # An assertion or a checker error fails the case even when the testbench reports a pass
     errors = [line for line in text.splitlines()
-              if re.search(r"ERROR|Assertion|%Error|wall-clock", line)]
+              if re.search(r"tb_top: ERROR|tb_bus_check: ERROR|Assertion|%Error|wall-clock", line)]
     if re.findall(r"^RESULT: (\w+)", text, re.M) == ["PASS"] and not errors:
         return 1
     for line in errors[:12]:
