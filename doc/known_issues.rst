@@ -18,8 +18,10 @@ Features not built
      - Clearing the global enable waits until no job is in flight, not only until the running jobs reach a picture boundary.
    * - ``make coverage`` in CI, ``make pnr``
      - ``make formal`` runs in CI. ``make coverage`` exists and passed once, but took 2,011 s on a loaded machine (about 15 minutes is the aim for it), so it runs outside CI. ``make pnr`` is not set up.
-   * - Top-level cases for the bin ceiling and the front end watchdog
-     - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog has no top-level case.
+   * - Top-level case for the bin ceiling
+     - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog is reached at the top level only through a testbench hold on the CABAC request ready (``top.fe_watchdog``), because no legal or damaged stream holds the front end in one macroblock for 65,536 counted cycles (see the verification guide).
+   * - Four 1080p contexts (``make perf-contexts``)
+     - The target exists and prints its figures, but it has been run only capped (see Targets). The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams.
    * - Whole-design synthesis
      - ``make synth`` now synthesizes the units as parts side by side and joins their netlists for the floorplan, because one Yosys run of the whole design stayed in its first ``check`` pass. It has not finished on this machine. In the one run (commit ``2c3e900``, a machine shared with seven other jobs) the top wiring, ``ntv_bectl``, ``ntv_mem`` and ``ntv_host`` finished, ``ntv_dbf`` and ``ntv_refc`` were killed when the machine ran out of memory, and the run was stopped after 122 minutes. So the top has no cell count, slack, cross-unit path or sync pulse fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
 
@@ -34,6 +36,12 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
 
    * - Case
      - Reason
+   * - ``top.fatal_cpl``
+     - After an SLVERR on a completion entry write, FATAL, its cause and its interrupt are set, but STATUS.IDLE never rises and no AXI request is made for 150,000 cycles, with five fetched commands never finished. The interface specification requires the running commands to finish and STATUS.IDLE to be set. The case then resets the decoder together with the memory model, and every context decodes correctly after it. Suspected in the fatal drain of ``ntv_host``.
+   * - ``top.fatal_cmd``
+     - After an SLVERR on the read of command entry 3, CMD_HEAD reads 4 at idle, while the interface specification says that CMD_HEAD stays on the failing entry. The fatal status, the drain and the recovery are correct. Suspected in ``ntv_host_fetch``.
+   * - ``top.fe_watchdog``
+     - With the CABAC request ready held low for 70,000 cycles, the front end watchdog ends the slice after exactly 65,536 cycles, the job ends CONCEALED and the next picture decodes, but ``a_cabac_req_hold`` in ``ntv_mbsyn_check`` fires, because the waiting CABAC request is withdrawn without a handshake. The specification does not say whether the watchdog may withdraw it.
    * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``, ``top.long_written_gap_mmco12``, ``top.long_written_gap_nonref``
      - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
 
@@ -89,9 +97,13 @@ Weaknesses
    * - Back end flush in mid picture
      - A watchdog flush left the read pointer of the syntax ring in mid picture, and the next picture could then set it ahead of the write pointer. ``ntv_bectl`` now takes a picture only when its offset is published. This is tested by ``test-bectl`` (case 6) and by the ``damage.watchdog_*`` cases of ``test-damage``. The ``test-bectl`` front end model ignores ring space, and the ``formal-mbsyn`` harness models a reader that only moves forward.
    * - Back end watchdog
-     - A TIMEOUT result waits until the front end finishes the job, and pictures decoded from the abandoned one in the meantime are decoded and then dropped from output. The ``damage.watchdog_*`` cases never have a later job of the context in flight at the fence, so "later started jobs end ABORTED" after a TIMEOUT is tested only by ``test-host`` and ``make damage-bus``.
+     - A TIMEOUT result waits until the front end finishes the job, and pictures decoded from the abandoned one in the meantime are decoded and then dropped from output. ``top.timeout_later`` has the next job of the same context in the front end at the fence, and that job ends ABORTED.
+   * - Jobs of a fenced context after its fence
+     - A DECODE that starts after a fence runs on a context without parameter sets. In ``top.multi16`` such jobs end CONCEALED with every slice bad, though no picture exists and no macroblock was concealed. The interface specification does not say which status such a job gets, so the plan cases accept any status other than BUS_ERROR, TIMEOUT and BAD_COMMAND for them.
+   * - Write checks with several contexts
+     - The ports do not name the context of a write, so the bus checker accepts a write in the buffers of any open context of the right kind. A write into another open context's buffers is caught only when it changes a picture that is later output.
    * - Fences and saved DPB tables
-     - A fence now marks a context's saved DPB table invalid (found by reading). No test fences a context whose table is saved and then decodes without CLOSE and OPEN. ``dpb.fence_alloc`` compares context 0 by PIC order, POC, error count and results only, because a slow back end changes its slots.
+     - A fence now marks a context's saved DPB table invalid (found by reading). ``top.fence_saved`` fences a context while the front end works on another one and then decodes it again without CLOSE and OPEN. That the table was saved at the fence is inferred from the syntax ring writes at the ports, not read from ``ntv_dpb``, and the case needs write responses held back 20,000 cycles, because the front end starts a picture only after the back end has finished the one before. ``dpb.fence_alloc`` compares context 0 by PIC order, POC, error count and results only, because a slow back end changes its slots.
    * - Ring length
      - ``ntv_bectl`` and ``test-bectl`` assume a ring length that is a multiple of 64 bytes. ``ntv_bectl`` does not round the length, while the ring writer rounds it down to whole 32-byte words.
    * - One pending SPS per context

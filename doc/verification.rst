@@ -272,6 +272,131 @@ Tests
 Run them with ``make test-recon`` and ``make test-top``. A top-level case
 ends with ``RESULT: FAIL`` when 1,500,000 cycles pass, or 200,000 cycles pass
 without an AXI request from the decoder, so it never hangs.
+A case also fails when any assertion fires, even if the testbench reports a
+pass.
+
+Multi-context cases
+~~~~~~~~~~~~~~~~~~~
+
+``dv/top/plan.py`` runs the cases below through the same testbench
+(``+test=plan``). For each case it cuts every stream to its first access
+units, decodes the cut stream with ffmpeg and with the reference model, and
+writes a plan for the testbench: the streams and their addresses, the stream
+that each context must output from a given tag on, one fault or drain event,
+and the commands in ring order. The commands are one DECODE per access unit,
+taken from the contexts in turn, with each context's FLUSH and CLOSE right
+after its last unit, so they run while the other contexts still decode. Every
+context has its own DPB, intermediate buffer, slot count and stream.
+
+The testbench checks every PIC entry at the response of its own write. The
+slot must equal the next picture of the bound stream in ffmpeg's decode and in
+the model's, and its error map and descriptor must be clean. Every DONE must
+carry the status in the plan, in ring order, and the bus checker described
+under Bus invariants runs throughout. Run the cases with
+``make test-top-4`` and ``make test-top-5``, or by name with ``dv/top/plan.py <build folder>
+<case> ...`` after ``make tb-top model``.
+
+A fenced context may output, before its fence, only pictures equal to the
+first pictures of its stream, in order. Exactly one of its jobs ends
+BUS_ERROR or TIMEOUT, and every job before it ends OK. A later job ends
+ABORTED when it was started before the fence; a job started after the fence
+runs on a context without parameter sets, and its slices are bad slices. When
+every command of the context has retired, the driver decodes the whole stream
+again without CLOSE and OPEN, and every picture must equal ffmpeg's.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - Content
+   * - ``top.multi16``
+     - All 16 contexts open at once, with the first 3 to 5 access units of
+       ``qcif_cbp_ip``, ``qcif_main_cabac_ip``, ``mbaff_cabac_ip``,
+       ``written_fields``, ``mbaff_cabac_b_pyramid``,
+       ``qcif_cabac_weight_p``, ``gray_crop_high`` (4:0:0),
+       ``qcif_cavlc_weight_p``, ``qcif_cavlc_direct_spatial``,
+       ``qcif_cabac_direct_temporal``, ``mbaff_cavlc_ip``,
+       ``qcif_high_8x8_cqm``, ``qcif_main_slices``,
+       ``qcif_main_wp_pyramid``, ``qcif_cabac_weight_implicit`` and
+       ``qcif_main_refs_b``, on 5 to 10 slots. The command ring has 16
+       entries and the completion ring 8, and the driver reads completions at
+       most every 3,000 cycles, so both rings must be seen full. Context 7 is
+       fenced by an SLVERR on its reference reads in its third picture, and
+       context 12 by the back-end watchdog in its second picture, while the
+       others decode. Context 5 is closed and opened again with
+       ``qcif_cavlc_direct_temporal`` on 10 slots instead of 6.
+   * - ``top.multi16_long``
+     - The same with every access unit of each stream (``make
+       test-top-plan-long``).
+   * - ``top.fence_saved``
+     - Three contexts. The front end starts a picture only once the back end
+       has finished the one before, so a transaction of context 3 can fail
+       while the front end works on another context only if its response
+       comes late. The picture descriptor write of the third picture of
+       context 3 is answered SLVERR, and descriptor write responses are held
+       back 20,000 cycles. The fence must begin while the last syntax ring
+       records written belong to another context, so that ``ntv_dpb`` holds
+       context 3's table saved, and context 3 then decodes its stream again
+       without CLOSE and OPEN.
+   * - ``top.timeout_later``
+     - Context 9 sends three access units in a row, and the back end holds
+       its second picture until the watchdog fires, so the front end holds
+       the next job of the same context. That job must end ABORTED.
+   * - ``top.drain``
+     - CTRL.ENABLE is cleared 30 macroblocks into the second picture of
+       context 2, with three contexts decoding and the 8-entry command ring
+       full. See Enable drain below.
+   * - ``top.fatal_cpl``, ``top.fatal_cmd``
+     - An SLVERR on a completion entry write, or on a command entry read,
+       in the second picture of context 2. See Enable drain below.
+   * - ``top.fe_watchdog``, ``top.fe_watchdog_bound``
+     - The CABAC request ready is held low in macroblock 50 of the second
+       picture of a CABAC I and P stream for 70,000 and for 60,000 cycles.
+       See Front end watchdog below.
+
+Enable drain
+~~~~~~~~~~~~
+
+The interface specification bounds the commands fetched ahead: the decoder
+reads at most two entries ahead of the command it is checking. After the
+write that clears CTRL.ENABLE has its response, ``top.drain`` requires that no
+command entry is read, that CMD_HEAD moves by at most two entries, that every
+command the decoder has read retires before STATUS.IDLE rises, that
+IRQ_STATUS.IDLE is set, and that no AXI address is offered in the 20,000
+cycles after STATUS.IDLE. It then sets CTRL.ENABLE again, and the queued
+commands must decode from CMD_HEAD with every picture equal to ffmpeg's.
+
+After a fatal error the case requires STATUS.FATAL, the cause in FATAL_INFO,
+IRQ_STATUS.FATAL and ``irq``, then STATUS.IDLE with no AXI address and no
+change of CMD_HEAD or CPL_TAIL for 20,000 cycles. CMD_HEAD must stay on the
+failing command entry, and CPL_TAIL on an entry of the failing completion
+burst. The case then asserts ``rst_n`` while idle, checks STATUS, FATAL_INFO
+and CMD_HEAD after the reset, programs the rings again and decodes every
+stream from its start. When STATUS.IDLE does not rise and no AXI address is
+offered for 150,000 cycles, the case fails and resets the decoder together
+with the memory model, as the interface specification allows, so that the
+recovery is still checked.
+
+Front end watchdog
+~~~~~~~~~~~~~~~~~~
+
+No legal or damaged stream can hold the front end in one macroblock for
+65,536 counted cycles. The watchdog counts only cycles with input bytes and
+ring space, so a slow bitstream memory or a slow back end does not count, and
+the work of one macroblock is bounded by the bin ceilings (18,432 coefficient
+bins and 4,096 other bins), by the CAVLC code lengths and by 384 I_PCM bytes.
+At the 1.7 residual bins per cycle measured by ``make perf`` and the 4 cycles
+of a one-bin element given in the known issues, a macroblock at both ceilings
+would take about 27,000 cycles. This is an estimate, and no stream that
+reaches both ceilings has been run.
+The two cases therefore hold the ``req_ready`` of the CABAC interface low
+from the testbench, as a hung CABAC engine would, the way the back-end
+watchdog cases hold a stage ready. With 70,000 cycles the slice must end at
+that macroblock, the job must end CONCEALED with one bad slice, the picture's
+PIC entry must report the concealed macroblocks, and the next picture must
+decode. With 60,000 cycles nothing may change: every picture equals ffmpeg's
+and every job ends OK.
 
 Performance run
 ---------------
@@ -326,6 +451,44 @@ picks the streams.
        last ring write) over the macroblocks of the picture. This includes
        the cycles in which the front end waits for the back end.
      - none of its own
+
+Four contexts
+~~~~~~~~~~~~~
+
+``make perf-contexts`` (in ``make long``) runs the case ``perf.contexts`` of
+``dv/top/plan.py``: four contexts with ``perf_1080_pan``,
+``perf_1080_objects``, ``perf_1080_rotate`` and ``perf_1080_fade`` on 16
+slots each, one access unit of each in turn, with the memory model at a fixed
+read latency of 120 cycles (``READ_LATENCY``). Every picture is compared as in
+the multi-context cases. ``CYCLES`` caps the run, and a capped run ends with a
+time-out and counts as failed, but still prints its figures.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - How it is counted
+     - Target
+   * - Whole decoder cycles per macroblock
+     - Cycles from the first DECODE over the macroblocks that have left the
+       last back end step, printed at every back end picture start and at the
+       end
+     - at most 163
+   * - Back end switch
+     - Cycles from the last pulse of one picture to the start of the next
+       picture, which always belongs to another context here. It contains the
+       drain between pictures and any wait for the front end.
+     - none
+   * - Front end switch
+     - Cycles from the last syntax ring write of one context to the first of
+       the next. It contains the slice header and parameter set reads and the
+       DPB table swap of the new context, and any wait for the back end.
+     - none
+   * - Prediction reads
+     - Bytes of AXI reads on the ``ntv_refc`` ID per back end picture over the
+       samples used that ``dv/perf/window_samples.py`` finds in the model's
+       motion for that context and picture, summed over the finished pictures
+     - below 2.5
 
 Design review coverage
 ----------------------
@@ -490,7 +653,8 @@ Bus invariants
 test. It learns the ring placement from the register writes and every command
 from the command entries that the decoder reads, applies the refusal rules of
 the command table, and registers the buffers of every valid OPEN until the
-DONE of its CLOSE. It asserts:
+DONE of its CLOSE. A reset clears what it has learned, as the reset closes
+every context. It asserts:
 
 * every write of the completion client falls in the completion ring, every
   parameter set write in the first 0x4_0000 bytes of an open context's
@@ -505,6 +669,12 @@ DONE of its CLOSE. It asserts:
 
 The completion monitor of the testbench checks the same order and statuses
 from the completion ring, as software sees it.
+
+The ports do not name the context of a write, so the checker accepts a write
+that falls in the buffers of any open context of the right kind. With several
+contexts open, a write of one context into another open context's buffers is
+not caught here. The pixel comparison catches it when it changes a picture
+that is later output.
 
 Directed damaged cases
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -1048,11 +1218,13 @@ in ``make long``.
      - 19 cases in three groups that run side by side (``test-top-1`` to
        ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
        one stream stay in one group, so that its expected pictures are made
-       once.
+       once. The eight multi-context cases run in ``test-top-4`` and
+       ``test-top-5``.
      - ``test-top-all`` adds ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_weight_p`` and
        ``top.cavlc_weight_implicit`` (``TOP_LONG_CASES`` in
-       ``dv/top/test.mk``). ``test-top-long`` runs every stream.
+       ``dv/top/test.mk``). ``test-top-long`` runs every stream, and
+       ``test-top-plan-long`` runs ``top.multi16_long``.
    * - ``test-damage``
      - The 12 directed cases and 8 noise-damaged streams, one per clean
        stream

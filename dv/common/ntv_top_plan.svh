@@ -240,33 +240,11 @@ task automatic plan_buserr(int ctx, string client, int unsigned serial, int unsi
   while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
            u_dut.sync.pic.serial >= serial));
 
-  // Let the front end move on to the next job before the error. The halves work on one picture
-  // at a time, so with a delay of 0 the back end is held in mid picture, below its watchdog,
-  // until the syntax ring records come from another context.
+  // Wait a number of macroblocks into the picture
   pulses = 0;
-  if (delay == 0) begin
-    int unsigned held;
-    while (pulses < 30) begin
-      @(posedge clk);
-      if (u_dut.sync.pulse) pulses++;
-    end
-    @(negedge clk);
-    force u_dut.sync.inter_ready = 1'b0;
-    held = 0;
-    while (plan_record_ctx == ctx && held < BE_WATCHDOG_CYCLES / 2) begin
-      @(posedge clk);
-      held++;
-    end
-    repeat (2000) @(posedge clk);
-    @(negedge clk);
-    release u_dut.sync.inter_ready;
-    $display("tb_top: plan: back end held %0d cycles in a picture of context %0d until the front end moved on",
-             held + 2000, ctx);
-  end else begin
-    while (pulses < delay) begin
-      @(posedge clk);
-      if (u_dut.sync.pulse) pulses++;
-    end
+  while (pulses < delay) begin
+    @(posedge clk);
+    if (u_dut.sync.pulse) pulses++;
   end
   u_axi_mem.err_lo = low;
   u_axi_mem.err_hi = high;
@@ -685,6 +663,11 @@ task automatic plan_run();
           plan_fe_stall((tag % 100) * plan_stream_width_mbs[0] * plan_stream_height_mbs[0] + serial,
                         value);
         join_none
+      end
+      "bdelay": begin
+        // Write responses of one ID held back, so that an error answers late
+        void'($sscanf(line, "%s %d %d", verb, id, value));
+        u_axi_mem.b_delay[id] = value;
       end
       "expect_saved": void'($sscanf(line, "%s %d", verb, plan_saved_ctx));
       "expect_later_aborted": void'($sscanf(line, "%s %d", verb, plan_later_ctx));

@@ -69,12 +69,14 @@ CASES = {
     },
     "top.multi16": lambda: multi16(False),
     "top.multi16_long": lambda: multi16(True),
-    # A context fenced while another context runs in the front end, which then decodes on
+    # A context fenced while another context runs in the front end, which then decodes on. The
+    # failing descriptor write of its third picture is answered 20,000 cycles late, after the
+    # front end has moved on to the next context.
     "top.fence_saved": lambda: {
         "contexts": [(3, "qcif_main_cabac_ip", 5, 6), (4, "qcif_cbp_ip", 5, 6),
                      (6, "qcif_cavlc_weight_p", 5, 6)],
         "cmd_entries": 16, "cpl_entries": 32,
-        "buserr": (3, "refc_read", 3, 0), "restart": [3], "saved": 3,
+        "buserr": (3, "desc_write", 3, 1), "bdelay": [(5, 20000)], "restart": [3], "saved": 3,
     },
     # A back end time-out with the context's next job already in flight: three access units of
     # a context in a row, so that the front end takes the next job of the same context
@@ -263,6 +265,8 @@ def write_plan(case, build, model):
         lines.append(f"watchdog {ctx} {stage} {serial}")
     if "saved" in spec:
         lines.append(f"expect_saved {spec['saved']}")
+    for client, cycles in spec.get("bdelay", []):
+        lines.append(f"bdelay {client} {cycles}")
     if "later_aborted" in spec:
         lines.append(f"expect_later_aborted {spec['later_aborted']}")
     if "drain" in spec:
