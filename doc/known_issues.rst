@@ -21,7 +21,7 @@ Features not built
    * - Top-level case for the bin ceiling
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog is reached at the top level only through a testbench hold on the CABAC request ready (``top.fe_watchdog``), because no legal or damaged stream holds the front end in one macroblock for 65,536 counted cycles (see the verification guide).
    * - Four 1080p contexts (``make perf-contexts``)
-     - The target exists and prints its figures, but it has been run only capped (see Targets). The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams.
+     - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
      - ``make synth`` now synthesizes the units as parts side by side and joins their netlists for the floorplan, because one Yosys run of the whole design stayed in its first ``check`` pass. It has not finished on this machine. In the one run (commit ``2c3e900``, a machine shared with seven other jobs) the top wiring, ``ntv_bectl``, ``ntv_mem`` and ``ntv_host`` finished, ``ntv_dbf`` and ``ntv_refc`` were killed when the machine ran out of memory, and the run was stopped after 122 minutes. So the top has no cell count, slack, cross-unit path or sync pulse fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
 
@@ -59,7 +59,7 @@ Targets
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
      - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives the same front end figures after the MBAFF work as before it (1.90 bins per cycle on QCIF intra QP 16).
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16). On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end.
+     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16). On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg

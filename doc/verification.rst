@@ -355,6 +355,57 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
        picture of a CABAC I and P stream for 70,000 and for 60,000 cycles.
        See Front end watchdog below.
 
+The results below come from one run of ``make test-top-4``, ``make
+test-top-5`` and ``make test-top-plan-long`` on the tree that added the cases,
+each case on seed 31.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 66
+
+   * - Case
+     - Result
+     - Figures
+   * - ``top.multi16``
+     - passed
+     - 1,032,966 cycles, 66 pictures compared. Command ring seen full 63
+       times, completion ring 4 times. Context 12 ended TIMEOUT (job 12101),
+       context 7 BUS_ERROR (job 7102), and both then output every picture
+       of their stream again.
+   * - ``top.multi16_long``
+     - passed
+     - 1,962,750 cycles, 151 pictures. Command ring full 123 times,
+       completion ring 2 times.
+   * - ``top.fence_saved``
+     - passed
+     - The fence of context 3 began while the last records came from
+       context 6. One BUS_ERROR and one ABORTED job, then 5 of 5 pictures
+       decoded again.
+   * - ``top.timeout_later``
+     - passed
+     - Picture abandoned after 65,536 held cycles. Job 9101 TIMEOUT, job 9102
+       ABORTED, then 6 of 6 pictures decoded again.
+   * - ``top.drain``
+     - passed
+     - At the clear, 4 commands had been read and not retired. No command read
+       followed, CMD_HEAD did not move, all 4 retired, and STATUS.IDLE rose
+       41,287 cycles after the clear. 7 queued commands ran after the enable
+       was set again.
+   * - ``top.fatal_cpl``
+     - failed (known issue)
+     - STATUS.IDLE never rose after the fatal error. The recovery passed.
+   * - ``top.fatal_cmd``
+     - failed (known issue)
+     - CMD_HEAD was 4 after the read of entry 3 failed. The drain and the
+       recovery passed.
+   * - ``top.fe_watchdog``
+     - failed (known issue)
+     - The slice ended after exactly 65,536 held cycles, with 49 concealed
+       macroblocks and the job CONCEALED, but ``a_cabac_req_hold`` fired.
+   * - ``top.fe_watchdog_bound``
+     - passed
+     - Every picture equal to ffmpeg's after a 60,000-cycle hold.
+
 Enable drain
 ~~~~~~~~~~~~
 
@@ -462,6 +513,20 @@ slots each, one access unit of each in turn, with the memory model at a fixed
 read latency of 120 cycles (``READ_LATENCY``). Every picture is compared as in
 the multi-context cases. ``CYCLES`` caps the run, and a capped run ends with a
 time-out and counts as failed, but still prints its figures.
+
+The target has been run only capped, with ``CYCLES=6000000 make
+perf-contexts``, which reached the first eight back end pictures (the intra
+picture and one inter picture of each context) and output no picture yet, so
+nothing was compared. Over those 64,178 macroblocks the whole decoder took
+93.5 cycles per macroblock. Each of the 7 back end switches took 265 to 269
+cycles. The front end switches took 47,902 to 469,704 cycles, nearly all of
+it waiting for the back end, because a half starts a picture only when the
+other has finished the one before, so this figure does not separate the
+switch itself. Prediction reads were 1.36 bytes per sample used over the
+three finished inter pictures. Every picture boundary of this run is a
+context switch, and the single-context ``make perf`` does not print the same
+gap, so the cost of a switch over a boundary within one context is not
+measured.
 
 .. list-table::
    :header-rows: 1
