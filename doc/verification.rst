@@ -319,9 +319,10 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
        ``qcif_cabac_direct_temporal``, ``mbaff_cavlc_ip``,
        ``qcif_high_8x8_cqm``, ``qcif_main_slices``,
        ``qcif_main_wp_pyramid``, ``qcif_cabac_weight_implicit`` and
-       ``qcif_main_refs_b``, on 5 to 10 slots. The command ring has 16
-       entries and the completion ring 8, and the driver reads completions at
-       most every 3,000 cycles, so both rings must be seen full. Context 7 is
+       ``qcif_main_refs_b``, on 5 to 10 slots. The command ring has 64
+       entries, so about four commands of every context wait in it, and the
+       completion ring has 8. The driver reads completions at most every
+       3,000 cycles, and both rings must be seen full. Context 7 is
        fenced by an SLVERR on its reference reads in its third picture, and
        context 12 by the back-end watchdog in its second picture, while the
        others decode. Context 5 is closed and opened again with
@@ -355,9 +356,10 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
        picture of a CABAC I and P stream for 70,000 and for 60,000 cycles.
        See Front end watchdog below.
 
-The results below come from one run of ``make test-top-4``, ``make
-test-top-5`` and ``make test-top-plan-long`` on the tree that added the cases,
-each case on seed 31.
+The results below come from one run of ``make test-top-4`` and ``make
+test-top-5`` on the tree that added the cases, each case on seed 31. The two
+``top.multi16`` cases were run again with ``dv/top/plan.py`` after the
+command ring grew from 16 to 64 entries, and the figures are from that run.
 
 .. list-table::
    :header-rows: 1
@@ -368,13 +370,13 @@ each case on seed 31.
      - Figures
    * - ``top.multi16``
      - passed
-     - 1,032,966 cycles, 66 pictures compared. Command ring seen full 63
+     - 1,032,950 cycles, 66 pictures compared. Command ring seen full 29
        times, completion ring 4 times. Context 12 ended TIMEOUT (job 12101),
        context 7 BUS_ERROR (job 7102), and both then output every picture
        of their stream again.
    * - ``top.multi16_long``
      - passed
-     - 1,962,750 cycles, 151 pictures. Command ring full 123 times,
+     - 1,962,736 cycles, 151 pictures. Command ring full 34 times,
        completion ring 2 times.
    * - ``top.fence_saved``
      - passed

@@ -47,7 +47,7 @@ def multi16(long_run):
                 for ctx, stream, units, slots in SIXTEEN]
     return {
         "contexts": contexts,
-        "cmd_entries": 16,
+        "cmd_entries": 64,
         "cpl_entries": 8,
         "slow_driver": 3000,
         "buserr": (7, "refc_read", 3),
