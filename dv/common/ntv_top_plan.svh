@@ -1,8 +1,6 @@
 // Multi-context command plans
 
-// Included inside ntv_top_tb after its checks and driver tasks. A plan from dv/top/plan.py
-// names the streams, which context outputs which stream from which tag on, the commands in
-// ring order and one fault or drain event.
+// Include this inside ntv_top_tb after its slot checks and performance counters, which it uses.
 
 localparam int PLAN_STREAMS = 32;
 localparam int PLAN_SETTLE_CYCLES = 20_000;
@@ -11,8 +9,6 @@ string plan_path;
 
 // Streams and their expected pictures
 int plan_stream_count = 0;
-longint unsigned plan_stream_address[PLAN_STREAMS];
-int unsigned plan_stream_length[PLAN_STREAMS];
 int unsigned plan_stream_width[PLAN_STREAMS];
 int unsigned plan_stream_height[PLAN_STREAMS];
 int unsigned plan_stream_width_mbs[PLAN_STREAMS];
@@ -603,9 +599,7 @@ task automatic plan_run();
           fail($sformatf("plan: bad stream line '%s'", line));
           continue;
         end
-        plan_stream_address[id] = address;
         value = u_axi_mem.mem_load_file(address, name);
-        plan_stream_length[id] = value;
         frame_bytes = plan_stream_width[id] * plan_stream_height[id] * 3 / 2;
         frames.delete();
         if (int'(value) <= 0 || load_frames(ffmpeg_file, frame_bytes, frames) <= 0)
