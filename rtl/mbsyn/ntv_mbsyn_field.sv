@@ -156,6 +156,10 @@ module ntv_mbsyn_field
       M_REF: value_bad = (cabac || (walk_refs != 6'd2)) && (eg_code >= 17'(walk_refs));
       M_CBP: value_bad = (eg_code > (mono ? 17'd15 : 17'd47));
       M_QP: value_bad = (eg_signed < -18'sd26) || (eg_signed > 18'sd25);
+      // The CAVLC path checks the mvd range as it reads the code, the CABAC path here
+      M_MVD:
+      value_bad = cabac && (component ? ((eg_signed < -18'sd2048) || (eg_signed > 18'sd2047)) :
+                            ((eg_signed < -18'sd8192) || (eg_signed > 18'sd8191)));
       default: value_bad = 1'b0;
     endcase
     if (qp_sum < 0) begin
