@@ -240,7 +240,7 @@ task automatic plan_buserr(int ctx, string client, int unsigned serial, int unsi
   pulses = 0;
   while (pulses < delay) begin
     @(posedge clk);
-    if (u_dut.sync.pulse) pulses++;
+    if (u_dut.sync.dbf_pulse) pulses++;
   end
   u_axi_mem.err_lo = low;
   u_axi_mem.err_hi = high;
@@ -264,7 +264,7 @@ task automatic plan_stage_stall(int ctx, string stage, int unsigned serial);
   while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == ctx &&
            u_dut.sync.pic.serial >= serial));
   do @(posedge clk);
-  while (!(u_dut.sync.pulse && u_dut.sync.step_valid[step-1]));
+  while (!(u_dut.sync.dbf_pulse && u_dut.sync.step_valid[step-1]));
   // Force after the edge, so the pulse of this cycle still reaches every flop
   @(negedge clk);
   $display("tb_top: plan: holding the %s ready of context %0d low from cycle %0d", stage, ctx, cycle);
@@ -347,7 +347,7 @@ task automatic plan_drain(int ctx, int unsigned serial);
   pulses = 0;
   while (pulses < 30) begin
     @(posedge clk);
-    if (u_dut.sync.pulse) pulses++;
+    if (u_dut.sync.dbf_pulse) pulses++;
   end
   u_axil.axil_write(REG_IRQ_STATUS, 1 << IRQ_IDLE_BIT);
   u_axil.axil_write(REG_CTRL, 32'h0);
@@ -790,8 +790,8 @@ always @(posedge clk) begin
   if (plan_mode && perf_mode && rst_n && plan_perf_first_decode >= 0) begin
     if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_REFC)
       plan_perf_refc += longint'(m_axi_arlen + 1) * (AXI_DATA_W / 8);
-    if (u_dut.sync.pulse && u_dut.sync.step_valid[6]) plan_perf_mbs++;
-    if (u_dut.sync.pulse && u_dut.sync.step_valid != '0) plan_perf_last_step = longint'(cycle);
+    if (u_dut.sync.dbf_pulse && u_dut.sync.step_valid[6]) plan_perf_mbs++;
+    if (u_dut.sync.dbf_pulse && u_dut.sync.step_valid != '0) plan_perf_last_step = longint'(cycle);
 
     // Back end: one line per picture, and the gap at each change of context
     plan_perf_start_seen <= u_dut.sync.pic_start;
