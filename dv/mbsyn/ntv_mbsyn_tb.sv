@@ -519,11 +519,15 @@ module ntv_mbsyn_tb;
 
   // Cycles and committed macroblocks per slice type, counted while a slice is decoded
   longint unsigned type_cycles[3];
+  longint unsigned type_residual_cycles[3];
   longint unsigned type_mbs[3];
 
   always @(posedge clk) begin
     if (profile && rst_n && (u_dut.u_mbctl.state != M_IDLE)) begin
       type_cycles[int'(u_dut.u_mbctl.slice_type)] += 1;
+      if (residual_busy) begin
+        type_residual_cycles[int'(u_dut.u_mbctl.slice_type)] += 1;
+      end
       if (u_dut.u_mbctl.commit) begin
         type_mbs[int'(u_dut.u_mbctl.slice_type)] += 1;
       end
@@ -709,8 +713,8 @@ module ntv_mbsyn_tb;
       $display("profile: waiting for bits %0d", starved_cycles);
       $display("profile: CABAC residual bins %0d in %0d cycles", residual_bins, residual_cycles);
       for (int kind = 0; kind < 3; kind++) begin
-        $display("profile: slice type %0d macroblocks %0d cycles %0d", kind, type_mbs[kind],
-                 type_cycles[kind]);
+        $display("profile: slice type %0d macroblocks %0d cycles %0d residual %0d", kind,
+                 type_mbs[kind], type_cycles[kind], type_residual_cycles[kind]);
       end
     end
     $display("tb: %0d cycles", cycle);

@@ -61,15 +61,19 @@ measure() {
     +stall=0 +reader=100 +rsp_delay=1 +ring_bytes=1048576 +profile >"$dir/sim.log" 2>&1
   grep -q "^tb: PASS" "$dir/sim.log" || fail "$name: testbench did not pass, see $dir/sim.log"
   awk -v name="$name" '
-    /^profile: slice type/ { mbs[$4] = $6; cycles[$4] = $8 }
+    /^profile: slice type/ {
+      if (NF < 10) { print "perf-mbsyn: " name ": unparsed profile line: " $0; exit 1 }
+      mbs[$4] = $6; cycles[$4] = $8; residual[$4] = $10
+    }
     /^profile: CABAC residual bins/ { bins = $5; bin_cycles = $7 }
     END {
       label[0] = "P"; label[1] = "B"; label[2] = "I"
       all_mbs = 0; all_cycles = 0
       for (kind = 0; kind < 3; kind++) {
         if (mbs[kind] > 0) {
-          printf "perf-mbsyn: %s %s slices: %d macroblocks, %.1f cycles per macroblock\n",
-            name, label[kind], mbs[kind], cycles[kind] / mbs[kind]
+          printf "perf-mbsyn: %s %s slices: %d macroblocks, %.1f cycles per macroblock (%.1f residual, %.1f other)\n",
+            name, label[kind], mbs[kind], cycles[kind] / mbs[kind], residual[kind] / mbs[kind],
+            (cycles[kind] - residual[kind]) / mbs[kind]
         }
         all_mbs += mbs[kind]; all_cycles += cycles[kind]
       }
@@ -77,8 +81,9 @@ measure() {
       printf "perf-mbsyn: %s all slices: %d macroblocks, %.1f cycles per macroblock\n",
         name, all_mbs, all_cycles / all_mbs
       if (mbs[0] + mbs[1] > 0) {
-        printf "perf-mbsyn: %s P and B slices: %.1f cycles per macroblock\n",
-          name, (cycles[0] + cycles[1]) / (mbs[0] + mbs[1])
+        printf "perf-mbsyn: %s P and B slices: %.1f cycles per macroblock (%.1f residual, %.1f other)\n",
+          name, (cycles[0] + cycles[1]) / (mbs[0] + mbs[1]), (residual[0] + residual[1]) / (mbs[0] + mbs[1]),
+          (cycles[0] + cycles[1] - residual[0] - residual[1]) / (mbs[0] + mbs[1])
       }
       if (bin_cycles > 0) {
         printf "perf-mbsyn: %s residual syntax: %.2f bins per cycle\n", name, bins / bin_cycles
