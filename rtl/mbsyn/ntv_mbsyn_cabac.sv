@@ -27,11 +27,17 @@ module ntv_mbsyn_cabac
     input logic [1:0] mvd_inc,
     input logic mvd_vertical,
 
+    // Element that the macroblock layer asks for after the one in flight, when it is known ahead
+    input logic follow_valid,
+    input el_kind_e follow_kind,
+
     // Next residual block, requested at once when the current one is empty
     input logic ahead_valid,
     input logic [3:0] ahead_cat,
     input logic [1:0] ahead_cbf_inc,
+    input logic [1:0] ahead_cbf_inc_coded,
     output logic ahead_taken,
+    input logic coef_hold,
     output logic el_done,
     output logic [16:0] el_code,
     output logic [3:0] el_bits,
@@ -71,7 +77,10 @@ module ntv_mbsyn_cabac
   seq_req_t req_q;
   seq_req_t next_req;
   logic [6:0] coef_total;
+  // The category changes only when a request is taken, because a waiting request must hold
+  // its fields
   logic [3:0] cat;
+  logic [3:0] cat_next;
 
   // Residual block categories
   function automatic logic [6:0] cat_max_coef(input logic [3:0] value);
@@ -87,51 +96,58 @@ module ntv_mbsyn_cabac
     return CABAC_CTX_W'(10'd85 + 10'(value) * 10'd4);
   endfunction
 
-  // Context of the first bin of an element
-  cabac_ctx_t first_ctx;
-  cabac_op_e first_op;
-  logic [1:0] luma_inc;
-
-  always_comb begin
-    first_ctx = '0;
-    first_op  = CABAC_DECISION;
-    luma_inc  = {!(!nbr.top_avail || nbr.top.cbp[2]), !(!nbr.left_avail || nbr.left.cbp[1])};
-    case (el_kind)
+  // Position of the first bin of an element
+  function automatic seq_t first_position(
+      input el_kind_e kind, input cabac_nbr_t nbr_in, input slice_type_e slice_type_in,
+      input logic [1:0] field_inc_in, input logic dqp_prev_in, input logic [3:0] block_cat_in,
+      input logic [1:0] cbf_inc_in, input logic [1:0] ref_inc_in, input logic [1:0] mvd_inc_in,
+      input logic mvd_vertical_in);
+    seq_t result;
+    logic [1:0] luma_inc;
+    result = '0;
+    result.kind = kind;
+    result.mvd_y = mvd_vertical_in;
+    result.op = CABAC_DECISION;
+    luma_inc = {
+      !(!nbr_in.top_avail || nbr_in.top.cbp[2]), !(!nbr_in.left_avail || nbr_in.left.cbp[1])
+    };
+    case (kind)
       EL_MB_TYPE_I:
-      first_ctx = CABAC_CTX_W'(10'd3 + 10'(nbr.left_avail && !nbr.left.i_nxn) +
-                               10'(nbr.top_avail && !nbr.top.i_nxn));
+      result.ctx = CABAC_CTX_W'(10'd3 + 10'(nbr_in.left_avail && !nbr_in.left.i_nxn) +
+                                10'(nbr_in.top_avail && !nbr_in.top.i_nxn));
       EL_T8:
-      first_ctx = CABAC_CTX_W'(10'd399 + 10'(nbr.left_avail && nbr.left.t8) +
-                               10'(nbr.top_avail && nbr.top.t8));
-      EL_PRED_MODE: first_ctx = CABAC_CTX_W'(10'd68);
+      result.ctx = CABAC_CTX_W'(10'd399 + 10'(nbr_in.left_avail && nbr_in.left.t8) +
+                                10'(nbr_in.top_avail && nbr_in.top.t8));
+      EL_PRED_MODE: result.ctx = CABAC_CTX_W'(10'd68);
       EL_CHROMA_MODE:
-      first_ctx = CABAC_CTX_W'(10'd64 + 10'(nbr.left_avail && nbr.left.chroma_nz) +
-                               10'(nbr.top_avail && nbr.top.chroma_nz));
-      EL_CBP: first_ctx = CABAC_CTX_W'(10'd73 + 10'(luma_inc[0]) + 10'(luma_inc[1]) * 10'd2);
-      EL_QP: first_ctx = CABAC_CTX_W'(10'd60 + 10'(dqp_prev));
-      EL_END: first_op = CABAC_TERMINATE;
+      result.ctx = CABAC_CTX_W'(10'd64 + 10'(nbr_in.left_avail && nbr_in.left.chroma_nz) +
+                                10'(nbr_in.top_avail && nbr_in.top.chroma_nz));
+      EL_CBP: result.ctx = CABAC_CTX_W'(10'd73 + 10'(luma_inc[0]) + 10'(luma_inc[1]) * 10'd2);
+      EL_QP: result.ctx = CABAC_CTX_W'(10'd60 + 10'(dqp_prev_in));
+      EL_END: result.op = CABAC_TERMINATE;
       EL_SKIP:
-      first_ctx = CABAC_CTX_W'(((slice_type == SLICE_B) ? 10'd24 : 10'd11) +
-                               10'(nbr.left_avail && !nbr.left.skip) +
-                               10'(nbr.top_avail && !nbr.top.skip));
-      EL_FIELD: first_ctx = CABAC_CTX_W'(10'd70 + 10'(field_inc));
-      EL_MB_TYPE_P: first_ctx = CABAC_CTX_W'(10'd14);
+      result.ctx = CABAC_CTX_W'(((slice_type_in == SLICE_B) ? 10'd24 : 10'd11) +
+                                10'(nbr_in.left_avail && !nbr_in.left.skip) +
+                                10'(nbr_in.top_avail && !nbr_in.top.skip));
+      EL_FIELD: result.ctx = CABAC_CTX_W'(10'd70 + 10'(field_inc_in));
+      EL_MB_TYPE_P: result.ctx = CABAC_CTX_W'(10'd14);
       EL_MB_TYPE_B:
-      first_ctx = CABAC_CTX_W'(10'd27 + 10'(nbr.left_avail && !nbr.left.direct16) +
-                               10'(nbr.top_avail && !nbr.top.direct16));
-      EL_SUB_B: first_ctx = CABAC_CTX_W'(10'd36);
-      EL_SUB_P: first_ctx = CABAC_CTX_W'(10'd21);
-      EL_REF: first_ctx = CABAC_CTX_W'(10'd54 + 10'(ref_inc[0]) + 10'(ref_inc[1]) * 10'd2);
-      EL_MVD: first_ctx = CABAC_CTX_W'((mvd_vertical ? 10'd47 : 10'd40) + 10'(mvd_inc));
+      result.ctx = CABAC_CTX_W'(10'd27 + 10'(nbr_in.left_avail && !nbr_in.left.direct16) +
+                                10'(nbr_in.top_avail && !nbr_in.top.direct16));
+      EL_SUB_B: result.ctx = CABAC_CTX_W'(10'd36);
+      EL_SUB_P: result.ctx = CABAC_CTX_W'(10'd21);
+      EL_REF: result.ctx = CABAC_CTX_W'(10'd54 + 10'(ref_inc_in[0]) + 10'(ref_inc_in[1]) * 10'd2);
+      EL_MVD: result.ctx = CABAC_CTX_W'((mvd_vertical_in ? 10'd47 : 10'd40) + 10'(mvd_inc_in));
       EL_BLOCK: begin
-        first_ctx = cat_cbf_base(block_cat) + CABAC_CTX_W'(cbf_inc[0]) +
-            CABAC_CTX_W'({cbf_inc[1], 1'b0});
-        first_op = (block_cat == 4'd5) ? CABAC_RESIDUAL : CABAC_DECISION;
+        result.ctx = cat_cbf_base(block_cat_in) + CABAC_CTX_W'(cbf_inc_in[0]) +
+            CABAC_CTX_W'({cbf_inc_in[1], 1'b0});
+        result.op = (block_cat_in == 4'd5) ? CABAC_RESIDUAL : CABAC_DECISION;
       end
       default: begin
       end
     endcase
-  end
+    return result;
+  endfunction
 
   // Outcome of one bin: the element ends, or the position of the next bin
   function automatic seq_adv_t advance(input seq_t pos, input logic bin, input cabac_nbr_t nbr_in,
@@ -444,13 +460,39 @@ module ntv_mbsyn_cabac
   seq_req_t first_req;
 
   always_comb begin
-    first_pos = '0;
-    first_pos.kind = el_kind;
-    first_pos.mvd_y = mvd_vertical;
-    first_pos.op = first_op;
-    first_pos.ctx = first_ctx;
+    first_pos = first_position(
+      el_kind,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      block_cat,
+      cbf_inc,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+    );
     first_req = request(first_pos, nbr, mono);
   end
+
+  // First request of the element that follows the one in flight, formed a cycle ahead
+  logic follow_valid_q;
+  seq_t follow_pos_q;
+  seq_req_t follow_req_q;
+  seq_t follow_pos;
+
+  assign follow_pos = first_position(
+      follow_kind,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      block_cat,
+      cbf_inc,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+  );
 
   // Prepare every outcome of the request in flight, two bins deep
   seq_adv_t [1:0] one_bin;
@@ -476,25 +518,56 @@ module ntv_mbsyn_cabac
     end
   end
 
-  // coded_block_flag request of the next block, ready before the current flag is known
+  // First request of the next block, for an empty and for a coded current block, ready before
+  // the current block ends
   logic ahead_valid_q;
   logic [3:0] ahead_cat_q;
   seq_t ahead_pos;
   seq_t ahead_pos_q;
   seq_req_t ahead_req_q;
+  seq_t ahead_coded_pos;
+  seq_t ahead_coded_pos_q;
+  seq_req_t ahead_coded_req_q;
 
   always_comb begin
-    ahead_pos = '0;
-    ahead_pos.kind = EL_BLOCK;
-    ahead_pos.op = CABAC_DECISION;
-    ahead_pos.ctx = cat_cbf_base(ahead_cat) + CABAC_CTX_W'(ahead_cbf_inc[0]) +
-        CABAC_CTX_W'({ahead_cbf_inc[1], 1'b0});
+    ahead_pos = first_position(
+      EL_BLOCK,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      ahead_cat,
+      ahead_cbf_inc,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+    );
+    ahead_coded_pos = first_position(
+      EL_BLOCK,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      ahead_cat,
+      ahead_cbf_inc_coded,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+    );
   end
+
+  // Coefficients taken from the engine
+  logic coef_take;
+  logic coef_chain;
+
+  assign coef_take  = (state == E_COEF) && cabac.coef_valid && !coef_hold;
+  assign coef_chain = coef_take && cabac.coef_last && ahead_valid_q;
 
   // Response of the request in flight
   seq_cand_t taken;
   logic decision_rsp;
   logic chain;
+  logic follow_taken;
 
   assign taken = cand_q[{cabac.rsp_bins[0], cabac.rsp_bins[1]}];
   assign decision_rsp = (state == E_WAIT) && cabac.rsp_valid && (pos_q.op != CABAC_BYPASS) &&
@@ -505,7 +578,12 @@ module ntv_mbsyn_cabac
     chain = 1'b0;
     next_req = req_q;
     ahead_taken = 1'b0;
-    if ((state == E_WAIT) && cabac.rsp_valid) begin
+    follow_taken = 1'b0;
+    if (coef_chain) begin
+      chain = 1'b1;
+      ahead_taken = 1'b1;
+      next_req = ahead_coded_req_q;
+    end else if ((state == E_WAIT) && cabac.rsp_valid) begin
       if (pos_q.op == CABAC_UEG_SUFFIX) begin
         chain = 1'b1;
         next_req = '0;
@@ -517,6 +595,10 @@ module ntv_mbsyn_cabac
         chain = 1'b1;
         ahead_taken = 1'b1;
         next_req = ahead_req_q;
+      end else if (decision_rsp && (pos_q.kind != EL_BLOCK) && follow_valid_q) begin
+        chain = 1'b1;
+        follow_taken = 1'b1;
+        next_req = follow_req_q;
       end
     end
   end
@@ -540,10 +622,10 @@ module ntv_mbsyn_cabac
   assign cabac.req_block_cat = cat;
   assign cabac.req_max_coef = cat_max_coef(cat);
   assign cabac.req_field = field_pic;
-  assign cabac.coef_ready = (state == E_COEF);
+  assign cabac.coef_ready = (state == E_COEF) && !coef_hold;
 
   // Coefficients at their scan index; AC blocks start at position 1
-  assign coef_we = cabac.coef_valid && (state == E_COEF);
+  assign coef_we = coef_take;
   assign coef_scan = cabac.coef_index + 6'(((cat == 4'd1) || (cat == 4'd4)) ? 1 : 0);
   assign coef_level = cabac.coef_level;
 
@@ -566,7 +648,7 @@ module ntv_mbsyn_cabac
         end
       end
       E_COEF: begin
-        el_done = cabac.coef_valid && cabac.coef_last;
+        el_done = coef_take && cabac.coef_last;
         el_code = 17'(coef_total) + 17'd1;
       end
       default: begin
@@ -583,16 +665,27 @@ module ntv_mbsyn_cabac
       cand_q <= '0;
       coef_total <= '0;
       cat <= '0;
+      cat_next <= '0;
       ahead_valid_q <= 1'b0;
       ahead_cat_q <= '0;
       ahead_pos_q <= '0;
       ahead_req_q <= '0;
+      ahead_coded_pos_q <= '0;
+      ahead_coded_req_q <= '0;
+      follow_valid_q <= 1'b0;
+      follow_pos_q <= '0;
+      follow_req_q <= '0;
     end else begin
       cand_q <= cand_d;
       ahead_valid_q <= ahead_valid;
       ahead_cat_q <= ahead_cat;
       ahead_pos_q <= ahead_pos;
       ahead_req_q <= request(ahead_pos, nbr, mono);
+      ahead_coded_pos_q <= ahead_coded_pos;
+      ahead_coded_req_q <= request(ahead_coded_pos, nbr, mono);
+      follow_valid_q <= follow_valid && !cancel;
+      follow_pos_q <= follow_pos;
+      follow_req_q <= request(follow_pos, nbr, mono);
       if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
         state <= E_IDLE;
       end else begin
@@ -603,6 +696,7 @@ module ntv_mbsyn_cabac
               pos_q <= first_pos;
               req_q <= first_req;
               cat <= block_cat;
+              cat_next <= block_cat;
               coef_total <= '0;
               state <= ((el_kind == EL_INIT) || (el_kind == EL_REINIT)) ? E_INIT : E_REQ;
             end
@@ -616,6 +710,7 @@ module ntv_mbsyn_cabac
 
           E_REQ: begin
             if (cabac.req_ready) begin
+              cat   <= cat_next;
               state <= (req_q.op == CABAC_RESIDUAL) ? E_COEF : E_WAIT;
             end
           end
@@ -629,8 +724,13 @@ module ntv_mbsyn_cabac
                   pos_q.op <= CABAC_BYPASS;
                 end else if (ahead_taken) begin
                   pos_q <= ahead_pos_q;
-                  cat <= ahead_cat_q;
+                  cat_next <= ahead_cat_q;
+                  if (cabac.req_ready) begin
+                    cat <= ahead_cat_q;
+                  end
                   coef_total <= '0;
+                end else if (follow_taken) begin
+                  pos_q <= follow_pos_q;
                 end else begin
                   pos_q <= taken.adv.next;
                 end
@@ -646,7 +746,20 @@ module ntv_mbsyn_cabac
           end
 
           E_COEF: begin
-            if (cabac.coef_valid) begin
+            if (coef_chain) begin
+              req_q <= next_req;
+              pos_q <= ahead_coded_pos_q;
+              cat_next <= ahead_cat_q;
+              if (cabac.req_ready) begin
+                cat <= ahead_cat_q;
+              end
+              coef_total <= '0;
+              if (!cabac.req_ready) begin
+                state <= E_REQ;
+              end else if (next_req.op != CABAC_RESIDUAL) begin
+                state <= E_WAIT;
+              end
+            end else if (coef_take) begin
               coef_total <= coef_total + 7'd1;
               if (cabac.coef_last) begin
                 state <= E_IDLE;

@@ -4,3 +4,4 @@ rtl/mbsyn/ntv_mbsyn_ringwr_check.sv
 rtl/mbsyn/ntv_mbsyn_check.sv
 rtl/mbsyn/ntv_mbsyn_mbfsm_check.sv
 rtl/mbsyn/ntv_mbsyn_edges_check.sv
+rtl/mbsyn/ntv_mbsyn_cabac_check.sv

@@ -199,6 +199,10 @@ module ntv_mbsyn_mbctl
   logic ahead_taken;
   logic [3:0] ahead_cat;
   logic [1:0] ahead_cbf_inc;
+  logic [1:0] ahead_cbf_inc_coded;
+  logic coef_hold;
+  logic follow_valid;
+  el_kind_e follow_kind;
 
   // Residual blocks
 
@@ -234,6 +238,7 @@ module ntv_mbsyn_mbctl
       .ahead_step(ahead_step),
       .ahead_valid(ahead_valid),
       .ahead_taken(ahead_taken),
+      .coef_hold(coef_hold),
       .seq_step(seq_step),
       .seq_present(seq_present),
       .seq_block(seq_block),
@@ -296,6 +301,7 @@ module ntv_mbsyn_mbctl
       .ahead_step(ahead_step),
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),
+      .ahead_cbf_inc_coded(ahead_cbf_inc_coded),
       .mode_bits(mode_bits),
       .mode_raster(mode_raster),
       .mode_final(mode_final),
@@ -543,6 +549,32 @@ module ntv_mbsyn_mbctl
 
   assign block_done = el_done && (state == M_RESID);
 
+  // Element after the one in flight wherever it does not depend on the decoded value
+  always_comb begin
+    follow_valid = 1'b0;
+    follow_kind  = EL_PRED_MODE;
+    case (state)
+      M_T8_INTRA: follow_valid = 1'b1;
+      M_PRED_MODE: begin
+        follow_valid = 1'b1;
+        if (((mb_class == MB_I8X8) && (step == 5'd3)) || (step == 5'd15)) begin
+          follow_kind = mono ? EL_CBP : EL_CHROMA_MODE;
+        end
+      end
+      M_CHROMA_MODE: begin
+        follow_valid = 1'b1;
+        follow_kind  = (mb_class == MB_I16X16) ? EL_QP : EL_CBP;
+      end
+      M_T8_INTER: begin
+        follow_valid = 1'b1;
+        follow_kind  = EL_QP;
+      end
+      default: begin
+      end
+    endcase
+    follow_valid = follow_valid && cabac_mode;
+  end
+
   ntv_mbsyn_cabac u_cabac (
       .clk(clk),
       .rst_n(rst_n),
@@ -563,10 +595,14 @@ module ntv_mbsyn_mbctl
       .ref_inc(ref_inc),
       .mvd_inc(mvd_inc),
       .mvd_vertical(component),
+      .follow_valid(follow_valid),
+      .follow_kind(follow_kind),
       .ahead_valid(ahead_valid),
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),
+      .ahead_cbf_inc_coded(ahead_cbf_inc_coded),
       .ahead_taken(ahead_taken),
+      .coef_hold(coef_hold),
       .el_done(el_done),
       .el_code(el_code),
       .el_bits(el_bits),

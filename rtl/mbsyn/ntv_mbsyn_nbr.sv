@@ -54,6 +54,7 @@ module ntv_mbsyn_nbr
     input  logic [4:0] ahead_step,
     output logic [3:0] ahead_cat,
     output logic [1:0] ahead_cbf_inc,
+    output logic [1:0] ahead_cbf_inc_coded,
 
     // Intra mode of the block at step from prev_intra_pred_mode_flag and rem_intra_pred_mode
     input  logic [3:0] mode_bits,
@@ -256,7 +257,8 @@ module ntv_mbsyn_nbr
 
   // ctxBlockCat, and coded_block_flag of the neighbors of the block at a sequence step; a missing
   // neighbor counts as coded for an intra macroblock
-  function automatic logic [5:0] block_context(input logic [4:0] at);
+  function automatic logic [5:0] block_context(input logic [4:0] at, input logic [4:0] current,
+                                               input logic current_coded);
     logic [3:0] cat;
     logic [1:0] inc;
     logic [3:0] block;
@@ -280,26 +282,30 @@ module ntv_mbsyn_nbr
     // Neighbor blocks A and B
     if (chroma) begin
       if (index[0]) begin
-        coded_a = (cr ? total_cr[index-2'd1] : total_cb[index-2'd1]) != '0;
+        coded_a = ((cr ? total_cr[index-2'd1] : total_cb[index-2'd1]) != '0) ||
+            (current_coded && (current == at - 5'd1));
       end else begin
         coded_a = (cr ? left.total_cr[index[1]] : left.total_cb[index[1]]) != '0;
         avail_a = left_avail;
       end
       if (index[1]) begin
-        coded_b = (cr ? total_cr[index-2'd2] : total_cb[index-2'd2]) != '0;
+        coded_b = ((cr ? total_cr[index-2'd2] : total_cb[index-2'd2]) != '0) ||
+            (current_coded && (current == at - 5'd2));
       end else begin
         coded_b = (cr ? top.total_cr[index[0]] : top.total_cb[index[0]]) != '0;
         avail_b = top_avail;
       end
     end else begin
       if (raster[1:0] != 2'd0) begin
-        coded_a = (total_luma[raster-4'd1] != '0);
+        coded_a = (total_luma[raster-4'd1] != '0) || (current_coded && (current != SEQ_LUMA_DC) &&
+            (current <= 5'd16) && (blk_to_raster(4'(current - 5'd1)) == raster - 4'd1));
       end else begin
         coded_a = (left.total_luma[raster[3:2]] != '0);
         avail_a = left_avail;
       end
       if (raster[3:2] != 2'd0) begin
-        coded_b = (total_luma[raster-4'd4] != '0);
+        coded_b = (total_luma[raster-4'd4] != '0) || (current_coded && (current != SEQ_LUMA_DC) &&
+            (current <= 5'd16) && (blk_to_raster(4'(current - 5'd1)) == raster - 4'd4));
       end else begin
         coded_b = (top.total_luma[raster[1:0]] != '0);
         avail_b = top_avail;
@@ -332,7 +338,13 @@ module ntv_mbsyn_nbr
     return {cat, inc};
   endfunction
 
-  assign {ahead_cat, ahead_cbf_inc} = block_context(ahead_step);
+  // Increments of the next block for an empty and for a coded current block
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [3:0] ahead_cat_coded;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign {ahead_cat, ahead_cbf_inc} = block_context(ahead_step, seq_step, 1'b0);
+  assign {ahead_cat_coded, ahead_cbf_inc_coded} = block_context(ahead_step, seq_step, 1'b1);
 
   // Residual block at each sequence step
   logic [3:0] seq_raster;
@@ -424,7 +436,7 @@ module ntv_mbsyn_nbr
       resid_req.interleave = seq_block[1:0];
     end
 
-    {block_cat, cbf_inc} = block_context(seq_step);
+    {block_cat, cbf_inc} = block_context(seq_step, seq_step, 1'b0);
 
     if (seq_step == SEQ_LUMA_DC) begin
       handoff_block = BLK_LUMA_DC;

@@ -42,6 +42,7 @@ module ntv_mbsyn_rsdctl
     output logic [4:0] ahead_step,
     output logic ahead_valid,
     input logic ahead_taken,
+    output logic coef_hold,
 
     // Block at each sequence step, from the neighbor context
     output logic [4:0] seq_step,
@@ -191,10 +192,11 @@ module ntv_mbsyn_rsdctl
   // Start a block once the previous one leaves the collect buffer; an empty 4x4 block needs no handoff
   assign can_start = !pend || handoff_ready;
 
-  // An 8x8 block has no coded_block_flag, so it always starts from the sequence step
+  // Hold the coefficients of a block that was asked for ahead until the previous block is handed
+  // over, because both would land in the one collect buffer
+  assign coef_hold = pend && !handoff_ready;
   assign ahead_step = next_step;
-  assign ahead_valid = cabac && (state == Q_WAIT) && next_found && can_start &&
-      !(transform_8x8 && (next_step != SEQ_LUMA_DC) && (next_step <= 5'd16));
+  assign ahead_valid = cabac && (state == Q_WAIT) && next_found;
   assign complete = !resid_req.eight || (seq_block[1:0] == 2'd3) || cabac;
   assign done = (((state == Q_NEXT) && !present && !next_found) || (state == Q_FINISH)) && can_start;
 
