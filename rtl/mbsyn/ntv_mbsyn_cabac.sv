@@ -27,9 +27,10 @@ module ntv_mbsyn_cabac
     input logic [1:0] mvd_inc,
     input logic mvd_vertical,
 
-    // Element that the macroblock layer asks for after the one in flight, when it is known ahead
-    input logic follow_valid,
-    input el_kind_e follow_kind,
+    // Elements that the macroblock layer asks for after the one in flight, one per class of its
+    // value, where they are known ahead
+    input logic [FOLLOW_CLASSES-1:0] follow_valid,
+    input el_kind_e [FOLLOW_CLASSES-1:0] follow_kind,
 
     // Next residual block, requested at once when the current one is empty
     input logic ahead_valid,
@@ -429,6 +430,29 @@ module ntv_mbsyn_cabac
 
       default: result.finish = 1'b1;
     endcase
+
+    // Class of the value, which picks the element that follows
+    case (pos.kind)
+      EL_MB_TYPE_I: begin
+        result.follow_sel  = (index == 7'd0) ? 2'd0 : 2'd1;
+        result.follow_none = (index == 7'd1) && bin;
+      end
+      EL_MB_TYPE_P: begin
+        result.follow_sel  = 2'd2;
+        result.follow_none = (result.code != 17'd3);
+      end
+      EL_MB_TYPE_B: begin
+        result.follow_sel  = (result.code == 17'd0) ? 2'd2 : 2'd3;
+        result.follow_none = (result.code != 17'd0) && (result.code != 17'd22);
+      end
+      EL_SKIP: result.follow_none = bin;
+      EL_CBP: begin
+        result.follow_sel  = (result.code[3:0] != 4'd0) ? 2'd0 : 2'd1;
+        result.follow_none = (result.code[5:0] == 6'd0);
+      end
+      default: begin
+      end
+    endcase
     return result;
   endfunction
 
@@ -475,24 +499,27 @@ module ntv_mbsyn_cabac
     first_req = request(first_pos, nbr, mono);
   end
 
-  // First request of the element that follows the one in flight, formed a cycle ahead
-  logic follow_valid_q;
-  seq_t follow_pos_q;
-  seq_req_t follow_req_q;
-  seq_t follow_pos;
+  // First requests of the elements that can follow the one in flight
+  seq_t [FOLLOW_CLASSES-1:0] follow_pos;
+  seq_req_t [FOLLOW_CLASSES-1:0] follow_req;
 
-  assign follow_pos = first_position(
-      follow_kind,
-      nbr,
-      slice_type,
-      field_inc,
-      dqp_prev,
-      block_cat,
-      cbf_inc,
-      ref_inc,
-      mvd_inc,
-      mvd_vertical
-  );
+  always_comb begin
+    for (int index = 0; index < FOLLOW_CLASSES; index++) begin
+      follow_pos[index] = first_position(
+        follow_kind[index],
+        nbr,
+        slice_type,
+        field_inc,
+        dqp_prev,
+        block_cat,
+        cbf_inc,
+        ref_inc,
+        mvd_inc,
+        mvd_vertical
+      );
+      follow_req[index] = request(follow_pos[index], nbr, mono);
+    end
+  end
 
   // Prepare every outcome of the request in flight, two bins deep
   seq_adv_t [1:0] one_bin;
@@ -515,6 +542,14 @@ module ntv_mbsyn_cabac
         cand_d[outcome].adv = one_bin[outcome/2];
       end
       cand_d[outcome].req = request(cand_d[outcome].adv.next, nbr, mono);
+
+      // Put the next element in place of an element that ends
+      cand_d[outcome].follow = cand_d[outcome].adv.finish && !cand_d[outcome].adv.follow_none &&
+          follow_valid[cand_d[outcome].adv.follow_sel] && (pos_q.kind != EL_BLOCK);
+      if (cand_d[outcome].follow) begin
+        cand_d[outcome].adv.next = follow_pos[cand_d[outcome].adv.follow_sel];
+        cand_d[outcome].req = follow_req[cand_d[outcome].adv.follow_sel];
+      end
     end
   end
 
@@ -588,17 +623,14 @@ module ntv_mbsyn_cabac
         chain = 1'b1;
         next_req = '0;
         next_req.op = CABAC_BYPASS;
-      end else if (decision_rsp && !taken.adv.finish) begin
+      end else if (decision_rsp && (!taken.adv.finish || taken.follow)) begin
         chain = 1'b1;
+        follow_taken = taken.follow;
         next_req = taken.req;
       end else if (decision_rsp && (pos_q.kind == EL_BLOCK) && ahead_valid_q) begin
         chain = 1'b1;
         ahead_taken = 1'b1;
         next_req = ahead_req_q;
-      end else if (decision_rsp && (pos_q.kind != EL_BLOCK) && follow_valid_q) begin
-        chain = 1'b1;
-        follow_taken = 1'b1;
-        next_req = follow_req_q;
       end
     end
   end
@@ -672,9 +704,6 @@ module ntv_mbsyn_cabac
       ahead_req_q <= '0;
       ahead_coded_pos_q <= '0;
       ahead_coded_req_q <= '0;
-      follow_valid_q <= 1'b0;
-      follow_pos_q <= '0;
-      follow_req_q <= '0;
     end else begin
       cand_q <= cand_d;
       ahead_valid_q <= ahead_valid;
@@ -683,9 +712,6 @@ module ntv_mbsyn_cabac
       ahead_req_q <= request(ahead_pos, nbr, mono);
       ahead_coded_pos_q <= ahead_coded_pos;
       ahead_coded_req_q <= request(ahead_coded_pos, nbr, mono);
-      follow_valid_q <= follow_valid && !cancel;
-      follow_pos_q <= follow_pos;
-      follow_req_q <= request(follow_pos, nbr, mono);
       if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
         state <= E_IDLE;
       end else begin
@@ -729,8 +755,6 @@ module ntv_mbsyn_cabac
                     cat <= ahead_cat_q;
                   end
                   coef_total <= '0;
-                end else if (follow_taken) begin
-                  pos_q <= follow_pos_q;
                 end else begin
                   pos_q <= taken.adv.next;
                 end

@@ -201,8 +201,10 @@ module ntv_mbsyn_mbctl
   logic [1:0] ahead_cbf_inc;
   logic [1:0] ahead_cbf_inc_coded;
   logic coef_hold;
-  logic follow_valid;
-  el_kind_e follow_kind;
+  logic [FOLLOW_CLASSES-1:0] follow_valid;
+  el_kind_e [FOLLOW_CLASSES-1:0] follow_kind;
+  logic transform_8x8_mode;
+  logic t8_inter;
 
   // Residual blocks
 
@@ -549,30 +551,58 @@ module ntv_mbsyn_mbctl
 
   assign block_done = el_done && (state == M_RESID);
 
-  // Element after the one in flight wherever it does not depend on the decoded value
+  // transform_size_8x8_flag follows a coded_block_pattern with luma
+  assign t8_inter = transform_8x8_mode && !((mb_class == MB_I4X4) || (mb_class == MB_I8X8)) &&
+      sub_whole && (!direct16 || direct_8x8_inference);
+
+  // Elements after the one in flight, per class of its value, wherever the macroblock layer goes
+  // straight from one to the other. The skip flag of an MBAFF pair is left out because the
+  // neighbors of mb_type wait for mb_field_decoding_flag.
   always_comb begin
-    follow_valid = 1'b0;
-    follow_kind  = EL_PRED_MODE;
+    follow_valid = '0;
+    follow_kind  = {FOLLOW_CLASSES{EL_PRED_MODE}};
     case (state)
-      M_T8_INTRA: follow_valid = 1'b1;
+      M_SKIP_RUN: begin
+        follow_valid[0] = !mbaff;
+        follow_kind[0]  = (slice_type == SLICE_B) ? EL_MB_TYPE_B : EL_MB_TYPE_P;
+      end
+      M_MB_TYPE: begin
+        follow_valid[1:0] = 2'b11;
+        follow_kind[0] = transform_8x8_mode ? EL_T8 : EL_PRED_MODE;
+        follow_kind[1] = mono ? EL_QP : EL_CHROMA_MODE;
+        follow_valid[2] = (slice_type != SLICE_I);
+        follow_kind[2] = (slice_type == SLICE_B) ? EL_CBP : EL_SUB_P;
+        follow_valid[3] = (slice_type == SLICE_B);
+        follow_kind[3] = EL_SUB_B;
+      end
+      M_T8_INTRA: follow_valid[0] = 1'b1;
       M_PRED_MODE: begin
-        follow_valid = 1'b1;
+        follow_valid[0] = 1'b1;
         if (((mb_class == MB_I8X8) && (step == 5'd3)) || (step == 5'd15)) begin
-          follow_kind = mono ? EL_CBP : EL_CHROMA_MODE;
+          follow_kind[0] = mono ? EL_CBP : EL_CHROMA_MODE;
         end
       end
       M_CHROMA_MODE: begin
-        follow_valid = 1'b1;
-        follow_kind  = (mb_class == MB_I16X16) ? EL_QP : EL_CBP;
+        follow_valid[0] = 1'b1;
+        follow_kind[0]  = (mb_class == MB_I16X16) ? EL_QP : EL_CBP;
+      end
+      M_SUB_TYPE: begin
+        follow_valid[0] = (step != 5'd3);
+        follow_kind[0]  = (slice_type == SLICE_B) ? EL_SUB_B : EL_SUB_P;
+      end
+      M_CBP: begin
+        follow_valid[1:0] = 2'b11;
+        follow_kind[0] = t8_inter ? EL_T8 : EL_QP;
+        follow_kind[1] = EL_QP;
       end
       M_T8_INTER: begin
-        follow_valid = 1'b1;
-        follow_kind  = EL_QP;
+        follow_valid[0] = 1'b1;
+        follow_kind[0]  = EL_QP;
       end
       default: begin
       end
     endcase
-    follow_valid = follow_valid && cabac_mode;
+    follow_valid = follow_valid & {FOLLOW_CLASSES{cabac_mode}};
   end
 
   ntv_mbsyn_cabac u_cabac (
@@ -753,6 +783,7 @@ module ntv_mbsyn_mbctl
       .num_ref_l1(num_ref_l1),
       .constrained_intra(constrained_intra),
       .direct_8x8_inference(direct_8x8_inference),
+      .transform_8x8_mode(transform_8x8_mode),
       .mono(mono),
       .field_pic(field_pic),
       .mbaff(mbaff),

@@ -56,6 +56,7 @@ module ntv_mbsyn_mbfsm
     output logic [5:0] num_ref_l1,
     output logic constrained_intra,
     output logic direct_8x8_inference,
+    output logic transform_8x8_mode,
     output logic mono,
     output logic field_pic,
     output logic mbaff,
@@ -87,7 +88,6 @@ module ntv_mbsyn_mbfsm
     output logic component
 );
 
-  logic transform_8x8_mode;
   logic end_mb_valid;
   mb_addr_t end_mb;
   logic [MB_ADDR_W:0] locate_rest;

@@ -79,6 +79,9 @@ package ntv_mbsyn_pkg;
   localparam int unsigned MVD_SUM_W = 7;
   localparam int unsigned MVD_SATURATE = 66;
 
+  // Classes of an element's value that lead to different following elements
+  localparam int unsigned FOLLOW_CLASSES = 4;
+
   // CABAC element sequencer position, with the bins of the element so far
   typedef struct packed {
     el_kind_e kind;
@@ -109,12 +112,15 @@ package ntv_mbsyn_pkg;
     logic finish;
     logic [16:0] code;
     logic [3:0] bits;
+    logic [1:0] follow_sel;  // which following element the value leads to
+    logic follow_none;
   } seq_adv_t;
 
   // Outcome of a response, with the request that follows it
   typedef struct packed {
     seq_adv_t adv;
     seq_req_t req;
+    logic follow;  // the element ends and req is the first request of the next one
   } seq_cand_t;
 
   // Neighbor facts for CABAC context increments
