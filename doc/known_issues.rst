@@ -74,8 +74,8 @@ Weaknesses
      - Reason
    * - CABAC request chaining not synthesized
      - The candidate requests of the elements that can follow the one in flight, and the select of the next block's request in the cycle of a block's last coefficient, have not been through synthesis. The +234 ps of ``ntv_mbsyn`` predates them. The second adds a select, driven by the coefficient outputs of ``ntv_cabac``, in front of its request ports, so the 30 % input delay assumed in the ``ntv_cabac`` timing run holds for that path only once the top level is timed.
-   * - Chains not counted per row
-     - ``test-mbsyn`` and ``test-top-3`` pass with the chaining, and a bound assertion checks every chained element against the element the macroblock layer asks for, but no cover point counts how often each chain of the table in the macroblock syntax document is taken, so a chain that no stream reaches would go unnoticed.
+   * - CABAC chains not reached by ``test-mbsyn``
+     - The testbench prints how often each chain is taken (``tb: chained``). Over the ``make test-mbsyn`` cases, every chain of the table in the macroblock syntax document is taken, except those of 4:0:0 CABAC slices (the last intra mode into coded_block_pattern, Intra16x16 mb_type into mb_qp_delta), an intra mb_type in a B slice, and an Intra16x16 mb_type in a P slice. No stream of the suite has them.
    * - The CABAC context-init table is shared by the model and the ROM generator
      - ``dv/model/tables/cabac_init.txt`` feeds both the reference model and ``scripts/gen_cabac_rom.py``, so a wrong entry is not caught by ``test-cabac``. Only decoding against ffmpeg at the top level can catch it.
    * - Flop arrays over 4,096 bits

@@ -517,6 +517,20 @@ module ntv_mbsyn_tb;
     end
   end
 
+  // Count the CABAC elements chained after each kind of element, by the kind chained
+  longint unsigned chained[string];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_mbctl.u_cabac.follow_taken) begin
+      chained[{u_dut.u_mbctl.u_cabac.pos_q.kind.name(), " to ",
+               u_dut.u_mbctl.u_cabac.taken.adv.next.kind.name()}] += 1;
+    end
+    if (rst_n && u_dut.u_mbctl.u_cabac.ahead_taken) begin
+      chained[u_dut.u_mbctl.u_cabac.coef_chain ? "coded block to next block" :
+              "empty block to next block"] += 1;
+    end
+  end
+
   // Cycles and committed macroblocks per slice type, counted while a slice is decoded
   longint unsigned type_cycles[3];
   longint unsigned type_residual_cycles[3];
@@ -717,6 +731,7 @@ module ntv_mbsyn_tb;
                  type_mbs[kind], type_cycles[kind], type_residual_cycles[kind]);
       end
     end
+    foreach (chained[name]) $display("tb: chained %s %0d", name, chained[name]);
     $display("tb: %0d cycles", cycle);
     if (errors == 0) begin
       $display("tb: PASS");
