@@ -31,6 +31,9 @@ module ntv_mbsyn_cabac
     // value, where they are known ahead
     input logic [FOLLOW_CLASSES-1:0] follow_valid,
     input el_kind_e [FOLLOW_CLASSES-1:0] follow_kind,
+    input logic [3:0] follow_cat,
+    input logic [1:0] follow_cbf_inc,
+    output logic first_block_taken,
 
     // Next residual block, requested at once when the current one is empty
     input logic ahead_valid,
@@ -511,8 +514,8 @@ module ntv_mbsyn_cabac
         slice_type,
         field_inc,
         dqp_prev,
-        block_cat,
-        cbf_inc,
+        follow_cat,
+        follow_cbf_inc,
         ref_inc,
         mvd_inc,
         mvd_vertical
@@ -603,6 +606,8 @@ module ntv_mbsyn_cabac
   logic decision_rsp;
   logic chain;
   logic follow_taken;
+
+  assign first_block_taken = follow_taken && (taken.adv.next.kind == EL_BLOCK);
 
   assign taken = cand_q[{cabac.rsp_bins[0], cabac.rsp_bins[1]}];
   assign decision_rsp = (state == E_WAIT) && cabac.rsp_valid && (pos_q.op != CABAC_BYPASS) &&
@@ -757,6 +762,13 @@ module ntv_mbsyn_cabac
                   coef_total <= '0;
                 end else begin
                   pos_q <= taken.adv.next;
+                  if (first_block_taken) begin
+                    cat_next <= follow_cat;
+                    if (cabac.req_ready) begin
+                      cat <= follow_cat;
+                    end
+                    coef_total <= '0;
+                  end
                 end
                 if (!cabac.req_ready) begin
                   state <= E_REQ;

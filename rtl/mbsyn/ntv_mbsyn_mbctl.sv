@@ -205,6 +205,11 @@ module ntv_mbsyn_mbctl
   el_kind_e [FOLLOW_CLASSES-1:0] follow_kind;
   logic transform_8x8_mode;
   logic t8_inter;
+  logic [4:0] first_step;
+  logic first_valid;
+  logic first_block_taken;
+  logic [3:0] first_cat;
+  logic [1:0] first_cbf_inc;
 
   // Residual blocks
 
@@ -241,6 +246,9 @@ module ntv_mbsyn_mbctl
       .ahead_valid(ahead_valid),
       .ahead_taken(ahead_taken),
       .coef_hold(coef_hold),
+      .first_step(first_step),
+      .first_valid(first_valid),
+      .first_taken(first_block_taken),
       .seq_step(seq_step),
       .seq_present(seq_present),
       .seq_block(seq_block),
@@ -304,6 +312,9 @@ module ntv_mbsyn_mbctl
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),
       .ahead_cbf_inc_coded(ahead_cbf_inc_coded),
+      .first_step(first_step),
+      .first_cat(first_cat),
+      .first_cbf_inc(first_cbf_inc),
       .mode_bits(mode_bits),
       .mode_raster(mode_raster),
       .mode_final(mode_final),
@@ -599,6 +610,10 @@ module ntv_mbsyn_mbctl
         follow_valid[0] = 1'b1;
         follow_kind[0]  = EL_QP;
       end
+      M_QP: begin
+        follow_valid[0] = first_valid;
+        follow_kind[0]  = EL_BLOCK;
+      end
       default: begin
       end
     endcase
@@ -627,6 +642,9 @@ module ntv_mbsyn_mbctl
       .mvd_vertical(component),
       .follow_valid(follow_valid),
       .follow_kind(follow_kind),
+      .follow_cat(first_cat),
+      .follow_cbf_inc(first_cbf_inc),
+      .first_block_taken(first_block_taken),
       .ahead_valid(ahead_valid),
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),

@@ -55,6 +55,9 @@ module ntv_mbsyn_nbr
     output logic [3:0] ahead_cat,
     output logic [1:0] ahead_cbf_inc,
     output logic [1:0] ahead_cbf_inc_coded,
+    input  logic [4:0] first_step,
+    output logic [3:0] first_cat,
+    output logic [1:0] first_cbf_inc,
 
     // Intra mode of the block at step from prev_intra_pred_mode_flag and rem_intra_pred_mode
     input  logic [3:0] mode_bits,
@@ -345,6 +348,7 @@ module ntv_mbsyn_nbr
 
   assign {ahead_cat, ahead_cbf_inc} = block_context(ahead_step, seq_step, 1'b0);
   assign {ahead_cat_coded, ahead_cbf_inc_coded} = block_context(ahead_step, seq_step, 1'b1);
+  assign {first_cat, first_cbf_inc} = block_context(first_step, seq_step, 1'b0);
 
   // Residual block at each sequence step
   logic [3:0] seq_raster;

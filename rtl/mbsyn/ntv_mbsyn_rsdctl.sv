@@ -44,6 +44,11 @@ module ntv_mbsyn_rsdctl
     input logic ahead_taken,
     output logic coef_hold,
 
+    // First coded block, asked for together with mb_qp_delta
+    output logic [4:0] first_step,
+    output logic first_valid,
+    input logic first_taken,
+
     // Block at each sequence step, from the neighbor context
     output logic [4:0] seq_step,
     input logic seq_present,
@@ -166,6 +171,7 @@ module ntv_mbsyn_rsdctl
   logic [SEQ_LAST:0] ahead;
   logic [4:0] next_step;
   logic next_found;
+  logic first_found;
 
   always_comb begin
     coded = '0;
@@ -181,13 +187,23 @@ module ntv_mbsyn_rsdctl
     ahead = coded & ~(((SEQ_LAST + 1)'(1) << (seq_step + 5'd1)) - 1'b1);
     next_step = seq_step;
     next_found = 1'b0;
+    first_step = SEQ_LUMA_DC;
+    first_found = 1'b0;
     for (int step = int'(SEQ_LAST); step >= 0; step--) begin
       if (ahead[step]) begin
         next_step  = 5'(step);
         next_found = 1'b1;
       end
+      if (coded[step]) begin
+        first_step  = 5'(step);
+        first_found = 1'b1;
+      end
     end
   end
+
+  // A luma 8x8 block starts with its RESIDUAL request, which waits for the residual sequencer
+  assign first_valid = cabac && first_found &&
+      !(transform_8x8 && (first_step != SEQ_LUMA_DC) && (first_step <= 5'd16));
 
   // Start a block once the previous one leaves the collect buffer; an empty 4x4 block needs no handoff
   assign can_start = !pend || handoff_ready;
@@ -234,8 +250,8 @@ module ntv_mbsyn_rsdctl
       case (state)
         Q_IDLE: begin
           if (start) begin
-            seq_step <= SEQ_LUMA_DC;
-            state <= Q_NEXT;
+            seq_step <= first_taken ? first_step : SEQ_LUMA_DC;
+            state <= first_taken ? Q_WAIT : Q_NEXT;
           end
         end
 
