@@ -59,7 +59,7 @@ Findings
      - Intra residual at QP 16 with many levels of magnitude 1. Each sign is a lone bypass bin between context-coded bins, so a two-bin engine with a separate bypass path reaches only about 1.55 bins per cycle.
      - high
      - One cycle carries a context-coded bin together with the bypass bins that follow it, and bypass runs are decoded several per cycle.
-     - ``test-cabac`` case ``cabac_qp16_s1``: 1.92 bins per cycle at the unit level. ``make perf-mbsyn``: 1.90 on a QCIF intra QP 16 stream. ``make perf``: 1.70 at the ports of ``ntv_cabac`` on the 1920x1088 intra QP 16 stream at the top level.
+     - ``test-cabac`` case ``cabac_qp16_s1``: 1.92 bins per cycle at the unit level. ``make perf-mbsyn``: 1.94 on a QCIF intra QP 16 stream. ``make perf``: 1.70 at the ports of ``ntv_cabac`` on the 1920x1088 intra QP 16 stream at the top level.
    * - 10
      - With parity-split blocks and no reuse between windows, every partition below 16x16 exceeds 2.5 times the samples used.
      - high
