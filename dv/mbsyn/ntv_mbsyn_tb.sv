@@ -525,6 +525,9 @@ module ntv_mbsyn_tb;
       chained[{u_dut.u_mbctl.u_cabac.pos_q.kind.name(), " to ",
                u_dut.u_mbctl.u_cabac.taken.adv.next.kind.name()}] += 1;
     end
+    if (rst_n && u_dut.u_mbctl.u_cabac.mode_pending) begin
+      chained["EL_PRED_MODE to EL_PRED_MODE in one request"] += 1;
+    end
     if (rst_n && u_dut.u_mbctl.u_cabac.ahead_taken) begin
       chained[u_dut.u_mbctl.u_cabac.coef_chain ? "coded block to next block" :
               "empty block to next block"] += 1;

@@ -35,6 +35,14 @@ module ntv_mbsyn_cabac
     input logic [1:0] follow_cbf_inc,
     output logic first_block_taken,
 
+    // Intra modes that may share a request with the next mode, and a mode ended in the previous
+    // response that is handed over in this cycle
+    input  logic own_pair,
+    input  logic own_pair_again,
+    input  logic follow_pair,
+    input  logic follow_pair_again,
+    output logic mode_pending,
+
     // Next residual block, requested at once when the current one is empty
     input logic ahead_valid,
     input logic [3:0] ahead_cat,
@@ -479,6 +487,13 @@ module ntv_mbsyn_cabac
         (after0.next.op == CABAC_DECISION);
     result.two_if1 = (pos.op == CABAC_DECISION) && !after1.finish &&
         (after1.next.op == CABAC_DECISION);
+
+    // Take the next mode's flag after a flag of 1
+    if ((pos.kind == EL_PRED_MODE) && (pos.bin_index == 7'd0) && pos.suffix &&
+        (pos.op == CABAC_DECISION)) begin
+      result.ctx1_if1 = CABAC_CTX_W'(10'd68);
+      result.two_if1  = 1'b1;
+    end
     return result;
   endfunction
 
@@ -499,6 +514,10 @@ module ntv_mbsyn_cabac
       mvd_inc,
       mvd_vertical
     );
+    if (el_kind == EL_PRED_MODE) begin
+      first_pos.suffix = own_pair;
+      first_pos.mvd_y  = own_pair_again;
+    end
     first_req = request(first_pos, nbr, mono);
   end
 
@@ -520,6 +539,10 @@ module ntv_mbsyn_cabac
         mvd_inc,
         mvd_vertical
       );
+      if (follow_kind[index] == EL_PRED_MODE) begin
+        follow_pos[index].suffix = follow_pair;
+        follow_pos[index].mvd_y  = follow_pair_again;
+      end
       follow_req[index] = request(follow_pos[index], nbr, mono);
     end
   end
@@ -530,13 +553,31 @@ module ntv_mbsyn_cabac
   seq_cand_t [3:0] cand_q;
   logic [1:0] current_two;
 
+  logic pair_first;
+  seq_t next_mode;
+  seq_t next_mode_open;
+
   always_comb begin
     seq_adv_t second;
+    // Only the position is used after the opening flag
+    /* verilator lint_off UNUSEDSIGNAL */
+    seq_adv_t opened;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int first = 0; first < 2; first++) begin
       one_bin[first] = advance(pos_q, first[0], nbr, mono);
     end
     current_two = {one_bin[1].next.op == CABAC_DECISION, one_bin[0].next.op == CABAC_DECISION} &
         ~{one_bin[1].finish, one_bin[0].finish} & {2{pos_q.op == CABAC_DECISION}};
+
+    // Next intra mode at its flag, and after a flag of 0
+    pair_first = (pos_q.kind == EL_PRED_MODE) && (pos_q.bin_index == 7'd0) && pos_q.suffix &&
+        (pos_q.op == CABAC_DECISION);
+    next_mode = '0;
+    next_mode.kind = EL_PRED_MODE;
+    next_mode.op = CABAC_DECISION;
+    next_mode.ctx = CABAC_CTX_W'(10'd68);
+    opened = advance(next_mode, 1'b0, nbr, mono);
+    next_mode_open = opened.next;
     for (int outcome = 0; outcome < 4; outcome++) begin
       second = advance(one_bin[outcome/2].next, outcome[0], nbr, mono);
       if (current_two[outcome/2]) begin
@@ -552,6 +593,24 @@ module ntv_mbsyn_cabac
       if (cand_d[outcome].follow) begin
         cand_d[outcome].adv.next = follow_pos[cand_d[outcome].adv.follow_sel];
         cand_d[outcome].req = follow_req[cand_d[outcome].adv.follow_sel];
+      end
+
+      // After a flag of 1 the second bin is the next mode's flag. A 1 ends that mode as well and
+      // goes on to the mode after it, which the pair allowed to exist.
+      cand_d[outcome].pair = 1'b0;
+      cand_d[outcome].pair_done = 1'b0;
+      if (pair_first && (outcome >= 2)) begin
+        cand_d[outcome].adv = one_bin[1];
+        cand_d[outcome].follow = 1'b0;
+        cand_d[outcome].pair = 1'b1;
+        cand_d[outcome].pair_done = outcome[0];
+        if (outcome[0]) begin
+          cand_d[outcome].adv.next = next_mode;
+          cand_d[outcome].adv.next.suffix = pos_q.mvd_y;
+        end else begin
+          cand_d[outcome].adv.next = next_mode_open;
+        end
+        cand_d[outcome].req = request(cand_d[outcome].adv.next, nbr, mono);
       end
     end
   end
@@ -609,6 +668,20 @@ module ntv_mbsyn_cabac
 
   assign first_block_taken = follow_taken && (taken.adv.next.kind == EL_BLOCK);
 
+  // The second mode of a pair is handed over in the cycle after the response
+  logic pair_pending;
+
+  assign mode_pending = pair_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_pending <= 1'b0;
+    end else begin
+      pair_pending <= !cancel && decision_rsp && taken.pair && taken.pair_done &&
+          !(cabac.err && (state != E_IDLE) && (state != E_INIT));
+    end
+  end
+
   assign taken = cand_q[{cabac.rsp_bins[0], cabac.rsp_bins[1]}];
   assign decision_rsp = (state == E_WAIT) && cabac.rsp_valid && (pos_q.op != CABAC_BYPASS) &&
       (pos_q.op != CABAC_UEG_SUFFIX);
@@ -628,7 +701,7 @@ module ntv_mbsyn_cabac
         chain = 1'b1;
         next_req = '0;
         next_req.op = CABAC_BYPASS;
-      end else if (decision_rsp && (!taken.adv.finish || taken.follow)) begin
+      end else if (decision_rsp && (!taken.adv.finish || taken.follow || taken.pair)) begin
         chain = 1'b1;
         follow_taken = taken.follow;
         next_req = taken.req;
@@ -691,6 +764,10 @@ module ntv_mbsyn_cabac
       default: begin
       end
     endcase
+    if (pair_pending) begin
+      el_done = 1'b1;
+      el_bits = 4'b1000;
+    end
   end
 
   always_ff @(posedge clk) begin

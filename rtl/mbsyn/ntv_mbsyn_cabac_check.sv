@@ -13,7 +13,9 @@ module ntv_mbsyn_cabac_check
     input logic follow_taken,
     input logic ahead_taken,
     input logic coef_we,
-    input logic coef_hold
+    input logic coef_hold,
+    input logic mode_pending,
+    input logic rsp_valid
 );
 
   // An element chained ahead is the one the macroblock layer goes on to ask for. The P and B
@@ -32,6 +34,10 @@ module ntv_mbsyn_cabac_check
   a_coef_held :
   assert property (@(posedge clk) disable iff (!rst_n) coef_hold |-> !coef_we);
 
+  // The second mode of a pair is handed over in a cycle without a response
+  a_pair_alone :
+  assert property (@(posedge clk) disable iff (!rst_n) mode_pending |-> !rsp_valid);
+
 endmodule
 
 bind ntv_mbsyn_cabac ntv_mbsyn_cabac_check u_cabac_check (
@@ -45,5 +51,7 @@ bind ntv_mbsyn_cabac ntv_mbsyn_cabac_check u_cabac_check (
     .follow_taken(follow_taken),
     .ahead_taken(ahead_taken),
     .coef_we(coef_we),
-    .coef_hold(coef_hold)
+    .coef_hold(coef_hold),
+    .mode_pending(mode_pending),
+    .rsp_valid(cabac.rsp_valid)
 );

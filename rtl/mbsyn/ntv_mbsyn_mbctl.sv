@@ -210,6 +210,13 @@ module ntv_mbsyn_mbctl
   logic first_block_taken;
   logic [3:0] first_cat;
   logic [1:0] first_cbf_inc;
+  logic mode_pending;
+  logic [4:0] mode_index;
+  logic [4:0] mode_last;
+  logic own_pair;
+  logic own_pair_again;
+  logic follow_pair;
+  logic follow_pair_again;
 
   // Residual blocks
 
@@ -562,6 +569,16 @@ module ntv_mbsyn_mbctl
 
   assign block_done = el_done && (state == M_RESID);
 
+  // Intra modes that can share a request with the next one, counting a mode still being handed
+  // over by the sequencer
+  assign mode_index = step + 5'(mode_pending);
+  assign mode_last = (mb_class == MB_I8X8) ? 5'd3 : 5'd15;
+  assign own_pair = (state == M_PRED_MODE) && (mode_index + 5'd2 <= mode_last);
+  assign own_pair_again = (state == M_PRED_MODE) && (mode_index + 5'd4 <= mode_last);
+  assign follow_pair = (state == M_PRED_MODE) ? (mode_index + 5'd3 <= mode_last) :
+      ((state == M_T8_INTRA) || (state == M_MB_TYPE));
+  assign follow_pair_again = (state == M_PRED_MODE) && (mode_index + 5'd5 <= mode_last);
+
   // transform_size_8x8_flag follows a coded_block_pattern with luma
   assign t8_inter = transform_8x8_mode && !((mb_class == MB_I4X4) || (mb_class == MB_I8X8)) &&
       sub_whole && (!direct16 || direct_8x8_inference);
@@ -589,7 +606,7 @@ module ntv_mbsyn_mbctl
       M_T8_INTRA: follow_valid[0] = 1'b1;
       M_PRED_MODE: begin
         follow_valid[0] = 1'b1;
-        if (((mb_class == MB_I8X8) && (step == 5'd3)) || (step == 5'd15)) begin
+        if (mode_index == mode_last) begin
           follow_kind[0] = mono ? EL_CBP : EL_CHROMA_MODE;
         end
       end
@@ -645,6 +662,11 @@ module ntv_mbsyn_mbctl
       .follow_cat(first_cat),
       .follow_cbf_inc(first_cbf_inc),
       .first_block_taken(first_block_taken),
+      .own_pair(own_pair),
+      .own_pair_again(own_pair_again),
+      .follow_pair(follow_pair),
+      .follow_pair_again(follow_pair_again),
+      .mode_pending(mode_pending),
       .ahead_valid(ahead_valid),
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),

@@ -82,7 +82,9 @@ package ntv_mbsyn_pkg;
   // Classes of an element's value that lead to different following elements
   localparam int unsigned FOLLOW_CLASSES = 4;
 
-  // CABAC element sequencer position, with the bins of the element so far
+  // CABAC element sequencer position, with the bins of the element so far. An intra mode
+  // position uses suffix and mvd_y to allow a pair with the next mode, for itself and for the
+  // mode two after it.
   typedef struct packed {
     el_kind_e kind;
     logic [6:0] bin_index;
@@ -121,6 +123,8 @@ package ntv_mbsyn_pkg;
     seq_adv_t adv;
     seq_req_t req;
     logic follow;  // the element ends and req is the first request of the next one
+    logic pair;  // an intra mode flag of 1 with the next mode's flag as the second bin
+    logic pair_done;  // the next mode ended with that bin too
   } seq_cand_t;
 
   // Neighbor facts for CABAC context increments

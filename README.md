@@ -85,7 +85,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Back end cycles per macroblock, 1920x1088 MBAFF High CABAC B-pyramid stream (`perf_1080_mbaff`) at 120 cycles of read latency | 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) on the first four pictures, 1.22 prediction read bytes per sample used; run with the `make perf` script without its build step, capped at 3,000,000 cycles | `make perf` |
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
 | Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
-| Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, CABAC requests chained across syntax elements and residual blocks) | QCIF intra QP 16: 419.7 cycles per macroblock (367.7 residual, 52.0 other), 1.94 residual bins per cycle; 1080p P and B pictures: 34.0 (11.1 residual, 22.9 other) and 41.0 (21.5 residual, 19.5 other) cycles per macroblock, 1.72 and 1.85 residual bins per cycle | `make perf-mbsyn` |
+| Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, CABAC requests chained across syntax elements and residual blocks) | QCIF intra QP 16: 416.0 cycles per macroblock (367.7 residual, 48.3 other), 1.94 residual bins per cycle; 1080p P and B pictures: 34.0 (11.1 residual, 22.9 other) and 41.0 (21.5 residual, 19.5 other) cycles per macroblock, 1.72 and 1.85 residual bins per cycle | `make perf-mbsyn` |
 | Damaged streams | the first 240 of the 2,000 streams (run before the MBAFF, fence and gap fixes): every job retired, no write outside its buffers, 2,339 of 2,339 clean slices equal to ffmpeg; on the landed tree 64 streams plus 34 interlaced ones: every job retired, no stray write, 583 of 583 clean slices equal to ffmpeg ; 30 interlaced streams: every job retired, 22 of 22 intact pictures equal to ffmpeg; the 2,000-stream figure is not measured | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg; `make damage-bus` was run in parts before the last merges (every client but the co-located read on one branch, the co-located read cases on their own), not whole on the landed tree | `make damage-bus`, `make test-damage` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
