@@ -81,7 +81,7 @@ Weaknesses
    * - Flop arrays over 4,096 bits
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
    * - Modules over about 600 lines of logic
-     - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (538, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
+     - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (about 580 with the CABAC request chaining, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
    * - ``make elab`` limits
      - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
    * - ``opt_expr`` topological sort message
