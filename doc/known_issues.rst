@@ -20,6 +20,8 @@ Features not built
      - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
      - ``make synth`` now synthesizes the units as parts side by side and joins their netlists for the floorplan, because one Yosys run of the whole design stayed in its first ``check`` pass. It has not finished on this machine. In the one run (commit ``2c3e900``, a machine shared with seven other jobs) the top wiring, ``ntv_bectl``, ``ntv_mem`` and ``ntv_host`` finished, ``ntv_dbf`` and ``ntv_refc`` were killed when the machine ran out of memory, and the run was stopped after 122 minutes. So the top has no cell count, slack, cross-unit path or sync pulse fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+   * - CABAC requests chained across the remaining elements
+     - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first coded_block_flag, and the residual blocks (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), mb_qp_delta into a first block that is a luma 8x8 block, end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock. The coded_block_flag of a coded block is still its own request, because taking it into the RESIDUAL request needs a change of ``ntv_cabac``.
 
 Failing test cases
 ------------------
@@ -57,9 +59,9 @@ Targets
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
      - Met on every picture measured (``make perf``): I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, and B pictures 87.8 to 88.2 on the first three B pictures of ``perf_1080_pan`` and ``perf_1080_objects``. The run was capped at 4,000,000 cycles, so the later pictures of those streams and the other two target streams were not measured. On the 1920x1088 MBAFF stream ``perf_1080_mbaff`` the first four pictures took 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) cycles per macroblock, measured with the ``make perf`` script without its build step and capped at 3,000,000 cycles. None of these runs was repeated on the tree that landed last.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives the same front end figures after the MBAFF work as before it (1.90 bins per cycle on QCIF intra QP 16).
+     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives 1.94 bins per cycle over the residual syntax of QCIF intra QP 16 with CABAC requests chained across syntax elements and residual blocks (1.90 before).
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16). On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
+     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16 at the time). With CABAC requests chained across syntax elements and residual blocks, ``make perf-mbsyn`` gives 416.0 cycles per macroblock on QCIF intra QP 16 (367.7 of them residual syntax), which is still far above 163. ``make perf`` has not been run again since. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
@@ -78,12 +80,16 @@ Weaknesses
 
    * - Item
      - Reason
+   * - CABAC request chaining not synthesized
+     - The candidate requests of the elements that can follow the one in flight, and the select of the next block's request in the cycle of a block's last coefficient, have not been through synthesis. The +234 ps of ``ntv_mbsyn`` predates them. The second adds a select, driven by the coefficient outputs of ``ntv_cabac``, in front of its request ports, so the 30 % input delay assumed in the ``ntv_cabac`` timing run holds for that path only once the top level is timed.
+   * - CABAC chains not reached by ``test-mbsyn``
+     - The testbench prints how often each chain is taken (``tb: chained``). Over the ``make test-mbsyn`` cases, every chain of the table in the macroblock syntax document is taken, except those of 4:0:0 CABAC slices (the last intra mode into coded_block_pattern, Intra16x16 mb_type into mb_qp_delta), an intra mb_type in a B slice, and an Intra16x16 mb_type in a P slice. No stream of the suite has them.
    * - The CABAC context-init table is shared by the model and the ROM generator
      - ``dv/model/tables/cabac_init.txt`` feeds both the reference model and ``scripts/gen_cabac_rom.py``, so a wrong entry is not caught by ``test-cabac``. Only decoding against ffmpeg at the top level can catch it.
    * - Flop arrays over 4,096 bits
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
    * - Modules over about 600 lines of logic
-     - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (538, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
+     - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (about 580 with the CABAC request chaining, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
    * - ``make elab`` limits
      - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
    * - ``opt_expr`` topological sort message

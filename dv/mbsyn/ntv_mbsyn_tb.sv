@@ -517,13 +517,34 @@ module ntv_mbsyn_tb;
     end
   end
 
+  // Count the CABAC elements chained after each kind of element, by the kind chained
+  longint unsigned chained[string];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_mbctl.u_cabac.follow_taken) begin
+      chained[{u_dut.u_mbctl.u_cabac.pos_q.kind.name(), " to ",
+               u_dut.u_mbctl.u_cabac.taken.adv.next.kind.name()}] += 1;
+    end
+    if (rst_n && u_dut.u_mbctl.u_cabac.mode_pending) begin
+      chained["EL_PRED_MODE to EL_PRED_MODE in one request"] += 1;
+    end
+    if (rst_n && u_dut.u_mbctl.u_cabac.ahead_taken) begin
+      chained[u_dut.u_mbctl.u_cabac.coef_chain ? "coded block to next block" :
+              "empty block to next block"] += 1;
+    end
+  end
+
   // Cycles and committed macroblocks per slice type, counted while a slice is decoded
   longint unsigned type_cycles[3];
+  longint unsigned type_residual_cycles[3];
   longint unsigned type_mbs[3];
 
   always @(posedge clk) begin
     if (profile && rst_n && (u_dut.u_mbctl.state != M_IDLE)) begin
       type_cycles[int'(u_dut.u_mbctl.slice_type)] += 1;
+      if (residual_busy) begin
+        type_residual_cycles[int'(u_dut.u_mbctl.slice_type)] += 1;
+      end
       if (u_dut.u_mbctl.commit) begin
         type_mbs[int'(u_dut.u_mbctl.slice_type)] += 1;
       end
@@ -709,10 +730,11 @@ module ntv_mbsyn_tb;
       $display("profile: waiting for bits %0d", starved_cycles);
       $display("profile: CABAC residual bins %0d in %0d cycles", residual_bins, residual_cycles);
       for (int kind = 0; kind < 3; kind++) begin
-        $display("profile: slice type %0d macroblocks %0d cycles %0d", kind, type_mbs[kind],
-                 type_cycles[kind]);
+        $display("profile: slice type %0d macroblocks %0d cycles %0d residual %0d", kind,
+                 type_mbs[kind], type_cycles[kind], type_residual_cycles[kind]);
       end
     end
+    foreach (chained[name]) $display("tb: chained %s %0d", name, chained[name]);
     $display("tb: %0d cycles", cycle);
     if (errors == 0) begin
       $display("tb: PASS");

@@ -2,6 +2,7 @@
 module ntv_mbsyn_cabac
   import ntv_pkg::*;
   import ntv_mbsyn_pkg::*;
+  import ntv_mbsyn_bins_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -27,11 +28,29 @@ module ntv_mbsyn_cabac
     input logic [1:0] mvd_inc,
     input logic mvd_vertical,
 
+    // Elements that the macroblock layer asks for after the one in flight, one per class of its
+    // value, where they are known ahead
+    input logic [FOLLOW_CLASSES-1:0] follow_valid,
+    input el_kind_e [FOLLOW_CLASSES-1:0] follow_kind,
+    input logic [3:0] follow_cat,
+    input logic [1:0] follow_cbf_inc,
+    output logic first_block_taken,
+
+    // Intra modes that may share a request with the next mode, and a mode ended in the previous
+    // response that is handed over in this cycle
+    input  logic own_pair,
+    input  logic own_pair_again,
+    input  logic follow_pair,
+    input  logic follow_pair_again,
+    output logic mode_pending,
+
     // Next residual block, requested at once when the current one is empty
     input logic ahead_valid,
     input logic [3:0] ahead_cat,
     input logic [1:0] ahead_cbf_inc,
+    input logic [1:0] ahead_cbf_inc_coded,
     output logic ahead_taken,
+    input logic coef_hold,
     output logic el_done,
     output logic [16:0] el_code,
     output logic [3:0] el_bits,
@@ -71,385 +90,59 @@ module ntv_mbsyn_cabac
   seq_req_t req_q;
   seq_req_t next_req;
   logic [6:0] coef_total;
+  // The category changes only when a request is taken, because a waiting request must hold
+  // its fields
   logic [3:0] cat;
-
-  // Residual block categories
-  function automatic logic [6:0] cat_max_coef(input logic [3:0] value);
-    case (value)
-      4'd0, 4'd2: return 7'd16;
-      4'd1, 4'd4: return 7'd15;
-      4'd3: return 7'd4;
-      default: return 7'd64;
-    endcase
-  endfunction
-
-  function automatic cabac_ctx_t cat_cbf_base(input logic [3:0] value);
-    return CABAC_CTX_W'(10'd85 + 10'(value) * 10'd4);
-  endfunction
-
-  // Context of the first bin of an element
-  cabac_ctx_t first_ctx;
-  cabac_op_e first_op;
-  logic [1:0] luma_inc;
-
-  always_comb begin
-    first_ctx = '0;
-    first_op  = CABAC_DECISION;
-    luma_inc  = {!(!nbr.top_avail || nbr.top.cbp[2]), !(!nbr.left_avail || nbr.left.cbp[1])};
-    case (el_kind)
-      EL_MB_TYPE_I:
-      first_ctx = CABAC_CTX_W'(10'd3 + 10'(nbr.left_avail && !nbr.left.i_nxn) +
-                               10'(nbr.top_avail && !nbr.top.i_nxn));
-      EL_T8:
-      first_ctx = CABAC_CTX_W'(10'd399 + 10'(nbr.left_avail && nbr.left.t8) +
-                               10'(nbr.top_avail && nbr.top.t8));
-      EL_PRED_MODE: first_ctx = CABAC_CTX_W'(10'd68);
-      EL_CHROMA_MODE:
-      first_ctx = CABAC_CTX_W'(10'd64 + 10'(nbr.left_avail && nbr.left.chroma_nz) +
-                               10'(nbr.top_avail && nbr.top.chroma_nz));
-      EL_CBP: first_ctx = CABAC_CTX_W'(10'd73 + 10'(luma_inc[0]) + 10'(luma_inc[1]) * 10'd2);
-      EL_QP: first_ctx = CABAC_CTX_W'(10'd60 + 10'(dqp_prev));
-      EL_END: first_op = CABAC_TERMINATE;
-      EL_SKIP:
-      first_ctx = CABAC_CTX_W'(((slice_type == SLICE_B) ? 10'd24 : 10'd11) +
-                               10'(nbr.left_avail && !nbr.left.skip) +
-                               10'(nbr.top_avail && !nbr.top.skip));
-      EL_FIELD: first_ctx = CABAC_CTX_W'(10'd70 + 10'(field_inc));
-      EL_MB_TYPE_P: first_ctx = CABAC_CTX_W'(10'd14);
-      EL_MB_TYPE_B:
-      first_ctx = CABAC_CTX_W'(10'd27 + 10'(nbr.left_avail && !nbr.left.direct16) +
-                               10'(nbr.top_avail && !nbr.top.direct16));
-      EL_SUB_B: first_ctx = CABAC_CTX_W'(10'd36);
-      EL_SUB_P: first_ctx = CABAC_CTX_W'(10'd21);
-      EL_REF: first_ctx = CABAC_CTX_W'(10'd54 + 10'(ref_inc[0]) + 10'(ref_inc[1]) * 10'd2);
-      EL_MVD: first_ctx = CABAC_CTX_W'((mvd_vertical ? 10'd47 : 10'd40) + 10'(mvd_inc));
-      EL_BLOCK: begin
-        first_ctx = cat_cbf_base(block_cat) + CABAC_CTX_W'(cbf_inc[0]) +
-            CABAC_CTX_W'({cbf_inc[1], 1'b0});
-        first_op = (block_cat == 4'd5) ? CABAC_RESIDUAL : CABAC_DECISION;
-      end
-      default: begin
-      end
-    endcase
-  end
-
-  // Outcome of one bin: the element ends, or the position of the next bin
-  function automatic seq_adv_t advance(input seq_t pos, input logic bin, input cabac_nbr_t nbr_in,
-                                       input logic mono_in);
-    seq_adv_t result;
-    logic [15:0] hist_now;
-    logic [1:0] i16_chroma;
-    logic [1:0] i16_pred;
-    logic [3:0] luma_bins;
-    logic [1:0] chroma_inc;
-    logic cond_a;
-    logic cond_b;
-    logic [6:0] index;
-    cabac_ctx_t base;
-
-    index = pos.bin_index;
-    hist_now = pos.hist;
-    hist_now[index[3:0]] = bin;
-    result = '0;
-    result.next = pos;
-    result.next.hist = hist_now;
-    result.next.bin_index = index + 7'd1;
-    result.next.op = CABAC_DECISION;
-    result.next.ctx = '0;
-    result.code = 17'(index);
-    i16_chroma = hist_now[3] ? (2'd1 + 2'(hist_now[4])) : 2'd0;
-    i16_pred = hist_now[3] ? {hist_now[5], hist_now[6]} : {hist_now[4], hist_now[5]};
-    luma_bins = hist_now[3:0];
-    cond_a = 1'b0;
-    cond_b = 1'b0;
-    chroma_inc = '0;
-    base = pos.suffix_base;
-    case (pos.kind)
-      // I mb_type, alone in an I slice (offset 3) or after a P or B prefix (offset 17)
-      EL_MB_TYPE_I: begin
-        case (index)
-          7'd0: begin
-            result.finish = !bin;
-            result.code = 17'(pos.code_offset);
-            result.next.op = CABAC_TERMINATE;
-          end
-          7'd1: begin
-            result.finish = bin;
-            result.code = 17'(pos.code_offset) + 17'd25;
-            result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(1)) : CABAC_CTX_W'(10'd6);
-          end
-          7'd2: result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(2)) : CABAC_CTX_W'(10'd7);
-          7'd3: begin
-            if (pos.suffix) begin
-              result.next.ctx = base + CABAC_CTX_W'(bin ? 2 : 3);
-            end else begin
-              result.next.ctx = CABAC_CTX_W'(bin ? 10'd8 : 10'd9);
-            end
-          end
-          7'd4: begin
-            if (pos.suffix) begin
-              result.next.ctx = base + CABAC_CTX_W'(3);
-            end else begin
-              result.next.ctx = CABAC_CTX_W'(hist_now[3] ? 10'd9 : 10'd10);
-            end
-          end
-          7'd5: begin
-            result.finish   = !hist_now[3];
-            result.next.ctx = pos.suffix ? (base + CABAC_CTX_W'(3)) : CABAC_CTX_W'(10'd10);
-          end
-          default: result.finish = 1'b1;
-        endcase
-        if (index >= 7'd5) begin
-          result.code = 17'(pos.code_offset) + 17'd1 + 17'(i16_pred) + 17'(i16_chroma) * 17'd4 +
-              (hist_now[2] ? 17'd12 : 17'd0);
-        end
-      end
-
-      // P mb_type prefix of Table 9-37; a 1 starts the intra suffix
-      EL_MB_TYPE_P: begin
-        case (index)
-          7'd0: begin
-            result.next.ctx = CABAC_CTX_W'(bin ? 10'd17 : 10'd15);
-            if (bin) begin
-              result.next.kind = EL_MB_TYPE_I;
-              result.next.suffix = 1'b1;
-              result.next.suffix_base = CABAC_CTX_W'(10'd17);
-              result.next.code_offset = 5'd5;
-              result.next.bin_index = '0;
-              result.next.hist = '0;
-            end
-          end
-          7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd17 : 10'd16);
-          default: begin
-            result.finish = 1'b1;
-            if (hist_now[1]) begin
-              result.code = bin ? 17'd1 : 17'd2;
-            end else begin
-              result.code = bin ? 17'd3 : 17'd0;
-            end
-          end
-        endcase
-      end
-
-      // B mb_type of Table 9-37; bins 2 to 5 after a 1 in bin 1 form a 4-bit index
-      EL_MB_TYPE_B: begin
-        case (index)
-          7'd0: begin
-            result.finish = !bin;
-            result.code = '0;
-            result.next.ctx = CABAC_CTX_W'(10'd30);
-          end
-          7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd31 : 10'd32);
-          7'd2: begin
-            result.finish = !hist_now[1];
-            result.code = 17'd1 + 17'(bin);
-            result.next.ctx = CABAC_CTX_W'(10'd32);
-          end
-          7'd3, 7'd4: result.next.ctx = CABAC_CTX_W'(10'd32);
-          7'd5: begin
-            result.next.ctx = CABAC_CTX_W'(10'd32);
-            if (!hist_now[2]) begin
-              result.finish = 1'b1;
-              result.code   = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5]}) + 17'd3;
-            end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b110) begin
-              result.finish = 1'b1;
-              result.code   = 17'd11;
-            end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b111) begin
-              result.finish = 1'b1;
-              result.code   = 17'd22;
-            end else if ({hist_now[3], hist_now[4], hist_now[5]} == 3'b101) begin
-              result.next.kind = EL_MB_TYPE_I;
-              result.next.suffix = 1'b1;
-              result.next.suffix_base = CABAC_CTX_W'(10'd32);
-              result.next.code_offset = 5'd23;
-              result.next.bin_index = '0;
-              result.next.hist = '0;
-            end
-          end
-          default: begin
-            result.finish = 1'b1;
-            result.code = 17'({hist_now[2], hist_now[3], hist_now[4], hist_now[5], hist_now[6]}) -
-                17'd4;
-          end
-        endcase
-      end
-
-      EL_SUB_B: begin
-        result.next.ctx = CABAC_CTX_W'(10'd39);
-        case (index)
-          7'd0: begin
-            result.finish = !bin;
-            result.code = '0;
-            result.next.ctx = CABAC_CTX_W'(10'd37);
-          end
-          7'd1: result.next.ctx = CABAC_CTX_W'(bin ? 10'd38 : 10'd39);
-          7'd2: begin
-            result.finish = !hist_now[1];
-            result.code   = 17'd1 + 17'(bin);
-          end
-          7'd3: begin
-          end
-          7'd4: begin
-            result.finish = !hist_now[2] || hist_now[3];
-            if (!hist_now[2]) begin
-              result.code = 17'd3 + 17'({hist_now[3], bin});
-            end else begin
-              result.code = 17'd11 + 17'(bin);
-            end
-          end
-          default: begin
-            result.finish = 1'b1;
-            result.code   = 17'd7 + 17'({hist_now[4], bin});
-          end
-        endcase
-      end
-
-      EL_SUB_P: begin
-        result.next.ctx = CABAC_CTX_W'(10'd22 + 10'(index));
-        result.finish   = ((index == 7'd0) && bin) || ((index == 7'd1) && !bin) || (index == 7'd2);
-        if (index == 7'd0) begin
-          result.code = '0;
-        end else if (index == 7'd1) begin
-          result.code = 17'd1;
-        end else begin
-          result.code = bin ? 17'd2 : 17'd3;
-        end
-      end
-
-      EL_SKIP, EL_T8, EL_END, EL_FIELD: begin
-        result.finish = 1'b1;
-        result.code   = 17'(bin);
-      end
-
-      // Unary ref_idx
-      EL_REF: begin
-        result.next.ctx = CABAC_CTX_W'((index == 7'd0) ? 10'd58 : 10'd59);
-        result.finish = !bin || (index == 7'd31);
-        result.code = 17'(index) + 17'(bin);
-      end
-
-      // mvd prefix, TU with cMax 9, then the suffix and the sign in bypass bins
-      EL_MVD: begin
-        base = CABAC_CTX_W'(pos.mvd_y ? 10'd47 : 10'd40);
-        case (index)
-          7'd0: result.next.ctx = base + CABAC_CTX_W'(3);
-          7'd1: result.next.ctx = base + CABAC_CTX_W'(4);
-          7'd2: result.next.ctx = base + CABAC_CTX_W'(5);
-          default: result.next.ctx = base + CABAC_CTX_W'(6);
-        endcase
-        result.finish = (index == 7'd0) && !bin;
-        result.code = '0;
-        result.next.mvd_abs = pos.mvd_abs + 16'(bin);
-        if (!bin) begin
-          result.next.op = CABAC_BYPASS;
-        end else if (index == 7'd8) begin
-          result.next.op = CABAC_UEG_SUFFIX;
-        end
-      end
-
-      // Flag, then three bins of rem_intra_pred_mode, low bit first
-      EL_PRED_MODE: begin
-        result.next.ctx = CABAC_CTX_W'(10'd69);
-        result.finish = ((index == 7'd0) && bin) || (index == 7'd3);
-        result.bits = (index == 7'd0) ? 4'b1000 : {1'b0, hist_now[3:1]};
-      end
-
-      EL_CHROMA_MODE: begin
-        result.next.ctx = CABAC_CTX_W'(10'd67);
-        result.finish = !bin || (index == 7'd2);
-        result.code = 17'(index) + 17'((index == 7'd2) && bin);
-      end
-
-      // Four luma bins, then the chroma bins of coded_block_pattern
-      EL_CBP: begin
-        case (index)
-          7'd0: begin
-            cond_a = !luma_bins[0];
-            cond_b = !(!nbr_in.top_avail || nbr_in.top.cbp[3]);
-          end
-          7'd1: begin
-            cond_a = !(!nbr_in.left_avail || nbr_in.left.cbp[3]);
-            cond_b = !luma_bins[0];
-          end
-          7'd2: begin
-            cond_a = !luma_bins[2];
-            cond_b = !luma_bins[1];
-          end
-          default: begin
-          end
-        endcase
-        if (index <= 7'd2) begin
-          result.next.ctx = CABAC_CTX_W'(10'd73 + 10'(cond_a) + 10'(cond_b) * 10'd2);
-        end else if (index == 7'd3) begin
-          chroma_inc = {
-            nbr_in.top_avail && (nbr_in.top.cbp[5:4] != 2'd0),
-            nbr_in.left_avail && (nbr_in.left.cbp[5:4] != 2'd0)
-          };
-          result.next.ctx = CABAC_CTX_W'(10'd77 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
-        end else begin
-          chroma_inc = {
-            nbr_in.top_avail && nbr_in.top.cbp[5], nbr_in.left_avail && nbr_in.left.cbp[5]
-          };
-          result.next.ctx = CABAC_CTX_W'(10'd81 + 10'(chroma_inc[0]) + 10'(chroma_inc[1]) * 10'd2);
-        end
-        result.finish = ((index == 7'd3) && mono_in) || ((index == 7'd4) && !bin) ||
-            (index == 7'd5);
-        result.code = {11'd0, (index == 7'd5) ? (2'd1 + 2'(bin)) : 2'd0, luma_bins};
-      end
-
-      // Unary mb_qp_delta
-      EL_QP: begin
-        result.next.ctx = CABAC_CTX_W'((index == 7'd0) ? 10'd62 : 10'd63);
-        result.finish = !bin || (index == 7'd63);
-        result.code = 17'(index) + 17'(bin);
-      end
-
-      // coded_block_flag; a zero ends the block
-      EL_BLOCK: begin
-        result.finish = !bin;
-        result.code = '0;
-        result.next.op = CABAC_RESIDUAL;
-      end
-
-      default: result.finish = 1'b1;
-    endcase
-    return result;
-  endfunction
-
-  // Request for a position: the second bin is taken whenever the first leaves the element open
-  // at another decision
-  function automatic seq_req_t request(input seq_t pos, input cabac_nbr_t nbr_in,
-                                       input logic mono_in);
-    seq_req_t result;
-    // Only the context and the end of the element are used from each outcome
-    /* verilator lint_off UNUSEDSIGNAL */
-    seq_adv_t after0;
-    seq_adv_t after1;
-    /* verilator lint_on UNUSEDSIGNAL */
-    after0 = advance(pos, 1'b0, nbr_in, mono_in);
-    after1 = advance(pos, 1'b1, nbr_in, mono_in);
-    result.op = pos.op;
-    result.ctx0 = pos.ctx;
-    result.ctx1_if0 = after0.next.ctx;
-    result.ctx1_if1 = after1.next.ctx;
-    result.two_if0 = (pos.op == CABAC_DECISION) && !after0.finish &&
-        (after0.next.op == CABAC_DECISION);
-    result.two_if1 = (pos.op == CABAC_DECISION) && !after1.finish &&
-        (after1.next.op == CABAC_DECISION);
-    return result;
-  endfunction
+  logic [3:0] cat_next;
 
   // Position and request of an element's first bin
   seq_t first_pos;
   seq_req_t first_req;
 
   always_comb begin
-    first_pos = '0;
-    first_pos.kind = el_kind;
-    first_pos.mvd_y = mvd_vertical;
-    first_pos.op = first_op;
-    first_pos.ctx = first_ctx;
+    first_pos = first_position(
+      el_kind,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      block_cat,
+      cbf_inc,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+    );
+    if (el_kind == EL_PRED_MODE) begin
+      first_pos.suffix = own_pair;
+      first_pos.mvd_y  = own_pair_again;
+    end
     first_req = request(first_pos, nbr, mono);
+  end
+
+  // First requests of the elements that can follow the one in flight
+  seq_t [FOLLOW_CLASSES-1:0] follow_pos;
+  seq_req_t [FOLLOW_CLASSES-1:0] follow_req;
+
+  always_comb begin
+    for (int index = 0; index < FOLLOW_CLASSES; index++) begin
+      follow_pos[index] = first_position(
+        follow_kind[index],
+        nbr,
+        slice_type,
+        field_inc,
+        dqp_prev,
+        follow_cat,
+        follow_cbf_inc,
+        ref_inc,
+        mvd_inc,
+        mvd_vertical
+      );
+      if (follow_kind[index] == EL_PRED_MODE) begin
+        follow_pos[index].suffix = follow_pair;
+        follow_pos[index].mvd_y  = follow_pair_again;
+      end
+      follow_req[index] = request(follow_pos[index], nbr, mono);
+    end
   end
 
   // Prepare every outcome of the request in flight, two bins deep
@@ -458,13 +151,31 @@ module ntv_mbsyn_cabac
   seq_cand_t [3:0] cand_q;
   logic [1:0] current_two;
 
+  logic pair_first;
+  seq_t next_mode;
+  seq_t next_mode_open;
+
   always_comb begin
     seq_adv_t second;
+    // Only the position is used after the opening flag
+    /* verilator lint_off UNUSEDSIGNAL */
+    seq_adv_t opened;
+    /* verilator lint_on UNUSEDSIGNAL */
     for (int first = 0; first < 2; first++) begin
       one_bin[first] = advance(pos_q, first[0], nbr, mono);
     end
     current_two = {one_bin[1].next.op == CABAC_DECISION, one_bin[0].next.op == CABAC_DECISION} &
         ~{one_bin[1].finish, one_bin[0].finish} & {2{pos_q.op == CABAC_DECISION}};
+
+    // Next intra mode at its flag, and after a flag of 0
+    pair_first = (pos_q.kind == EL_PRED_MODE) && (pos_q.bin_index == 7'd0) && pos_q.suffix &&
+        (pos_q.op == CABAC_DECISION);
+    next_mode = '0;
+    next_mode.kind = EL_PRED_MODE;
+    next_mode.op = CABAC_DECISION;
+    next_mode.ctx = CABAC_CTX_W'(10'd68);
+    opened = advance(next_mode, 1'b0, nbr, mono);
+    next_mode_open = opened.next;
     for (int outcome = 0; outcome < 4; outcome++) begin
       second = advance(one_bin[outcome/2].next, outcome[0], nbr, mono);
       if (current_two[outcome/2]) begin
@@ -473,28 +184,101 @@ module ntv_mbsyn_cabac
         cand_d[outcome].adv = one_bin[outcome/2];
       end
       cand_d[outcome].req = request(cand_d[outcome].adv.next, nbr, mono);
+
+      // Put the next element in place of an element that ends
+      cand_d[outcome].follow = cand_d[outcome].adv.finish && !cand_d[outcome].adv.follow_none &&
+          follow_valid[cand_d[outcome].adv.follow_sel] && (pos_q.kind != EL_BLOCK);
+      if (cand_d[outcome].follow) begin
+        cand_d[outcome].adv.next = follow_pos[cand_d[outcome].adv.follow_sel];
+        cand_d[outcome].req = follow_req[cand_d[outcome].adv.follow_sel];
+      end
+
+      // After a flag of 1 the second bin is the next mode's flag. A 1 ends that mode as well and
+      // goes on to the mode after it, which the pair allowed to exist.
+      cand_d[outcome].pair = 1'b0;
+      cand_d[outcome].pair_done = 1'b0;
+      if (pair_first && (outcome >= 2)) begin
+        cand_d[outcome].adv = one_bin[1];
+        cand_d[outcome].follow = 1'b0;
+        cand_d[outcome].pair = 1'b1;
+        cand_d[outcome].pair_done = outcome[0];
+        if (outcome[0]) begin
+          cand_d[outcome].adv.next = next_mode;
+          cand_d[outcome].adv.next.suffix = pos_q.mvd_y;
+        end else begin
+          cand_d[outcome].adv.next = next_mode_open;
+        end
+        cand_d[outcome].req = request(cand_d[outcome].adv.next, nbr, mono);
+      end
     end
   end
 
-  // coded_block_flag request of the next block, ready before the current flag is known
+  // First request of the next block, for an empty and for a coded current block, ready before
+  // the current block ends
   logic ahead_valid_q;
   logic [3:0] ahead_cat_q;
   seq_t ahead_pos;
   seq_t ahead_pos_q;
   seq_req_t ahead_req_q;
+  seq_t ahead_coded_pos;
+  seq_t ahead_coded_pos_q;
+  seq_req_t ahead_coded_req_q;
 
   always_comb begin
-    ahead_pos = '0;
-    ahead_pos.kind = EL_BLOCK;
-    ahead_pos.op = CABAC_DECISION;
-    ahead_pos.ctx = cat_cbf_base(ahead_cat) + CABAC_CTX_W'(ahead_cbf_inc[0]) +
-        CABAC_CTX_W'({ahead_cbf_inc[1], 1'b0});
+    ahead_pos = first_position(
+      EL_BLOCK,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      ahead_cat,
+      ahead_cbf_inc,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+    );
+    ahead_coded_pos = first_position(
+      EL_BLOCK,
+      nbr,
+      slice_type,
+      field_inc,
+      dqp_prev,
+      ahead_cat,
+      ahead_cbf_inc_coded,
+      ref_inc,
+      mvd_inc,
+      mvd_vertical
+    );
   end
+
+  // Coefficients taken from the engine
+  logic coef_take;
+  logic coef_chain;
+
+  assign coef_take  = (state == E_COEF) && cabac.coef_valid && !coef_hold;
+  assign coef_chain = coef_take && cabac.coef_last && ahead_valid_q;
 
   // Response of the request in flight
   seq_cand_t taken;
   logic decision_rsp;
   logic chain;
+  logic follow_taken;
+
+  assign first_block_taken = follow_taken && (taken.adv.next.kind == EL_BLOCK);
+
+  // The second mode of a pair is handed over in the cycle after the response
+  logic pair_pending;
+
+  assign mode_pending = pair_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pair_pending <= 1'b0;
+    end else begin
+      pair_pending <= !cancel && decision_rsp && taken.pair && taken.pair_done &&
+          !(cabac.err && (state != E_IDLE) && (state != E_INIT));
+    end
+  end
 
   assign taken = cand_q[{cabac.rsp_bins[0], cabac.rsp_bins[1]}];
   assign decision_rsp = (state == E_WAIT) && cabac.rsp_valid && (pos_q.op != CABAC_BYPASS) &&
@@ -505,13 +289,19 @@ module ntv_mbsyn_cabac
     chain = 1'b0;
     next_req = req_q;
     ahead_taken = 1'b0;
-    if ((state == E_WAIT) && cabac.rsp_valid) begin
+    follow_taken = 1'b0;
+    if (coef_chain) begin
+      chain = 1'b1;
+      ahead_taken = 1'b1;
+      next_req = ahead_coded_req_q;
+    end else if ((state == E_WAIT) && cabac.rsp_valid) begin
       if (pos_q.op == CABAC_UEG_SUFFIX) begin
         chain = 1'b1;
         next_req = '0;
         next_req.op = CABAC_BYPASS;
-      end else if (decision_rsp && !taken.adv.finish) begin
+      end else if (decision_rsp && (!taken.adv.finish || taken.follow || taken.pair)) begin
         chain = 1'b1;
+        follow_taken = taken.follow;
         next_req = taken.req;
       end else if (decision_rsp && (pos_q.kind == EL_BLOCK) && ahead_valid_q) begin
         chain = 1'b1;
@@ -540,10 +330,10 @@ module ntv_mbsyn_cabac
   assign cabac.req_block_cat = cat;
   assign cabac.req_max_coef = cat_max_coef(cat);
   assign cabac.req_field = field_pic;
-  assign cabac.coef_ready = (state == E_COEF);
+  assign cabac.coef_ready = (state == E_COEF) && !coef_hold;
 
   // Coefficients at their scan index; AC blocks start at position 1
-  assign coef_we = cabac.coef_valid && (state == E_COEF);
+  assign coef_we = coef_take;
   assign coef_scan = cabac.coef_index + 6'(((cat == 4'd1) || (cat == 4'd4)) ? 1 : 0);
   assign coef_level = cabac.coef_level;
 
@@ -566,12 +356,16 @@ module ntv_mbsyn_cabac
         end
       end
       E_COEF: begin
-        el_done = cabac.coef_valid && cabac.coef_last;
+        el_done = coef_take && cabac.coef_last;
         el_code = 17'(coef_total) + 17'd1;
       end
       default: begin
       end
     endcase
+    if (pair_pending) begin
+      el_done = 1'b1;
+      el_bits = 4'b1000;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -583,16 +377,21 @@ module ntv_mbsyn_cabac
       cand_q <= '0;
       coef_total <= '0;
       cat <= '0;
+      cat_next <= '0;
       ahead_valid_q <= 1'b0;
       ahead_cat_q <= '0;
       ahead_pos_q <= '0;
       ahead_req_q <= '0;
+      ahead_coded_pos_q <= '0;
+      ahead_coded_req_q <= '0;
     end else begin
       cand_q <= cand_d;
       ahead_valid_q <= ahead_valid;
       ahead_cat_q <= ahead_cat;
       ahead_pos_q <= ahead_pos;
       ahead_req_q <= request(ahead_pos, nbr, mono);
+      ahead_coded_pos_q <= ahead_coded_pos;
+      ahead_coded_req_q <= request(ahead_coded_pos, nbr, mono);
       if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
         state <= E_IDLE;
       end else begin
@@ -603,6 +402,7 @@ module ntv_mbsyn_cabac
               pos_q <= first_pos;
               req_q <= first_req;
               cat <= block_cat;
+              cat_next <= block_cat;
               coef_total <= '0;
               state <= ((el_kind == EL_INIT) || (el_kind == EL_REINIT)) ? E_INIT : E_REQ;
             end
@@ -616,6 +416,7 @@ module ntv_mbsyn_cabac
 
           E_REQ: begin
             if (cabac.req_ready) begin
+              cat   <= cat_next;
               state <= (req_q.op == CABAC_RESIDUAL) ? E_COEF : E_WAIT;
             end
           end
@@ -629,10 +430,20 @@ module ntv_mbsyn_cabac
                   pos_q.op <= CABAC_BYPASS;
                 end else if (ahead_taken) begin
                   pos_q <= ahead_pos_q;
-                  cat <= ahead_cat_q;
+                  cat_next <= ahead_cat_q;
+                  if (cabac.req_ready) begin
+                    cat <= ahead_cat_q;
+                  end
                   coef_total <= '0;
                 end else begin
                   pos_q <= taken.adv.next;
+                  if (first_block_taken) begin
+                    cat_next <= follow_cat;
+                    if (cabac.req_ready) begin
+                      cat <= follow_cat;
+                    end
+                    coef_total <= '0;
+                  end
                 end
                 if (!cabac.req_ready) begin
                   state <= E_REQ;
@@ -646,7 +457,20 @@ module ntv_mbsyn_cabac
           end
 
           E_COEF: begin
-            if (cabac.coef_valid) begin
+            if (coef_chain) begin
+              req_q <= next_req;
+              pos_q <= ahead_coded_pos_q;
+              cat_next <= ahead_cat_q;
+              if (cabac.req_ready) begin
+                cat <= ahead_cat_q;
+              end
+              coef_total <= '0;
+              if (!cabac.req_ready) begin
+                state <= E_REQ;
+              end else if (next_req.op != CABAC_RESIDUAL) begin
+                state <= E_WAIT;
+              end
+            end else if (coef_take) begin
               coef_total <= coef_total + 7'd1;
               if (cabac.coef_last) begin
                 state <= E_IDLE;

@@ -199,6 +199,21 @@ module ntv_mbsyn_mbctl
   logic ahead_taken;
   logic [3:0] ahead_cat;
   logic [1:0] ahead_cbf_inc;
+  logic [1:0] ahead_cbf_inc_coded;
+  logic coef_hold;
+  logic [FOLLOW_CLASSES-1:0] follow_valid;
+  el_kind_e [FOLLOW_CLASSES-1:0] follow_kind;
+  logic transform_8x8_mode;
+  logic [4:0] first_step;
+  logic first_valid;
+  logic first_block_taken;
+  logic [3:0] first_cat;
+  logic [1:0] first_cbf_inc;
+  logic mode_pending;
+  logic own_pair;
+  logic own_pair_again;
+  logic follow_pair;
+  logic follow_pair_again;
 
   // Residual blocks
 
@@ -234,6 +249,10 @@ module ntv_mbsyn_mbctl
       .ahead_step(ahead_step),
       .ahead_valid(ahead_valid),
       .ahead_taken(ahead_taken),
+      .coef_hold(coef_hold),
+      .first_step(first_step),
+      .first_valid(first_valid),
+      .first_taken(first_block_taken),
       .seq_step(seq_step),
       .seq_present(seq_present),
       .seq_block(seq_block),
@@ -296,6 +315,10 @@ module ntv_mbsyn_mbctl
       .ahead_step(ahead_step),
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),
+      .ahead_cbf_inc_coded(ahead_cbf_inc_coded),
+      .first_step(first_step),
+      .first_cat(first_cat),
+      .first_cbf_inc(first_cbf_inc),
       .mode_bits(mode_bits),
       .mode_raster(mode_raster),
       .mode_final(mode_final),
@@ -543,6 +566,30 @@ module ntv_mbsyn_mbctl
 
   assign block_done = el_done && (state == M_RESID);
 
+  // Elements that can follow the one in flight
+
+  ntv_mbsyn_follow u_follow (
+      .state(state),
+      .step(step),
+      .mb_class(mb_class),
+      .slice_type(slice_type),
+      .mono(mono),
+      .mbaff(mbaff),
+      .cabac_mode(cabac_mode),
+      .transform_8x8_mode(transform_8x8_mode),
+      .sub_whole(sub_whole),
+      .direct16(direct16),
+      .direct_8x8_inference(direct_8x8_inference),
+      .first_valid(first_valid),
+      .mode_pending(mode_pending),
+      .follow_valid(follow_valid),
+      .follow_kind(follow_kind),
+      .own_pair(own_pair),
+      .own_pair_again(own_pair_again),
+      .follow_pair(follow_pair),
+      .follow_pair_again(follow_pair_again)
+  );
+
   ntv_mbsyn_cabac u_cabac (
       .clk(clk),
       .rst_n(rst_n),
@@ -563,10 +610,22 @@ module ntv_mbsyn_mbctl
       .ref_inc(ref_inc),
       .mvd_inc(mvd_inc),
       .mvd_vertical(component),
+      .follow_valid(follow_valid),
+      .follow_kind(follow_kind),
+      .follow_cat(first_cat),
+      .follow_cbf_inc(first_cbf_inc),
+      .first_block_taken(first_block_taken),
+      .own_pair(own_pair),
+      .own_pair_again(own_pair_again),
+      .follow_pair(follow_pair),
+      .follow_pair_again(follow_pair_again),
+      .mode_pending(mode_pending),
       .ahead_valid(ahead_valid),
       .ahead_cat(ahead_cat),
       .ahead_cbf_inc(ahead_cbf_inc),
+      .ahead_cbf_inc_coded(ahead_cbf_inc_coded),
       .ahead_taken(ahead_taken),
+      .coef_hold(coef_hold),
       .el_done(el_done),
       .el_code(el_code),
       .el_bits(el_bits),
@@ -717,6 +776,7 @@ module ntv_mbsyn_mbctl
       .num_ref_l1(num_ref_l1),
       .constrained_intra(constrained_intra),
       .direct_8x8_inference(direct_8x8_inference),
+      .transform_8x8_mode(transform_8x8_mode),
       .mono(mono),
       .field_pic(field_pic),
       .mbaff(mbaff),
