@@ -366,9 +366,12 @@ ntv_refc
 
 #. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``. The queue is four entries of flops.
 #. The walk lists the windows in order, with the reference slot and parity from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the reference picture before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
-#. The tag stage looks up as many as four block rows of two block columns per cycle, pins each line, allocates a line for each miss and queues its read.
+#. The tag stage takes each window through a two-entry intake. As it takes a window it works out the window's block rows, its first page (one multiply per window) and the page row offset of every block row. It then sends the window's lookups in at most two groups of four block rows by two block columns, each group into a two-entry group queue.
+#. The compare stage takes one group per cycle from the group queue. It compares the group's sets, pins each line, allocates a line for each miss and queues its read, all in the cycle the group commits.
 #. A descriptor queue of 128 windows (in a RAM) holds each window with the way of each of its lines.
 #. The serve stage sends the window beats once every line of the beat has its data, and releases the window when ``ntv_inter`` takes its last beat.
+
+The tag lookup of a window therefore runs ahead of the serve stage by the depth of the descriptor queue, while earlier windows are served. The serve stage never compares a tag. Its one-cycle beat read uses only the ways in the descriptor and the ready bit of each line. Because the intake and the group queue have registered ready signals, no ready path runs from the compare stage back into the walk or from the walk into the motion queue.
 
 Cache
 ~~~~~
@@ -400,6 +403,8 @@ The bank is the block column's low bit and the row phase. The set is two more co
 A beat holds nine window rows of 24 bytes. Nine lines span at most three frame block rows, two field block rows of each parity, or three field block rows of one parity, and those rows have distinct phases. A window of up to 17 luma samples or 9 CbCr pairs spans at most two block columns, which differ in their low bit. Every line of such a beat therefore sits in its own bank, and the serve stage reads any unaligned 16x8 luma window, frame or field, in one cycle. Only the 21-byte luma window of a 16-wide partition can span three block columns. Its outer columns share a bank, so each of its beats takes two passes of one cycle, and ``ntv_inter`` still spends more cycles on the window's sixteen 4x4 blocks than the serve stage does.
 
 A window never has two lines in one set of one bank, because rows four block rows apart differ in the set's row bits and columns two apart differ in its column bits. A window therefore needs one way of any set, which is what makes the passes below always finish.
+
+The lookup groups are fixed by the read. Frame and field reads put block rows 0 to 3 of the window in the first group and rows 4 to 7 in the second, and parity-split reads put the first two rows of each parity in the first group and the next two of each parity in the second. Either way the four rows of a group have distinct phases, so the eight lookups of a group fall in eight banks. A group whose rows are all outside the window is skipped. A window touches at most three page rows, so each lookup's page is the window's first page plus 0 to 3 times the page columns of the picture and 0 or 1 for the block column.
 
 Every window gets a number when its last lookup commits, and the serve stage releases windows in the same order. Each line keeps the number of the last window that used it and a hold bit. A line is pinned while its hold bit is set and its number lies between the oldest unreleased window and the current one. A scrubber clears the hold bit of one set of every bank per cycle once the line's windows have all been released, so every line is visited every 16 cycles, long before its 8-bit number could wrap into the range in flight, which an assertion keeps below 160 windows. The victim of a miss is an empty way, else the least recently used way without a pin (2-bit ranks per set). When all four ways of a set are pinned the tag stage waits. The oldest pinned window can always be served, so the wait ends once ``ntv_inter`` consumes earlier windows of the same macroblock, and a macroblock whose windows overflow a set is served in passes within its own step.
 
@@ -440,7 +445,7 @@ Macros
 Direct macroblocks
 ~~~~~~~~~~~~~~~~~~
 
-B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their derived motion from ``ntv_mvp`` like any other partition. ``ntv_refc`` serves each of their 4x4 blocks as a partition of its own, whether or not direct_8x8_inference_flag is set, so such a macroblock costs more windows than its motion needs.
+B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their derived motion from ``ntv_mvp`` like any other partition. ``ntv_refc`` keeps direct_8x8_inference_flag of each slice slot from the first slice word, and uses it only in B slices. With the flag set, every 4x4 block of a direct 8x8 quadrant has the motion of the quadrant's corner (H.264 8.4.1.2), so ``ntv_refc`` serves the quadrant as one 8x8 partition with the motion of its first 4x4 block. Without the flag each 4x4 block of a direct quadrant is a partition of its own. ``ntv_inter`` takes the partition size from the window, so its prediction is the same either way, and the merge needs no change in ``ntv_mvp``.
 
 Measured results
 ~~~~~~~~~~~~~~~~

@@ -36,6 +36,7 @@ module tb_refc;
   bit pair_field = 0;
   int gate = 0;  // cycles left before the next macroblock's windows are taken
   int mode = 0;
+  int direct_8x8 = 0;  // direct_8x8_inference_flag of the B slice in mode 5
   int ready_pct = 67;
   int start_addr = 0;
   int disrupt = 0;
@@ -59,6 +60,7 @@ module tb_refc;
   mb_motion_t served[$];
   int served_conceal[$];  // slot of a concealed macroblock's reference, or -1
   int served_bottom[$];  // parity of a concealed macroblock's reference
+  logic [15:0] served_merged[$];  // blocks of direct quadrants with one motion
   longint served_at[$];
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -257,7 +259,12 @@ module tb_refc;
                 )))
               bad++;
           end
-          used_samples += longint'(lines * bytes);
+          // Count a direct quadrant of one motion as the 8x8 block it predicts, however served
+          if (!served_merged[0][win.block]) begin
+            used_samples += longint'(lines * bytes);
+          end else if (win.block[1:0] == 2'd0) begin
+            used_samples += win.chroma ? longint'(5 * 10) : longint'(13 * 13);
+          end
           if (bad != 0)
             fail($sformatf(
                  "macroblock %0d window block %0d list %0d chroma %0d: %0d samples differ",
@@ -308,6 +315,7 @@ module tb_refc;
             void'(served.pop_front());
             void'(served_conceal.pop_front());
             void'(served_bottom.pop_front());
+            void'(served_merged.pop_front());
             void'(served_at.pop_front());
           end
         end
@@ -340,6 +348,14 @@ module tb_refc;
     rst_n <= 1'b1;
     @(posedge clk);
     sync.pic_start <= 1'b0;
+    begin
+      slice_rec_t first_word;
+      first_word = '0;
+      first_word.kind = REC_SLICE;
+      first_word.slice_type = (mode == 5) ? SLICE_B : SLICE_P;
+      first_word.direct_8x8_inference = direct_8x8 != 0;
+      send_word(BC_SLICE, 0, beat_t'(first_word));
+    end
     for (int w = 8; w < 40; w++) begin
       ref_entry_t [1:0] pair;
       pair = '0;
@@ -383,6 +399,7 @@ module tb_refc;
     served.delete();
     served_conceal.delete();
     served_bottom.delete();
+    served_merged.delete();
     served_at.delete();
     covered = '0;
     epoch++;
@@ -397,7 +414,7 @@ module tb_refc;
 
   function automatic mv_t random_mv();
     mv_t mv;
-    if (mode == 1 || mode == 3) begin
+    if (mode == 1 || mode == 3 || mode == 5) begin
       mv.x = global_mv.x + 16'($urandom_range(0, 16)) - 16'sd8;
       mv.y = global_mv.y + 16'($urandom_range(0, 16)) - 16'sd8;
     end else if (mode == 2) begin
@@ -422,6 +439,7 @@ module tb_refc;
     void'($value$plusargs("mode=%d", mode));
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("disrupt=%d", disrupt));
+    void'($value$plusargs("direct8x8=%d", direct_8x8));
     void'($urandom(seed));
     width_mbs  = $urandom_range(2, 9);
     height_mbs = $urandom_range(2, 6);
@@ -487,6 +505,7 @@ module tb_refc;
     for (int i = 0; i < mbs; i++) begin
       mb_rec_t rec;
       mb_motion_t m;
+      logic [15:0] merged;
       int addr;
       bit conceal;
       if (disrupt != 0 && (i == mbs / 3 || i == 2 * mbs / 3)) disrupt_picture();
@@ -511,10 +530,20 @@ module tb_refc;
       if (conceal) rec.mb_class = MB_P_SKIP;
       rec.part = part_e'($urandom_range(0, 3));
       for (int q = 0; q < 4; q++) rec.sub_part[q] = 2'($urandom_range(0, 3));
-      if (mode >= 2) begin
+      if (mode >= 2 && mode <= 4) begin
         rec.mb_class = MB_INTER;
         rec.part = PART_8X8;
         rec.sub_part = {4{SUB_4X4}};
+      end
+      // Mode 5 mixes B_Skip, B_Direct_16x16 and B_8x8 with direct and other sub-macroblocks
+      if (mode == 5) begin
+        case ($urandom_range(0, 3))
+          0: rec.mb_class = MB_B_SKIP;
+          1: rec.mb_class = MB_B_DIRECT;
+          default: rec.mb_class = MB_INTER;
+        endcase
+        if (rec.mb_class == MB_INTER && $urandom_range(0, 2) != 0) rec.part = PART_8X8;
+        for (int q = 0; q < 4; q++) rec.sub_pred[q] = 2'($urandom_range(0, 3));
       end
       m = '0;
       m.mb_addr = rec.mb_addr;
@@ -522,12 +551,20 @@ module tb_refc;
       m.mb_y = rec.mb_y;
       m.field = rec.field;
       m.slice_slot = 3'd2;
-      // Motion shared by the blocks of each partition
+      // Motion shared by the blocks of each partition, and by those of a direct quadrant when
+      // direct_8x8_inference_flag is set
+      merged = '0;
       for (int b = 0; b < 16; b++) begin
         int first;
         int q;
+        bit direct;
         q = b / 4;
-        if (rec.mb_class == MB_P_SKIP || rec.part == PART_16X16) first = 0;
+        direct = rec.mb_class inside {MB_B_SKIP, MB_B_DIRECT}
+            || (mode == 5 && rec.mb_class == MB_INTER && rec.part == PART_8X8
+                && rec.sub_pred[q] == PRED_DIRECT);
+        if (direct && direct_8x8 != 0) merged[b] = 1'b1;
+        if (direct) first = (direct_8x8 != 0) ? 4 * q : b;
+        else if (rec.mb_class == MB_P_SKIP || rec.part == PART_16X16) first = 0;
         else if (rec.part == PART_16X8) first = (b < 8) ? 0 : 8;
         else if (rec.part == PART_8X16) first = ((b / 4) % 2) * 4;
         else if (rec.sub_part[q] == SUB_8X8) first = 4 * q;
@@ -536,18 +573,18 @@ module tb_refc;
         else first = b;
         if (first == b) begin
           int flags;
-          flags = (rec.mb_class == MB_P_SKIP) ? 1 : (mode >= 2 ? 3 : $urandom_range(1, 3));
-          if (rec.part == PART_8X8 && rec.mb_class == MB_INTER && b != 4 * q) begin
+          flags = (rec.mb_class == MB_P_SKIP) ? 1 : ((mode >= 2 && mode <= 4) ? 3 : $urandom_range(1, 3));
+          if ((direct || (rec.part == PART_8X8 && rec.mb_class == MB_INTER)) && b != 4 * q) begin
             flags = m.blocks[4*q].pred_flags;
           end
           m.blocks[b].pred_flags = 2'(flags);
           for (int l = 0; l < 2; l++) begin
             if (flags[l]) begin
-              m.blocks[b].ref_idx[l] = 5'($urandom_range(0, (mode == 1 || mode == 3) ? 1 : 31));
+              m.blocks[b].ref_idx[l] = 5'($urandom_range(0, (mode == 1 || mode == 3 || mode == 5) ? 1 : 31));
               m.blocks[b].mv[l] = random_mv();
             end
           end
-          if (rec.part == PART_8X8 && rec.mb_class == MB_INTER && b != 4 * q) begin
+          if ((direct || (rec.part == PART_8X8 && rec.mb_class == MB_INTER)) && b != 4 * q) begin
             m.blocks[b].ref_idx = m.blocks[4*q].ref_idx;
           end
         end else begin
@@ -586,6 +623,7 @@ module tb_refc;
         word.ref_pic.parity = !field_pic ?
             FIELD_FRAME : ($urandom_range(0, 1) ? FIELD_BOTTOM : FIELD_TOP);
         served_conceal.push_back(int'(word.ref_pic.slot));
+        served_merged.push_back('0);
         served_bottom.push_back(word.ref_pic.parity == FIELD_BOTTOM);
         for (int b = 0; b < 16; b++) begin
           m.blocks[b].pred_flags = 2'b01;
@@ -597,6 +635,7 @@ module tb_refc;
       end else begin
         served_conceal.push_back(-1);
         served_bottom.push_back(0);
+        served_merged.push_back(merged);
         send_word(BC_MB_HEADER, 0, beat_t'(rec));
       end
       recbc.valid   <= 1'b0;

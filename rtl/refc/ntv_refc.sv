@@ -33,6 +33,7 @@ module ntv_refc
     part_e part;
     logic [3:0][1:0] sub_part;
     logic [3:0][1:0] sub_pred;
+    logic direct_8x8;
   } mb_shape_t;
 
   // Window parameters before clamping
@@ -87,6 +88,8 @@ module ntv_refc
   // ------------------------------------------------------------------
   ref_loc_t [SLICE_SLOTS-1:0][1:0][MAX_REFS-1:0] ref_loc;
   mb_shape_t [HEADER_SLOTS-1:0] shape_tab;
+  logic [SLICE_SLOTS-1:0] direct_8x8_tab;
+  slice_rec_t bc_slice;
   logic [5:0] list_word;
   ref_entry_t [1:0] list_pair;
   mb_rec_t bc_mb;
@@ -96,8 +99,13 @@ module ntv_refc
   assign list_pair = recbc.data;
   assign bc_mb = mb_rec_t'(recbc.data);
   assign bc_conceal = conceal_rec_t'(recbc.data);
+  assign bc_slice = slice_rec_t'(recbc.data);
 
   always_ff @(posedge clk) begin
+    if (recbc.valid && recbc.kind == BC_SLICE && recbc.index == '0) begin
+      direct_8x8_tab[recbc.slice_slot] <= bc_slice.direct_8x8_inference
+          && (bc_slice.slice_type == SLICE_B);
+    end
     if (recbc.valid && recbc.kind == BC_SLICE && recbc.index >= 6'(SLICE_LIST0_WORD)
         && recbc.index < 6'(SLICE_WEIGHT0_WORD)) begin
       for (int e = 0; e < 2; e++) begin
@@ -119,7 +127,8 @@ module ntv_refc
           mb_class: bc_mb.mb_class,
           part: bc_mb.part,
           sub_part: bc_mb.sub_part,
-          sub_pred: bc_mb.sub_pred
+          sub_pred: bc_mb.sub_pred,
+          direct_8x8: 1'b0
       };
     end
     if (recbc.valid && recbc.kind == BC_CONCEAL) begin
@@ -130,7 +139,8 @@ module ntv_refc
           mb_class: (bc_conceal.mode == CONCEAL_TEMPORAL) ? MB_P_SKIP : MB_I16X16,
           part: PART_16X16,
           sub_part: '0,
-          sub_pred: '0
+          sub_pred: '0,
+          direct_8x8: 1'b0
       };
     end
   end
@@ -157,6 +167,13 @@ module ntv_refc
 
   logic [$clog2(MOTION_DEPTH+1)-1:0] queue_count;
   logic queue_room;
+  mb_shape_t arriving_shape;
+
+  // Take direct_8x8_inference_flag of a B slice with the motion
+  always_comb begin
+    arriving_shape = shape_tab[motion.motion.mb_addr[2:0]];
+    arriving_shape.direct_8x8 = direct_8x8_tab[motion.motion.slice_slot];
+  end
 
   ntv_fifo #(
       .WIDTH($bits(mb_shape_t) + $bits(mb_motion_t)),
@@ -166,7 +183,7 @@ module ntv_refc
       .rst_n(rst_n && !clear),
       .in_valid(motion.valid),
       .in_ready(queue_room),
-      .in_data({shape_tab[motion.motion.mb_addr[2:0]], motion.motion}),
+      .in_data({arriving_shape, motion.motion}),
       .out_valid(queue_valid),
       .out_ready(load),
       .out_data({queued_shape, queued}),
@@ -177,7 +194,9 @@ module ntv_refc
 
   assign load = queue_valid && !busy && base_ready && !clear;
 
-  // First block of the partition holding each 4x4 block
+  // First block of the partition holding each 4x4 block. With direct_8x8_inference_flag set
+  // every 4x4 block of a direct 8x8 quadrant has the motion of the quadrant's corner (8.4.1.2),
+  // so the quadrant is served as one 8x8 partition.
   /* verilator lint_off UNUSEDSIGNAL */
   // The conceal fields of the shape do not change the partitions
   function automatic logic partition_start(input mb_shape_t s, input logic [3:0] block);
@@ -185,6 +204,7 @@ module ntv_refc
     quad = block[3:2];
     case (s.mb_class)
       MB_P_SKIP: return block == '0;
+      MB_B_SKIP, MB_B_DIRECT: return !s.direct_8x8 || (block[1:0] == 2'd0);
       MB_INTER: begin
         case (s.part)
           PART_16X16: return block == '0;
@@ -192,7 +212,7 @@ module ntv_refc
           PART_8X16:  return (block == 4'd0) || (block == 4'd4);
           default: begin
             if (s.sub_pred[quad] == PRED_DIRECT) begin
-              return 1'b1;
+              return !s.direct_8x8 || (block[1:0] == 2'd0);
             end
             case (s.sub_part[quad])
               SUB_8X8: return block[1:0] == 2'd0;
@@ -213,6 +233,7 @@ module ntv_refc
     quad = block[3:2];
     case (s.mb_class)
       MB_P_SKIP: return 4'b1111;
+      MB_B_SKIP, MB_B_DIRECT: return s.direct_8x8 ? 4'b0101 : 4'b0000;
       MB_INTER: begin
         case (s.part)
           PART_16X16: return 4'b1111;
@@ -220,7 +241,7 @@ module ntv_refc
           PART_8X16:  return 4'b0111;
           default: begin
             if (s.sub_pred[quad] == PRED_DIRECT) begin
-              return 4'b0000;
+              return s.direct_8x8 ? 4'b0101 : 4'b0000;
             end
             case (s.sub_part[quad])
               SUB_8X8: return 4'b0101;
@@ -569,6 +590,6 @@ module ntv_refc
   logic unused;
   assign unused = ^{queue_count, list_word[5], recbc.last, sync.pulse, sync.step_valid, sync.step_ctrl,
                     sync.pic, ref_rd.rsp_err, ctxtab.cpl_base, ctxtab.cpl_bytes, cur,
-                    list_pair, bc_mb, bc_conceal};
+                    list_pair, bc_mb, bc_conceal, bc_slice};
 
 endmodule

@@ -17,7 +17,8 @@ module ntv_refc_check
     input logic win_last,
     input logic win_last_of_mb,
     input logic motion_ready,
-    input logic clear
+    input logic clear,
+    input logic walk_busy
 );
 
   logic [31:0] picture_bytes;
@@ -48,6 +49,10 @@ module ntv_refc_check
   a_last_of_mb :
   assert property (@(posedge clk) disable iff (!rst_n) win_valid && win_last_of_mb |-> win_last);
 
+  // Flush and picture start drop the motion queue and the walk
+  a_walk_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !walk_busy);
+
   // Nothing is offered or taken in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !rd_valid && !win_valid && !motion_ready);
@@ -62,7 +67,7 @@ bind ntv_refc ntv_refc_check u_refc_check (
     .rd_addr(ref_rd.req_addr),
     .miss_new(u_tags.miss_new),
     .miss_addr(u_tags.cmp_addr),
-    .window_base(u_tags.cmp_req.base),
+    .window_base(u_tags.cmp_base),
     .width_mbs(sync.pic.width_mbs),
     .height_mbs(sync.pic.height_mbs),
     .win_valid(win.valid),
@@ -70,5 +75,6 @@ bind ntv_refc ntv_refc_check u_refc_check (
     .win_last(win.last),
     .win_last_of_mb(win.last_of_mb),
     .motion_ready(motion.ready),
-    .clear(sync.flush || sync.pic_start)
+    .clear(sync.flush || sync.pic_start),
+    .walk_busy(queue_valid || busy || a_valid || b_valid)
 );

@@ -45,8 +45,29 @@ module ntv_refc_tags
   localparam int unsigned LOOKUPS = ROW_GROUP * 2;
   localparam int unsigned RSP_DEPTH = 64;
 
+  localparam int unsigned PAGE_W = 16;
+  localparam int unsigned PAGE_ROW_W = 8;
+  localparam int unsigned OFFSET_W = 11;
+
   typedef logic [WAY_W-1:0] way_t;
   typedef logic [SET_W-1:0] set_t;
+  typedef logic [PAGE_W-1:0] page_t;
+
+  // One group of lookups on its way to the compare stage
+  typedef struct packed {
+    serve_req_t window;
+    addr_t base;
+    logic first;
+    logic last;
+    logic [LOOKUPS-1:0] used;
+    logic [LOOKUPS-1:0][2:0] slot;
+    logic [LOOKUPS-1:0][1:0] col_slot;
+    logic [LOOKUPS-1:0][BANK_W-1:0] bank;
+    set_t [LOOKUPS-1:0] set;
+    line_tag_t [LOOKUPS-1:0] tag;
+    page_t [LOOKUPS-1:0] page;
+    logic [LOOKUPS-1:0][OFFSET_W-1:0] offset;
+  } group_t;
 
   // Line state, by bank, set and way
   logic [BANKS-1:0][SETS-1:0][WAYS-1:0] valid;
@@ -75,218 +96,258 @@ module ntv_refc_tags
     end
     return mask;
   endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Lowest row slot of a mask
-  function automatic logic [2:0] lowest(input logic [ROW_SLOTS-1:0] mask);
-    logic [2:0] index;
-    index = '0;
-    for (int i = ROW_SLOTS - 1; i >= 0; i--) begin
-      if (mask[i]) begin
-        index = 3'(i);
-      end
-    end
-    return index;
+  // Fields the serve stage needs
+  function automatic serve_req_t serve_of(input win_req_t w);
+    serve_req_t s;
+    s.chroma = w.chroma;
+    s.list = w.list;
+    s.block = w.block;
+    s.width4 = w.width4;
+    s.height4 = w.height4;
+    s.pred_flags = w.pred_flags;
+    s.ref_idx = w.ref_idx;
+    s.mv = w.mv;
+    s.last_of_mb = w.last_of_mb;
+    s.order = w.order;
+    s.slot = w.slot;
+    s.origin_x = w.origin_x;
+    s.origin_y = w.origin_y;
+    s.col_first = w.col_first[7:0];
+    s.columns = 2'(w.col_last - w.col_first);
+    s.row_first = w.row_first[9:0];
+    s.field_first[0] = w.field_first[0][8:0];
+    s.field_first[1] = w.field_first[1][8:0];
+    return s;
   endfunction
 
-  // Slots above a row slot
-  function automatic logic [ROW_SLOTS-1:0] above(input logic [ROW_SLOTS-1:0] mask,
-                                                 input logic [2:0] slot);
-    return mask & ~((ROW_SLOTS'(2) << slot) - 1'b1);
+  // Page row of a block row in either plane and line order
+  function automatic coord_t page_row_of(input logic chroma, input order_e order, input coord_t row);
+    if (order == ORDER_FRAME) begin
+      return chroma ? (row >> 2) : (row >> 3);
+    end
+    return chroma ? (row >> 1) : (row >> 2);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Row slot of row k of a group. Frame and field reads take four consecutive block rows per
+  // group and parity-split reads two rows of each parity, so the rows of a group differ in phase.
+  function automatic logic [2:0] slot_of(input logic split, input logic group, input logic [1:0] k);
+    return split ? {k[1], group, k[0]} : {group, k};
   endfunction
 
   // ------------------------------------------------------------------
-  // Walk the rows, up to four of distinct phase per group, with two column passes when the
-  // window spans three block columns, because the outer two share a bank
+  // Take windows through a two-entry intake, so that no ready crosses back into the walk
+  // ------------------------------------------------------------------
+  logic intake_room;
+  logic next_valid;
+  win_req_t next;
+  logic [1:0] intake_count;
+  logic take;
+
+  ntv_fifo #(
+      .WIDTH($bits(win_req_t)),
+      .DEPTH(2)
+  ) u_intake (
+      .clk(clk),
+      .rst_n(rst_n && !clear),
+      .in_valid(req_valid),
+      .in_ready(intake_room),
+      .in_data(req),
+      .out_valid(next_valid),
+      .out_ready(take),
+      .out_data(next),
+      .count(intake_count)
+  );
+
+  assign req_ready = rst_n && intake_room && !clear;
+
+  // Plan the rows and the first page of a window as the walk takes it, so that the page
+  // multiply runs once per window and not in the lookup path
+  logic [ROW_SLOTS-1:0] plan_rows;
+  coord_t [ROW_SLOTS-1:0] plan_index;
+  logic [ROW_SLOTS-1:0][1:0] plan_delta;
+  page_t plan_page;
+
+  always_comb begin
+    coord_t [ROW_SLOTS-1:0] page_row;
+    coord_t first_row;
+    logic [PAGE_ROW_W-1:0] first_row_short;
+    plan_rows = rows_of(next);
+    for (int i = 0; i < ROW_SLOTS; i++) begin
+      plan_index[i] = (next.order != ORDER_SPLIT) ? next.row_first + COORD_W'(i)
+          : next.field_first[i/4] + COORD_W'(i % 4);
+      page_row[i] = page_row_of(next.chroma, next.order, plan_index[i]);
+    end
+
+    // Start a parity-split window at the lower page row of the parities it uses
+    first_row = page_row[0];
+    if (next.order == ORDER_SPLIT && (!next.parity_used[0]
+        || (next.parity_used[1] && page_row[4] < page_row[0]))) begin
+      first_row = page_row[4];
+    end
+    for (int i = 0; i < ROW_SLOTS; i++) begin
+      plan_delta[i] = 2'(page_row[i] - first_row);
+    end
+    first_row_short = PAGE_ROW_W'(first_row);
+    plan_page = PAGE_W'(first_row_short) * PAGE_W'(page_cols) + PAGE_W'(next.col_first >> 1);
+  end
+
+  // ------------------------------------------------------------------
+  // Walk the window in at most two row groups of four lookup rows, each in two column passes
+  // when the window spans three block columns, because the outer two share a bank
   // ------------------------------------------------------------------
   logic active;
   logic first_group;
+  logic group;
   logic pass;
   win_req_t cur;
   logic [ROW_SLOTS-1:0] row_mask;
-  logic [2:0] row;
+  coord_t [ROW_SLOTS-1:0] row_index;
+  logic [ROW_SLOTS-1:0][1:0] row_delta;
+  page_t first_page;
+  logic [COL_SLOTS-1:0][7:0] cols;
+  logic second_column;
   logic three_columns;
-  logic [ROW_GROUP-1:0][2:0] group_row;
-  logic [ROW_GROUP-1:0] group_used;
-  logic [ROW_GROUP-1:0] group_parity;
-  coord_t [ROW_GROUP-1:0] group_index;
-  logic [ROW_GROUP-1:0][1:0] group_phase;
-  logic [2:0] last_row;
-  logic [ROW_SLOTS-1:0] rows_after_last;
-  logic more_rows;
+  logic upper_rows;
   logic last_group;
   logic advance;
-  logic geo_free;
+  logic walk_free;
+  logic group_room;
 
-  assign three_columns = (cur.col_last == cur.col_first + COORD_W'(2));
-
-  always_comb begin
-    logic [ROW_SLOTS-1:0] after;
-    logic [ROW_GROUP-1:0] present;
-    logic distinct;
-    logic chain;
-    after = above(row_mask, row);
-    group_row[0] = row;
-    present[0] = 1'b1;
-    for (int k = 1; k < ROW_GROUP; k++) begin
-      group_row[k] = lowest(after);
-      present[k] = (after != '0);
-      after = above(row_mask, group_row[k]);
-    end
-    for (int k = 0; k < ROW_GROUP; k++) begin
-      group_parity[k] = (cur.order == ORDER_SPLIT) ? group_row[k][2] : cur.parity;
-      group_index[k] = (cur.order != ORDER_SPLIT) ? cur.row_first + COORD_W'(group_row[k])
-          : cur.field_first[group_row[k][2]] + COORD_W'(group_row[k][1:0]);
-      group_phase[k] = row_phase(cur.order, group_index[k], group_parity[k]);
-    end
-    chain = 1'b1;
-    for (int k = 0; k < ROW_GROUP; k++) begin
-      distinct = 1'b1;
-      for (int i = 0; i < k; i++) begin
-        if (group_phase[k] == group_phase[i]) begin
-          distinct = 1'b0;
-        end
-      end
-      chain = chain && present[k] && distinct;
-      group_used[k] = chain;
-    end
-    last_row = group_row[0];
-    for (int k = 1; k < ROW_GROUP; k++) begin
-      if (group_used[k]) begin
-        last_row = group_row[k];
-      end
-    end
-  end
-
-  assign rows_after_last = above(row_mask, last_row);
-  assign more_rows = (rows_after_last != '0);
-  assign last_group = !more_rows && (pass || !three_columns);
-  assign advance = active && geo_free && !clear;
-  assign req_ready = rst_n && !draining && !clear && (!active || (advance && last_group));
+  assign last_group = (group || !upper_rows) && (pass || !three_columns);
+  assign advance = active && group_room && !clear;
+  assign walk_free = !active || (advance && last_group);
+  assign take = next_valid && walk_free && !draining && !clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       active <= 1'b0;
-      pass <= 1'b0;
       first_group <= 1'b0;
-      row <= '0;
+      group <= 1'b0;
+      pass <= 1'b0;
     end else begin
       if (advance) begin
         first_group <= 1'b0;
         if (!pass && three_columns) begin
           pass <= 1'b1;
         end else begin
-          pass <= 1'b0;
-          row  <= lowest(rows_after_last);
-          if (!more_rows) begin
+          pass  <= 1'b0;
+          group <= 1'b1;
+          if (last_group) begin
             active <= 1'b0;
           end
         end
       end
-      if (req_valid && req_ready) begin
+      if (take) begin
         active <= 1'b1;
         first_group <= 1'b1;
+        group <= 1'b0;
         pass <= 1'b0;
-        cur <= req;
-        row_mask <= rows_of(req);
-        row <= lowest(rows_of(req));
       end
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (take) begin
+      cur <= next;
+      row_mask <= plan_rows;
+      row_index <= plan_index;
+      row_delta <= plan_delta;
+      first_page <= plan_page;
+      for (int j = 0; j < COL_SLOTS; j++) begin
+        cols[j] <= next.col_first[7:0] + 8'(j);
+      end
+      second_column <= (next.col_last != next.col_first);
+      three_columns <= (next.col_last == next.col_first + COORD_W'(2));
+      upper_rows <= (plan_rows & ((next.order == ORDER_SPLIT) ? 8'hcc : 8'hf0)) != '0;
+    end
+  end
+
   // ------------------------------------------------------------------
-  // Find the bank, set, tag and address of each lookup of the group
+  // Find the bank, set, tag and page of each lookup of the group
   // ------------------------------------------------------------------
-  logic geo_valid;
-  win_req_t geo_req;
-  logic geo_first;
-  logic geo_last;
-  logic [LOOKUPS-1:0] geo_used;
-  logic [LOOKUPS-1:0][2:0] geo_slot;
-  logic [LOOKUPS-1:0][1:0] geo_col_slot;
-  logic [LOOKUPS-1:0][BANK_W-1:0] geo_bank;
-  set_t [LOOKUPS-1:0] geo_set;
-  line_tag_t [LOOKUPS-1:0] geo_tag;
-  addr_t [LOOKUPS-1:0] geo_addr;
-  logic [LOOKUPS-1:0] look_used;
-  logic [LOOKUPS-1:0][1:0] look_col_slot;
-  logic [LOOKUPS-1:0][BANK_W-1:0] look_bank;
-  set_t [LOOKUPS-1:0] look_set;
-  line_tag_t [LOOKUPS-1:0] look_tag;
-  addr_t [LOOKUPS-1:0] look_addr;
-  logic [LOOKUPS-1:0][2:0] look_slot;
-  logic cmp_load;
+  group_t look;
+  page_t [3:0] delta_pages;
+
+  assign delta_pages[0] = '0;
+  assign delta_pages[1] = PAGE_W'(page_cols);
+  assign delta_pages[2] = PAGE_W'(page_cols) << 1;
+  assign delta_pages[3] = PAGE_W'(page_cols) + (PAGE_W'(page_cols) << 1);
 
   always_comb begin
+    look.window = serve_of(cur);
+    look.base = cur.base;
+    look.first = first_group;
+    look.last = last_group;
     for (int u = 0; u < LOOKUPS; u++) begin
-      coord_t page_row;
+      logic [2:0] slot;
       logic [2:0] block_row;
-      logic [15:0] page;
+      logic [1:0] col_slot;
       logic parity;
-      coord_t row_index;
-      coord_t col;
+      logic [1:0] col_page;
+      coord_t row;
+      logic [7:0] col;
 
       // Block row of the lookup in either plane and line order
-      parity = group_parity[u/2];
-      row_index = group_index[u/2];
+      slot = slot_of(cur.order == ORDER_SPLIT, group, 2'(u / 2));
+      parity = (cur.order == ORDER_SPLIT) ? slot[2] : cur.parity;
+      row = row_index[slot];
       if (!cur.chroma) begin
-        page_row  = (cur.order == ORDER_FRAME) ? (row_index >> 3) : (row_index >> 2);
-        block_row = (cur.order == ORDER_FRAME) ? row_index[2:0] : {parity, row_index[1:0]};
+        block_row = (cur.order == ORDER_FRAME) ? row[2:0] : {parity, row[1:0]};
       end else begin
-        page_row = (cur.order == ORDER_FRAME) ? (row_index >> 2) : (row_index >> 1);
-        block_row = (cur.order == ORDER_FRAME) ? {1'b0, row_index[1:0]} : {1'b0, parity, row_index[0]};
+        block_row = (cur.order == ORDER_FRAME) ? {1'b0, row[1:0]} : {1'b0, parity, row[0]};
       end
 
-      look_col_slot[u] = pass ? 2'd2 : 2'(u % 2);
-      col = cur.col_first + COORD_W'(look_col_slot[u]);
-      look_used[u] = group_used[u/2] && (pass ? (u % 2 == 0) : (col <= cur.col_last));
-      look_slot[u] = group_row[u/2];
-      look_bank[u] = {col[0], group_phase[u/2]};
-      look_set[u] = set_of(col[2:1], row_high(cur.order, row_index), cur.slot, cur.chroma);
-      look_tag[u] = {
+      col_slot = pass ? 2'd2 : 2'(u % 2);
+      col = cols[col_slot];
+      col_page = (col_slot == 2'd0) ? 2'd0 : ((col_slot == 2'd1) ? {1'b0, cur.col_first[0]} : 2'd1);
+      look.used[u] = row_mask[slot] && ((u % 2 == 0) || (!pass && second_column));
+      look.slot[u] = slot;
+      look.col_slot[u] = col_slot;
+      look.bank[u] = {col[0], row_phase(cur.order, row, parity)};
+      look.set[u] = set_of(col[2:1], row_high(cur.order, row), cur.slot, cur.chroma);
+      look.tag[u] = {
         cur.slot,
         cur.chroma,
         (cur.order != ORDER_FRAME) && parity,
         cur.order == ORDER_FIELD,
         col[7:3],
-        row_key(cur.order, row_index)
+        row_key(cur.order, row)
       };
-      page = 16'(page_row) * 16'(page_cols) + 16'(col >> 1);
-      look_addr[u] = cur.base + (addr_t'(page) << 11)
-          + (cur.chroma ? addr_t'(PAGE_CHROMA_OFFSET) : '0) + (addr_t'({block_row, col[0]}) << 6);
+      look.page[u] = first_page + delta_pages[row_delta[slot]] + PAGE_W'(col_page);
+      look.offset[u] = (cur.chroma ? OFFSET_W'(PAGE_CHROMA_OFFSET) : '0)
+          + (OFFSET_W'({block_row, col[0]}) << 6);
     end
   end
 
-  assign geo_free = !geo_valid || cmp_load;
+  // Groups wait in a two-entry queue, so the commit of a group does not reach back into the walk
+  logic geo_valid;
+  group_t geo;
+  logic [1:0] group_count;
+  logic cmp_load;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear) begin
-      geo_valid <= 1'b0;
-    end else if (geo_free) begin
-      geo_valid <= advance;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance) begin
-      geo_req <= cur;
-      geo_first <= first_group;
-      geo_last <= last_group;
-      geo_used <= look_used;
-      geo_slot <= look_slot;
-      geo_col_slot <= look_col_slot;
-      geo_bank <= look_bank;
-      geo_set <= look_set;
-      geo_tag <= look_tag;
-      geo_addr <= look_addr;
-    end
-  end
+  ntv_fifo #(
+      .WIDTH($bits(group_t)),
+      .DEPTH(2)
+  ) u_groups (
+      .clk(clk),
+      .rst_n(rst_n && !clear),
+      .in_valid(advance),
+      .in_ready(group_room),
+      .in_data(look),
+      .out_valid(geo_valid),
+      .out_ready(cmp_load),
+      .out_data(geo),
+      .count(group_count)
+  );
 
   // ------------------------------------------------------------------
   // Compare the sets for hits and victims, then commit the group in one cycle
   // ------------------------------------------------------------------
   logic cmp_valid;
-  win_req_t cmp_req;
+  serve_req_t cmp_window;
+  addr_t cmp_base;
   logic cmp_first;
   logic cmp_last;
   logic [LOOKUPS-1:0] cmp_used;
@@ -334,10 +395,10 @@ module ntv_refc_tags
     owner_set  = '0;
     owner_tag  = '0;
     for (int u = 0; u < LOOKUPS; u++) begin
-      if (geo_used[u]) begin
-        owner_used[geo_bank[u]] = 1'b1;
-        owner_set[geo_bank[u]]  = geo_set[u];
-        owner_tag[geo_bank[u]]  = geo_tag[u];
+      if (geo.used[u]) begin
+        owner_used[geo.bank[u]] = 1'b1;
+        owner_set[geo.bank[u]]  = geo.set[u];
+        owner_tag[geo.bank[u]]  = geo.tag[u];
       end
     end
   end
@@ -347,15 +408,18 @@ module ntv_refc_tags
       bank_used <= owner_used;
       bank_set <= owner_set;
       bank_tag <= owner_tag;
-      cmp_req <= geo_req;
-      cmp_first <= geo_first;
-      cmp_last <= geo_last;
-      cmp_used <= geo_used;
-      cmp_slot <= geo_slot;
-      cmp_col_slot <= geo_col_slot;
-      cmp_bank <= geo_bank;
-      cmp_set <= geo_set;
-      cmp_addr <= geo_addr;
+      cmp_window <= geo.window;
+      cmp_base <= geo.base;
+      cmp_first <= geo.first;
+      cmp_last <= geo.last;
+      cmp_used <= geo.used;
+      cmp_slot <= geo.slot;
+      cmp_col_slot <= geo.col_slot;
+      cmp_bank <= geo.bank;
+      cmp_set <= geo.set;
+      for (int u = 0; u < LOOKUPS; u++) begin
+        cmp_addr[u] <= geo.base + addr_t'({geo.page[u], geo.offset[u]});
+      end
     end
   end
 
@@ -472,31 +536,6 @@ module ntv_refc_tags
     end
   end
 
-  // Fields the serve stage needs
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic serve_req_t serve_of(input win_req_t w);
-    serve_req_t s;
-    s.chroma = w.chroma;
-    s.list = w.list;
-    s.block = w.block;
-    s.width4 = w.width4;
-    s.height4 = w.height4;
-    s.pred_flags = w.pred_flags;
-    s.ref_idx = w.ref_idx;
-    s.mv = w.mv;
-    s.last_of_mb = w.last_of_mb;
-    s.order = w.order;
-    s.slot = w.slot;
-    s.origin_x = w.origin_x;
-    s.origin_y = w.origin_y;
-    s.col_first = w.col_first[7:0];
-    s.columns = 2'(w.col_last - w.col_first);
-    s.row_first = w.row_first[9:0];
-    s.field_first[0] = w.field_first[0][8:0];
-    s.field_first[1] = w.field_first[1][8:0];
-    return s;
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -525,7 +564,7 @@ module ntv_refc_tags
         end
         if (cmp_last) begin
           desc_valid <= 1'b1;
-          desc <= '{req: serve_of(cmp_req), ways: map_next};
+          desc <= '{req: cmp_window, ways: map_next};
         end
       end
     end
@@ -649,5 +688,9 @@ module ntv_refc_tags
       draining <= 1'b0;
     end
   end
+
+  // Queue counts the walk does not need
+  logic unused;
+  assign unused = ^{intake_count, group_count};
 
 endmodule

@@ -20,7 +20,18 @@ module ntv_refc_tags_check
     input logic [BANK_W-1:0] fill_bank,
     input logic [LINE_W-1:0] fill_line,
     input logic [BANKS-1:0][LINES-1:0] line_ready,
-    input logic draining
+    input logic draining,
+    input logic commit,
+    input logic [BANKS-1:0] bank_used,
+    input logic [BANKS-1:0] bank_hit,
+    input logic [BANKS-1:0][SET_W-1:0] bank_set,
+    input logic [BANKS-1:0][WAY_W-1:0] bank_way,
+    input line_tag_t [BANKS-1:0] bank_tag,
+    input line_tag_t [BANKS-1:0][SETS-1:0][WAYS-1:0] tags,
+    input logic [7:0][LINE_W-1:0] miss_line,
+    input logic [7:0][BANK_W-1:0] queued_bank,
+    input logic [7:0] miss_valid,
+    input logic lookahead_busy
 );
 
   localparam int unsigned MAX_IN_FLIGHT = 160;
@@ -50,6 +61,48 @@ module ntv_refc_tags_check
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid && !draining |-> !line_ready[fill_bank][fill_line]);
 
+  // A hit lands on a valid line that still holds its block, so no lookup hits a line that the
+  // same commit replaces
+  for (genvar b = 0; b < BANKS; b++) begin : g_bank
+    a_hit_line_kept :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      commit && bank_used[b] && bank_hit[b]
+        |-> valid[b][bank_set[b]][bank_way[b]] && tags[b][bank_set[b]][bank_way[b]] == bank_tag[b]);
+  end
+
+  // A set never holds one block in two ways, so a later hit cannot pick a stale copy
+  logic duplicate;
+
+  always_comb begin
+    duplicate = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      for (int s = 0; s < SETS; s++) begin
+        for (int w1 = 0; w1 < WAYS; w1++) begin
+          for (int w2 = w1 + 1; w2 < WAYS; w2++) begin
+            if (valid[b][s][w1] && valid[b][s][w2] && tags[b][s][w1] == tags[b][s][w2]) begin
+              duplicate = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  a_tag_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
+
+  // A queued miss read targets a line that is still waiting for its fill
+  for (genvar u = 0; u < 8; u++) begin : g_queued
+    a_queued_pending :
+    assert property (@(posedge clk) disable iff (!rst_n || draining)
+      miss_valid[u] |-> !line_ready[queued_bank[u]][miss_line[u]]);
+  end
+
+  // Flush and picture start empty the lookahead: intake, walk, group queue, compare stage and
+  // descriptor output
+  a_lookahead_cleared :
+  assert property (@(posedge clk) disable iff (!rst_n) clear |=> !lookahead_busy);
+
 endmodule
 
 bind ntv_refc_tags ntv_refc_tags_check u_tags_check (
@@ -70,5 +123,16 @@ bind ntv_refc_tags ntv_refc_tags_check u_tags_check (
     .fill_bank(fill_bank),
     .fill_line(fill_line),
     .line_ready(line_ready),
-    .draining(draining)
+    .draining(draining),
+    .commit(commit),
+    .bank_used(bank_used),
+    .bank_hit(bank_hit),
+    .bank_set(bank_set),
+    .bank_way(bank_way),
+    .bank_tag(bank_tag),
+    .tags(tags),
+    .miss_line(miss_line),
+    .queued_bank(miss_bank),
+    .miss_valid(miss_valid),
+    .lookahead_busy(next_valid || active || geo_valid || cmp_valid || desc_valid)
 );
