@@ -127,10 +127,12 @@ module ntv_refc_serve
   logic [BEAT_ROWS-1:0][1:0] row_phase_of;
   logic [BEAT_ROWS-1:0][1:0] row_high_of;
   logic [BEAT_ROWS-1:0] row_in;
-  logic [WIN_BYTES-1:0][3:0] byte_offset;
   logic [WIN_BYTES-1:0][1:0] byte_slot;
-  logic [WIN_BYTES-1:0] byte_col_low;
+  logic [WIN_BYTES-1:0] byte_left;
+  logic [WIN_BYTES-1:0] byte_right;
   logic [WIN_BYTES-1:0] byte_in;
+  logic [4:0] rotate;
+  logic right_high;
   logic [COL_SLOTS-1:0][2:0] col_low;
   logic [BANKS-1:0] bank_en;
   logic [BANKS-1:0][LINE_W-1:0] bank_line;
@@ -159,20 +161,26 @@ module ntv_refc_serve
       col_low[j] = 3'(head.col_first) + 3'(j);
     end
     for (int b = 0; b < WIN_BYTES; b++) begin
+      scoord_t position;
       coord_t x;
       coord_t col;
-      if (head.chroma) begin
-        x = clamp(head.origin_x + scoord_t'(b / 2), max_x);
-        col = x >> 3;
-        byte_offset[b] = {x[2:0], 1'(b % 2)};
-      end else begin
-        x = clamp(head.origin_x + scoord_t'(b), max_x);
-        col = x >> 4;
-        byte_offset[b] = x[3:0];
-      end
+      position = head.origin_x + scoord_t'(head.chroma ? b / 2 : b);
+      x = clamp(position, max_x);
+      col = head.chroma ? (x >> 3) : (x >> 4);
       byte_slot[b] = 2'(col - COORD_W'(head.col_first));
-      byte_col_low[b] = col[0];
+      byte_left[b] = (position < 0);
+      byte_right[b] = (position > $signed({1'b0, max_x}));
       byte_in[b] = (5'(b) < bytes) && ((byte_slot[b] == 2'd2) == pass);
+    end
+
+    // Bytes inside the picture are a rotation of the two lines of the row, first column at byte
+    // 0, and clamped bytes repeat the first or the last sample of the picture
+    if (head.chroma) begin
+      rotate = {4'(head.origin_x - scoord_t'({head.col_first, 3'b000})), 1'b0};
+      right_high = (8'(max_x >> 3) - head.col_first) == 8'd1;
+    end else begin
+      rotate = 5'(head.origin_x - scoord_t'({head.col_first, 4'b0000}));
+      right_high = (8'(max_x >> 4) - head.col_first) == 8'd1;
     end
   end
 
@@ -199,9 +207,12 @@ module ntv_refc_serve
   logic prep_last_pass;
   logic [BEAT_ROWS-1:0][1:0] prep_row_line;
   logic [BEAT_ROWS-1:0][1:0] prep_row_phase;
-  logic [WIN_BYTES-1:0][3:0] prep_byte_offset;
-  logic [WIN_BYTES-1:0] prep_byte_col_low;
+  logic [WIN_BYTES-1:0] prep_byte_left;
+  logic [WIN_BYTES-1:0] prep_byte_right;
   logic [WIN_BYTES-1:0] prep_byte_in;
+  logic [4:0] prep_rotate;
+  logic prep_right_high;
+  logic prep_first_parity;
   logic [BANKS-1:0] prep_bank_en;
   logic [BANKS-1:0][LINE_W-1:0] prep_bank_line;
 
@@ -223,9 +234,12 @@ module ntv_refc_serve
       prep_last_pass <= last_pass;
       prep_row_line <= row_line;
       prep_row_phase <= row_phase_of;
-      prep_byte_offset <= byte_offset;
-      prep_byte_col_low <= byte_col_low;
+      prep_byte_left <= byte_left;
+      prep_byte_right <= byte_right;
       prep_byte_in <= byte_in;
+      prep_rotate <= rotate;
+      prep_right_high <= right_high;
+      prep_first_parity <= head.col_first[0];
       prep_bank_en <= bank_en;
       prep_bank_line <= bank_line;
     end
@@ -260,9 +274,14 @@ module ntv_refc_serve
   logic pend_last_pass;
   logic [BEAT_ROWS-1:0][1:0] pend_row_line;
   logic [BEAT_ROWS-1:0][1:0] pend_row_phase;
-  logic [WIN_BYTES-1:0][3:0] pend_byte_offset;
-  logic [WIN_BYTES-1:0] pend_byte_col_low;
+  logic [WIN_BYTES-1:0] pend_byte_left;
+  logic [WIN_BYTES-1:0] pend_byte_right;
   logic [WIN_BYTES-1:0] pend_byte_in;
+  logic [4:0] pend_rotate;
+  logic pend_right_high;
+  logic pend_first_parity;
+  logic [BEAT_ROWS-1:0][2*LINE_BYTES-1:0][7:0] row_pair;
+  logic [BEAT_ROWS-1:0][2*LINE_BYTES-1:0][7:0] row_rotated;
   beat_info_t out_info;
   logic [BEAT_ROWS-1:0][WIN_BYTES-1:0][7:0] out_samples;
   logic [BEAT_ROWS-1:0][1:0][LINE_BYTES-1:0][7:0] row_bytes;
@@ -313,22 +332,48 @@ module ntv_refc_serve
     end
   end
 
+  // Put the line of the window's first column parity in bytes 0 to 15, then rotate by powers
+  // of two. A third column in the second pass has the first column's parity, so it sits at
+  // bytes 0 to 15 as well and is reached through the wrap.
+  always_comb begin
+    for (int r = 0; r < BEAT_ROWS; r++) begin
+      logic [2*LINE_BYTES-1:0][7:0] turned;
+      row_pair[r] = {row_bytes[r][!pend_first_parity], row_bytes[r][pend_first_parity]};
+      turned = row_pair[r];
+      for (int k = 0; k < 5; k++) begin
+        if (pend_rotate[k]) begin
+          turned = (2 * ROW_BITS)'({turned, turned} >> (8 << k));
+        end
+      end
+      row_rotated[r] = turned;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (issue) begin
       pend_info <= prep_info;
       pend_last_pass <= prep_last_pass;
       pend_row_line <= prep_row_line;
       pend_row_phase <= prep_row_phase;
-      pend_byte_offset <= prep_byte_offset;
-      pend_byte_col_low <= prep_byte_col_low;
+      pend_byte_left <= prep_byte_left;
+      pend_byte_right <= prep_byte_right;
       pend_byte_in <= prep_byte_in;
+      pend_rotate <= prep_rotate;
+      pend_right_high <= prep_right_high;
+      pend_first_parity <= prep_first_parity;
     end
     if (pend_valid && pend_advance) begin
       out_info <= pend_info;
       for (int r = 0; r < BEAT_ROWS; r++) begin
         for (int b = 0; b < WIN_BYTES; b++) begin
-          if (pend_byte_in[b]) begin
-            out_samples[r][b] <= row_bytes[r][pend_byte_col_low[b]][pend_byte_offset[b]];
+          if (pend_byte_in[b] && pend_byte_left[b]) begin
+            out_samples[r][b] <= row_pair[r][pend_info.chroma ? b % 2 : 0];
+          end else if (pend_byte_in[b] && pend_byte_right[b]) begin
+            out_samples[r][b] <= row_pair[r][{
+              pend_right_high, pend_info.chroma ? {3'b111, 1'(b % 2)} : 4'b1111
+            }];
+          end else if (pend_byte_in[b]) begin
+            out_samples[r][b] <= row_rotated[r][b];
           end
         end
       end
