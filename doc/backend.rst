@@ -412,6 +412,19 @@ The tags and the line state (valid, ready, window number, hold bit and rank, 16.
 
 ``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
 
+Reuse across pictures
+~~~~~~~~~~~~~~~~~~~~~
+
+The cache is cleared at every ``pic_start``, so a picture never hits a line of an earlier picture, even where both read the same reference. Keeping lines from one picture to the next would be safe only where no slot can have been rewritten in between, and ``ntv_refc`` cannot tell that with what it is given, so lines are not kept:
+
+* A line is tagged with its slot, and a slot is given to a new picture once its old picture is unreferenced and output. That picture's write-back rewrites the pages while lines of the old picture may still be resident. The serial number in each list entry would tell the two pictures apart, at the cost of 16 more tag bits on every line (10 kbit of flops on the compare path).
+* Tags hold no context, and pictures of several contexts alternate in the back end, so the context would have to join the tag as well.
+* Serial numbers name a picture within one context, but a CLOSE followed by an OPEN starts the context afresh with new buffers, and ``ntv_refc`` sees neither command. Only ``flush`` and ``pic_start`` reach it, and an OPEN with no picture in the back end raises neither.
+* Serial numbers have 16 bits. An unpinned line can stay resident for any number of pictures, so after 65,536 pictures a slot can hold a new picture with the serial of a line that is still valid.
+* Both fields of a pair share one slot and one serial number, and an unpaired first field gets its missing field written later by a conceal run. Blocks hold lines of one parity when ``frame_mbs_only`` is clear, so this alone would be safe with the parity in the tag, but it adds one more rule that the tag must follow.
+
+Keeping lines would need the context's OPEN and CLOSE, or a generation number per context, in the picture record, and an invalidation at each serial number wrap. It is left out.
+
 Addresses
 ~~~~~~~~~
 
@@ -450,7 +463,7 @@ B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their d
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names.
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. A direct quadrant whose four 4x4 blocks have one motion counts as its 8x8 window, however it is served, so the figure does not depend on the merge. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names. The ``direct`` cases mix B_Skip, B_Direct_16x16 and B_8x8 macroblocks with direct and other sub-macroblocks, with direct_8x8_inference_flag clear (``direct4x4``) or set (``direct8x8``). Shapes and vectors come from the testbench's own generator, seeded by the case, so they are the same whatever the timing of the design.
 
 .. list-table::
    :header-rows: 1
@@ -459,41 +472,61 @@ The ``test-refc`` testbench checks every window sample against the clamped sampl
      - Cycles per macroblock
      - Read bytes per sample used
    * - 1080p, random partitions, motion within 2 samples of a global vector, frame order
-     - 43
-     - 1.11
+     - 37
+     - 0.96
    * - the same in parity-split order
-     - 49
-     - 1.42
+     - 52
+     - 1.40
    * - the same in a field picture
-     - 49
-     - 1.37
+     - 41
+     - 1.12
    * - sixteen bi-predicted 4x4 partitions, coherent motion, frame order
+     - 90
+     - 0.57
+   * - the same in parity-split order
      - 88
-     - 0.39
-   * - the same in parity-split order
-     - 99
-     - 0.76
+     - 0.45
    * - sixteen bi-predicted 4x4 partitions, random vectors and any of 32 references, frame order
-     - 148
-     - 1.41
+     - 136
+     - 1.29
    * - the same in parity-split order
-     - 164
-     - 1.58
+     - 171
+     - 1.66
    * - the same in a field picture
-     - 172
-     - 1.68
+     - 181
+     - 1.75
    * - 1080p MBAFF frame, random partitions, motion within 2 samples of a global vector, field and frame pairs at random
-     - 44
-     - 1.11
+     - 43
+     - 1.01
    * - sixteen bi-predicted 4x4 partitions in the same MBAFF frame, coherent motion
-     - 116
+     - 111
      - 0.77
    * - sixteen bi-predicted 4x4 partitions in an MBAFF frame, random vectors and any of 32 field references
-     - 167
-     - 1.58
+     - 165
+     - 1.50
    * - sixteen bi-predicted 4x4 partitions, every luma window on the same three lines of one set, in up to eight references (``oneset`` cases)
-     - 251 to 257
-     - 0.42 to 0.43
+     - 235 and 253
+     - 0.38 and 0.41
+   * - 1080p direct macroblocks, motion within 2 samples of a global vector, direct_8x8_inference_flag clear, frame order
+     - 57
+     - 0.87
+   * - the same with direct_8x8_inference_flag set
+     - 59
+     - 1.48
+   * - the same in parity-split order, flag clear
+     - 61
+     - 0.90
+   * - the same in parity-split order, flag set
+     - 50
+     - 1.26
+   * - the same in a field picture, flag set
+     - 62
+     - 1.55
+   * - the same in an MBAFF frame, flag set
+     - 61
+     - 1.51
+
+Serving a direct quadrant as one 8x8 partition reads the same blocks as serving its four 4x4 blocks, because the cache fetches each block once per macroblock either way, so the read bytes of the ``direct8x8`` cases are the same as with 4x4 windows. The gain is in windows and cycles: 4x4 windows gave 62, 60, 65 and 68 cycles per macroblock in the four ``direct8x8`` cases of the table.
 
 With random vectors and references most blocks miss, and the read port, at two cycles a read, is the limit. The ``oneset`` cases are the failing case of design review finding 4. A set has four ways, so the windows of at most four references hold their lines at once, and each further window waits until ``ntv_inter`` has taken an earlier one and its own block has been read. The macroblock decodes exactly and never hangs, but takes well over the back end budget.
 

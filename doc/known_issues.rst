@@ -108,10 +108,10 @@ Weaknesses
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
      - A co-located pair whose top macroblock is a decoded field macroblock and whose bottom one was concealed is read by each macroblock's own field flag in ``ntv_mvp``, while the model decides per block row. Temporal direct and colZeroFlag can differ for such pairs, which arise only after concealment, and ``test-mvp`` keeps them out of RefPicList1[0].
-   * - Direct macroblocks in ``ntv_refc``
-     - Every 4x4 block of a direct macroblock is served as its own partition, also with direct_8x8_inference_flag set, which costs more windows than needed.
+   * - Reference cache across pictures
+     - ``ntv_refc`` clears its block cache at every picture, so neighboring pictures that read the same reference fetch its blocks again. Keeping lines would need the context's OPEN and CLOSE and a serial number wrap rule that ``ntv_refc`` does not see (``backend.rst``, Reuse across pictures).
    * - One cache set for many references
-     - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 251 to 257 cycles (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
+     - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 235 and 253 cycles in the two ``oneset`` cases (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Deblocking next to concealed MBAFF macroblocks

@@ -447,7 +447,7 @@ For a bi-predicted partition of an implicit slice, d0 and d1 are the ``distance`
 Window format
 ~~~~~~~~~~~~~
 
-``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window.
+``ntv_refc`` sends, for each partition or sub-partition in decoding order, the list 0 luma window, the list 1 luma window, the list 0 chroma window and the list 1 chroma window, leaving out the lists that the partition does not use. A list 0 window of a block must come before its list 1 window. A direct 8x8 quadrant of a B slice with direct_8x8_inference_flag set comes as one 8x8 partition, and without the flag as four 4x4 partitions.
 
 .. list-table::
    :header-rows: 1

@@ -79,6 +79,16 @@ module tb_refc;
     return h[7:0] ^ 8'h5a ^ 8'(epoch * 37);
   endfunction
 
+  // Stimulus comes from its own generator, so that it does not depend on the design's timing
+  longint unsigned stimulus_state = 64'h9e37_79b9_7f4a_7c15;
+
+  function automatic int draw(input int low, input int high);
+    stimulus_state ^= stimulus_state << 13;
+    stimulus_state ^= stimulus_state >> 7;
+    stimulus_state ^= stimulus_state << 17;
+    return low + int'(stimulus_state % longint'(high - low + 1));
+  endfunction
+
   function automatic int clampi(input int v, input int hi);
     return v < 0 ? 0 : (v > hi ? hi : v);
   endfunction
@@ -363,8 +373,8 @@ module tb_refc;
         int list, idx;
         list = (w - 8) / 16;
         idx = 2 * ((w - 8) % 16) + e;
-        list_slot[list][idx] = slot_t'($urandom_range(0, SLOTS - 1));
-        list_bottom[list][idx] = field_pic ? 1'($urandom_range(0, 1)) : 1'b0;
+        list_slot[list][idx] = slot_t'(draw(0, SLOTS - 1));
+        list_bottom[list][idx] = field_pic ? 1'(draw(0, 1)) : 1'b0;
         pair[e].valid = 1'b1;
         pair[e].slot = list_slot[list][idx];
         pair[e].parity = !field_pic ? FIELD_FRAME : (list_bottom[list][idx] ? FIELD_BOTTOM : FIELD_TOP);
@@ -377,7 +387,7 @@ module tb_refc;
 
   // Abandon the picture in mid-traffic by a flush or a reset; the next picture has new contents
   task automatic disrupt_picture();
-    repeat ($urandom_range(0, 60)) @(posedge clk);
+    repeat (draw(0, 60)) @(posedge clk);
     if (disrupt == 1) begin
       $display("refc: %0d: flush with %0d macroblocks in service", cycle, served.size());
       sync.flush <= 1'b1;
@@ -403,7 +413,7 @@ module tb_refc;
     served_at.delete();
     covered = '0;
     epoch++;
-    repeat ($urandom_range(
+    repeat (draw(
         0, 10
     )) begin
       @(posedge clk);
@@ -415,17 +425,17 @@ module tb_refc;
   function automatic mv_t random_mv();
     mv_t mv;
     if (mode == 1 || mode == 3 || mode == 5) begin
-      mv.x = global_mv.x + 16'($urandom_range(0, 16)) - 16'sd8;
-      mv.y = global_mv.y + 16'($urandom_range(0, 16)) - 16'sd8;
+      mv.x = global_mv.x + 16'(draw(0, 16)) - 16'sd8;
+      mv.y = global_mv.y + 16'(draw(0, 16)) - 16'sd8;
     end else if (mode == 2) begin
-      mv.x = 16'($urandom_range(0, 64)) - 16'sd32;
-      mv.y = 16'($urandom_range(0, 64)) - 16'sd32;
-    end else if ($urandom_range(0, 3) == 0) begin
-      mv.x = 16'($urandom_range(0, 32000)) - 16'sd16000;
-      mv.y = 16'($urandom_range(0, 32000)) - 16'sd16000;
+      mv.x = 16'(draw(0, 64)) - 16'sd32;
+      mv.y = 16'(draw(0, 64)) - 16'sd32;
+    end else if (draw(0, 3) == 0) begin
+      mv.x = 16'(draw(0, 32000)) - 16'sd16000;
+      mv.y = 16'(draw(0, 32000)) - 16'sd16000;
     end else begin
-      mv.x = 16'($urandom_range(0, 256)) - 16'sd128;
-      mv.y = 16'($urandom_range(0, 256)) - 16'sd128;
+      mv.x = 16'(draw(0, 256)) - 16'sd128;
+      mv.y = 16'(draw(0, 256)) - 16'sd128;
     end
     return mv;
   endfunction
@@ -441,21 +451,22 @@ module tb_refc;
     void'($value$plusargs("disrupt=%d", disrupt));
     void'($value$plusargs("direct8x8=%d", direct_8x8));
     void'($urandom(seed));
-    width_mbs  = $urandom_range(2, 9);
-    height_mbs = $urandom_range(2, 6);
+    stimulus_state = stimulus_state ^ longint'(seed);
+    width_mbs  = draw(2, 9);
+    height_mbs = draw(2, 6);
     // Streams: 1920x1088 in raster order from a random row, with motion around a global vector
     if (mode != 0) begin
       width_mbs   = 120;
       height_mbs  = 68;
-      start_addr  = width_mbs * $urandom_range(0, 60);
-      global_mv.x = 16'($urandom_range(0, 256)) - 16'sd128;
-      global_mv.y = 16'($urandom_range(0, 128)) - 16'sd64;
+      start_addr  = width_mbs * draw(0, 60);
+      global_mv.x = 16'(draw(0, 256)) - 16'sd128;
+      global_mv.y = 16'(draw(0, 128)) - 16'sd64;
     end
     // A field picture has an even frame height and reads parity-split references
     if (field_pic != 0) begin
       height_mbs  = 2 * ((height_mbs + 1) / 2);
       frame_order = 0;
-      bottom_pic  = $urandom_range(0, 1);
+      bottom_pic  = draw(0, 1);
     end
     // An MBAFF frame has whole pairs and parity-split references
     if (mbaff != 0) begin
@@ -465,7 +476,7 @@ module tb_refc;
     end
     pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
     slot_bytes = pages * 2048 + 4096;
-    dpb_base = addr_t'($urandom_range(1, 200)) << 28;
+    dpb_base = addr_t'(draw(1, 200)) << 28;
     recbc.valid = 1'b0;
     covered = '0;
     motion.valid = 1'b0;
@@ -521,15 +532,15 @@ module tb_refc;
         rec.mb_addr = 16'(addr);
         rec.mb_x = 8'((addr / 2) % width_mbs);
         rec.mb_y = 8'(2 * ((addr / 2) / width_mbs) + addr % 2);
-        if (addr % 2 == 0) pair_field = 1'($urandom_range(0, 1));
+        if (addr % 2 == 0) pair_field = 1'(draw(0, 1));
         rec.field = pair_field;
       end
-      rec.mb_class = ($urandom_range(0, 5) == 0) ? MB_P_SKIP : MB_INTER;
+      rec.mb_class = (draw(0, 5) == 0) ? MB_P_SKIP : MB_INTER;
       // Some macroblocks of the random cases are concealed from a picture outside the lists
-      conceal = (mode == 0) && ($urandom_range(0, 7) == 0);
+      conceal = (mode == 0) && (draw(0, 7) == 0);
       if (conceal) rec.mb_class = MB_P_SKIP;
-      rec.part = part_e'($urandom_range(0, 3));
-      for (int q = 0; q < 4; q++) rec.sub_part[q] = 2'($urandom_range(0, 3));
+      rec.part = part_e'(draw(0, 3));
+      for (int q = 0; q < 4; q++) rec.sub_part[q] = 2'(draw(0, 3));
       if (mode >= 2 && mode <= 4) begin
         rec.mb_class = MB_INTER;
         rec.part = PART_8X8;
@@ -537,13 +548,13 @@ module tb_refc;
       end
       // Mode 5 mixes B_Skip, B_Direct_16x16 and B_8x8 with direct and other sub-macroblocks
       if (mode == 5) begin
-        case ($urandom_range(0, 3))
+        case (draw(0, 3))
           0: rec.mb_class = MB_B_SKIP;
           1: rec.mb_class = MB_B_DIRECT;
           default: rec.mb_class = MB_INTER;
         endcase
-        if (rec.mb_class == MB_INTER && $urandom_range(0, 2) != 0) rec.part = PART_8X8;
-        for (int q = 0; q < 4; q++) rec.sub_pred[q] = 2'($urandom_range(0, 3));
+        if (rec.mb_class == MB_INTER && draw(0, 2) != 0) rec.part = PART_8X8;
+        for (int q = 0; q < 4; q++) rec.sub_pred[q] = 2'(draw(0, 3));
       end
       m = '0;
       m.mb_addr = rec.mb_addr;
@@ -573,14 +584,14 @@ module tb_refc;
         else first = b;
         if (first == b) begin
           int flags;
-          flags = (rec.mb_class == MB_P_SKIP) ? 1 : ((mode >= 2 && mode <= 4) ? 3 : $urandom_range(1, 3));
+          flags = (rec.mb_class == MB_P_SKIP) ? 1 : ((mode >= 2 && mode <= 4) ? 3 : draw(1, 3));
           if ((direct || (rec.part == PART_8X8 && rec.mb_class == MB_INTER)) && b != 4 * q) begin
             flags = m.blocks[4*q].pred_flags;
           end
           m.blocks[b].pred_flags = 2'(flags);
           for (int l = 0; l < 2; l++) begin
             if (flags[l]) begin
-              m.blocks[b].ref_idx[l] = 5'($urandom_range(0, (mode == 1 || mode == 3 || mode == 5) ? 1 : 31));
+              m.blocks[b].ref_idx[l] = 5'(draw(0, (mode == 1 || mode == 3 || mode == 5) ? 1 : 31));
               m.blocks[b].mv[l] = random_mv();
             end
           end
@@ -594,7 +605,7 @@ module tb_refc;
       // Mode 4 points every luma window of the macroblock at the same three lines of one set
       if (mode == 4) begin
         int target_set;
-        target_set = $urandom_range(0, 15);
+        target_set = draw(0, 15);
         for (int b = 0; b < 16; b++) begin
           for (int l = 0; l < 2; l++) begin
             int slot, spread, col, row;
@@ -603,9 +614,9 @@ module tb_refc;
             col = 8 * (int'(m.mb_x) / 8) + 2 * ((spread >> 2) & 3);
             row = 16 * ((4 * int'(m.mb_y)) / 16) + 4 * (spread & 3);
             m.blocks[b].mv[l].x =
-                16'(4 * (16 * col + 2 - 16 * int'(m.mb_x) - blk_x(b)) + $urandom_range(0, 3));
+                16'(4 * (16 * col + 2 - 16 * int'(m.mb_x) - blk_x(b)) + draw(0, 3));
             m.blocks[b].mv[l].y =
-                16'(4 * (4 * row + 2 - 16 * int'(m.mb_y) - blk_y(b)) + $urandom_range(0, 3));
+                16'(4 * (4 * row + 2 - 16 * int'(m.mb_y) - blk_y(b)) + draw(0, 3));
           end
         end
       end
@@ -618,10 +629,10 @@ module tb_refc;
         word.count = 16'd1;
         word.mode = CONCEAL_TEMPORAL;
         word.ref_pic.valid = 1'b1;
-        word.ref_pic.slot = slot_t'($urandom_range(0, SLOTS - 1));
+        word.ref_pic.slot = slot_t'(draw(0, SLOTS - 1));
         m.field = 1'b0;
         word.ref_pic.parity = !field_pic ?
-            FIELD_FRAME : ($urandom_range(0, 1) ? FIELD_BOTTOM : FIELD_TOP);
+            FIELD_FRAME : (draw(0, 1) ? FIELD_BOTTOM : FIELD_TOP);
         served_conceal.push_back(int'(word.ref_pic.slot));
         served_merged.push_back('0);
         served_bottom.push_back(word.ref_pic.parity == FIELD_BOTTOM);
