@@ -408,7 +408,7 @@ The lookup groups are fixed by the read. Frame and field reads put block rows 0 
 
 Every window gets a number when its last lookup commits, and the serve stage releases windows in the same order. Each line keeps the number of the last window that used it and a hold bit. A line is pinned while its hold bit is set and its number lies between the oldest unreleased window and the current one. A scrubber clears the hold bit of one set of every bank per cycle once the line's windows have all been released, so every line is visited every 16 cycles, long before its 8-bit number could wrap into the range in flight, which an assertion keeps below 160 windows. The victim of a miss is an empty way, else the least recently used way without a pin (2-bit ranks per set). When all four ways of a set are pinned the tag stage waits. The oldest pinned window can always be served, so the wait ends once ``ntv_inter`` consumes earlier windows of the same macroblock, and a macroblock whose windows overflow a set is served in passes within its own step.
 
-The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro.
+The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro. The window intake (two windows of 247 bits) and the group queue (two groups of 652 bits) are flops as well.
 
 ``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
 
@@ -451,7 +451,7 @@ Macros
    * - descriptor queue
      - one-read one-write 128 x 178
      - 3 (128 x 64)
-   * - motion queue, tags, line state, list slots, slot bases
+   * - motion queue, window intake, group queue, tags, line state, list slots, slot bases
      - flops
      - none
 
