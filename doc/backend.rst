@@ -367,7 +367,7 @@ ntv_refc
 #. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``. The queue is four entries of flops.
 #. The walk lists the windows in order, with the reference slot and parity from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the reference picture before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
 #. The tag stage takes each window through a two-entry intake. As it takes a window it works out the window's block rows, its first page (one multiply per window) and the page row offset of every block row. It then sends the window's lookups in at most two groups of four block rows by two block columns, each group into a two-entry group queue.
-#. The compare stage takes one group per cycle from the group queue. It compares the group's sets, pins each line, allocates a line for each miss and queues its read, all in the cycle the group commits.
+#. The compare stage takes one group per cycle from the group queue. In the cycle a group commits it finds the hits, picks a line for each miss and queues its read. The line state (tag, valid, pin and rank) is written in the next cycle, so no line write hangs on the compare of the same cycle. Where the next group compares a set that is being written, it takes that way's tag from the write stage and never picks it for a miss, because the way holds the block of a window in flight.
 #. A descriptor queue of 128 windows (in a RAM) holds each window with the way of each of its lines.
 #. The serve stage sends the window beats once every line of the beat has its data, and releases the window when ``ntv_inter`` takes its last beat.
 

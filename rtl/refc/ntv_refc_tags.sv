@@ -431,21 +431,47 @@ module ntv_refc_tags
     return window_number_t'(use_serial - released) <= flight;
   endfunction
 
+  // The previous group's line writes land one cycle after its compare, so its line in a set
+  // that this group compares too is taken from the write stage: that way holds the previous
+  // group's block and is pinned by its window, whatever the line state still shows
+  logic write_valid;
+  logic [BANKS-1:0] write_used;
+  set_t [BANKS-1:0] write_set;
+  way_t [BANKS-1:0] write_way;
+  logic [BANKS-1:0] write_hit;
+  line_tag_t [BANKS-1:0] write_tag;
+  window_number_t write_serial;
+
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       logic found;
+      logic forward;
+      logic [WAYS-1:0] line_valid;
+      logic [WAYS-1:0] line_free;
       way_t oldest;
       way_t hit_way;
       set_t s;
       s = bank_set[b];
+      forward = write_valid && write_used[b] && (write_set[b] == s);
 
       // Look for a hit in the set's four ways
       bank_hit[b] = 1'b0;
       hit_way = '0;
       for (int w = 0; w < WAYS; w++) begin
-        if (valid[b][s][w] && tags[b][s][w] == bank_tag[b]) begin
-          bank_hit[b] = 1'b1;
-          hit_way = way_t'(w);
+        if (forward && way_t'(w) == write_way[b]) begin
+          line_valid[w] = 1'b1;
+          line_free[w] = 1'b0;
+          if (write_tag[b] == bank_tag[b]) begin
+            bank_hit[b] = 1'b1;
+            hit_way = way_t'(w);
+          end
+        end else begin
+          line_valid[w] = valid[b][s][w];
+          line_free[w] = !(held[b][s][w] && pinned(last_use[b][s][w], release_serial, in_flight));
+          if (valid[b][s][w] && tags[b][s][w] == bank_tag[b]) begin
+            bank_hit[b] = 1'b1;
+            hit_way = way_t'(w);
+          end
         end
       end
 
@@ -454,16 +480,14 @@ module ntv_refc_tags
       oldest = '0;
       bank_victim_way[b] = '0;
       for (int w = 0; w < WAYS; w++) begin
-        if (valid[b][s][w] && !(held[b][s][w] && pinned(
-                last_use[b][s][w], release_serial, in_flight
-            )) && (!found || rank[b][s][w] > oldest)) begin
+        if (line_valid[w] && line_free[w] && (!found || rank[b][s][w] > oldest)) begin
           found = 1'b1;
           oldest = rank[b][s][w];
           bank_victim_way[b] = way_t'(w);
         end
       end
       for (int w = WAYS - 1; w >= 0; w--) begin
-        if (!valid[b][s][w]) begin
+        if (!line_valid[w]) begin
           found = 1'b1;
           bank_victim_way[b] = way_t'(w);
         end
@@ -571,8 +595,28 @@ module ntv_refc_tags
   end
 
   // ------------------------------------------------------------------
-  // Update the line state
+  // Update the line state a cycle after the group commits, so that no line write depends on
+  // the compare of the same cycle
   // ------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      write_valid <= 1'b0;
+    end else begin
+      write_valid <= commit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit) begin
+      write_used <= bank_used;
+      write_set <= bank_set;
+      write_way <= bank_way;
+      write_hit <= bank_hit;
+      write_tag <= bank_tag;
+      write_serial <= alloc_serial;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       valid <= '0;
@@ -604,25 +648,25 @@ module ntv_refc_tags
         end
       end
 
-      if (commit) begin
-        if (cmp_last) begin
-          alloc_serial <= alloc_serial + 1'b1;
-        end
+      if (commit && cmp_last) begin
+        alloc_serial <= alloc_serial + 1'b1;
+      end
+      if (write_valid) begin
         for (int b = 0; b < BANKS; b++) begin
-          if (bank_used[b]) begin
-            last_use[b][bank_set[b]][bank_way[b]] <= alloc_serial;
-            held[b][bank_set[b]][bank_way[b]] <= 1'b1;
+          if (write_used[b]) begin
+            last_use[b][write_set[b]][write_way[b]] <= write_serial;
+            held[b][write_set[b]][write_way[b]] <= 1'b1;
             for (int w = 0; w < WAYS; w++) begin
-              if (way_t'(w) == bank_way[b]) begin
-                rank[b][bank_set[b]][w] <= '0;
-              end else if (rank[b][bank_set[b]][w] < rank[b][bank_set[b]][bank_way[b]]) begin
-                rank[b][bank_set[b]][w] <= rank[b][bank_set[b]][w] + 1'b1;
+              if (way_t'(w) == write_way[b]) begin
+                rank[b][write_set[b]][w] <= '0;
+              end else if (rank[b][write_set[b]][w] < rank[b][write_set[b]][write_way[b]]) begin
+                rank[b][write_set[b]][w] <= rank[b][write_set[b]][w] + 1'b1;
               end
             end
-            if (!bank_hit[b]) begin
-              tags[b][bank_set[b]][bank_way[b]] <= bank_tag[b];
-              valid[b][bank_set[b]][bank_way[b]] <= 1'b1;
-              line_ready[b][{bank_set[b], bank_way[b]}] <= 1'b0;
+            if (!write_hit[b]) begin
+              tags[b][write_set[b]][write_way[b]] <= write_tag[b];
+              valid[b][write_set[b]][write_way[b]] <= 1'b1;
+              line_ready[b][{write_set[b], write_way[b]}] <= 1'b0;
             end
           end
         end

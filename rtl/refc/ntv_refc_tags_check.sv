@@ -31,7 +31,13 @@ module ntv_refc_tags_check
     input logic [7:0][LINE_W-1:0] miss_line,
     input logic [7:0][BANK_W-1:0] queued_bank,
     input logic [7:0] miss_valid,
-    input logic lookahead_busy
+    input logic lookahead_busy,
+    input logic write_valid,
+    input logic [BANKS-1:0] write_used,
+    input logic [BANKS-1:0] write_hit,
+    input logic [BANKS-1:0][SET_W-1:0] write_set,
+    input logic [BANKS-1:0][WAY_W-1:0] write_way,
+    input line_tag_t [BANKS-1:0] write_tag
 );
 
   localparam int unsigned MAX_IN_FLIGHT = 160;
@@ -61,13 +67,26 @@ module ntv_refc_tags_check
   assert property (@(posedge clk) disable iff (!rst_n)
     fill_valid && !draining |-> !line_ready[fill_bank][fill_line]);
 
-  // A hit lands on a valid line that still holds its block, so no lookup hits a line that the
-  // same commit replaces
+  // A hit is written back to a valid line that still holds its block
   for (genvar b = 0; b < BANKS; b++) begin : g_bank
     a_hit_line_kept :
     assert property (@(posedge clk) disable iff (!rst_n || clear)
-      commit && bank_used[b] && bank_hit[b]
-        |-> valid[b][bank_set[b]][bank_way[b]] && tags[b][bank_set[b]][bank_way[b]] == bank_tag[b]);
+      write_valid && write_used[b] && write_hit[b]
+        |-> valid[b][write_set[b]][write_way[b]]
+          && tags[b][write_set[b]][write_way[b]] == write_tag[b]);
+
+    // No lookup hits the old block of a line that the group ahead of it is replacing
+    a_no_hit_on_replaced :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      commit && bank_used[b] && bank_hit[b] && write_valid && write_used[b] && !write_hit[b]
+        && write_set[b] == bank_set[b] && write_way[b] == bank_way[b]
+        |-> write_tag[b] == bank_tag[b]);
+
+    // A miss never takes the line that the group ahead of it writes
+    a_victim_not_written :
+    assert property (@(posedge clk) disable iff (!rst_n || clear)
+      commit && bank_used[b] && !bank_hit[b] && write_valid && write_used[b]
+        && write_set[b] == bank_set[b] |-> write_way[b] != bank_way[b]);
   end
 
   // A set never holds one block in two ways, so a later hit cannot pick a stale copy
@@ -91,11 +110,14 @@ module ntv_refc_tags_check
   a_tag_unique :
   assert property (@(posedge clk) disable iff (!rst_n) !duplicate);
 
-  // A queued miss read targets a line that is still waiting for its fill
+  // A queued miss read targets a line that is still waiting for its fill, once the line write
+  // of its group has landed
   for (genvar u = 0; u < 8; u++) begin : g_queued
     a_queued_pending :
     assert property (@(posedge clk) disable iff (!rst_n || draining)
-      miss_valid[u] |-> !line_ready[queued_bank[u]][miss_line[u]]);
+      miss_valid[u] && !(write_valid && write_used[queued_bank[u]]
+        && {write_set[queued_bank[u]], write_way[queued_bank[u]]} == miss_line[u])
+        |-> !line_ready[queued_bank[u]][miss_line[u]]);
   end
 
   // Flush and picture start empty the lookahead: intake, walk, group queue, compare stage and
@@ -134,5 +156,11 @@ bind ntv_refc_tags ntv_refc_tags_check u_tags_check (
     .miss_line(miss_line),
     .queued_bank(miss_bank),
     .miss_valid(miss_valid),
-    .lookahead_busy(next_valid || active || geo_valid || cmp_valid || desc_valid)
+    .lookahead_busy(next_valid || active || geo_valid || cmp_valid || desc_valid || write_valid),
+    .write_valid(write_valid),
+    .write_used(write_used),
+    .write_hit(write_hit),
+    .write_set(write_set),
+    .write_way(write_way),
+    .write_tag(write_tag)
 );
