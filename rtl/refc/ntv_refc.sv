@@ -102,10 +102,15 @@ module ntv_refc
   assign bc_slice = slice_rec_t'(recbc.data);
 
   always_ff @(posedge clk) begin
-    if (recbc.valid && recbc.kind == BC_SLICE && recbc.index == '0) begin
+    if (!rst_n) begin
+      direct_8x8_tab <= '0;
+    end else if (recbc.valid && recbc.kind == BC_SLICE && recbc.index == '0) begin
       direct_8x8_tab[recbc.slice_slot] <= bc_slice.direct_8x8_inference
           && (bc_slice.slice_type == SLICE_B);
     end
+  end
+
+  always_ff @(posedge clk) begin
     if (recbc.valid && recbc.kind == BC_SLICE && recbc.index >= 6'(SLICE_LIST0_WORD)
         && recbc.index < 6'(SLICE_WEIGHT0_WORD)) begin
       for (int e = 0; e < 2; e++) begin
