@@ -64,7 +64,7 @@ Findings
      - With parity-split blocks and no reuse between windows, every partition below 16x16 exceeds 2.5 times the samples used.
      - high
      - Blocks are frame-ordered when frame_mbs_only_flag is set. Each macroblock fetches the union of its windows per reference, and unpinned lines stay resident.
-     - ``test-refc`` at the unit level: 1.11 times (frame order), 1.42 times (parity-split blocks) and 1.37 times (field pictures) on a 1080p motion pattern. ``make perf``: 1.22 to 1.44 times on P pictures and 1.36 to 1.57 times on B pictures of the target streams.
+     - ``test-refc`` at the unit level: 0.96 times (frame order), 1.40 times (parity-split blocks) and 1.12 times (field pictures) on a 1080p motion pattern. ``make perf``: 1.22 to 1.44 times on P pictures and 1.36 to 1.57 times on B pictures of the target streams.
    * - 11
      - The co-located read was issued and consumed within the ``ntv_mvp`` step, and reference prefetch covered only two steps, less than the memory latency.
      - medium

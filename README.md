@@ -90,7 +90,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg; `make damage-bus` was run in parts before the last merges (every client but the co-located read on one branch, the co-located read cases on their own), not whole on the landed tree | `make damage-bus`, `make test-damage` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
 | CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.92 bins per cycle | `make test-cabac` (case `cabac_qp16_s1`) |
-| Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 1.11 (frame order), 1.42 (parity-split blocks), 1.37 (field pictures), 1.11 (MBAFF) | `make test-refc` |
+| Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
 | Planted faults | 30 of 30 killed; M20, M25 and M31 left the table when their line text was gone, and M31, M32 and M33 were drawn in their place | `make mutants` |
