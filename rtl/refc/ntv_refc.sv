@@ -228,7 +228,7 @@ module ntv_refc
           end
         endcase
       end
-      default:   return 1'b1;
+      default: return 1'b1;
     endcase
   endfunction
 
@@ -257,7 +257,7 @@ module ntv_refc
           end
         endcase
       end
-      default:   return 4'b0000;
+      default: return 4'b0000;
     endcase
   endfunction
 

@@ -162,8 +162,8 @@ module ntv_refc_serve
     end
     for (int b = 0; b < WIN_BYTES; b++) begin
       scoord_t position;
-      coord_t x;
-      coord_t col;
+      coord_t  x;
+      coord_t  col;
       position = head.origin_x + scoord_t'(head.chroma ? b / 2 : b);
       x = clamp(position, max_x);
       col = head.chroma ? (x >> 3) : (x >> 4);
@@ -367,10 +367,10 @@ module ntv_refc_serve
       for (int r = 0; r < BEAT_ROWS; r++) begin
         for (int b = 0; b < WIN_BYTES; b++) begin
           if (pend_byte_in[b] && pend_byte_left[b]) begin
-            out_samples[r][b] <= row_pair[r][pend_info.chroma ? b % 2 : 0];
+            out_samples[r][b] <= row_pair[r][pend_info.chroma?b%2 : 0];
           end else if (pend_byte_in[b] && pend_byte_right[b]) begin
             out_samples[r][b] <= row_pair[r][{
-              pend_right_high, pend_info.chroma ? {3'b111, 1'(b % 2)} : 4'b1111
+              pend_right_high, pend_info.chroma?{3'b111, 1'(b%2)} : 4'b1111
             }];
           end else if (pend_byte_in[b]) begin
             out_samples[r][b] <= row_rotated[r][b];

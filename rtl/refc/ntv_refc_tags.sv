@@ -122,7 +122,8 @@ module ntv_refc_tags
   endfunction
 
   // Page row of a block row in either plane and line order
-  function automatic coord_t page_row_of(input logic chroma, input order_e order, input coord_t row);
+  function automatic coord_t page_row_of(input logic chroma, input order_e order,
+                                         input coord_t row);
     if (order == ORDER_FRAME) begin
       return chroma ? (row >> 2) : (row >> 3);
     end
@@ -277,9 +278,9 @@ module ntv_refc_tags
 
   always_comb begin
     look.window = serve_of(cur);
-    look.base = cur.base;
-    look.first = first_group;
-    look.last = last_group;
+    look.base   = cur.base;
+    look.first  = first_group;
+    look.last   = last_group;
     for (int u = 0; u < LOOKUPS; u++) begin
       logic [2:0] slot;
       logic [2:0] block_row;
@@ -460,14 +461,14 @@ module ntv_refc_tags
       for (int w = 0; w < WAYS; w++) begin
         if (forward && way_t'(w) == write_way[b]) begin
           line_valid[w] = 1'b1;
-          line_free[w] = 1'b0;
+          line_free[w]  = 1'b0;
           if (write_tag[b] == bank_tag[b]) begin
             bank_hit[b] = 1'b1;
             hit_way = way_t'(w);
           end
         end else begin
           line_valid[w] = valid[b][s][w];
-          line_free[w] = !(held[b][s][w] && pinned(last_use[b][s][w], release_serial, in_flight));
+          line_free[w]  = !(held[b][s][w] && pinned(last_use[b][s][w], release_serial, in_flight));
           if (valid[b][s][w] && tags[b][s][w] == bank_tag[b]) begin
             bank_hit[b] = 1'b1;
             hit_way = way_t'(w);
