@@ -458,7 +458,7 @@ Macros
 Synthesis
 ~~~~~~~~~
 
-``make synth-refc SYN_QUICK=1`` takes 26 minutes on the shared machine and meets 3.125 ns before placement with +676 ps. The unit used to stay in ABC for over an hour. The cause was the line state (tags, valid, pins, ranks and ready bits, about 17,000 flops), which was written in the cycle of the compare, so the compare of eight sets, the victim choice and the commit decision sat in the input cone of every one of those flops. The write stage cuts that cone at registers, and ABC now finishes in about 10 minutes. The byte steering of the serve stage, now a rotation of the row's two lines, and the planned page addresses only made the netlist smaller (173,752 instead of 211,508 gates into ABC), which alone left the run in ABC for more than 40 CPU minutes.
+``make synth-refc SYN_QUICK=1`` takes 25 minutes on the shared machine and meets 3.125 ns before placement with +666 ps. The unit used to stay in ABC for over an hour. The cause was the line state (tags, valid, pins, ranks and ready bits, about 17,000 flops), which was written in the cycle of the compare, so the compare of eight sets, the victim choice and the commit decision sat in the input cone of every one of those flops. The write stage cuts that cone at registers, and ABC now finishes in about 10 minutes. The byte steering of the serve stage, now a rotation of the row's two lines, and the planned page addresses only made the netlist smaller (173,752 instead of 211,508 gates into ABC), which alone left the run in ABC for more than 40 CPU minutes.
 
 The per-lookup page multiply and 40-bit add are gone from the lookup path. The page multiply runs once per window as the tag stage takes it, and the address add is registered on its way into the compare stage. Setup slack and the worst paths are listed in ``known_issues.rst``.
 

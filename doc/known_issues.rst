@@ -57,7 +57,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` meets 3.125 ns before placement with +676 ps (``make synth-refc SYN_QUICK=1``: 309,332 cells, 19 macros, 26 minutes on the shared machine). Its worst path runs from the picture record input ``sync.pic`` through the serve stage's row clamp and bank line mapping to the registered bank line (1,500 ps of logic after the 937.5 ps port delay), and its worst register path from the descriptor queue RAM to the same register has +1,425 ps. Its hold slack before placement is -2 ps, from the tag stage's descriptor register to the descriptor queue macro, with ideal clocks and no hold buffers yet. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` meets 3.125 ns before placement with +666 ps (``make synth-refc SYN_QUICK=1``: 309,227 cells, 19 macros, 25 minutes on the shared machine). Its worst path runs from the picture record input ``sync.pic`` through the serve stage's row clamp and bank line mapping to the registered bank line (1,514 ps of logic after the 937.5 ps port delay), and its worst register path from the descriptor queue RAM to the same register has +1,398 ps. Its hold slack before placement is -1.9 ps, from the tag stage's descriptor register to the descriptor queue macro, with ideal clocks and no hold buffers yet. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
