@@ -409,9 +409,12 @@ ntv_refc
 
 #. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``. The queue is four entries of flops.
 #. The walk lists the windows in order, with the reference slot and parity from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the reference picture before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
-#. The tag stage looks up as many as four block rows of two block columns per cycle, pins each line, allocates a line for each miss and queues its read.
+#. The tag stage takes each window through a two-entry intake. As it takes a window it works out the window's block rows, its first page (one multiply per window) and the page row offset of every block row. It then sends the window's lookups in at most two groups of four block rows by two block columns, each group into a two-entry group queue.
+#. The compare stage takes one group per cycle from the group queue. In the cycle a group commits it finds the hits, picks a line for each miss and queues its read. The line state (tag, valid, pin and rank) is written in the next cycle, so no line write hangs on the compare of the same cycle. Where the next group compares a set that is being written, it takes that way's tag from the write stage and never picks it for a miss, because the way holds the block of a window in flight.
 #. A descriptor queue of 128 windows (in a RAM) holds each window with the way of each of its lines.
 #. The serve stage sends the window beats once every line of the beat has its data, and releases the window when ``ntv_inter`` takes its last beat.
+
+The tag lookup of a window therefore runs ahead of the serve stage by the depth of the descriptor queue, while earlier windows are served. The serve stage never compares a tag. Its one-cycle beat read uses only the ways in the descriptor and the ready bit of each line. Because the intake and the group queue have registered ready signals, no ready path runs from the compare stage back into the walk or from the walk into the motion queue.
 
 Cache
 ~~~~~
@@ -444,11 +447,26 @@ A beat holds nine window rows of 24 bytes. Nine lines span at most three frame b
 
 A window never has two lines in one set of one bank, because rows four block rows apart differ in the set's row bits and columns two apart differ in its column bits. A window therefore needs one way of any set, which is what makes the passes below always finish.
 
+The lookup groups are fixed by the read. Frame and field reads put block rows 0 to 3 of the window in the first group and rows 4 to 7 in the second, and parity-split reads put the first two rows of each parity in the first group and the next two of each parity in the second. Either way the four rows of a group have distinct phases, so the eight lookups of a group fall in eight banks. A group whose rows are all outside the window is skipped. A window touches at most three page rows, so each lookup's page is the window's first page plus 0 to 3 times the page columns of the picture and 0 or 1 for the block column.
+
 Every window gets a number when its last lookup commits, and the serve stage releases windows in the same order. Each line keeps the number of the last window that used it and a hold bit. A line is pinned while its hold bit is set and its number lies between the oldest unreleased window and the current one. A scrubber clears the hold bit of one set of every bank per cycle once the line's windows have all been released, so every line is visited every 16 cycles, long before its 8-bit number could wrap into the range in flight, which an assertion keeps below 160 windows. The victim of a miss is an empty way, else the least recently used way without a pin (2-bit ranks per set). When all four ways of a set are pinned the tag stage waits. The oldest pinned window can always be served, so the wait ends once ``ntv_inter`` consumes earlier windows of the same macroblock, and a macroblock whose windows overflow a set is served in passes within its own step.
 
-The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro.
+The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro. The window intake (two windows of 247 bits) and the group queue (two groups of 652 bits) are flops as well.
 
 ``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
+
+Reuse across pictures
+~~~~~~~~~~~~~~~~~~~~~
+
+The cache is cleared at every ``pic_start``, so a picture never hits a line of an earlier picture, even where both read the same reference. Keeping lines from one picture to the next would be safe only where no slot can have been rewritten in between, and ``ntv_refc`` cannot tell that with what it is given, so lines are not kept:
+
+* A line is tagged with its slot, and a slot is given to a new picture once its old picture is unreferenced and output. That picture's write-back rewrites the pages while lines of the old picture may still be resident. The serial number in each list entry would tell the two pictures apart, at the cost of 16 more tag bits on every line (10 kbit of flops on the compare path).
+* Tags hold no context, and pictures of several contexts alternate in the back end, so the context would have to join the tag as well.
+* Serial numbers name a picture within one context, but a CLOSE followed by an OPEN starts the context afresh with new buffers, and ``ntv_refc`` sees neither command. Only ``flush`` and ``pic_start`` reach it, and an OPEN with no picture in the back end raises neither.
+* Serial numbers have 16 bits. An unpinned line can stay resident for any number of pictures, so after 65,536 pictures a slot can hold a new picture with the serial of a line that is still valid.
+* Both fields of a pair share one slot and one serial number, and an unpaired first field gets its missing field written later by a conceal run. Blocks hold lines of one parity when ``frame_mbs_only`` is clear, so this alone would be safe with the parity in the tag, but it adds one more rule that the tag must follow.
+
+Keeping lines would need the context's OPEN and CLOSE, or a generation number per context, in the picture record, and an invalidation at each serial number wrap. It is left out.
 
 Addresses
 ~~~~~~~~~
@@ -476,19 +494,26 @@ Macros
    * - descriptor queue
      - one-read one-write 128 x 178
      - 3 (128 x 64)
-   * - motion queue, tags, line state, list slots, slot bases
+   * - motion queue, window intake, group queue, tags, line state, list slots, slot bases
      - flops
      - none
+
+Synthesis
+~~~~~~~~~
+
+``make synth-refc SYN_QUICK=1`` takes 25 minutes on the shared machine and meets 3.125 ns before placement with +666 ps. The unit used to stay in ABC for over an hour. The cause was the line state (tags, valid, pins, ranks and ready bits, about 17,000 flops), which was written in the cycle of the compare, so the compare of eight sets, the victim choice and the commit decision sat in the input cone of every one of those flops. The write stage cuts that cone at registers, and ABC now finishes in about 10 minutes. The byte steering of the serve stage, now a rotation of the row's two lines, and the planned page addresses only made the netlist smaller (173,752 instead of 211,508 gates into ABC), which alone left the run in ABC for more than 40 CPU minutes.
+
+The per-lookup page multiply and 40-bit add are gone from the lookup path. The page multiply runs once per window as the tag stage takes it, and the address add is registered on its way into the compare stage. Setup slack and the worst paths are listed in ``known_issues.rst``.
 
 Direct macroblocks
 ~~~~~~~~~~~~~~~~~~
 
-B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their derived motion from ``ntv_mvp`` like any other partition. ``ntv_refc`` serves each of their 4x4 blocks as a partition of its own, whether or not direct_8x8_inference_flag is set, so such a macroblock costs more windows than its motion needs.
+B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their derived motion from ``ntv_mvp`` like any other partition. ``ntv_refc`` keeps direct_8x8_inference_flag of each slice slot from the first slice word, and uses it only in B slices. With the flag set, every 4x4 block of a direct 8x8 quadrant has the motion of the quadrant's corner (H.264 8.4.1.2), so ``ntv_refc`` serves the quadrant as one 8x8 partition with the motion of its first 4x4 block. Without the flag each 4x4 block of a direct quadrant is a partition of its own. ``ntv_inter`` takes the partition size from the window, so its prediction is the same either way, and the merge needs no change in ``ntv_mvp``.
 
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names.
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. A direct quadrant whose four 4x4 blocks have one motion counts as its 8x8 window, however it is served, so the figure does not depend on the merge. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names. The ``direct`` cases mix B_Skip, B_Direct_16x16 and B_8x8 macroblocks with direct and other sub-macroblocks, with direct_8x8_inference_flag clear (``direct4x4``) or set (``direct8x8``). Shapes and vectors come from the testbench's own generator, seeded by the case, so they are the same whatever the timing of the design.
 
 .. list-table::
    :header-rows: 1
@@ -497,41 +522,61 @@ The ``test-refc`` testbench checks every window sample against the clamped sampl
      - Cycles per macroblock
      - Read bytes per sample used
    * - 1080p, random partitions, motion within 2 samples of a global vector, frame order
-     - 43
-     - 1.11
+     - 37
+     - 0.96
    * - the same in parity-split order
-     - 49
-     - 1.42
+     - 52
+     - 1.40
    * - the same in a field picture
-     - 49
-     - 1.37
+     - 41
+     - 1.12
    * - sixteen bi-predicted 4x4 partitions, coherent motion, frame order
+     - 90
+     - 0.57
+   * - the same in parity-split order
      - 88
-     - 0.39
-   * - the same in parity-split order
-     - 99
-     - 0.76
+     - 0.45
    * - sixteen bi-predicted 4x4 partitions, random vectors and any of 32 references, frame order
-     - 148
-     - 1.41
+     - 136
+     - 1.29
    * - the same in parity-split order
-     - 164
-     - 1.58
+     - 171
+     - 1.66
    * - the same in a field picture
-     - 172
-     - 1.68
+     - 181
+     - 1.75
    * - 1080p MBAFF frame, random partitions, motion within 2 samples of a global vector, field and frame pairs at random
-     - 44
-     - 1.11
+     - 43
+     - 1.01
    * - sixteen bi-predicted 4x4 partitions in the same MBAFF frame, coherent motion
-     - 116
+     - 111
      - 0.77
    * - sixteen bi-predicted 4x4 partitions in an MBAFF frame, random vectors and any of 32 field references
-     - 167
-     - 1.58
+     - 165
+     - 1.50
    * - sixteen bi-predicted 4x4 partitions, every luma window on the same three lines of one set, in up to eight references (``oneset`` cases)
-     - 251 to 257
-     - 0.42 to 0.43
+     - 235 and 253
+     - 0.38 and 0.41
+   * - 1080p direct macroblocks, motion within 2 samples of a global vector, direct_8x8_inference_flag clear, frame order
+     - 57
+     - 0.87
+   * - the same with direct_8x8_inference_flag set
+     - 59
+     - 1.48
+   * - the same in parity-split order, flag clear
+     - 61
+     - 0.90
+   * - the same in parity-split order, flag set
+     - 50
+     - 1.26
+   * - the same in a field picture, flag set
+     - 62
+     - 1.55
+   * - the same in an MBAFF frame, flag set
+     - 61
+     - 1.51
+
+Serving a direct quadrant as one 8x8 partition reads the same blocks as serving its four 4x4 blocks, because the cache fetches each block once per macroblock either way, so the read bytes of the ``direct8x8`` cases are the same as with 4x4 windows. The gain is in windows and cycles: 4x4 windows gave 62, 60, 65 and 68 cycles per macroblock in the four ``direct8x8`` cases of the table.
 
 With random vectors and references most blocks miss, and the read port, at two cycles a read, is the limit. The ``oneset`` cases are the failing case of design review finding 4. A set has four ways, so the windows of at most four references hold their lines at once, and each further window waits until ``ntv_inter`` has taken an earlier one and its own block has been read. The macroblock decodes exactly and never hangs, but takes well over the back end budget.
 

@@ -63,7 +63,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +941 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +941 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` meets 3.125 ns before placement with +666 ps (``make synth-refc SYN_QUICK=1``: 309,227 cells, 19 macros, 25 minutes on the shared machine). Its worst path runs from the picture record input ``sync.pic`` through the serve stage's row clamp and bank line mapping to the registered bank line (1,514 ps of logic after the 937.5 ps port delay), and its worst register path from the descriptor queue RAM to the same register has +1,398 ps. Its hold slack before placement is -1.9 ps, from the tag stage's descriptor register to the descriptor queue macro, with ideal clocks and no hold buffers yet. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -122,10 +122,10 @@ Weaknesses
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
      - ``ntv_mvp`` reads a co-located pair with a decoded field top macroblock and a concealed bottom one as a field pair, so the concealed bottom macroblock's frame vectors are used as the vectors of a bottom field macroblock. This follows the one flag per pair of 8.4.1.2.1 and is exact for every pair that is not split. The model does not follow the rule yet (see Failing test cases).
-   * - Direct macroblocks in ``ntv_refc``
-     - Every 4x4 block of a direct macroblock is served as its own partition, also with direct_8x8_inference_flag set, which costs more windows than needed.
+   * - Reference cache across pictures
+     - ``ntv_refc`` clears its block cache at every picture, so neighboring pictures that read the same reference fetch its blocks again. Keeping lines would need the context's OPEN and CLOSE and a serial number wrap rule that ``ntv_refc`` does not see (``backend.rst``, Reuse across pictures).
    * - One cache set for many references
-     - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 251 to 257 cycles (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
+     - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 235 and 253 cycles in the two ``oneset`` cases (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Deblocking next to concealed MBAFF macroblocks
