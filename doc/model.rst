@@ -85,13 +85,13 @@ Records follow the packed structs of ``ntv_pkg`` and the macroblock record rules
    * - ``serial``
      - Counts the frames of a context from 1, in decoding order. Both fields of a frame share its serial number and slot.
    * - ``slice_num``
-     - Index of the slice within its picture, from 0, bad slices included
+     - Index of the slice within its picture, from 0, bad slices included. A slice whose header cannot be parsed is not counted, because nothing tells which picture it belonged to.
    * - List entries past ``num_ref_l0`` or ``num_ref_l1``
      - All zero, ``valid`` clear
    * - Weight entries
      - Only with an explicit weight table (``pred_weight_table`` present), with the standard's defaults where a flag is clear; otherwise all zero
    * - Conceal runs
-     - Written before the slice that follows a gap and before the end record. The reference is the decoded reference frame with the highest serial number, with ``CONCEAL_TEMPORAL``, or none with ``CONCEAL_SPATIAL``. A run longer than 65,535 macroblocks is split.
+     - Written before the slice that follows a gap and before the end record. The reference is the decoded reference frame with the highest serial number, with ``CONCEAL_TEMPORAL``, or none with ``CONCEAL_SPATIAL``. In a field picture the reference names the field of the picture's own parity when that field of the frame has been decoded, and the other field when it has not (the second field of a frame that conceals from its own first field). A run longer than 65,535 macroblocks is split.
    * - ``emap`` of a macroblock
      - ``EMAP_SUBSTITUTED`` when an inter partition uses a substituted list entry, ``EMAP_ERROR_REF`` when it uses an entry whose picture had errors, otherwise ``EMAP_DECODED``. A picture has errors when it has a concealed macroblock, or when it is a non-existing frame of a gap that ``gaps_in_frame_num_value_allowed_flag`` does not allow.
    * - ``slice_rec_t.first_mb``
@@ -130,7 +130,7 @@ The reconstruction half reconstructs a field macroblock in a half-height view of
    * - References of a field macroblock
      - The field named by ``ref_idx`` as above, read with the chroma offset of Table 8-10 when its parity differs from the macroblock's. Explicit weights use entry ``ref_idx`` / 2, and implicit weights use field POCs.
    * - Co-located macroblock of direct prediction
-     - The macroblock of RefPicList1[0] at the same frame position when both are of the same kind, with the corner 4x4 blocks of direct_8x8_inference_flag. A co-located field pair counts as a pair of field macroblocks, field macroblock row y of parity p taking frame row 2y + p, and a macroblock of a field picture takes the same frame row when its co-located picture is a frame. A frame macroblock over a field pair, in an MBAFF frame or in a frame picture, takes the field macroblock of the parity whose POC is closer to the current picture (the bottom one on a tie) in field macroblock row ``mb_y`` / 2 and, for quadrant row r, the 4x4 block row 2 × (``mb_y`` % 2) + r (H.264 Tables 8-6 and 8-8). A field macroblock over a frame pair takes 4x4 block row 0 of the top frame macroblock for its upper quadrants and row 2 of the bottom one for its lower quadrants. The 4x4 block column is 0 or 3 in every case.
+     - A co-located pair of an MBAFF frame is a field pair or a frame pair as its top macroblock is, for both of its macroblocks, also when its bottom macroblock was concealed as a frame macroblock. The macroblock of RefPicList1[0] at the same frame position when both are of the same kind, with the corner 4x4 blocks of direct_8x8_inference_flag. A co-located field pair counts as a pair of field macroblocks, field macroblock row y of parity p taking frame row 2y + p, and a macroblock of a field picture takes the same frame row when its co-located picture is a frame. A frame macroblock over a field pair, in an MBAFF frame or in a frame picture, takes the field macroblock of the parity whose POC is closer to the current picture (the bottom one on a tie) in field macroblock row ``mb_y`` / 2 and, for quadrant row r, the 4x4 block row 2 × (``mb_y`` % 2) + r (H.264 Tables 8-6 and 8-8). A field macroblock over a frame pair takes 4x4 block row 0 of the top frame macroblock for its upper quadrants and row 2 of the bottom one for its lower quadrants. The 4x4 block column is 0 or 3 in every case.
    * - Temporal direct
      - The vertical co-located vector is doubled for a frame macroblock over a field macroblock and halved (rounded towards zero) in the reverse case. refIdxL0 names the frame that holds the co-located reference for a frame macroblock, that field itself when both are field macroblocks, and its field of the current parity for a field macroblock over a frame macroblock.
    * - Deblocking order and rows
@@ -144,7 +144,7 @@ The reconstruction half reconstructs a field macroblock in a half-height view of
    * - QP across an edge
      - The average of the two macroblocks' QP, per line on a mixed left edge
 
-Conceal runs of an MBAFF picture count macroblock addresses, and concealed macroblocks are reconstructed as frame macroblocks.
+Conceal runs of an MBAFF picture count macroblock addresses, and concealed macroblocks are reconstructed as frame macroblocks. A pair whose top macroblock is a decoded field macroblock and whose bottom macroblock is concealed therefore holds the even lines 0 to 14 of the top macroblock, the concealed macroblock in lines 16 to 31, and lines 1 to 15 of odd number, which no macroblock writes, at 0. Deblocking skips every edge between a decoded and a concealed macroblock, as in frame pictures. On a left edge beside a pair of the other kind this is decided line by line with the p macroblock of each line, and a frame macroblock under a field pair decides it for each of its two field filterings.
 
 Errors
 ------
@@ -331,7 +331,7 @@ The model applies the error rules of the design notes (Errors and concealment) a
    * - Read past the end of CAVLC slice data or I_PCM samples
      - The slice ends at the macroblock that reads past the bit before the rbsp_stop_one_bit, and that macroblock is not committed.
    * - Read past the end of CABAC slice data
-     - Every bin is checked. The engine may read the rbsp_stop_one_bit once and no bit after it. A bin of macroblock n (from mb_skip_flag to its last residual block, and the engine restart after I_PCM samples) that needs a later bit drops macroblock n. An end_of_slice_flag that needs one keeps macroblock n and ends the slice as bad after it.
+     - Every bin is checked. The engine may read the rbsp_stop_one_bit once and no bit after it. A bin needs the bits that its own renormalization reads, because RenormD is part of DecodeDecision (H.264 9.3.3.2.1), so a bin whose renormalization reads past the stop bit fails even though its value came from bits that were received. A bin of macroblock n (from mb_skip_flag to its last residual block, and the engine restart after I_PCM samples) that needs a later bit drops macroblock n. An end_of_slice_flag that needs one keeps macroblock n and ends the slice as bad after it.
    * - CABAC start offset
      - An offset of 510 or 511 after the nine initial bits ends the slice, at its start or at the macroblock whose I_PCM samples precede the restart.
    * - Slice overrun
@@ -346,6 +346,14 @@ The model applies the error rules of the design notes (Errors and concealment) a
      - An entry that names a missing picture, an entry past the pictures held, and an entry that is a non-existing frame of a gap carry ``substitute``, and the job ends CONCEALED.
    * - No free slot
      - When a new picture finds no free slot and no picture waits for output, the oldest short-term reference in decoding order, or else the oldest long-term one, is unmarked, and the job ends CONCEALED. Bumping never unmarks a picture, so a DPB whose references wait for nothing can hold more frames than its size until a slot is needed.
+   * - Slice header that cannot be parsed
+     - The slice counts in the DONE entry's slices and bad slices of its job, but not in ``slice_num`` and not in the end record of the open picture, because nothing tells which picture it belonged to.
+   * - Conceal runs in field pictures
+     - The run copies from the field of the current parity of the chosen reference frame when that field has been decoded, and from the other field otherwise (see Record contents).
+   * - Co-located pairs split by concealment
+     - Both macroblocks of a co-located MBAFF pair take the field decoding flag of the top macroblock (see MBAFF frames).
+   * - Deblocking beside concealed macroblocks
+     - An edge between a decoded and a concealed macroblock is not filtered, in frame, field and MBAFF pictures, as the pixel pipeline notes require (see MBAFF frames for the mixed edges).
    * - Gap frames after the sliding window
      - The gap frames of one gap all point at the decoded reference picture with the highest serial number before the first of them is added. With ``max_num_ref_frames`` 1 that picture is unmarked by the sliding window, and the gap frame holds its slot until the gap frame is unmarked in turn.
 
@@ -386,4 +394,4 @@ Some paths are decoded by the model but reached by no stream yet, among them 8x8
 
 SP and SI slices and data partitioning are refused as bad slices, and a job whose slices are all of this kind ends UNSUPPORTED. Bus errors, time-outs, aborts and the ring's wrap-around and back-pressure are not modelled, because they depend on the memory side.
 
-In MBAFF frames only chroma DC of a field macroblock beside a frame pair (``written_mbaff_constrained_dc``) tells the constrained intra rules above from others. No stream reaches the other cases of constrained intra prediction beside a pair of the other kind in that way, a concealed bottom macroblock under a field top macroblock, explicit weighted bi-prediction, or CABAC P and B slices written by the stream writer (x264 writes CABAC P and B slices, but chooses its own pairs).
+In MBAFF frames only chroma DC of a field macroblock beside a frame pair (``written_mbaff_constrained_dc``) tells the constrained intra rules above from others. No stream reaches the other cases of constrained intra prediction beside a pair of the other kind in that way, explicit weighted bi-prediction, or CABAC P and B slices written by the stream writer (x264 writes CABAC P and B slices, but chooses its own pairs). A concealed bottom macroblock under a field top macroblock is reached only by the damaged cases ``damage.mbaff_split_field_top`` and ``damage.mbaff_split_colocated`` of ``make test-damage``.

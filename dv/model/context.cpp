@@ -441,6 +441,16 @@ void DecoderContext::finish_unpaired_field() {
   job_concealed_ = true;
 }
 
+// A field picture conceals from the field of its own parity, or from the other field of the
+// reference frame when that one was never decoded
+uint8_t DecoderContext::conceal_parity(int source) const {
+  if (!pic_.field) return FIELD_FRAME;
+  uint8_t own = pic_.bottom ? FIELD_BOTTOM : FIELD_TOP;
+  uint8_t other = pic_.bottom ? FIELD_TOP : FIELD_BOTTOM;
+  bool own_present = source >= 0 && (dpb_[source].fields & own) != 0;
+  return own_present ? own : other;
+}
+
 void DecoderContext::conceal_run(unsigned first, unsigned end) {
   int source = substitute_frame();
   while (first < end) {
@@ -449,7 +459,7 @@ void DecoderContext::conceal_run(unsigned first, unsigned end) {
     c.first_mb = uint16_t(first);
     c.count = uint16_t(count);
     c.mode = source >= 0 ? CONCEAL_TEMPORAL : CONCEAL_SPATIAL;
-    c.ref_pic = ref_entry(source, false);
+    c.ref_pic = ref_entry(source, false, conceal_parity(source));
     sink_.record(pack_conceal(c));
     pic_.errmb += count;
     first += count;
@@ -1024,14 +1034,12 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
   } catch (const SyntaxError& e) {
     std::string what = e.what();
     log("slice header: " + what);
+
+    // Count the slice in the job only, because nothing tells which picture it belonged to
     job_slices_++;
     job_bad_slices_++;
     job_concealed_ = true;
     if (what.find("unsupported") != std::string::npos) job_unsupported_slices_++;
-    if (pic_.active) {
-      pic_.slices++;
-      pic_.bad_slices++;
-    }
     return;
   }
   if (sh.redundant_pic_cnt > 0) return;

@@ -130,6 +130,7 @@ class DecoderContext {
   int substitute_frame() const;
   unsigned dpb_size(const Sps& sps) const;
   RefEntry ref_entry(int index, bool substitute, uint8_t parity = FIELD_FRAME) const;
+  uint8_t conceal_parity(int source) const;
   void log(const std::string& text);
 
   unsigned ctx_;

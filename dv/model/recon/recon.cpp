@@ -352,7 +352,9 @@ void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMo
     if (use_frame) return (*col_frame)[std::size_t(row) * width + raster_x];
     return (*col_fields[row & 1])[std::size_t(row >> 1) * width + raster_x];
   };
-  auto col_is_field = [&](int row) { return use_fields || col_state(row).field; };
+  // A co-located pair takes the field decoding flag of its top macroblock, also when its
+  // bottom macroblock was concealed as a frame macroblock
+  auto col_is_field = [&](int row) { return use_fields || col_state(row & ~1).field; };
   bool col_field = col_is_field(raster_y);
 
   // Field of a field co-located pair nearest in order to a frame macroblock
@@ -1669,6 +1671,11 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
     const MbState& top = current_.mbs[raster(p, 0)];
     return top.decoded && (slice_rec.disable_deblocking != 2 || top.slice == q.slice);
   };
+
+  // Skip an edge between a decoded and a concealed macroblock, line by line on mixed edges
+  auto concealed_apart = [&](const MbState& p) {
+    return (p.emap == EMAP_CONCEALED) != (q.emap == EMAP_CONCEALED);
+  };
   int offset_a = slice_rec.alpha_offset_div2 * 2;
   int offset_b = slice_rec.beta_offset_div2 * 2;
   bool chroma = current_.pic.chroma_format != 0;
@@ -1724,6 +1731,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
       int q_block = (line / 4) * 4;
       bs_line[line] = mixed ? mixed_strength(*p_line[line], p_block, q, q_block, true)
                             : boundary_strength(*p_line[line], p_block, q, q_block, true, true);
+      if (concealed_apart(*p_line[line])) bs_line[line] = 0;
       filter_line(frame.luma, false, true, luma_col0, luma_row0 + step * line, 1, bs_line[line], p_line[line]->qp,
                   q.qp);
     }
@@ -1763,6 +1771,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
     // A frame macroblock under a field pair filters its top edge once per field
     for (int parity = 0; parity < 2; parity++) {
       const MbState& p = current_.mbs[raster(pair_b, parity)];
+      if (concealed_apart(p)) continue;
       int bs[4];
       for (int k = 0; k < 4; k++) bs[k] = mixed_strength(p, 12 + k, q, k, false);
       for (int column = 0; column < 16; column++)
@@ -1784,6 +1793,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
       p = &current_.mbs[raster(pair_b, q.field && bottom == 0 && b_field ? 0 : 1)];
       mixed = b_field != q.field;
     }
+    if (p != nullptr && concealed_apart(*p)) p = nullptr;
     if (p != nullptr) {
       int bs[4];
       for (int k = 0; k < 4; k++)
