@@ -31,6 +31,14 @@ CLEAN = [
      "keyint=2:ref=1:qp=30:bframes=0:slices=4:cabac=0"),
     ("cif_cabac_ipb", "mandelbrot", 352, 288, 4, "high",
      "keyint=4:ref=2:qp=30:bframes=1:b-pyramid=none:direct=none:weightb=0:slices=4:8x8dct=1"),
+    ("qcif_cabac_pyramid_wp", "mandelbrot,fade=in:0:12", 176, 144, 9, "high",
+     "keyint=8:ref=3:qp=27:bframes=3:b-pyramid=normal:direct=temporal:weightp=2:weightb=1:slices=3:8x8dct=1"),
+    ("qcif_cavlc_pyramid_wp", "testsrc2,fade=in:0:8", 176, 144, 9, "main",
+     "keyint=8:ref=3:qp=28:bframes=3:b-pyramid=normal:direct=spatial:weightp=2:weightb=1:slices=2:cabac=0"),
+    ("qcif_cabac_direct_spatial", "mandelbrot", 176, 144, 7, "main",
+     "keyint=6:ref=2:qp=27:bframes=2:b-pyramid=none:direct=spatial:weightb=0:slices=2"),
+    ("qcif_cavlc_implicit", "testsrc2,fade=out:2:6", 176, 144, 8, "main",
+     "keyint=8:ref=2:qp=28:bframes=3:b-pyramid=normal:direct=temporal:weightb=1:slices=3:cabac=0"),
 ]
 
 # Clean streams of the directed cases only
@@ -69,6 +77,11 @@ DIRECTED = [(f"damage.clean_{entry[0]}", entry[0], ["--rate", "0"]) for entry in
     ("damage.cavlc_out_of_range", "qcif_cavlc_ip", ["--flip", "4:476:2"]),
     ("damage.cavlc_truncate", "qcif_cavlc_ip", ["--truncate", "4:450"]),
     ("damage.cabac_overrun", "qcif_cabac_ip", ["--flip", "4:1907:1"]),
+    ("damage.cabac_cbp_end", "qcif_cabac_ipb", ["--seed", "22", "--rate", "0.15"]),
+    ("damage.mbaff_split_field_top", "mbaff_cavlc_ip", ["--truncate", "6:480"]),
+    ("damage.mbaff_split_frame_top", "mbaff_cavlc_ip", ["--truncate", "6:90"]),
+    ("damage.mbaff_split_colocated", "mbaff_cavlc_b_temporal", ["--truncate", "12:579"]),
+    ("damage.field_conceal_bottom", "written_paff_mixed", ["--truncate", "6:4000", "--truncate", "8:2000"]),
 ] + [(f"damage.{entry[0]}", entry[0], ["--rate", "0"]) for entry in WRITTEN]
 
 # Clean streams of the bus-error cases of clients that the I and P stream leaves idle; co-located
@@ -152,8 +165,12 @@ def prepare_clean(build, entry, model):
     folder = os.path.join(build, "clean", name)
     os.makedirs(folder, exist_ok=True)
     stream = os.path.join(folder, name + ".264")
+
+    # A source may carry filters after its name, such as a fade for weighted prediction
+    generator, _, filters = source.partition(",")
+    lavfi = f"{generator}=size={width}x{height}:rate=25" + (f",{filters}" if filters else "")
     subprocess.run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-f", "lavfi", "-i",
-                    f"{source}=size={width}x{height}:rate=25", "-frames:v", str(frames),
+                    lavfi, "-frames:v", str(frames),
                     "-c:v", "libx264", "-threads", "1", "-pix_fmt", "yuv420p", "-profile:v", profile,
                     "-x264-params", f"threads=1:weightp=0:{options}", "-f", "h264", stream],
                    check=True)
@@ -505,6 +522,12 @@ def main():
             by_name[entry[0]] = prepare_clean(build, entry, model)
         for entry in WRITTEN:
             by_name[entry[0]] = prepare_written(build, entry, model)
+
+        # Interlaced sources of the directed cases
+        wanted = {clean for _, clean, _ in DIRECTED}
+        for entry in INTERLACED:
+            if entry[0] in wanted:
+                by_name[entry[0]] = prepare_interlaced(build, entry, model)
     if args.buserr:
         for entry in BUS_EXTRA:
             by_name[entry[0]] = prepare_clean(build, entry, model)
