@@ -44,9 +44,11 @@ if [ "$long" -eq 1 ]; then
     stream=$(basename "$path" .264)
     # The 1080p performance streams run under make perf
     [[ "$stream" == perf_* ]] && continue
-    # Streams damaged or left unpaired on purpose end CONCEALED and are compared with the model only
+    # Streams damaged, left unpaired or naming missing pictures on purpose end CONCEALED and are
+    # compared with the model only
     case "$stream" in
-      written_cabac_escape_beyond | written_unpaired_field | written_field_mmco5_second)
+      written_cabac_escape_beyond | written_unpaired_field | written_field_mmco5_second | \
+        written_bad_refs | written_gap_one_ref | written_gap_mmco12 | written_gap_nonref)
         cases+=("top.long_$stream $stream 5 +test=stream +concealed")
         ;;
       *)
