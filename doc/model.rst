@@ -63,6 +63,8 @@ Output files
      - One line per macroblock record (see below)
    * - ``motion.txt``
      - One line per decoded macroblock from the reconstruction half: context, picture serial number, ``mb`` (CurrMbAddr, also in MBAFF frames), ``intra``, and for inter macroblocks each 4x4 block in luma4x4BlkIdx order as ``<blk>=<ref_idx>:<x>,<y>/<ref_idx>:<x>,<y>`` (list 0, then list 1, ``-`` for an unused list), motion vectors in quarter samples
+   * - ``emap_ctx<N>.bin``
+     - The error map of every output picture, one per PIC entry in the same order as ``output_ctx<N>.yuv``: one byte per macroblock of the coded frame in raster order, as the slot holds it (field macroblock row y of a field picture in frame row 2y + parity, and both macroblocks of an MBAFF pair in their frame rows)
    * - ``output_ctx<N>.yuv``
      - Deblocked pictures in output order, one per PIC entry, cropped, planar 4:2:0 (chroma 128 for 4:0:0). Field pairs are interleaved, and an unpaired field fills the lines of both parities. A context that is opened again appends to its file.
    * - ``predeblock_ctx<N>.yuv``

@@ -35,6 +35,7 @@ struct Context {
   std::vector<uint8_t> ring;
   std::map<int, Window> windows;
   std::ofstream yuv;
+  std::ofstream emap;
   std::ofstream before_deblock;
   bool open = false;
   unsigned pictures = 0;
@@ -149,6 +150,10 @@ int main(int argc, char** argv) {
         for (unsigned y = 0; y < w.height / 2; y++)
           c.yuv.write(reinterpret_cast<const char*>(&plane->samples[(w.y / 2 + y) * plane->width + w.x / 2]),
                       w.width / 2);
+
+      // Error map of the whole coded picture
+      const std::vector<uint8_t>* map = c.recon.slot_emap(e.slot);
+      if (map) c.emap.write(reinterpret_cast<const char*>(map->data()), std::streamsize(map->size()));
       c.pictures++;
     } else {
       completions << "DONE ctx=" << unsigned(e.ctx) << " tag=" << e.tag << " status=" << kStatusNames[e.code % 7]
@@ -228,6 +233,7 @@ int main(int argc, char** argv) {
       // A context opened again appends to its picture files
       if (!c.yuv.is_open()) {
         c.yuv.open(out_dir + "/output_ctx" + std::to_string(ctx) + ".yuv", std::ios::binary | std::ios::trunc);
+        c.emap.open(out_dir + "/emap_ctx" + std::to_string(ctx) + ".bin", std::ios::binary | std::ios::trunc);
         c.before_deblock.open(out_dir + "/predeblock_ctx" + std::to_string(ctx) + ".yuv",
                               std::ios::binary | std::ios::trunc);
       }

@@ -1437,6 +1437,7 @@ void Recon::end(const EndRec& end_rec) {
     deblock();
     slot_frames_[current_.pic.slot] = current_.after_deblock;
     slot_motion_[current_.pic.slot] = current_.mbs;
+    slot_emaps_[current_.pic.slot] = current_.emap;
   } else if (!end_rec.abort) {
     deblock();
 
@@ -1458,6 +1459,16 @@ void Recon::end(const EndRec& end_rec) {
       }
     }
     field_motion_[current_.pic.slot * 4 + parity_] = current_.mbs;
+
+    // Field macroblock row y fills error map row 2y + parity of the frame
+    std::vector<uint8_t>& map = slot_emaps_[current_.pic.slot];
+    std::size_t width = std::size_t(current_.pic.width_mbs);
+    if (fresh || map.size() != width * current_.pic.height_mbs) map.assign(width * current_.pic.height_mbs, EMAP_DECODED);
+    for (std::size_t index = 0; index < current_.emap.size(); index++) {
+      std::size_t row = 2 * (index / width) + std::size_t(bottom);
+      map[row * width + index % width] = current_.emap[index];
+      if (fresh) map[(row + 1 - 2 * std::size_t(bottom)) * width + index % width] = current_.emap[index];
+    }
     slot_motion_.erase(current_.pic.slot);
   }
   in_picture_ = false;
@@ -1494,6 +1505,11 @@ int Recon::current_poc() const {
   if (parity_ == FIELD_TOP) return current_.pic.poc_top;
   if (parity_ == FIELD_BOTTOM) return current_.pic.poc_bottom;
   return std::min(current_.pic.poc_top, current_.pic.poc_bottom);
+}
+
+const std::vector<uint8_t>* Recon::slot_emap(int slot) const {
+  auto found = slot_emaps_.find(slot);
+  return found == slot_emaps_.end() ? nullptr : &found->second;
 }
 
 const Frame* Recon::slot_frame(int slot) const {

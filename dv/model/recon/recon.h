@@ -88,6 +88,9 @@ class Recon {
   const Frame* slot_frame(int slot) const;
   const std::vector<MbState>* slot_motion(int slot) const;
 
+  // Error map of a slot, one byte per frame macroblock in raster order
+  const std::vector<uint8_t>* slot_emap(int slot) const;
+
   // Errors the model found in its input (unsupported or inconsistent records)
   const std::vector<std::string>& errors() const { return current_.errors; }
 
@@ -189,6 +192,7 @@ class Recon {
   std::array<std::array<int, 64>, 2> scaling8_{};
   std::map<int, Frame> slot_frames_;
   std::map<int, std::vector<MbState>> slot_motion_;
+  std::map<int, std::vector<uint8_t>> slot_emaps_;
 };
 
 // Read a whole ring byte stream and feed every record to a model
