@@ -34,8 +34,10 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
 
    * - Case
      - Reason
-   * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``, ``top.long_written_gap_mmco12``, ``top.long_written_gap_nonref``
-     - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
+   * - ``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
+     - ``ntv_dbf`` leaves lines 1 to 15 of odd number of a pair with a decoded field top macroblock and a concealed bottom macroblock unwritten, where the model has 0, and the deblocking of such pairs is being changed.
+   * - ``damage.field_conceal_bottom``
+     - A conceal run inside a field picture copies the top field of its reference in ``ntv_dpb``, where the model takes the field of the picture's own parity when it has been decoded.
 
 Targets
 -------
@@ -103,31 +105,25 @@ Weaknesses
    * - A field with MMCO 5 after an open first field
      - ``ntv_dpb`` still holds the logic that paired such a field as a second field, which H.264 3.30 excludes and which is no longer reached.
    * - Conceal runs inside field pictures
-     - A conceal run inside a field picture (not the unpaired-field fill) gives its reference parity "frame", so it always copies the reference's top field. The reference model does the same.
+     - A conceal run inside a field picture (not the unpaired-field fill) gives its reference parity "frame" in ``ntv_dpb``, so it always copies the reference's top field. The reference model takes the field of the current parity when that field of the reference frame has been decoded, and the other field otherwise, so the two differ (``damage.field_conceal_bottom``).
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
-     - A co-located pair whose top macroblock is a decoded field macroblock and whose bottom one was concealed is read by each macroblock's own field flag in ``ntv_mvp``, while the model decides per block row. Temporal direct and colZeroFlag can differ for such pairs, which arise only after concealment, and ``test-mvp`` keeps them out of RefPicList1[0].
+     - A co-located pair whose top macroblock is a decoded field macroblock and whose bottom one was concealed is read by each macroblock's own field flag in ``ntv_mvp``, while the model takes the top macroblock's flag for both. Temporal direct and colZeroFlag can differ for such pairs, which arise only after concealment, and ``test-mvp`` keeps them out of RefPicList1[0].
    * - Direct macroblocks in ``ntv_refc``
      - Every 4x4 block of a direct macroblock is served as its own partition, also with direct_8x8_inference_flag set, which costs more windows than needed.
    * - One cache set for many references
      - When the sixteen bi-predicted 4x4 partitions of a macroblock all map to one set of ``ntv_refc``, only four references per set hold lines at once and the macroblock takes 251 to 257 cycles (``make test-refc``). In MBAFF frames a block read by field and by frame macroblocks can sit in the cache twice.
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
-   * - Deblocking next to concealed MBAFF macroblocks
-     - The model's ``deblock_mbaff_mb`` filters edges between a decoded and a concealed macroblock, which ``ntv_dbf`` skips as the design notes require. ``test-dbf`` applies the rule itself, so damaged MBAFF streams can differ from the model at the top level.
    * - Mixed MBAFF pairs
-     - In a pair with a field top macroblock and a concealed bottom macroblock, ``ntv_dbf`` places the concealed macroblock over the even lines, and the odd lines 1 to 15 are never written and keep what the slot held. No committed stream reaches this case.
+     - In a pair with a field top macroblock and a concealed bottom macroblock, ``ntv_dbf`` places the concealed macroblock over the even lines, and the odd lines 1 to 15 are never written and keep what the slot held, where the model has 0. The pixel pipeline notes do not yet say what these lines must hold, so the model's 0 is its own choice (``damage.mbaff_split_field_top``).
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
      - The field scale factors of ``ntv_mvp_scale`` (10 small multipliers, about 770 flops) and the MBAFF neighbour muxes in front of the prepared CABAC requests of ``ntv_mbsyn`` have not been synthesized. The intra-mode check of ``ntv_mbsyn`` runs after the residual, which costs cycles only on damaged streams. No directed case has an absMvdComp between 33 and 65.
    * - MBAFF worst case in ``ntv_dbf``
      - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``).
    * - Sync pulse
      - The pulse stays a combinational AND of every stage's ready. Before placement it is 821 ps of logic and reaches 1,860 registers in ``ntv_bectl`` and 1,113 in ``ntv_dbf`` (``make synth-bectl``, ``make synth-dbf`` with ``SYN_QUICK=1``). The fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` is not measured, and the path must be checked after placement.
-   * - ``slice_num`` of unparsable headers
-     - The specification does not say whether a slice header that cannot be parsed counts in ``slice_num``. The model counts it, ``ntv_dpb`` does not, so the next slice's number differs (``qcif_cavlc_ip.noise17`` of ``make damage``, picture 2).
-   * - CABAC end of data, stream 171
-     - In ``qcif_cabac_ipb.mixed22`` of ``make damage`` (picture 0, slice at 55) the model finds a read past the end of the data in the coded_block_pattern bins of macroblock 58 and drops it, while ``ntv_mbsyn`` keeps it. Not diagnosed.
    * - MMCO 2 on a missing long-term picture
      - No stream reaches it.
    * - CABAC cost outside residual blocks

@@ -358,17 +358,19 @@ runs 2,000 streams of progressive sources and 170 of interlaced sources,
 sharded over the machine's cores (``DAMAGE_JOBS``, all cores by default).
 ``DAMAGE_COUNT`` and ``DAMAGE_INTERLACED`` set the two counts, and a run with
 smaller counts runs the first streams of the same sequence. ``make
-test-damage``, part of ``make test``, runs the first 20 progressive streams and
-the directed cases below. ``dv/damage/run.py`` does the work, and
+test-damage``, part of ``make test``, runs the first 12 progressive streams
+(one noise-damaged copy of each clean source) and the directed cases below. ``dv/damage/run.py`` does the work, and
 ``dv/damage/run.sh BUILD --count N --interlaced M`` runs the first N and M
 streams. ``--keep`` keeps the files of every case, and ``--reuse`` then checks
 the simulations that finished before instead of running them again. Every
 stream is made in the build folder and nothing is committed.
 
-The clean streams are encoded with libx264 from ffmpeg's synthetic sources,
-with ``weightp=0`` and, in B streams, ``direct=none`` and ``weightb=0``. These
-settings date from before weighted and direct prediction were built and have
-not been changed, so the damaged streams do not exercise either.
+The clean streams are encoded with libx264 from ffmpeg's synthetic sources.
+The first eight keep ``weightp=0`` and, in B streams, ``direct=none`` and
+``weightb=0``. The last four add explicit P weights on a fade, implicit
+bi-prediction weights, spatial and temporal direct prediction and the B
+pyramid in both entropy coders. MBAFF and field pictures come from the
+interlaced sources below.
 
 .. list-table::
    :header-rows: 1
@@ -391,9 +393,22 @@ not been changed, so the damaged streams do not exercise either.
      - Constrained Baseline, CIF, 3 frames, four slices
    * - ``cif_cabac_ipb``
      - High, CABAC, CIF, 4 frames with one B picture, four slices
+   * - ``qcif_cabac_pyramid_wp``
+     - High, CABAC, 9 frames of a fade-in, IDR every 8, three B pictures in a
+       pyramid, explicit P weights, implicit B weights, temporal direct (x264
+       takes spatial direct in some B slices), three references, three slices
+   * - ``qcif_cavlc_pyramid_wp``
+     - Main, CAVLC, as ``qcif_cabac_pyramid_wp`` with spatial direct and two
+       slices
+   * - ``qcif_cabac_direct_spatial``
+     - Main, CABAC, 7 frames, IDR every 6, two B pictures between references,
+       spatial direct, two slices
+   * - ``qcif_cavlc_implicit``
+     - Main, CAVLC, 8 frames of a fade-out, B pyramid with implicit weights and
+       temporal direct, three slices
 
-Stream n of the run is clean stream n mod 8, damaged in round
-r = n div 8 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
+Stream n of the run is clean stream n mod 12, damaged in round
+r = n div 12 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
 access unit whose index plus r is not a multiple of 3, with the amount
 1,500 + (389 r mod 3,500), so about one byte in that many is changed,
 parameter sets and start codes included. Even rounds use
@@ -439,8 +454,10 @@ error map to a file. The run script then checks:
        ffmpeg's decode of the clean stream, over the whole run.
    * - Pictures equal the model
      - Every PIC entry has the tag, POC and errmb of the model's, and its
-       picture equals the model's decode of the same damaged stream. The ring
-       words are compared with the model's as in the clean tests.
+       picture and its error map equal the model's decode of the same damaged
+       stream (``emap_ctx2.bin`` of the model, one byte per macroblock of the
+       coded frame). The ring words are compared with the model's as in the
+       clean tests.
 
 ``make test-damage`` fails a case on any failed check, any miss and any
 difference from the model. ``make damage`` reports the model and ring
@@ -551,6 +568,42 @@ ffmpeg substitutes missing references in its own way.
      - The slice decodes past macroblock 65 in the model, ends as bad at
        ``end_mb`` (66) with its 33 macroblocks kept, and the next slice, which
        starts at macroblock 66, matches ffmpeg.
+   * - ``damage.cabac_cbp_end``
+     - ``qcif_cabac_ipb`` damaged by ``damage.py`` with seed 22 at a rate of
+       0.15 (stream ``qcif_cabac_ipb.mixed22`` of the first damage runs). The
+       second slice of the last picture is cut to 18 bytes.
+     - The renormalization after the last coded_block_pattern bin of
+       macroblock 58 reads the bit after the rbsp_stop_one_bit, so macroblock
+       58 is dropped and the slice keeps 3 macroblocks (H.264 9.3.3.2.1, and
+       the damage rules of the reference model).
+   * - ``damage.mbaff_split_field_top``
+     - ``mbaff_cavlc_ip`` with its second picture (NAL unit 6) cut to 480
+       bytes
+     - The slice ends in the bottom macroblock (35) of a pair whose top
+       macroblock is a decoded field macroblock, so the pair holds a decoded
+       field macroblock and a concealed frame macroblock. Every line of the
+       pair, its deblocking and the pictures predicted from it equal the model.
+   * - ``damage.mbaff_split_frame_top``
+     - ``mbaff_cavlc_ip`` with NAL unit 6 cut to 90 bytes
+     - The reverse kind of pair: a decoded frame top macroblock (2) over a
+       concealed bottom macroblock (3), so the top edge of the concealed
+       macroblock is not filtered. Every picture equals the model.
+   * - ``damage.mbaff_split_colocated``
+     - ``mbaff_cavlc_b_temporal`` with NAL unit 12 (a reference P picture) cut
+       to 579 bytes
+     - The slice ends in macroblock 37 under a decoded intra field macroblock,
+       in the picture that the next B picture takes as RefPicList1[0] with
+       temporal direct. The B macroblocks at that pair are not direct, so the
+       co-located rule for split pairs is not reached. Every picture equals
+       the model.
+   * - ``damage.field_conceal_bottom``
+     - ``written_paff_mixed`` with NAL unit 6 (a bottom field that is the
+       second field of its frame) cut to 4,000 bytes and NAL unit 8 (a bottom
+       field that is the first field) cut to 2,000 bytes
+     - The tail of each bottom field is concealed. The first run copies from
+       the top field of its own frame, because the bottom field of that frame
+       is the one being decoded, and the second copies from the bottom field
+       of the frame before it. Every picture equals the model.
    * - ``damage.written_bad_refs``
      - ``written_bad_refs``: three list entries with one picture held, MMCO 1
        on a missing picture number, MMCO 3 with a long-term index beyond
@@ -1054,7 +1107,7 @@ in ``make long``.
        ``top.cavlc_weight_implicit`` (``TOP_LONG_CASES`` in
        ``dv/top/test.mk``). ``test-top-long`` runs every stream.
    * - ``test-damage``
-     - The 12 directed cases and 8 noise-damaged streams, one per clean
+     - The directed cases and 12 noise-damaged streams, one per clean
        stream
      - ``test-damage-20`` runs 20 damaged streams, ``damage`` the 2,000
    * - ``test-host``, ``test-mem``

@@ -382,10 +382,13 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
         # Every output picture against the model's decode of the same damaged stream
         model_pics = read_pics(os.path.join(folder, "completions.txt"))
         model_frames = read_frames(os.path.join(folder, "output_ctx2.yuv"), frame_bytes)
+        map_bytes = (width // 16) * (clean.get("coded_height", height) // 16)
+        model_maps = read_frames(os.path.join(folder, "emap_ctx2.bin"), map_bytes)
         for i, p in enumerate(pictures):
-            if i < len(model_pics) and i < len(model_frames) and p["tag"] == model_pics[i]["tag"] and \
-                    p["poc"] == model_pics[i]["poc"] and p["errmb"] == model_pics[i]["errmb"] and \
-                    p.get("yuv") == model_frames[i]:
+            if i < len(model_pics) and i < len(model_frames) and i < len(model_maps) and \
+                    p["tag"] == model_pics[i]["tag"] and p["poc"] == model_pics[i]["poc"] and \
+                    p["errmb"] == model_pics[i]["errmb"] and p.get("yuv") == model_frames[i] and \
+                    p.get("emap") == model_maps[i]:
                 result["model_equal"] += 1
         result["model_pictures"] = len(model_pics)
 
@@ -502,6 +505,8 @@ def main():
     parser.add_argument("--watchdog", action="store_true", help="run the back end watchdog cases as well")
     parser.add_argument("--strict", action="store_true",
                         help="fail a case on any miss or model difference, as make test does")
+    parser.add_argument("--only", default="",
+                        help="run only the directed cases named here, separated by commas")
     parser.add_argument("--reuse", action="store_true",
                         help="check the files of simulations that finished before instead of running them again")
     args = parser.parse_args()
@@ -563,8 +568,9 @@ def main():
             futures += [pool.submit(run_buserr, build, tb, by_name["qcif_cavlc_ip"], f"watchdog_{stage}", None,
                                     args.keep) for stage in WATCHDOG_STAGES]
         if args.directed:
+            chosen = [case for case in DIRECTED if not args.only or case[0] in args.only.split(",")]
             futures += [pool.submit(run_case, build, tb, model, by_name[clean], 0, 0, "directed", args.keep,
-                                    (name, options)) for name, clean, options in DIRECTED]
+                                    (name, options)) for name, clean, options in chosen]
         for done_count, future in enumerate(concurrent.futures.as_completed(futures), 1):
             r = future.result()
             if done_count % 50 == 0:

@@ -4,7 +4,7 @@ LONG_TESTS += damage damage-bus
 # The directed cases, the back end watchdog and one noise-damaged copy of each clean stream,
 # every miss and model difference a failure
 test-damage:
-	@dv/damage/run.sh $(BUILD)/damage --count 8 --directed --watchdog --strict
+	@dv/damage/run.sh $(BUILD)/damage --count 12 --directed --watchdog --strict
 
 # Twenty damaged streams with the directed and watchdog cases
 LONG_TESTS += test-damage-20
