@@ -260,8 +260,14 @@ Tests
        fail until MBAFF and field pictures are built in the units, and are
        listed in ``dv/xfail.txt``. ``written_cabac_escape_beyond``,
        ``written_unpaired_field`` and ``written_field_mmco5_second`` end
-       CONCEALED on purpose, so their long cases run with ``+concealed`` and
-       are compared with the model alone.
+       CONCEALED on purpose, and ``written_bad_refs``,
+       ``written_gap_one_ref``, ``written_gap_mmco12`` and
+       ``written_gap_nonref`` name missing pictures on purpose, so their long
+       cases run with ``+concealed``. They must end CONCEALED, and their
+       pictures, PIC entries (errmb included) and ring records, whose
+       ``emap`` fields mark the substituted macroblocks, are compared with the
+       model alone. The error map in the slot is compared with the model's in
+       their ``damage.written_*`` cases of ``make test-damage``.
        ``CASES="top.long_mbaff_edges ..."`` runs only the named cases, and
        ``NO_BUILD=1`` reuses a testbench that is already built. ``top.long_written_cache_set`` decodes
        B_8x8 macroblocks of sixteen bi-predicted 4x4 partitions whose 32
