@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -557,6 +558,11 @@ def main():
     # Figures by group: CAVLC and CABAC progressive streams, and the interlaced sources
     groups = {name: {"streams": 0, "not_retired": 0, "outside": 0, "checked": 0, "matched": 0}
               for name in ("CAVLC", "CABAC", "interlaced")}
+    # A stopped run reports the streams that finished and fails
+    stopped = threading.Event()
+    signal.signal(signal.SIGTERM, lambda *_: stopped.set())
+    signal.signal(signal.SIGINT, lambda *_: stopped.set())
+    finished = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
                    for n, clean, seed, method in cases]
@@ -572,6 +578,11 @@ def main():
             futures += [pool.submit(run_case, build, tb, model, by_name[clean], 0, 0, "directed", args.keep,
                                     (name, options)) for name, clean, options in chosen]
         for done_count, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            if stopped.is_set():
+                for waiting in futures:
+                    waiting.cancel()
+                break
+            finished = done_count
             r = future.result()
             if done_count % 50 == 0:
                 share = 100.0 * totals["matched"] / totals["checked"] if totals["checked"] else 0.0
@@ -620,6 +631,9 @@ def main():
                 say(f"damage: {line}, failed")
                 failed += 1
 
+    if stopped.is_set():
+        say(f"damage: stopped after {finished} of {len(futures)} streams, the figures below count those only")
+        failed += 1
     for name, group in groups.items():
         if group["streams"]:
             part = 100.0 * group["matched"] / group["checked"] if group["checked"] else 0.0
@@ -628,7 +642,7 @@ def main():
                 f"not retire, {group['outside']} with a write outside its buffers, {group['matched']} of "
                 f"{group['checked']} {unit} match ffmpeg ({part:.2f}%)")
     share = 100.0 * totals["matched"] / totals["checked"] if totals["checked"] else 0.0
-    say(f"damage: {len(cases)} streams, {not_retired} with a job that did not retire or ended "
+    say(f"damage: {finished if stopped.is_set() else len(cases)} streams, {not_retired} with a job that did not retire or ended "
         f"TIMEOUT or ABORTED, {outside} with a write outside its buffers")
     say(f"damage: {totals['matched']} of {totals['checked']} clean slices match ffmpeg ({share:.2f}%), "
         f"{totals['model_equal']} of {totals['pictures']} output pictures equal the model")
