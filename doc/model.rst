@@ -349,7 +349,7 @@ The model applies the error rules of the design notes (Errors and concealment) a
    * - No free slot
      - When a new picture finds no free slot and no picture waits for output, the oldest short-term reference in decoding order, or else the oldest long-term one, is unmarked, and the job ends CONCEALED. Bumping never unmarks a picture, so a DPB whose references wait for nothing can hold more frames than its size until a slot is needed.
    * - Slice header that cannot be parsed
-     - The slice counts in the DONE entry's slices and bad slices of its job, but not in ``slice_num`` and not in the end record of the open picture, because nothing tells which picture it belonged to.
+     - The slice counts as a bad slice in the DONE entry of its job and, when a picture is open, in the slice counts of that picture's end record. It takes no ``slice_num``, because nothing tells which picture it belonged to, so the next slice of the picture gets the number it would have without it.
    * - Conceal runs in field pictures
      - The run copies from the field of the current parity of the chosen reference frame when that field has been decoded, and from the other field otherwise (see Record contents).
    * - Co-located pairs split by concealment

@@ -1035,11 +1035,16 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
     std::string what = e.what();
     log("slice header: " + what);
 
-    // Count the slice in the job only, because nothing tells which picture it belonged to
+    // Count the slice in the job and the open picture, but give it no slice_num, because
+    // nothing tells which picture it belonged to
     job_slices_++;
     job_bad_slices_++;
     job_concealed_ = true;
     if (what.find("unsupported") != std::string::npos) job_unsupported_slices_++;
+    if (pic_.active) {
+      pic_.slices++;
+      pic_.bad_slices++;
+    }
     return;
   }
   if (sh.redundant_pic_cnt > 0) return;
@@ -1066,6 +1071,7 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
   const Sps& sps = *pic_.sps;
   job_slices_++;
   pic_.slices++;
+  pic_.numbered++;
 
   // A slice of the open picture whose first_mb_in_slice repeats or goes back is dropped as bad
   if (int(sh.first_mb) <= pic_.last_first_mb) {
@@ -1136,7 +1142,7 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
   }
 
   // Slice record
-  rec.slice_num = uint16_t(pic_.slices - 1);
+  rec.slice_num = uint16_t(pic_.numbered - 1);
   rec.first_mb = uint16_t(first_addr);
   rec.slice_type = uint8_t(sh.slice_type);
   rec.structure = sh.field_pic ? (sh.bottom_field ? FIELD_BOTTOM : FIELD_TOP) : FIELD_FRAME;

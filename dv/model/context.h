@@ -81,6 +81,7 @@ class DecoderContext {
     int32_t poc_bottom = 0;
     unsigned covered_end = 0;
     unsigned slices = 0;
+    unsigned numbered = 0;  // slices with a slice_num, so without unparsable headers
     unsigned bad_slices = 0;
     uint32_t errmb = 0;
     std::vector<MbInfo> mbs;
