@@ -560,12 +560,19 @@ def main():
               for name in ("CAVLC", "CABAC", "interlaced")}
     # A stopped run reports the streams that finished and fails
     stopped = threading.Event()
-    signal.signal(signal.SIGTERM, lambda *_: stopped.set())
-    signal.signal(signal.SIGINT, lambda *_: stopped.set())
+    futures = []
+
+    def stop(*_):
+        stopped.set()
+        for waiting in futures:
+            waiting.cancel()
+
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
     finished = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
-                   for n, clean, seed, method in cases]
+        futures += [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
+                    for n, clean, seed, method in cases]
         if args.buserr:
             futures += [pool.submit(run_buserr, build, tb, by_name[BUS_STREAM.get(client, "qcif_cavlc_ip")],
                                     client, response, args.keep)
@@ -579,8 +586,6 @@ def main():
                                     (name, options)) for name, clean, options in chosen]
         for done_count, future in enumerate(concurrent.futures.as_completed(futures), 1):
             if stopped.is_set():
-                for waiting in futures:
-                    waiting.cancel()
                 break
             finished = done_count
             r = future.result()
