@@ -124,6 +124,10 @@ Weaknesses
      - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``).
    * - Sync pulse
      - The pulse stays a combinational AND of every stage's ready. Before placement it is 821 ps of logic and reaches 1,860 registers in ``ntv_bectl`` and 1,113 in ``ntv_dbf`` (``make synth-bectl``, ``make synth-dbf`` with ``SYN_QUICK=1``). The fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` is not measured, and the path must be checked after placement.
+   * - Intact slice lost after a damaged one (``make damage``)
+     - In ``damage.qcif_cavlc_ip.noise11`` one byte of the second slice of the IDR picture of access unit 3 is changed. The model ends that slice at macroblock 37 and decodes the intact third slice (from macroblock 66) as ffmpeg does, while the decoder counts the third slice bad and conceals macroblocks 37 to 98. The conceal run reaches the end of the picture, so ``ntv_dpb`` wrote no slice record for the third slice. Whether ``ntv_nal`` or the slice verdict of ``ntv_dpb`` drops it is not found yet. This is the only miss of the run.
+   * - mvd range in CABAC slices
+     - In ``damage.qcif_cabac_pyramid_wp.noise17`` of ``make damage`` the model ends a damaged slice at an mvd of 30,125 quarter samples, outside the range of the macroblock syntax decoder notes, while ``ntv_mbsyn`` commits the macroblock and the slice runs on. Only the damaged slice and pictures predicted from it differ.
    * - MMCO 2 on a missing long-term picture
      - No stream reaches it.
    * - CABAC cost outside residual blocks
