@@ -117,7 +117,7 @@ Weaknesses
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Mixed MBAFF pairs
-     - In a pair with a field top macroblock and a concealed bottom macroblock, ``ntv_dbf`` places the concealed macroblock over the even lines, and the odd lines 1 to 15 are never written and keep what the slot held, where the model has 0. The pixel pipeline notes do not yet say what these lines must hold, so the model's 0 is its own choice (``damage.mbaff_split_field_top``).
+     - In a pair with a field top macroblock and a concealed bottom macroblock, ``ntv_dbf`` places the concealed macroblock over the even lines, and the odd lines 1 to 15 are never written and keep what the slot held, where the model has 0. The pixel pipeline notes do not yet say what these lines must hold, nor whether the field top macroblock is filtered before the concealed rows are placed over it, so the model's answer (0, and deblocking after the whole picture is placed, as in H.264 8.7) is its own choice (``damage.mbaff_split_field_top``). Such pairs arise often in damaged MBAFF streams: in one round of the interlaced sources of ``make damage``, 5 of the 13 MBAFF streams have pictures that differ from the model, and the two that were examined (``mbaff_cavlc_ip`` and ``mbaff_cabac_slices``) differ at a split pair and in what is concealed from it.
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
      - The field scale factors of ``ntv_mvp_scale`` (10 small multipliers, about 770 flops) and the MBAFF neighbour muxes in front of the prepared CABAC requests of ``ntv_mbsyn`` have not been synthesized. The intra-mode check of ``ntv_mbsyn`` runs after the residual, which costs cycles only on damaged streams. No directed case has an absMvdComp between 33 and 65.
    * - MBAFF worst case in ``ntv_dbf``
