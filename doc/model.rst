@@ -146,7 +146,7 @@ The reconstruction half reconstructs a field macroblock in a half-height view of
    * - QP across an edge
      - The average of the two macroblocks' QP, per line on a mixed left edge
 
-Conceal runs of an MBAFF picture count macroblock addresses, and concealed macroblocks are reconstructed as frame macroblocks. A pair whose top macroblock is a decoded field macroblock and whose bottom macroblock is concealed therefore holds the even lines 0 to 14 of the top macroblock, the concealed macroblock in lines 16 to 31, and lines 1 to 15 of odd number, which no macroblock writes, at 0. Deblocking skips every edge between a decoded and a concealed macroblock, as in frame pictures. On a left edge beside a pair of the other kind this is decided line by line with the p macroblock of each line, and a frame macroblock under a field pair decides it for each of its two field filterings.
+Conceal runs of an MBAFF picture count macroblock addresses, and concealed macroblocks are reconstructed as frame macroblocks. A pair whose top macroblock is a decoded field macroblock and whose bottom macroblock is concealed therefore holds the even lines 0 to 14 of the top macroblock, the concealed macroblock in lines 16 to 31, and lines 1 to 15 of odd number, which no macroblock writes, at 0. Deblocking runs after the whole picture is placed (H.264 8.7), so the edges of the top macroblock on its lines 16 to 30 filter the concealed samples that sit there. Deblocking skips every edge between a decoded and a concealed macroblock, as in frame pictures. On a left edge beside a pair of the other kind this is decided line by line with the p macroblock of each line, and a frame macroblock under a field pair decides it for each of its two field filterings.
 
 Errors
 ------
