@@ -109,7 +109,7 @@ Weaknesses
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
-     - A co-located pair whose top macroblock is a decoded field macroblock and whose bottom one was concealed is read by each macroblock's own field flag in ``ntv_mvp``, while the model takes the top macroblock's flag for both. Temporal direct and colZeroFlag can differ for such pairs, which arise only after concealment, and ``test-mvp`` keeps them out of RefPicList1[0].
+     - A co-located pair whose top macroblock is a decoded field macroblock and whose bottom one was concealed is read by each macroblock's own field flag in ``ntv_mvp``, while the model takes the top macroblock's flag for both. Temporal direct and colZeroFlag can differ for such pairs, which arise only after concealment, and ``test-mvp`` keeps them out of RefPicList1[0]. No top-level case reaches the rule either. A search with the model that cut the reference pictures of five MBAFF B sources at successive lengths, for up to ten minutes per source, found no split pair under a direct macroblock of a later B picture, and ``damage.mbaff_split_colocated`` has none.
    * - Direct macroblocks in ``ntv_refc``
      - Every 4x4 block of a direct macroblock is served as its own partition, also with direct_8x8_inference_flag set, which costs more windows than needed.
    * - One cache set for many references
