@@ -57,7 +57,7 @@ Targets
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
-     - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
+     - Met on the tree of commit ``d9ef4d4`` (``make damage``, all 2,000 progressive streams of 12 sources with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart): every job retired, no write left its buffers, and 18,528 of 18,531 clean slices matched ffmpeg (99.98%; CAVLC 10,008 of 10,011, CABAC 8,520 of 8,520), with 302 of 302 intact interlaced pictures. The run still fails 11 of its 2,170 streams on other checks (see Weaknesses: CABAC request hold and FLUSH after an unpaired field), and its three misses are listed there too. A profile of 30 streams puts the whole run at about 16,000 processor seconds, about 33 minutes on 8 free cores. It took 2 hours 25 minutes on three workers of the shared machine.
    * - 320 MHz in ASAP7
      - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
@@ -125,7 +125,11 @@ Weaknesses
    * - Sync pulse
      - The pulse stays a combinational AND of every stage's ready. Before placement it is 821 ps of logic and reaches 1,860 registers in ``ntv_bectl`` and 1,113 in ``ntv_dbf`` (``make synth-bectl``, ``make synth-dbf`` with ``SYN_QUICK=1``). The fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` is not measured, and the path must be checked after placement.
    * - Intact slice lost after a damaged one (``make damage``)
-     - In ``damage.qcif_cavlc_ip.noise11`` one byte of the second slice of the IDR picture of access unit 3 is changed. The model ends that slice at macroblock 37 and decodes the intact third slice (from macroblock 66) as ffmpeg does, while the decoder counts the third slice bad and conceals macroblocks 37 to 98. The conceal run reaches the end of the picture, so ``ntv_dpb`` wrote no slice record for the third slice. Whether ``ntv_nal`` or the slice verdict of ``ntv_dpb`` drops it is not found yet. This is the only miss of the run.
+     - The three misses of the run are alike. In CAVLC IDR pictures a slice ends early on an error (total_zeros out of range, an invalid coeff_token), the model decodes the intact slice after it as ffmpeg does, and the decoder counts that slice bad and conceals to the end of the picture, so ``ntv_dpb`` wrote no slice record for it: ``damage.qcif_cavlc_ip.noise11`` and ``damage.qcif_cavlc_ip.noise163`` (picture 3, slice at macroblock 66) and ``damage.cif_cavlc_ip.mixed156`` (picture 2, slice at macroblock 308). Whether ``ntv_nal`` or the slice verdict of ``ntv_dpb`` drops the slice is not found yet.
+   * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
+     - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case.
+   * - FLUSH after an unpaired field in the damage testbench
+     - ``+test=damage`` expects every FLUSH to end OK, but a FLUSH that completes an unpaired field ends CONCEALED as the picture manager notes require, and the model agrees. ``written_fields.mixed6``, ``written_b_fields.mixed6`` and ``written_field_marking.mixed6`` of ``make damage`` fail on this alone. The testbench should take the FLUSH status from the model's DONE entries, which ``dv/damage/run.py`` already compares.
    * - mvd range in CABAC slices
      - In ``damage.qcif_cabac_pyramid_wp.noise17`` of ``make damage`` the model ends a damaged slice at an mvd of 30,125 quarter samples, outside the range of the macroblock syntax decoder notes, while ``ntv_mbsyn`` commits the macroblock and the slice runs on. Only the damaged slice and pictures predicted from it differ.
    * - MMCO 2 on a missing long-term picture

@@ -698,44 +698,77 @@ Results
    * - Run
      - Result
      - Measured by
-   * - The first 240 of the 2,000 streams (rounds 1 to 30), on three
-       workers (``DAMAGE_COUNT=240 DAMAGE_INTERLACED=0``). The 2,000-stream
-       figure is not measured yet, because the run takes about 2.5 streams a
-       minute on a shared machine.
-     - Every job retires, no write leaves its buffers, and 2,339 of 2,339
-       clean slices (100.0%) match ffmpeg, against the target of 99%. 935 of
-       1,170 output pictures equal the model's. 82 streams have a ring
-       difference from the model: 80 where ``ntv_mbsyn`` decodes an intra
-       prediction mode that needs a missing neighbour, one CABAC slice whose
-       macroblock 58 the model drops for a read past the end and
-       ``ntv_mbsyn`` keeps, and one slice record whose ``slice_num`` differs
-       after a slice header that cannot be parsed. 56 streams have a job that
-       ``ntv_dpb`` ends OK although it has a bad slice.
+   * - The whole run: 2,000 progressive streams (rounds 1 to 167 of the 12
+       sources) and 170 interlaced streams (rounds 1 to 10 of the 17
+       sources), on the tree of commit ``d9ef4d4``, on three workers of a
+       machine shared with other jobs, in 2 hours 25 minutes
+     - Every job retires and no write leaves its buffers. 18,528 of 18,531
+       clean slices (99.98%) match ffmpeg, against the target of 99%. The
+       three misses are all in CAVLC IDR pictures, where the decoder
+       conceals an intact slice that follows a damaged one (known issues):
+       ``damage.qcif_cavlc_ip.noise11`` and ``damage.qcif_cavlc_ip.noise163``
+       (picture 3, POC 0, slice at macroblock 66) and
+       ``damage.cif_cavlc_ip.mixed156`` (picture 2, POC 0, slice at
+       macroblock 308). 11 streams fail a check. In eight CABAC streams
+       (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``,
+       ``mixed90``, ``mixed136`` and ``mixed152``,
+       ``qcif_cabac_ip.mixed68`` and ``qcif_cabac_direct_spatial.mixed146``)
+       the assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires. In
+       ``written_fields.mixed6``, ``written_b_fields.mixed6`` and
+       ``written_field_marking.mixed6`` the FLUSH ends CONCEALED because it
+       completes an unpaired field, as the picture manager notes require and
+       the model agrees, while the testbench expects OK. 11,929 of 11,988
+       output pictures equal the model's. 82 streams have a ring difference
+       from the model. 43 of them are end records whose slice counts leave
+       out an unparsable slice header, because the run's model copy predates
+       ``529d193``. The others include the misses, the conceal-run parity of
+       field sources, the CABAC mvd range of
+       ``damage.qcif_cabac_pyramid_wp.noise17`` (known issues) and records of
+       damaged pictures that were not examined. 11 streams have a DONE entry
+       that differs from the model's.
      - ``make damage``
-   * - The same streams, CAVLC only (``qcif_cavlc_ip``, ``qcif_cavlc_ipb``,
-       ``qcif_cavlc_i_slices8``, ``cif_cavlc_ip``)
-     - 120 streams, all retire, 1,363 of 1,363 clean slices (100.0%) match
-       ffmpeg
+   * - The same streams, CAVLC sources only
+     - 1,000 streams, every job retires, no write leaves its buffers, 10,008
+       of 10,011 clean slices (99.97%) match ffmpeg
      - ``make damage``
-   * - The same streams, CABAC only
-     - 120 streams, all retire, 976 of 976 clean slices (100.0%) match ffmpeg
+   * - The same streams, CABAC sources only
+     - 1,000 streams, every job retires, no write leaves its buffers, 8,520
+       of 8,520 clean slices (100.0%) match ffmpeg
      - ``make damage``
-   * - The first 34 interlaced streams (two rounds of the 17 sources,
-       ``DAMAGE_COUNT=0 DAMAGE_INTERLACED=34``)
-     - Every job retires and no write leaves its buffers. None of the 26
-       intact pictures matched ffmpeg, because this run was made before MBAFF
-       and the field pair fix reached the units. It has not been repeated.
+   * - The same run, interlaced sources (counted apart)
+     - 170 streams, every job retires, no write leaves its buffers, 302 of
+       302 intact whole pictures match ffmpeg
      - ``make damage``
-   * - The 40 cases of ``make test-damage``
-     - 27 cases pass and 13 fail as listed in ``dv/xfail.txt``: ten with the
-       intra mode that ``ntv_mbsyn`` does not check, two with the OK status of
-       a job that has a bad slice alone, and ``damage.written_gap_nonref``.
-       407 of 410 clean slices (99.3%) match ffmpeg, the three misses being
-       those of ``damage.written_gap_nonref``.
+   * - The 43 cases of ``make test-damage``, commit ``529d193``
+     - 40 cases pass and 3 fail as listed in ``dv/xfail.txt``
+       (``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
+       and ``damage.field_conceal_bottom``). Every job retires, and 449 of
+       449 clean slices match ffmpeg.
      - ``make test-damage``
 
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.
+
+Run time
+~~~~~~~~
+
+Nearly all of a stream's time is the simulation of the decoder. Cases run one
+at a time through the functions of ``dv/damage/run.py`` took, per stream, 2.5
+to 12.4 s of processor time in the testbench (14,500 to 23,800 simulated
+cycles per second on the shared machine, 49,000 to 183,000 cycles per
+stream), 0.03 to 0.2 s in the model, 0.1 to 0.3 s for ffmpeg's noise filter or
+``damage.py``, and about 0.1 s for the checks. A testbench that starts and
+stops without a command takes 0.08 s. The testbench is built without tracing,
+at ``-O1``. The clean sources are made once per run (about 30 s). The
+mean of 30 profiled streams, two per source over all 12 progressive sources
+and three interlaced ones, gives 108,000 cycles per stream for the eight
+older progressive sources, 103,000 for the four newer ones and 92,000 for the
+interlaced sources. At the slowest rate measured (15,600 cycles per second)
+and with 0.6 s per stream outside the testbench, the 2,170 streams of ``make
+damage`` need about 16,000 processor seconds, which is about 33 minutes on
+8 free cores, well inside the three hours allowed. On the shared machine the
+whole run took 2 hours 25 minutes on three workers, at 3 to 35 streams a minute
+as the load of the other jobs changed.
 
 Coverage
 --------

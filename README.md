@@ -86,7 +86,7 @@ Every figure below names the make target that measured it. The targets of the re
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
 | Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls) | QCIF intra QP 16: 456 cycles per macroblock, 1.90 residual bins per cycle; 1080p P and B pictures: 36.2 to 43.9 cycles per macroblock | `make perf-mbsyn` |
-| Damaged streams | the first 240 of the 2,000 streams (run before the MBAFF, fence and gap fixes): every job retired, no write outside its buffers, 2,339 of 2,339 clean slices equal to ffmpeg; on the landed tree 64 streams plus 34 interlaced ones: every job retired, no stray write, 583 of 583 clean slices equal to ffmpeg ; 30 interlaced streams: every job retired, 22 of 22 intact pictures equal to ffmpeg; the 2,000-stream figure is not measured | `make damage` |
+| Damaged streams | 2,000 progressive streams of 12 sources and 170 interlaced streams: every job retired, no write outside its buffers, 18,528 of 18,531 clean slices (99.98%) equal to ffmpeg, 302 of 302 intact interlaced pictures; 11 streams fail other checks (a CABAC request assertion in `ntv_mbsyn`, and the testbench's FLUSH status after an unpaired field), see the known issues | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg; `make damage-bus` was run in parts before the last merges (every client but the co-located read on one branch, the co-located read cases on their own), not whole on the landed tree | `make damage-bus`, `make test-damage` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
 | CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.92 bins per cycle | `make test-cabac` (case `cabac_qp16_s1`) |
