@@ -36,12 +36,14 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - Reason
    * - ``top.fence_saved``
      - The case fences context 3 through a late descriptor write response, meant to arrive while another context holds the front end, so that the DPB table of context 3 is saved at the fence. With the two-entry picture queue the front end runs one picture further ahead, and the fence now begins while the front end last wrote records of context 3, so the case no longer reaches its condition and fails its own check. The fence itself ends as specified (one BUS_ERROR, one ABORTED, the other contexts untouched). The hook timing of the case must be moved.
-   * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``, ``top.long_written_gap_mmco12``, ``top.long_written_gap_nonref``
-     - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
    * - ``mvp-split-seed56``, ``mvp-split-seed57``, ``mvp-split-seed61`` (``make test-mvp``)
      - The cases put MBAFF frames whose co-located pair has a decoded field top macroblock and a concealed bottom one in RefPicList1[0]. ``ntv_mvp`` takes the field decoding flag of such a pair from its top macroblock (back end page, Direct prediction), while the reference model still decides per block row, so temporal direct differs (18, 179 and 18 errors). With the model's ``col_is_field`` reading the top macroblock of the pair, all three cases pass. They leave this list when the model follows the rule.
    * - ``damage.buserr_dma_read_slverr``, ``damage.buserr_dma_read_decerr`` (``make damage-bus``)
      - With the two-entry picture queue these cases hang. An error on a stream DMA read fences the context while the stream DMA still holds its job, and ``ntv_nal`` waits in a job event of another context, which ``ntv_dpb`` does not take while any fence is up. The fence never completes and the watchdog of the testbench fires. The fix belongs in ``ntv_dpb`` and is not on this tree. Taking the job events of other contexts during a fence is not enough. A simulation of both cases with that change still hangs, because ``ntv_nal`` then holds a JOB_START of the fenced context, which ``ntv_dpb`` holds back during the fence, while the stream DMA holds the data of that job. See the weakness "Job events during a fence".
+   * - ``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
+     - The pair has a decoded field top macroblock and a concealed bottom one. ``ntv_dbf`` and ``ntv_intra`` now place such a pair by the kind of its top macroblock (pixel path page, Pair kind), so the concealed macroblock fills the odd lines. The model still places the concealed macroblock at frame lines 16 to 31 and leaves the odd lines 1 to 15 at 0, so the two differ until the model follows the Pair kind rule.
+   * - ``damage.field_conceal_bottom``
+     - A conceal run inside a field picture copies the top field of its reference in ``ntv_dpb``, where the model takes the field of the picture's own parity when it has been decoded.
 
 Targets
 -------
@@ -61,7 +63,7 @@ Targets
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
-     - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
+     - Met on the tree of commit ``d9ef4d4`` (``make damage``, all 2,000 progressive streams of 12 sources with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart): every job retired, no write left its buffers, and 18,528 of 18,531 clean slices matched ffmpeg (99.98%; CAVLC 10,008 of 10,011, CABAC 8,520 of 8,520), with 302 of 302 intact interlaced pictures. The run still fails 11 of its 2,170 streams on other checks (see Weaknesses: CABAC request hold and FLUSH after an unpaired field), and its three misses are listed there too. A profile of 30 streams puts the whole run at about 16,000 processor seconds, about 33 minutes on 8 free cores. It took 2 hours 25 minutes on three workers of the shared machine.
    * - 320 MHz in ASAP7
      - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +941 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` meets 3.125 ns before placement with +666 ps (``make synth-refc SYN_QUICK=1``: 309,227 cells, 19 macros, 25 minutes on the shared machine). Its worst path runs from the picture record input ``sync.pic`` through the serve stage's row clamp and bank line mapping to the registered bank line (1,514 ps of logic after the 937.5 ps port delay), and its worst register path from the descriptor queue RAM to the same register has +1,398 ps. Its hold slack before placement is -1.9 ps, from the tag stage's descriptor register to the descriptor queue macro, with ideal clocks and no hold buffers yet. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
@@ -117,7 +119,7 @@ Weaknesses
    * - A field with MMCO 5 after an open first field
      - ``ntv_dpb`` still holds the logic that paired such a field as a second field, which H.264 3.30 excludes and which is no longer reached.
    * - Conceal runs inside field pictures
-     - A conceal run inside a field picture (not the unpaired-field fill) gives its reference parity "frame", so it always copies the reference's top field. The reference model does the same.
+     - A conceal run inside a field picture (not the unpaired-field fill) gives its reference parity "frame" in ``ntv_dpb``, so it always copies the reference's top field. The reference model takes the field of the current parity when that field of the reference frame has been decoded, and the other field otherwise, so the two differ (``damage.field_conceal_bottom``).
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
@@ -131,7 +133,7 @@ Weaknesses
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Deblocking next to concealed MBAFF macroblocks
-     - The model's ``deblock_mbaff_mb`` filters edges between a decoded and a concealed macroblock, which ``ntv_dbf`` skips as the pixel path page requires (Concealed neighbours). ``test-dbf`` applies the rule itself, so damaged MBAFF streams can differ from the model at the top level.
+     - The model's ``deblock_mbaff_mb`` now skips edges between a decoded and a concealed macroblock, written from the rule as the pixel path page gave it before its Concealed neighbours section was added. The model has not been compared with that per-line rule, and ``test-dbf`` still applies the rule itself.
    * - Mixed MBAFF pairs in ``ntv_intra`` and the model
      - ``ntv_dbf`` places both macroblocks of a pair by the kind of the top macroblock (pixel path page, Pair kind), so a concealed bottom macroblock under a decoded field top macroblock fills the odd lines. ``ntv_intra`` keeps both macroblocks in the same lines for its neighbours (``make test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``). Those cases still take their expected neighbour samples from a picture that the testbench places by the pair kind itself (``luma_place``, ``chroma_place`` and ``neighbour_row`` in ``dv/intra/tb_intra.sv``), with the model's prediction functions on top. The model reconstructs the concealed macroblock at frame lines 16 to 31 and does not place it by the pair kind yet, so a top-level case with such a pair differs from the model. ``make test-dbf`` reaches every mix in ``ntv_dbf`` alone (cases 14 and 15), and no committed stream reaches it.
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
@@ -140,10 +142,8 @@ Weaknesses
      - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``). At 40% readiness one macroblock of ``dbf_mbaff_conceal_s15`` took 166 cycles, above the 163-cycle budget, with a mean of 90 over the case (``make test-dbf``).
    * - Sync pulse
      - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). The fanout of each copy inside ``ntv_mvp``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because ``make synth`` has not been run on it.
-   * - ``slice_num`` of unparsable headers
-     - The specification does not say whether a slice header that cannot be parsed counts in ``slice_num``. The model counts it, ``ntv_dpb`` does not, so the next slice's number differs (``qcif_cavlc_ip.noise17`` of ``make damage``, picture 2).
-   * - CABAC end of data, stream 171
-     - In ``qcif_cabac_ipb.mixed22`` of ``make damage`` (picture 0, slice at 55) the model finds a read past the end of the data in the coded_block_pattern bins of macroblock 58 and drops it, while ``ntv_mbsyn`` keeps it. Not diagnosed.
+   * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
+     - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. The eight streams have not been run again.
    * - MMCO 2 on a missing long-term picture
      - No stream reaches it.
    * - CABAC cost outside residual blocks

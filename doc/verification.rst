@@ -260,8 +260,14 @@ Tests
        fail until MBAFF and field pictures are built in the units, and are
        listed in ``dv/xfail.txt``. ``written_cabac_escape_beyond``,
        ``written_unpaired_field`` and ``written_field_mmco5_second`` end
-       CONCEALED on purpose, so their long cases run with ``+concealed`` and
-       are compared with the model alone.
+       CONCEALED on purpose, and ``written_bad_refs``,
+       ``written_gap_one_ref``, ``written_gap_mmco12`` and
+       ``written_gap_nonref`` name missing pictures on purpose, so their long
+       cases run with ``+concealed``. They must end CONCEALED, and their
+       pictures, PIC entries (errmb included) and ring records, whose
+       ``emap`` fields mark the substituted macroblocks, are compared with the
+       model alone. The error map in the slot is compared with the model's in
+       their ``damage.written_*`` cases of ``make test-damage``.
        ``CASES="top.long_mbaff_edges ..."`` runs only the named cases, and
        ``NO_BUILD=1`` reuses a testbench that is already built. ``top.long_written_cache_set`` decodes
        B_8x8 macroblocks of sixteen bi-predicted 4x4 partitions whose 32
@@ -597,17 +603,19 @@ runs 2,000 streams of progressive sources and 170 of interlaced sources,
 sharded over the machine's cores (``DAMAGE_JOBS``, all cores by default).
 ``DAMAGE_COUNT`` and ``DAMAGE_INTERLACED`` set the two counts, and a run with
 smaller counts runs the first streams of the same sequence. ``make
-test-damage``, part of ``make test``, runs the first 20 progressive streams and
-the directed cases below. ``dv/damage/run.py`` does the work, and
+test-damage``, part of ``make test``, runs the first 12 progressive streams
+(one noise-damaged copy of each clean source) and the directed cases below. ``dv/damage/run.py`` does the work, and
 ``dv/damage/run.sh BUILD --count N --interlaced M`` runs the first N and M
 streams. ``--keep`` keeps the files of every case, and ``--reuse`` then checks
 the simulations that finished before instead of running them again. Every
 stream is made in the build folder and nothing is committed.
 
-The clean streams are encoded with libx264 from ffmpeg's synthetic sources,
-with ``weightp=0`` and, in B streams, ``direct=none`` and ``weightb=0``. These
-settings date from before weighted and direct prediction were built and have
-not been changed, so the damaged streams do not exercise either.
+The clean streams are encoded with libx264 from ffmpeg's synthetic sources.
+The first eight keep ``weightp=0`` and, in B streams, ``direct=none`` and
+``weightb=0``. The last four add explicit P weights on a fade, implicit
+bi-prediction weights, spatial and temporal direct prediction and the B
+pyramid in both entropy coders. MBAFF and field pictures come from the
+interlaced sources below.
 
 .. list-table::
    :header-rows: 1
@@ -630,9 +638,22 @@ not been changed, so the damaged streams do not exercise either.
      - Constrained Baseline, CIF, 3 frames, four slices
    * - ``cif_cabac_ipb``
      - High, CABAC, CIF, 4 frames with one B picture, four slices
+   * - ``qcif_cabac_pyramid_wp``
+     - High, CABAC, 9 frames of a fade-in, IDR every 8, three B pictures in a
+       pyramid, explicit P weights, implicit B weights, temporal direct (x264
+       takes spatial direct in some B slices), three references, three slices
+   * - ``qcif_cavlc_pyramid_wp``
+     - Main, CAVLC, as ``qcif_cabac_pyramid_wp`` with spatial direct and two
+       slices
+   * - ``qcif_cabac_direct_spatial``
+     - Main, CABAC, 7 frames, IDR every 6, two B pictures between references,
+       spatial direct, two slices
+   * - ``qcif_cavlc_implicit``
+     - Main, CAVLC, 8 frames of a fade-out, B pyramid with implicit weights and
+       temporal direct, three slices
 
-Stream n of the run is clean stream n mod 8, damaged in round
-r = n div 8 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
+Stream n of the run is clean stream n mod 12, damaged in round
+r = n div 12 + 1. Odd rounds use ffmpeg's ``noise`` bitstream filter on every
 access unit whose index plus r is not a multiple of 3, with the amount
 1,500 + (389 r mod 3,500), so about one byte in that many is changed,
 parameter sets and start codes included. Even rounds use
@@ -678,8 +699,10 @@ error map to a file. The run script then checks:
        ffmpeg's decode of the clean stream, over the whole run.
    * - Pictures equal the model
      - Every PIC entry has the tag, POC and errmb of the model's, and its
-       picture equals the model's decode of the same damaged stream. The ring
-       words are compared with the model's as in the clean tests.
+       picture and its error map equal the model's decode of the same damaged
+       stream (``emap_ctx2.bin`` of the model, one byte per macroblock of the
+       coded frame). The ring words are compared with the model's as in the
+       clean tests.
 
 ``make test-damage`` fails a case on any failed check, any miss and any
 difference from the model. ``make damage`` reports the model and ring
@@ -797,6 +820,42 @@ ffmpeg substitutes missing references in its own way.
      - The slice decodes past macroblock 65 in the model, ends as bad at
        ``end_mb`` (66) with its 33 macroblocks kept, and the next slice, which
        starts at macroblock 66, matches ffmpeg.
+   * - ``damage.cabac_cbp_end``
+     - ``qcif_cabac_ipb`` damaged by ``damage.py`` with seed 22 at a rate of
+       0.15 (stream ``qcif_cabac_ipb.mixed22`` of the first damage runs). The
+       second slice of the last picture is cut to 18 bytes.
+     - The renormalization after the last coded_block_pattern bin of
+       macroblock 58 reads the bit after the rbsp_stop_one_bit, so macroblock
+       58 is dropped and the slice keeps 3 macroblocks (H.264 9.3.3.2.1, and
+       the damage rules of the reference model).
+   * - ``damage.mbaff_split_field_top``
+     - ``mbaff_cavlc_ip`` with its second picture (NAL unit 6) cut to 480
+       bytes
+     - The slice ends in the bottom macroblock (35) of a pair whose top
+       macroblock is a decoded field macroblock, so the pair holds a decoded
+       field macroblock and a concealed frame macroblock. Every line of the
+       pair, its deblocking and the pictures predicted from it equal the model.
+   * - ``damage.mbaff_split_frame_top``
+     - ``mbaff_cavlc_ip`` with NAL unit 6 cut to 90 bytes
+     - The reverse kind of pair: a decoded frame top macroblock (2) over a
+       concealed bottom macroblock (3), so the top edge of the concealed
+       macroblock is not filtered. Every picture equals the model.
+   * - ``damage.mbaff_split_colocated``
+     - ``mbaff_cavlc_b_temporal`` with NAL unit 12 (a reference P picture) cut
+       to 579 bytes
+     - The slice ends in macroblock 37 under a decoded intra field macroblock,
+       in the picture that the next B picture takes as RefPicList1[0] with
+       temporal direct. The B macroblocks at that pair are not direct, so the
+       co-located rule for split pairs is not reached. Every picture equals
+       the model.
+   * - ``damage.field_conceal_bottom``
+     - ``written_paff_mixed`` with NAL unit 6 (a bottom field that is the
+       second field of its frame) cut to 4,000 bytes and NAL unit 8 (a bottom
+       field that is the first field) cut to 2,000 bytes
+     - The tail of each bottom field is concealed. The first run copies from
+       the top field of its own frame, because the bottom field of that frame
+       is the one being decoded, and the second copies from the bottom field
+       of the frame before it. Every picture equals the model.
    * - ``damage.written_bad_refs``
      - ``written_bad_refs``: three list entries with one picture held, MMCO 1
        on a missing picture number, MMCO 3 with a long-term index beyond
@@ -885,44 +944,77 @@ Results
    * - Run
      - Result
      - Measured by
-   * - The first 240 of the 2,000 streams (rounds 1 to 30), on three
-       workers (``DAMAGE_COUNT=240 DAMAGE_INTERLACED=0``). The 2,000-stream
-       figure is not measured yet, because the run takes about 2.5 streams a
-       minute on a shared machine.
-     - Every job retires, no write leaves its buffers, and 2,339 of 2,339
-       clean slices (100.0%) match ffmpeg, against the target of 99%. 935 of
-       1,170 output pictures equal the model's. 82 streams have a ring
-       difference from the model: 80 where ``ntv_mbsyn`` decodes an intra
-       prediction mode that needs a missing neighbour, one CABAC slice whose
-       macroblock 58 the model drops for a read past the end and
-       ``ntv_mbsyn`` keeps, and one slice record whose ``slice_num`` differs
-       after a slice header that cannot be parsed. 56 streams have a job that
-       ``ntv_dpb`` ends OK although it has a bad slice.
+   * - The whole run: 2,000 progressive streams (rounds 1 to 167 of the 12
+       sources) and 170 interlaced streams (rounds 1 to 10 of the 17
+       sources), on the tree of commit ``d9ef4d4``, on three workers of a
+       machine shared with other jobs, in 2 hours 25 minutes
+     - Every job retires and no write leaves its buffers. 18,528 of 18,531
+       clean slices (99.98%) match ffmpeg, against the target of 99%. The
+       three misses are all in CAVLC IDR pictures, where the decoder
+       conceals an intact slice that follows a damaged one (known issues):
+       ``damage.qcif_cavlc_ip.noise11`` and ``damage.qcif_cavlc_ip.noise163``
+       (picture 3, POC 0, slice at macroblock 66) and
+       ``damage.cif_cavlc_ip.mixed156`` (picture 2, POC 0, slice at
+       macroblock 308). 11 streams fail a check. In eight CABAC streams
+       (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``,
+       ``mixed90``, ``mixed136`` and ``mixed152``,
+       ``qcif_cabac_ip.mixed68`` and ``qcif_cabac_direct_spatial.mixed146``)
+       the assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires. In
+       ``written_fields.mixed6``, ``written_b_fields.mixed6`` and
+       ``written_field_marking.mixed6`` the FLUSH ends CONCEALED because it
+       completes an unpaired field, as the picture manager notes require and
+       the model agrees, while the testbench expects OK. 11,929 of 11,988
+       output pictures equal the model's. 82 streams have a ring difference
+       from the model. 43 of them are end records whose slice counts leave
+       out an unparsable slice header, because the run's model copy predates
+       ``529d193``. The others include the misses, the conceal-run parity of
+       field sources, the CABAC mvd range of
+       ``damage.qcif_cabac_pyramid_wp.noise17`` (known issues) and records of
+       damaged pictures that were not examined. 11 streams have a DONE entry
+       that differs from the model's.
      - ``make damage``
-   * - The same streams, CAVLC only (``qcif_cavlc_ip``, ``qcif_cavlc_ipb``,
-       ``qcif_cavlc_i_slices8``, ``cif_cavlc_ip``)
-     - 120 streams, all retire, 1,363 of 1,363 clean slices (100.0%) match
-       ffmpeg
+   * - The same streams, CAVLC sources only
+     - 1,000 streams, every job retires, no write leaves its buffers, 10,008
+       of 10,011 clean slices (99.97%) match ffmpeg
      - ``make damage``
-   * - The same streams, CABAC only
-     - 120 streams, all retire, 976 of 976 clean slices (100.0%) match ffmpeg
+   * - The same streams, CABAC sources only
+     - 1,000 streams, every job retires, no write leaves its buffers, 8,520
+       of 8,520 clean slices (100.0%) match ffmpeg
      - ``make damage``
-   * - The first 34 interlaced streams (two rounds of the 17 sources,
-       ``DAMAGE_COUNT=0 DAMAGE_INTERLACED=34``)
-     - Every job retires and no write leaves its buffers. None of the 26
-       intact pictures matched ffmpeg, because this run was made before MBAFF
-       and the field pair fix reached the units. It has not been repeated.
+   * - The same run, interlaced sources (counted apart)
+     - 170 streams, every job retires, no write leaves its buffers, 302 of
+       302 intact whole pictures match ffmpeg
      - ``make damage``
-   * - The 40 cases of ``make test-damage``
-     - 27 cases pass and 13 fail as listed in ``dv/xfail.txt``: ten with the
-       intra mode that ``ntv_mbsyn`` does not check, two with the OK status of
-       a job that has a bad slice alone, and ``damage.written_gap_nonref``.
-       407 of 410 clean slices (99.3%) match ffmpeg, the three misses being
-       those of ``damage.written_gap_nonref``.
+   * - The 43 cases of ``make test-damage``, commit ``529d193``
+     - 40 cases pass and 3 fail as listed in ``dv/xfail.txt``
+       (``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
+       and ``damage.field_conceal_bottom``). Every job retires, and 449 of
+       449 clean slices match ffmpeg.
      - ``make test-damage``
 
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.
+
+Run time
+~~~~~~~~
+
+Nearly all of a stream's time is the simulation of the decoder. Cases run one
+at a time through the functions of ``dv/damage/run.py`` took, per stream, 2.5
+to 12.4 s of processor time in the testbench (14,500 to 23,800 simulated
+cycles per second on the shared machine, 49,000 to 183,000 cycles per
+stream), 0.03 to 0.2 s in the model, 0.1 to 0.3 s for ffmpeg's noise filter or
+``damage.py``, and about 0.1 s for the checks. A testbench that starts and
+stops without a command takes 0.08 s. The testbench is built without tracing,
+at ``-O1``. The clean sources are made once per run (about 30 s). The
+mean of 30 profiled streams, two per source over all 12 progressive sources
+and three interlaced ones, gives 108,000 cycles per stream for the eight
+older progressive sources, 103,000 for the four newer ones and 92,000 for the
+interlaced sources. At the slowest rate measured (15,600 cycles per second)
+and with 0.6 s per stream outside the testbench, the 2,170 streams of ``make
+damage`` need about 16,000 processor seconds, which is about 33 minutes on
+8 free cores, well inside the three hours allowed. On the shared machine the
+whole run took 2 hours 25 minutes on three workers, at 3 to 35 streams a minute
+as the load of the other jobs changed.
 
 Coverage
 --------
@@ -1302,7 +1394,7 @@ in ``make long``.
        ``dv/top/test.mk``). ``test-top-long`` runs every stream, and
        ``test-top-plan-long`` runs ``top.multi16_long``.
    * - ``test-damage``
-     - The 12 directed cases and 8 noise-damaged streams, one per clean
+     - The directed cases and 12 noise-damaged streams, one per clean
        stream
      - ``test-damage-20`` runs 20 damaged streams, ``damage`` the 2,000
    * - ``test-host``, ``test-mem``

@@ -4,6 +4,7 @@ import argparse
 import concurrent.futures
 import os
 import shutil
+import signal
 import subprocess
 import sys
 import threading
@@ -31,6 +32,14 @@ CLEAN = [
      "keyint=2:ref=1:qp=30:bframes=0:slices=4:cabac=0"),
     ("cif_cabac_ipb", "mandelbrot", 352, 288, 4, "high",
      "keyint=4:ref=2:qp=30:bframes=1:b-pyramid=none:direct=none:weightb=0:slices=4:8x8dct=1"),
+    ("qcif_cabac_pyramid_wp", "mandelbrot,fade=in:0:12", 176, 144, 9, "high",
+     "keyint=8:ref=3:qp=27:bframes=3:b-pyramid=normal:direct=temporal:weightp=2:weightb=1:slices=3:8x8dct=1"),
+    ("qcif_cavlc_pyramid_wp", "testsrc2,fade=in:0:8", 176, 144, 9, "main",
+     "keyint=8:ref=3:qp=28:bframes=3:b-pyramid=normal:direct=spatial:weightp=2:weightb=1:slices=2:cabac=0"),
+    ("qcif_cabac_direct_spatial", "mandelbrot", 176, 144, 7, "main",
+     "keyint=6:ref=2:qp=27:bframes=2:b-pyramid=none:direct=spatial:weightb=0:slices=2"),
+    ("qcif_cavlc_implicit", "testsrc2,fade=out:2:6", 176, 144, 8, "main",
+     "keyint=8:ref=2:qp=28:bframes=3:b-pyramid=normal:direct=temporal:weightb=1:slices=3:cabac=0"),
 ]
 
 # Clean streams of the directed cases only
@@ -69,6 +78,11 @@ DIRECTED = [(f"damage.clean_{entry[0]}", entry[0], ["--rate", "0"]) for entry in
     ("damage.cavlc_out_of_range", "qcif_cavlc_ip", ["--flip", "4:476:2"]),
     ("damage.cavlc_truncate", "qcif_cavlc_ip", ["--truncate", "4:450"]),
     ("damage.cabac_overrun", "qcif_cabac_ip", ["--flip", "4:1907:1"]),
+    ("damage.cabac_cbp_end", "qcif_cabac_ipb", ["--seed", "22", "--rate", "0.15"]),
+    ("damage.mbaff_split_field_top", "mbaff_cavlc_ip", ["--truncate", "6:480"]),
+    ("damage.mbaff_split_frame_top", "mbaff_cavlc_ip", ["--truncate", "6:90"]),
+    ("damage.mbaff_split_colocated", "mbaff_cavlc_b_temporal", ["--truncate", "12:579"]),
+    ("damage.field_conceal_bottom", "written_paff_mixed", ["--truncate", "6:4000", "--truncate", "8:2000"]),
 ] + [(f"damage.{entry[0]}", entry[0], ["--rate", "0"]) for entry in WRITTEN]
 
 # Clean streams of the bus-error cases of clients that the I and P stream leaves idle; co-located
@@ -152,8 +166,12 @@ def prepare_clean(build, entry, model):
     folder = os.path.join(build, "clean", name)
     os.makedirs(folder, exist_ok=True)
     stream = os.path.join(folder, name + ".264")
+
+    # A source may carry filters after its name, such as a fade for weighted prediction
+    generator, _, filters = source.partition(",")
+    lavfi = f"{generator}=size={width}x{height}:rate=25" + (f",{filters}" if filters else "")
     subprocess.run(["ffmpeg", "-hide_banner", "-loglevel", "error", "-y", "-f", "lavfi", "-i",
-                    f"{source}=size={width}x{height}:rate=25", "-frames:v", str(frames),
+                    lavfi, "-frames:v", str(frames),
                     "-c:v", "libx264", "-threads", "1", "-pix_fmt", "yuv420p", "-profile:v", profile,
                     "-x264-params", f"threads=1:weightp=0:{options}", "-f", "h264", stream],
                    check=True)
@@ -365,10 +383,13 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
         # Every output picture against the model's decode of the same damaged stream
         model_pics = read_pics(os.path.join(folder, "completions.txt"))
         model_frames = read_frames(os.path.join(folder, "output_ctx2.yuv"), frame_bytes)
+        map_bytes = (width // 16) * (clean.get("coded_height", height) // 16)
+        model_maps = read_frames(os.path.join(folder, "emap_ctx2.bin"), map_bytes)
         for i, p in enumerate(pictures):
-            if i < len(model_pics) and i < len(model_frames) and p["tag"] == model_pics[i]["tag"] and \
-                    p["poc"] == model_pics[i]["poc"] and p["errmb"] == model_pics[i]["errmb"] and \
-                    p.get("yuv") == model_frames[i]:
+            if i < len(model_pics) and i < len(model_frames) and i < len(model_maps) and \
+                    p["tag"] == model_pics[i]["tag"] and p["poc"] == model_pics[i]["poc"] and \
+                    p["errmb"] == model_pics[i]["errmb"] and p.get("yuv") == model_frames[i] and \
+                    p.get("emap") == model_maps[i]:
                 result["model_equal"] += 1
         result["model_pictures"] = len(model_pics)
 
@@ -485,6 +506,8 @@ def main():
     parser.add_argument("--watchdog", action="store_true", help="run the back end watchdog cases as well")
     parser.add_argument("--strict", action="store_true",
                         help="fail a case on any miss or model difference, as make test does")
+    parser.add_argument("--only", default="",
+                        help="run only the directed cases named here, separated by commas")
     parser.add_argument("--reuse", action="store_true",
                         help="check the files of simulations that finished before instead of running them again")
     args = parser.parse_args()
@@ -505,6 +528,12 @@ def main():
             by_name[entry[0]] = prepare_clean(build, entry, model)
         for entry in WRITTEN:
             by_name[entry[0]] = prepare_written(build, entry, model)
+
+        # Interlaced sources of the directed cases
+        wanted = {clean for _, clean, _ in DIRECTED}
+        for entry in INTERLACED:
+            if entry[0] in wanted:
+                by_name[entry[0]] = prepare_interlaced(build, entry, model)
     if args.buserr:
         for entry in BUS_EXTRA:
             by_name[entry[0]] = prepare_clean(build, entry, model)
@@ -529,9 +558,21 @@ def main():
     # Figures by group: CAVLC and CABAC progressive streams, and the interlaced sources
     groups = {name: {"streams": 0, "not_retired": 0, "outside": 0, "checked": 0, "matched": 0}
               for name in ("CAVLC", "CABAC", "interlaced")}
+    # A stopped run reports the streams that finished and fails
+    stopped = threading.Event()
+    futures = []
+
+    def stop(*_):
+        stopped.set()
+        for waiting in futures:
+            waiting.cancel()
+
+    signal.signal(signal.SIGTERM, stop)
+    signal.signal(signal.SIGINT, stop)
+    finished = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
-                   for n, clean, seed, method in cases]
+        futures += [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
+                    for n, clean, seed, method in cases]
         if args.buserr:
             futures += [pool.submit(run_buserr, build, tb, by_name[BUS_STREAM.get(client, "qcif_cavlc_ip")],
                                     client, response, args.keep)
@@ -540,9 +581,13 @@ def main():
             futures += [pool.submit(run_buserr, build, tb, by_name["qcif_cavlc_ip"], f"watchdog_{stage}", None,
                                     args.keep) for stage in WATCHDOG_STAGES]
         if args.directed:
+            chosen = [case for case in DIRECTED if not args.only or case[0] in args.only.split(",")]
             futures += [pool.submit(run_case, build, tb, model, by_name[clean], 0, 0, "directed", args.keep,
-                                    (name, options)) for name, clean, options in DIRECTED]
+                                    (name, options)) for name, clean, options in chosen]
         for done_count, future in enumerate(concurrent.futures.as_completed(futures), 1):
+            if stopped.is_set():
+                break
+            finished = done_count
             r = future.result()
             if done_count % 50 == 0:
                 share = 100.0 * totals["matched"] / totals["checked"] if totals["checked"] else 0.0
@@ -591,6 +636,9 @@ def main():
                 say(f"damage: {line}, failed")
                 failed += 1
 
+    if stopped.is_set():
+        say(f"damage: stopped after {finished} of {len(futures)} streams, the figures below count those only")
+        failed += 1
     for name, group in groups.items():
         if group["streams"]:
             part = 100.0 * group["matched"] / group["checked"] if group["checked"] else 0.0
@@ -599,7 +647,7 @@ def main():
                 f"not retire, {group['outside']} with a write outside its buffers, {group['matched']} of "
                 f"{group['checked']} {unit} match ffmpeg ({part:.2f}%)")
     share = 100.0 * totals["matched"] / totals["checked"] if totals["checked"] else 0.0
-    say(f"damage: {len(cases)} streams, {not_retired} with a job that did not retire or ended "
+    say(f"damage: {finished if stopped.is_set() else len(cases)} streams, {not_retired} with a job that did not retire or ended "
         f"TIMEOUT or ABORTED, {outside} with a write outside its buffers")
     say(f"damage: {totals['matched']} of {totals['checked']} clean slices match ffmpeg ({share:.2f}%), "
         f"{totals['model_equal']} of {totals['pictures']} output pictures equal the model")

@@ -441,6 +441,16 @@ void DecoderContext::finish_unpaired_field() {
   job_concealed_ = true;
 }
 
+// A field picture conceals from the field of its own parity, or from the other field of the
+// reference frame when that one was never decoded
+uint8_t DecoderContext::conceal_parity(int source) const {
+  if (!pic_.field) return FIELD_FRAME;
+  uint8_t own = pic_.bottom ? FIELD_BOTTOM : FIELD_TOP;
+  uint8_t other = pic_.bottom ? FIELD_TOP : FIELD_BOTTOM;
+  bool own_present = source >= 0 && (dpb_[source].fields & own) != 0;
+  return own_present ? own : other;
+}
+
 void DecoderContext::conceal_run(unsigned first, unsigned end) {
   int source = substitute_frame();
   while (first < end) {
@@ -449,7 +459,7 @@ void DecoderContext::conceal_run(unsigned first, unsigned end) {
     c.first_mb = uint16_t(first);
     c.count = uint16_t(count);
     c.mode = source >= 0 ? CONCEAL_TEMPORAL : CONCEAL_SPATIAL;
-    c.ref_pic = ref_entry(source, false);
+    c.ref_pic = ref_entry(source, false, conceal_parity(source));
     sink_.record(pack_conceal(c));
     pic_.errmb += count;
     first += count;
@@ -1024,6 +1034,9 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
   } catch (const SyntaxError& e) {
     std::string what = e.what();
     log("slice header: " + what);
+
+    // Count the slice in the job and the open picture, but give it no slice_num, because
+    // nothing tells which picture it belonged to
     job_slices_++;
     job_bad_slices_++;
     job_concealed_ = true;
@@ -1058,6 +1071,7 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
   const Sps& sps = *pic_.sps;
   job_slices_++;
   pic_.slices++;
+  pic_.numbered++;
 
   // A slice of the open picture whose first_mb_in_slice repeats or goes back is dropped as bad
   if (int(sh.first_mb) <= pic_.last_first_mb) {
@@ -1128,7 +1142,7 @@ void DecoderContext::handle_slice(const NalUnit& nal, const NalUnit* next_slice)
   }
 
   // Slice record
-  rec.slice_num = uint16_t(pic_.slices - 1);
+  rec.slice_num = uint16_t(pic_.numbered - 1);
   rec.first_mb = uint16_t(first_addr);
   rec.slice_type = uint8_t(sh.slice_type);
   rec.structure = sh.field_pic ? (sh.bottom_field ? FIELD_BOTTOM : FIELD_TOP) : FIELD_FRAME;

@@ -81,6 +81,7 @@ class DecoderContext {
     int32_t poc_bottom = 0;
     unsigned covered_end = 0;
     unsigned slices = 0;
+    unsigned numbered = 0;  // slices with a slice_num, so without unparsable headers
     unsigned bad_slices = 0;
     uint32_t errmb = 0;
     std::vector<MbInfo> mbs;
@@ -130,6 +131,7 @@ class DecoderContext {
   int substitute_frame() const;
   unsigned dpb_size(const Sps& sps) const;
   RefEntry ref_entry(int index, bool substitute, uint8_t parity = FIELD_FRAME) const;
+  uint8_t conceal_parity(int source) const;
   void log(const std::string& text);
 
   unsigned ctx_;

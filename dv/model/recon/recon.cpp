@@ -352,7 +352,9 @@ void Recon::direct_motion_mbaff(int mb_x, int mb_y, int mask, std::array<BlockMo
     if (use_frame) return (*col_frame)[std::size_t(row) * width + raster_x];
     return (*col_fields[row & 1])[std::size_t(row >> 1) * width + raster_x];
   };
-  auto col_is_field = [&](int row) { return use_fields || col_state(row).field; };
+  // A co-located pair takes the field decoding flag of its top macroblock, also when its
+  // bottom macroblock was concealed as a frame macroblock
+  auto col_is_field = [&](int row) { return use_fields || col_state(row & ~1).field; };
   bool col_field = col_is_field(raster_y);
 
   // Field of a field co-located pair nearest in order to a frame macroblock
@@ -1435,6 +1437,7 @@ void Recon::end(const EndRec& end_rec) {
     deblock();
     slot_frames_[current_.pic.slot] = current_.after_deblock;
     slot_motion_[current_.pic.slot] = current_.mbs;
+    slot_emaps_[current_.pic.slot] = current_.emap;
   } else if (!end_rec.abort) {
     deblock();
 
@@ -1456,6 +1459,16 @@ void Recon::end(const EndRec& end_rec) {
       }
     }
     field_motion_[current_.pic.slot * 4 + parity_] = current_.mbs;
+
+    // Field macroblock row y fills error map row 2y + parity of the frame
+    std::vector<uint8_t>& map = slot_emaps_[current_.pic.slot];
+    std::size_t width = std::size_t(current_.pic.width_mbs);
+    if (fresh || map.size() != width * current_.pic.height_mbs) map.assign(width * current_.pic.height_mbs, EMAP_DECODED);
+    for (std::size_t index = 0; index < current_.emap.size(); index++) {
+      std::size_t row = 2 * (index / width) + std::size_t(bottom);
+      map[row * width + index % width] = current_.emap[index];
+      if (fresh) map[(row + 1 - 2 * std::size_t(bottom)) * width + index % width] = current_.emap[index];
+    }
     slot_motion_.erase(current_.pic.slot);
   }
   in_picture_ = false;
@@ -1492,6 +1505,11 @@ int Recon::current_poc() const {
   if (parity_ == FIELD_TOP) return current_.pic.poc_top;
   if (parity_ == FIELD_BOTTOM) return current_.pic.poc_bottom;
   return std::min(current_.pic.poc_top, current_.pic.poc_bottom);
+}
+
+const std::vector<uint8_t>* Recon::slot_emap(int slot) const {
+  auto found = slot_emaps_.find(slot);
+  return found == slot_emaps_.end() ? nullptr : &found->second;
 }
 
 const Frame* Recon::slot_frame(int slot) const {
@@ -1669,6 +1687,11 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
     const MbState& top = current_.mbs[raster(p, 0)];
     return top.decoded && (slice_rec.disable_deblocking != 2 || top.slice == q.slice);
   };
+
+  // Skip an edge between a decoded and a concealed macroblock, line by line on mixed edges
+  auto concealed_apart = [&](const MbState& p) {
+    return (p.emap == EMAP_CONCEALED) != (q.emap == EMAP_CONCEALED);
+  };
   int offset_a = slice_rec.alpha_offset_div2 * 2;
   int offset_b = slice_rec.beta_offset_div2 * 2;
   bool chroma = current_.pic.chroma_format != 0;
@@ -1724,6 +1747,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
       int q_block = (line / 4) * 4;
       bs_line[line] = mixed ? mixed_strength(*p_line[line], p_block, q, q_block, true)
                             : boundary_strength(*p_line[line], p_block, q, q_block, true, true);
+      if (concealed_apart(*p_line[line])) bs_line[line] = 0;
       filter_line(frame.luma, false, true, luma_col0, luma_row0 + step * line, 1, bs_line[line], p_line[line]->qp,
                   q.qp);
     }
@@ -1763,6 +1787,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
     // A frame macroblock under a field pair filters its top edge once per field
     for (int parity = 0; parity < 2; parity++) {
       const MbState& p = current_.mbs[raster(pair_b, parity)];
+      if (concealed_apart(p)) continue;
       int bs[4];
       for (int k = 0; k < 4; k++) bs[k] = mixed_strength(p, 12 + k, q, k, false);
       for (int column = 0; column < 16; column++)
@@ -1784,6 +1809,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
       p = &current_.mbs[raster(pair_b, q.field && bottom == 0 && b_field ? 0 : 1)];
       mixed = b_field != q.field;
     }
+    if (p != nullptr && concealed_apart(*p)) p = nullptr;
     if (p != nullptr) {
       int bs[4];
       for (int k = 0; k < 4; k++)
