@@ -1340,7 +1340,9 @@ module ntv_top_tb;
     while ($fscanf(fd, "%d %d %d", offset, length, tag) == 3)
       cmd_decode(CTX, STREAM_BASE + longint'(offset), length, tag, -1);
     $fclose(fd);
-    cmd_flush(CTX, 2, ST_OK);
+    // A FLUSH that completes an unpaired field ends CONCEALED, so its status is checked against
+    // the model's DONE entries by the damage run instead
+    cmd_flush(CTX, 2);
     cmd_close(CTX, 3, ST_OK);
   endtask
 
