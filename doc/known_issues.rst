@@ -63,7 +63,7 @@ Targets
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
-     - Met on the tree of commit ``d9ef4d4`` (``make damage``, all 2,000 progressive streams of 12 sources with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart): every job retired, no write left its buffers, and 18,528 of 18,531 clean slices matched ffmpeg (99.98%; CAVLC 10,008 of 10,011, CABAC 8,520 of 8,520), with 302 of 302 intact interlaced pictures. The run still fails 11 of its 2,170 streams on other checks (see Weaknesses: CABAC request hold and FLUSH after an unpaired field), and its three misses are listed there too. A profile of 30 streams puts the whole run at about 16,000 processor seconds, about 33 minutes on 8 free cores. It took 2 hours 25 minutes on three workers of the shared machine.
+     - Met on the tree of commit ``d9ef4d4`` (``make damage``, all 2,000 progressive streams of 12 sources with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart): every job retired, no write left its buffers, and 18,528 of 18,531 clean slices matched ffmpeg (99.98%; CAVLC 10,008 of 10,011, CABAC 8,520 of 8,520), with 302 of 302 intact interlaced pictures. The run still failed 11 of its 2,170 streams on other checks: eight on the ``a_cabac_req_hold`` assertion (see Weaknesses: CABAC request hold) and three field streams on the FLUSH status the damage testbench expected, which now comes from the model's DONE entries. Its three misses were the ``ntv_nal`` header read fault in the faults-found table of the design review, which is fixed. The run has not been repeated on the landed tree. A profile of 30 streams puts the whole run at about 16,000 processor seconds, about 33 minutes on 8 free cores. It took 2 hours 25 minutes on three workers of the shared machine.
    * - 320 MHz in ASAP7
      - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +941 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` meets 3.125 ns before placement with +666 ps (``make synth-refc SYN_QUICK=1``: 309,227 cells, 19 macros, 25 minutes on the shared machine). Its worst path runs from the picture record input ``sync.pic`` through the serve stage's row clamp and bank line mapping to the registered bank line (1,514 ps of logic after the 937.5 ps port delay), and its worst register path from the descriptor queue RAM to the same register has +1,398 ps. Its hold slack before placement is -1.9 ps, from the tag stage's descriptor register to the descriptor queue macro, with ideal clocks and no hold buffers yet. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
