@@ -14,7 +14,7 @@ Running the flow
 
 You need the OpenROAD flow at ``$FLOW_HOME`` (default ``/opt/orfs/flow``).
 The flow writes several gigabytes, so it runs in ``$SYN_WORK`` (default
-``/tmp/syn_work``), outside the repository.
+``build/syn``, which git ignores), and each checkout has its own.
 
 ==================================  ==========================================
 Command                             Result
@@ -43,7 +43,12 @@ Command                             Result
 Variable           Default    Meaning
 =================  =========  ================================================
 ``SYN_WORK``       see above  work folder of the flow
-``SYN_JOBS``       3          parts of ``make synth`` synthesized side by side
+``SYN_MEMORY_MB``  10000      memory that the parts of ``make synth`` may
+                              hold together
+``SYN_FREE_MB``    2048       memory that must stay available on the machine
+                              before another part starts
+``SYN_JOBS``       0          most parts side by side, 0 for no limit other
+                              than memory
 ``SYN_CORES``      ``JOBS``   threads of the OpenROAD steps
 ``SYN_QUICK``      0          1 stops the floorplan stage before macro
                               placement and reports there
@@ -66,7 +71,7 @@ The whole design
    unit and one for the top-level wiring, in which every unit is a black box.
    A part whose design did not change keeps its old file, so make does not
    synthesize it again.
-3. The parts are synthesized side by side, ``SYN_JOBS`` at a time, each with
+3. The parts are synthesized side by side by ``syn/parts.py``, each with
    the flow's synthesis script and the top-level settings
    (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
    module above about 20,000 gate equivalents is mapped on its own).
@@ -77,6 +82,24 @@ The whole design
    (``ntv_units.rpt``), both under ``reports/asap7/ntv_top/base`` in
    ``$SYN_WORK/ntv_top``. ``syn/stages.sh`` prints the time and peak memory
    of every step.
+
+The parts are scheduled by memory, not by core count, because memory is
+what stopped the first run. ``syn/parts.py`` starts the largest part that
+fits while the parts already running hold less than ``SYN_MEMORY_MB``
+together and the machine still has ``SYN_FREE_MB`` available after it. The
+first part always starts, so a part larger than the budget runs alone. Each
+part is charged 1.15 times its peak from ``syn/part_memory.tsv`` or from an
+earlier run in this checkout, whichever is larger, and 3 GB when neither
+has measured it. While a part runs, the resident memory of its whole process
+group is sampled every 2 s, and a part that has grown past its charge is
+charged what it holds. The peaks of every run are kept in
+``$SYN_WORK/ntv_top_parts/memory.tsv``. A part that the kernel kills for
+memory runs once more, alone.
+
+A stopped run resumes where it was. A part whose netlist is newer than its
+design is not run again, and the elaboration runs again only when a source
+changed, after which the split rewrites only the parts whose design
+changed.
 
 Results gives what one run took on this machine before it was stopped.
 

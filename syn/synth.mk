@@ -1,7 +1,7 @@
 # Synthesis and floorplan timing on ASAP7 through the OpenROAD flow
 
 FLOW_HOME ?= /opt/orfs/flow
-SYN_WORK ?= /tmp/syn_work
+SYN_WORK ?= $(abspath $(BUILD))/syn
 SYN_CORES ?= $(JOBS)
 SYN_MOCK ?= 0
 SYN_UNITS := $(UNITS)
@@ -52,12 +52,16 @@ syn_run = \
 # run of the whole design spent more than 40 minutes in its first check pass.
 SYN_TOP := $(SYN_WORK)/ntv_top
 SYN_PARTS := $(SYN_WORK)/ntv_top_parts
-SYN_JOBS ?= 3
+# The parts run side by side as long as their measured peaks fit SYN_MEMORY_MB, and while
+# the machine keeps SYN_FREE_MB available for its other jobs. SYN_JOBS caps the count only
+# when it is set. Peaks measured by a run are kept in the parts folder and used by the next.
+SYN_MEMORY_MB ?= 10000
+SYN_FREE_MB ?= 2048
+SYN_JOBS ?= 0
 SYN_TOP_ARGS := SYNTH_HIERARCHICAL=1 SYNTH_MINIMUM_KEEP_SIZE=20000
 syn_top_results := $(SYN_TOP)/results/asap7/ntv_top/base
 syn_part_results = $(SYN_PARTS)/$(1)/results/asap7/$(1)/base
 syn_parts := $(addprefix ntv_,$(SYN_UNITS)) ntv_top
-syn_part_order := itq inter dbf refc intra mbsyn dpb cabac mvp nal host mem bectl
 syn_part_netlists := $(foreach part,$(syn_parts),$(call syn_part_results,$(part))/1_2_yosys.v)
 syn_part_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
@@ -79,8 +83,8 @@ synth:
 	cd $(CURDIR) && NTV_CANONICAL=$(syn_top_results)/1_1_yosys_canonicalize.rtlil \
 		NTV_PARTS=$(SYN_PARTS) NTV_UNITS="$(SYN_UNITS)" \
 		$(YOSYS) -q -l $(SYN_PARTS)/split.log -c syn/split.tcl; \
-	echo "synth: parts synthesis, $(SYN_JOBS) at a time"; \
-	$(MAKE) --no-print-directory -j$(SYN_JOBS) synth-parts; \
+	echo "synth: parts synthesis within $(SYN_MEMORY_MB) MB"; \
+	$(MAKE) --no-print-directory synth-parts; \
 	echo "synth: ntv_top netlist from the parts"; \
 	cat $(syn_part_netlists) >$(syn_top_results)/1_2_yosys.v; \
 	cp syn/constraint.sdc $(syn_top_results)/1_2_yosys.sdc; \
@@ -127,7 +131,12 @@ synth-parts-report:
 
 # A part is synthesized again only when the split changed its design
 .PHONY: synth-parts synth-top-report synth-parts-report
-synth-parts: $(foreach part,$(addprefix ntv_,$(syn_part_order)) ntv_top,$(call syn_part_results,$(part))/1_2_yosys.v)
+synth-parts:
+	@python3 syn/parts.py --parts-dir $(SYN_PARTS) --budget-mb $(SYN_MEMORY_MB) \
+		--reserve-mb $(SYN_FREE_MB) --max-jobs $(SYN_JOBS) --table syn/part_memory.tsv \
+		--record $(SYN_PARTS)/memory.tsv \
+		--command '$(MAKE) --no-print-directory $(SYN_PARTS)/{part}/results/asap7/{part}/base/1_2_yosys.v' \
+		$(syn_parts)
 
 $(syn_part_netlists): $(SYN_PARTS)/%/1_2_yosys.v: $(SYN_PARTS)/%/1_1_yosys_canonicalize.rtlil
 	@part=$(firstword $(subst /, ,$*)); \

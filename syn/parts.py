@@ -1,0 +1,182 @@
+#!/usr/bin/env python3
+# Synthesis parts scheduled by memory
+import argparse
+import os
+import signal
+import subprocess
+import sys
+import time
+
+PAGE_KB = os.sysconf("SC_PAGE_SIZE") // 1024
+POLL_SECONDS = 2.0
+
+
+def read_table(path):
+    table = {}
+    if not path or not os.path.exists(path):
+        return table
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields or fields[0].startswith("#") or fields[0] == "part":
+                continue
+            table[fields[0]] = int(fields[1])
+    return table
+
+
+def available_mb():
+    with open("/proc/meminfo") as handle:
+        for line in handle:
+            if line.startswith("MemAvailable:"):
+                return int(line.split()[1]) // 1024
+    raise RuntimeError("parts: no MemAvailable in /proc/meminfo")
+
+
+def group_rss_mb(group):
+    # Sum the resident memory of every process of one process group
+    total_kb = 0
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat") as handle:
+                stat = handle.read()
+            fields = stat[stat.rindex(")") + 2:].split()
+            if int(fields[2]) != group:
+                continue
+            with open(f"/proc/{entry}/statm") as handle:
+                total_kb += int(handle.read().split()[1]) * PAGE_KB
+        except (OSError, ValueError, IndexError):
+            continue
+    return total_kb // 1024
+
+
+def log(message):
+    print(f"parts: {message}", flush=True)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--parts-dir", required=True)
+    parser.add_argument("--budget-mb", type=int, required=True)
+    parser.add_argument("--reserve-mb", type=int, default=2048,
+                        help="memory left free for the other jobs of the machine")
+    parser.add_argument("--default-mb", type=int, default=3000)
+    parser.add_argument("--margin", type=float, default=1.15)
+    parser.add_argument("--max-jobs", type=int, default=0)
+    parser.add_argument("--table", help="measured peaks shipped with the flow")
+    parser.add_argument("--record", required=True, help="peaks measured by this run")
+    parser.add_argument("--command", required=True, help="command per part, {part} replaced")
+    parser.add_argument("parts", nargs="+")
+    args = parser.parse_args()
+
+    # Merge the shipped peaks with the ones measured here, the larger one wins
+    estimate = read_table(args.table)
+    for part, peak in read_table(args.record).items():
+        estimate[part] = max(peak, estimate.get(part, 0))
+
+    def need_mb(part):
+        return int(estimate.get(part, args.default_mb) * args.margin)
+
+    def killed(part, code):
+        if code < 0 or code in (137, 143):
+            return True
+        path = os.path.join(args.parts_dir, part, "synth.log")
+        if not os.path.exists(path):
+            return False
+        with open(path, errors="replace") as handle:
+            text = handle.read()[-20000:]
+        return "Killed" in text or "Error 137" in text
+
+    def netlist(part):
+        return os.path.join(args.parts_dir, part, "results/asap7", part, "base")
+
+    # Skip the parts whose netlist is newer than their design
+    pending = []
+    for part in args.parts:
+        base = netlist(part)
+        design = os.path.join(base, "1_1_yosys_canonicalize.rtlil")
+        result = os.path.join(base, "1_2_yosys.v")
+        if not os.path.exists(design):
+            log(f"{part} has no design at {design}")
+            return 1
+        if os.path.exists(result) and os.path.getmtime(result) >= os.path.getmtime(design):
+            log(f"{part} up to date")
+            continue
+        pending.append(part)
+    pending.sort(key=need_mb, reverse=True)
+    log(f"{len(pending)} parts to run, budget {args.budget_mb} MB")
+
+    running = {}
+    failed = []
+    retried = set()
+    records = read_table(args.record)
+
+    def write_record():
+        with open(args.record, "w") as handle:
+            handle.write("part peak_mb\n")
+            for part in sorted(records):
+                handle.write(f"{part} {records[part]}\n")
+
+    def stop_all(signum, frame):
+        for job in running.values():
+            os.killpg(job["process"].pid, signal.SIGTERM)
+        sys.exit(1)
+
+    signal.signal(signal.SIGTERM, stop_all)
+    signal.signal(signal.SIGINT, stop_all)
+
+    while pending or running:
+        # Track the live memory of every part
+        for part, job in running.items():
+            job["peak"] = max(job["peak"], group_rss_mb(job["process"].pid))
+
+        # Collect finished parts
+        for part in [part for part, job in running.items() if job["process"].poll() is not None]:
+            job = running.pop(part)
+            code = job["process"].returncode
+            minutes = (time.time() - job["start"]) / 60
+            records[part] = max(job["peak"], records.get(part, 0))
+            estimate[part] = max(job["peak"], estimate.get(part, 0))
+            write_record()
+            if code == 0:
+                log(f"{part} finished in {minutes:.1f} min, peak {job['peak']} MB")
+                continue
+            # A killed part runs again alone, once
+            if killed(part, code) and part not in retried:
+                log(f"{part} killed (code {code}) after {minutes:.1f} min, peak {job['peak']} MB,"
+                    " queued to run alone")
+                retried.add(part)
+                estimate[part] = args.budget_mb
+                pending.insert(0, part)
+                continue
+            log(f"{part} failed (code {code}) after {minutes:.1f} min, peak {job['peak']} MB")
+            failed.append(part)
+
+        # Start the largest part that fits the budget and the free memory
+        held = sum(max(need_mb(part), job["peak"]) for part, job in running.items())
+        free = available_mb() - args.reserve_mb
+        for part in list(pending):
+            if args.max_jobs and len(running) >= args.max_jobs:
+                break
+            need = min(need_mb(part), args.budget_mb)
+            if running and (held + need > args.budget_mb or need > free):
+                continue
+            pending.remove(part)
+            command = args.command.replace("{part}", part)
+            process = subprocess.Popen(command, shell=True, start_new_session=True)
+            running[part] = {"process": process, "start": time.time(), "peak": 0}
+            held += need
+            free -= need
+            log(f"{part} started, {need} MB reserved, {held} MB of {args.budget_mb} MB held")
+        time.sleep(POLL_SECONDS)
+
+    if failed:
+        log(f"failed: {' '.join(failed)}")
+        return 1
+    log("every part finished")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
