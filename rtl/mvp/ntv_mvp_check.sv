@@ -38,6 +38,7 @@ module ntv_mvp_check
     input logic line_wr,
     input logic col_loading,
     input logic col_beat_kept,
+    input logic col_buffer_rd,
     input logic [2:0] col_beat_entry,
     input logic [2:0] col_head_entry,
     input logic mvp_busy,
@@ -48,6 +49,7 @@ module ntv_mvp_check
     input logic list_queue_room,
     input logic list_queue_pop,
     input logic [SLICE_SLOT_W-1:0] list_queue_slot,
+    input logic list_table_wr,
     input logic list_rd,
     input logic list_rd_ready,
     input logic [SLICE_SLOT_W-1:0] list_rd_slot
@@ -127,6 +129,13 @@ module ntv_mvp_check
   a_list_read_current :
   assert property (@(posedge clk) disable iff (!rst_n)
     list_rd && list_rd_ready |-> queued[list_rd_slot] == '0);
+
+  // The list table and the co-located buffer have one port
+  a_list_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(list_table_wr && list_rd && list_rd_ready));
+
+  a_col_one_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(col_beat_kept && col_buffer_rd));
 
   // Motion beats hold until taken or the picture is dropped
   a_refc_stable :
@@ -226,6 +235,7 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .line_wr(u_nbr.line_wr),
     .col_loading(u_col.loading),
     .col_beat_kept(u_col.keep_beat),
+    .col_buffer_rd(u_col.buffer_rd),
     .col_beat_entry(u_col.tag_head.entry),
     .col_head_entry(u_col.head_entry),
     .mvp_busy(state != ST_IDLE),
@@ -236,6 +246,7 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .list_queue_room(u_records.queue_room),
     .list_queue_pop(u_records.queue_pop),
     .list_queue_slot(u_records.queue_head.addr[ntv_mvp_pkg::REF_TAB_ADDR_W-1-:ntv_pkg::SLICE_SLOT_W]),
+    .list_table_wr(u_records.table_wr),
     .list_rd(u_records.ref_rd),
     .list_rd_ready(u_records.ref_rd_ready),
     .list_rd_slot(u_records.ref_rd_addr[ntv_mvp_pkg::REF_TAB_ADDR_W-1-:ntv_pkg::SLICE_SLOT_W])
