@@ -61,7 +61,7 @@ def main():
     parser.add_argument("--budget-mb", type=int, required=True)
     parser.add_argument("--reserve-mb", type=int, default=2048,
                         help="memory left free for the other jobs of the machine")
-    parser.add_argument("--default-mb", type=int, default=3000)
+    parser.add_argument("--default-mb", type=int, default=1000)
     parser.add_argument("--margin", type=float, default=1.15)
     parser.add_argument("--max-jobs", type=int, default=0)
     parser.add_argument("--table", help="measured peaks shipped with the flow")
@@ -120,8 +120,15 @@ def main():
 
     def stop_all(signum, frame):
         for job in running.values():
+            os.killpg(job["process"].pid, signal.SIGCONT)
             os.killpg(job["process"].pid, signal.SIGTERM)
         sys.exit(1)
+
+    def pause(part, job, pausing):
+        os.killpg(job["process"].pid, signal.SIGSTOP if pausing else signal.SIGCONT)
+        job["paused"] = pausing
+        verb = "paused" if pausing else "resumed"
+        log(f"{part} {verb} at {job['live']} MB, {live_total} MB held by every part")
 
     signal.signal(signal.SIGTERM, stop_all)
     signal.signal(signal.SIGINT, stop_all)
@@ -129,7 +136,20 @@ def main():
     while pending or running:
         # Track the live memory of every part
         for part, job in running.items():
-            job["peak"] = max(job["peak"], group_rss_mb(job["process"].pid))
+            job["live"] = group_rss_mb(job["process"].pid)
+            job["peak"] = max(job["peak"], job["live"])
+        live_total = sum(job["live"] for job in running.values())
+
+        # Stop the youngest growing part while the parts hold more than the budget, and let
+        # the oldest stopped one go on once there is room again
+        active = sorted((job["start"], part) for part, job in running.items() if not job["paused"])
+        stopped = sorted((job["start"], part) for part, job in running.items() if job["paused"])
+        if live_total > args.budget_mb and len(active) > 1:
+            part = active[-1][1]
+            pause(part, running[part], True)
+        elif stopped and live_total < 0.8 * args.budget_mb:
+            part = stopped[0][1]
+            pause(part, running[part], False)
 
         # Collect finished parts
         for part in [part for part, job in running.items() if job["process"].poll() is not None]:
@@ -154,10 +174,10 @@ def main():
             failed.append(part)
 
         # Start the largest part that fits the budget and the free memory
-        held = sum(max(need_mb(part), job["peak"]) for part, job in running.items())
+        held = sum(max(need_mb(part), job["live"]) for part, job in running.items())
         free = available_mb() - args.reserve_mb
         for part in list(pending):
-            if args.max_jobs and len(running) >= args.max_jobs:
+            if args.max_jobs and len(running) >= args.max_jobs or stopped:
                 break
             need = min(need_mb(part), args.budget_mb)
             if running and (held + need > args.budget_mb or need > free):
@@ -165,7 +185,8 @@ def main():
             pending.remove(part)
             command = args.command.replace("{part}", part)
             process = subprocess.Popen(command, shell=True, start_new_session=True)
-            running[part] = {"process": process, "start": time.time(), "peak": 0}
+            running[part] = {"process": process, "start": time.time(), "peak": 0, "live": 0,
+                             "paused": False}
             held += need
             free -= need
             log(f"{part} started, {need} MB reserved, {held} MB of {args.budget_mb} MB held")

@@ -94,7 +94,8 @@ synth:
 	$(MAKE) --no-print-directory synth-top-report
 
 # The whole design is elaborated again only when a source changed
-$(syn_top_results)/1_1_yosys_canonicalize.rtlil: $(wildcard rtl/*.f rtl/*/*.sv) syn/config.mk
+$(syn_top_results)/1_1_yosys_canonicalize.rtlil: $(shell syn/flist.sh . rtl/ntv_top.f) \
+		$(wildcard rtl/*.f rtl/*/*.f) syn/config.mk
 	@echo "synth: ntv_top elaboration in $(SYN_TOP)"
 	@mkdir -p $(SYN_TOP)
 	@cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) do-yosys-canonicalize \
