@@ -89,19 +89,22 @@ fits while the parts already running hold less than ``SYN_MEMORY_MB``
 together and the machine still has ``SYN_FREE_MB`` available after it. The
 first part always starts, so a part larger than the budget runs alone. Each
 part is charged 1.15 times its peak from ``syn/part_memory.tsv`` or from an
-earlier run in this checkout, whichever is larger, and 1 GB when neither
-has measured it. While a part runs, the resident memory of its whole process
+earlier run in this checkout, whichever is larger, and 1.2 GB when neither
+has measured it. While a part runs, the proportional memory (PSS, so that
+pages shared between the flow's processes count once) of its whole process
 group is sampled every 2 s, and a part that has grown past its charge is
 charged what it holds. When the parts together hold more than the budget,
-the youngest of them is stopped (``SIGSTOP``) and no part starts. It goes on
-when the parts hold less than 80 % of the budget again. The peaks of every run are kept in
+the youngest of them is stopped (``SIGSTOP``) and no part starts. The oldest
+stopped part goes on when its charge fits again. Only a part that finished,
+or that was killed for memory, leaves its peak for the next run. The peaks of every run are kept in
 ``$SYN_WORK/ntv_top_parts/memory.tsv``. A part that the kernel kills for
 memory runs once more, alone.
 
 A stopped run resumes where it was. A part whose netlist is newer than its
-design is not run again, and the elaboration runs again only when a file of ``rtl/ntv_top.f``, a
-file list or ``syn/config.mk`` changed, after which the split rewrites only the parts whose design
-changed.
+design is not run again. The elaboration runs again only when a file of
+``rtl/ntv_top.f``, a file list or ``syn/config.mk`` changed, and the split
+only after a new elaboration (``split.done`` in the parts folder). The split
+rewrites only the parts whose design changed.
 
 Results gives what one run took on this machine before it was stopped.
 

@@ -32,8 +32,9 @@ def available_mb():
     raise RuntimeError("parts: no MemAvailable in /proc/meminfo")
 
 
-def group_rss_mb(group):
-    # Sum the resident memory of every process of one process group
+def group_memory_mb(group):
+    # Sum the proportional memory of every process of one process group, so that the pages
+    # the flow's processes share are counted once
     total_kb = 0
     for entry in os.listdir("/proc"):
         if not entry.isdigit():
@@ -44,8 +45,11 @@ def group_rss_mb(group):
             fields = stat[stat.rindex(")") + 2:].split()
             if int(fields[2]) != group:
                 continue
-            with open(f"/proc/{entry}/statm") as handle:
-                total_kb += int(handle.read().split()[1]) * PAGE_KB
+            with open(f"/proc/{entry}/smaps_rollup") as handle:
+                for line in handle:
+                    if line.startswith("Pss:"):
+                        total_kb += int(line.split()[1])
+                        break
         except (OSError, ValueError, IndexError):
             continue
     return total_kb // 1024
@@ -61,7 +65,7 @@ def main():
     parser.add_argument("--budget-mb", type=int, required=True)
     parser.add_argument("--reserve-mb", type=int, default=2048,
                         help="memory left free for the other jobs of the machine")
-    parser.add_argument("--default-mb", type=int, default=1000)
+    parser.add_argument("--default-mb", type=int, default=1200)
     parser.add_argument("--margin", type=float, default=1.15)
     parser.add_argument("--max-jobs", type=int, default=0)
     parser.add_argument("--table", help="measured peaks shipped with the flow")
@@ -136,29 +140,34 @@ def main():
     while pending or running:
         # Track the live memory of every part
         for part, job in running.items():
-            job["live"] = group_rss_mb(job["process"].pid)
+            job["live"] = group_memory_mb(job["process"].pid)
             job["peak"] = max(job["peak"], job["live"])
         live_total = sum(job["live"] for job in running.values())
 
         # Stop the youngest growing part while the parts hold more than the budget, and let
-        # the oldest stopped one go on once there is room again
+        # the oldest stopped one go on once its own charge fits again
         active = sorted((job["start"], part) for part, job in running.items() if not job["paused"])
         stopped = sorted((job["start"], part) for part, job in running.items() if job["paused"])
         if live_total > args.budget_mb and len(active) > 1:
             part = active[-1][1]
             pause(part, running[part], True)
-        elif stopped and live_total < 0.8 * args.budget_mb:
+        elif stopped:
             part = stopped[0][1]
-            pause(part, running[part], False)
+            room = args.budget_mb - live_total + running[part]["live"]
+            if not active or min(need_mb(part), args.budget_mb) <= room:
+                pause(part, running[part], False)
 
         # Collect finished parts
         for part in [part for part, job in running.items() if job["process"].poll() is not None]:
             job = running.pop(part)
             code = job["process"].returncode
             minutes = (time.time() - job["start"]) / 60
-            records[part] = max(job["peak"], records.get(part, 0))
-            estimate[part] = max(job["peak"], estimate.get(part, 0))
-            write_record()
+            # Keep the peak of a part that finished or was killed for memory, the only runs
+            # that reached their largest size
+            if code == 0 or killed(part, code):
+                records[part] = max(job["peak"], records.get(part, 0))
+                estimate[part] = max(job["peak"], estimate.get(part, 0))
+                write_record()
             if code == 0:
                 log(f"{part} finished in {minutes:.1f} min, peak {job['peak']} MB")
                 continue

@@ -79,10 +79,7 @@ synth:
 	test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }; \
 	mkdir -p $(SYN_TOP) $(SYN_PARTS); \
 	$(MAKE) --no-print-directory $(syn_top_results)/1_1_yosys_canonicalize.rtlil; \
-	echo "synth: split into $(words $(syn_parts)) parts in $(SYN_PARTS)"; \
-	cd $(CURDIR) && NTV_CANONICAL=$(syn_top_results)/1_1_yosys_canonicalize.rtlil \
-		NTV_PARTS=$(SYN_PARTS) NTV_UNITS="$(SYN_UNITS)" \
-		$(YOSYS) -q -l $(SYN_PARTS)/split.log -c syn/split.tcl; \
+	$(MAKE) --no-print-directory $(SYN_PARTS)/split.done; \
 	echo "synth: parts synthesis within $(SYN_MEMORY_MB) MB"; \
 	$(MAKE) --no-print-directory synth-parts; \
 	echo "synth: ntv_top netlist from the parts"; \
@@ -100,6 +97,14 @@ $(syn_top_results)/1_1_yosys_canonicalize.rtlil: $(shell syn/flist.sh . rtl/ntv_
 	@mkdir -p $(SYN_TOP)
 	@cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) do-yosys-canonicalize \
 		>/dev/null
+
+# The split runs again only after a new elaboration
+$(SYN_PARTS)/split.done: $(syn_top_results)/1_1_yosys_canonicalize.rtlil syn/split.tcl
+	@echo "synth: split into $(words $(syn_parts)) parts in $(SYN_PARTS)"
+	@mkdir -p $(SYN_PARTS)
+	@NTV_CANONICAL=$< NTV_PARTS=$(SYN_PARTS) NTV_UNITS="$(SYN_UNITS)" \
+		$(YOSYS) -q -l $(SYN_PARTS)/split.log -c syn/split.tcl
+	@touch $@
 
 # Nets traced from their driver to every register they reach
 SYN_TRACE_NETS := sync.pulse sync.* picq.* recbc.*
