@@ -124,3 +124,87 @@ These rules hold for damaged input:
 * A damaged slice can carry an intra prediction mode (Intra4x4, Intra8x8, Intra16x16 or chroma) that needs a neighbour that is not available, which H.264 8.3 does not allow. The front end treats such a mode as a value out of range, so the slice ends at that macroblock and the back end never predicts from missing samples.
 * A slot counts as referenced while any DPB entry marked as reference points at it, a non-existing frame from a frame_num gap included. Substitutes for missing references are chosen before the current picture's slot is allocated and are never that slot.
 * ``ntv_dbf`` does not filter an edge between a decoded macroblock and a concealed one, so that concealed pixels never spread into undamaged slices. A macroblock counts as decoded for any error map value other than concealed. An edge between two concealed macroblocks is filtered as usual, with the parameters of the slice whose slot the concealed macroblocks carry. The reference model follows the same rules.
+
+Size
+----
+
+The RTL has 37,834 lines in ``rtl/``. Of these, 32,686 are hand-written
+logic (units, interfaces, packages and the RAM wrappers with their simulation
+models), 2,394 are the bound checker modules, and 2,754 are the two
+generated constant tables with their generators in ``scripts/``. The logic
+alone is about 1.5 times the 16,000 to 22,000 lines that the requirements
+give as a guide. The counts below are ``wc -l`` of the files, comments and
+blank lines included.
+
+==============  ======  ========  =========  =================================================
+Unit            Logic   Checkers  Generated  Where the lines go
+==============  ======  ========  =========  =================================================
+``ntv_host``    1,514   213                  registers, command fetch, dispatch, in-order
+                                             retire, completion writer, stream DMA
+``ntv_mem``     1,220   258                  six read and six write clients, outstanding
+                                             tables, write guard, error attribution
+``ntv_nal``     4,741   147                  SPS, PPS and VUI parsing with a range check on
+                                             every field (925 lines), slice headers with
+                                             lists, weights and MMCO (888), the parameter set
+                                             store and its writer (819), the lookahead for
+                                             the next slice of a damaged picture (600),
+                                             start codes and the bit reader (574)
+``ntv_cabac``   2,230   157       641        context store and initialization, the two-bin
+                                             engine with its preparation stage, bypass runs
+``ntv_mbsyn``   5,914   358       2,113      macroblock syntax for CAVLC and CABAC, with one
+                                             derivation of neighbour facts for each of the
+                                             frame, field and MBAFF cases, context increments,
+                                             residual control, staging and the ring writer
+``ntv_dpb``     2,760   194                  POC types 0 to 2, marking and MMCO, list
+                                             initialization and modification, gaps, slot
+                                             allocation, bumping, concealment runs
+``ntv_bectl``   868     93                   ring reader, record broadcast, sync, watchdog
+``ntv_mvp``     2,821   242                  prediction, direct modes, co-located fetch
+                                             (598), motion store, list table
+``ntv_refc``    1,764   253                  address mapping, interleaved cache, tags,
+                                             request queue
+``ntv_inter``   1,313   99                   interpolation, weights, window double buffer
+``ntv_itq``     1,365   76                   coefficient ring, DC transforms, 4x4 and 8x8
+                                             cores
+``ntv_intra``   1,605   131                  4x4, 8x8, 16x16 and chroma prediction, I_PCM,
+                                             reconstruction, line buffer
+``ntv_dbf``     2,164   124                  boundary strength, filters, MBAFF edge cases,
+                                             tiled write-back
+Shared          2,407   49                   ``ntv_top`` wiring (338), interfaces (671),
+                                             ``ntv_pkg`` (746), RAM wrappers and models (652)
+==============  ======  ========  =========  =================================================
+
+Most of the excess over the guide is in the front end. ``ntv_nal`` and
+``ntv_mbsyn`` together hold 10,655 lines, a third of the logic, because
+every syntax element is parsed and range-checked in hardware with its own
+state and error exit, and because MBAFF and field pictures add a second
+and third derivation of every neighbour fact. The back end units are near
+the size of their job.
+
+``duplicates`` (run over ``rtl/``) finds 947 pairs of places with six or
+more lines of the same shape. Nearly all of them are the regular structure
+of tables, port lists, interface connections and the generated CAVLC
+table, which are not the same job written twice. The pairs that are the
+same logic are these:
+
+* The simulation models of the seven ``fakeram7`` and ``fakeregfile``
+  macros differ only in their sizes. They are read by synthesis too, where
+  the macro libraries replace them, so they are kept as separate modules
+  with the macro names.
+* The 4x4 and 8x8 intra predictions in ``ntv_intra_pkg`` follow the two
+  separate processes of H.264 8.3.1.2 and 8.3.2.2, with the same modes on
+  edges of different length. One function with the block size as an
+  argument would serve both, but it was not folded because it changes the
+  prediction logic of ``ntv_intra`` for no change in the hardware.
+* The row stages of the 4x4 and 8x8 cores of ``ntv_itq`` share their
+  rounding and output registers, a few lines each.
+* The bank toggle on the sync pulse is repeated in every back end stage,
+  one register each.
+* ``ntv_mem`` copies each of its twelve client interfaces into the request
+  arrays of its arbiters with the same ten ``assign`` statements. A loop
+  would need the clients as an array of interfaces at the top level, which
+  changes the ports of every unit, so they are kept.
+
+No repeated logic was folded. Apart from the intra predictions, every pair
+above is either a few lines long or a copy that SystemVerilog cannot loop
+over without changing a port.

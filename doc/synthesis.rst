@@ -476,6 +476,50 @@ queue, so the path has about 2 ns there. The worst path of ``ntv_dbf`` starts
 at the macroblock control that ``ntv_bectl`` holds in registers and ends in
 the filter threshold (1,538 ps of logic after the port).
 
+Area against the job
+--------------------
+
+Three back end units are far larger than their job needs, and in each the
+cause is in the RTL. The storage and multiplier figures below were read
+from Yosys after the coarse steps of the flow (``read_slang`` of the unit
+with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
+``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
+counts of the units are in the results above.
+
+``ntv_itq`` keeps the coefficients of a whole macroblock in flops: 28 blocks
+of 16 coefficients of 16 bits (``coef_luma`` and ``coef_other``, 7,168 bits),
+cleared for every macroblock and written from any lane of a coefficient
+word, so that each coefficient has its own write multiplexer and position
+decode. The top module holds 16,503 flop bits in all. The unit has 91
+variable multipliers: 16 scale products (8-bit weight times the 5-bit level
+scale) and 16 coefficient products (16 by 15 bits) in each of the 4x4 and
+8x8 cores, and in ``ntv_itq_dc`` three scale products and 24 DC products
+computed in 40 bits. The 24 DC products are used only in the DC state of a
+macroblock, when the 4x4 core is idle, so they could run on the 4x4 core's
+multipliers. The weight-times-scale products depend only on the slice's
+scaling lists and QP, so they could be formed once per slice and kept in
+the scaling store. The coefficients could sit in a one-port RAM of 28 words
+of 256 bits, filled in the load cycles that already exist.
+
+``ntv_inter`` keeps its window double buffer (two windows of 21 by 24
+samples, 8,064 bits), the macroblock prediction (``mirror``, 3,072 bits) and
+the list 0 copy for averaging (``list0``, 3,072 bits) in flops, 15,729 flop
+bits in the top module. Each 9 by 9 luma window is selected from the 21 by 24
+window at any 4x4 offset, and each block result is written into ``mirror``
+and ``list0`` at any position, so the flops come with wide multiplexers on
+both sides. The 6-tap filters themselves are 163 constant multiplications,
+which map to adders.
+
+``ntv_intra`` holds 8,157 flop bits in its top module, nearly all of them
+8-bit and 9-bit sample registers of the reconstruction (464 words of 9 bits
+and 448 of 8 bits). Its residual and prediction banks are flop arrays behind
+the RAM wrappers on top of that (see flops in place of macros in the known
+issues).
+
+None of these was changed, because each change moves the per-macroblock
+cycle count of its unit or needs its unit tests rerun on a machine that had
+no time for them. They are listed in the known issues.
+
 Sync pulse
 ----------
 
