@@ -36,6 +36,10 @@ module ntv_mbsyn_ringwr_check
       second, rd_ptr[ctx], wr_ptr[ctx]
   )));
 
+  // A write never leaves the ring
+  a_inside_ring :
+  assert property (@(posedge clk) disable iff (!rst_n) issue |-> offset < size);
+
   // Every response belongs to an outstanding burst
   a_response_expected :
   assert property (@(posedge clk) disable iff (!rst_n) rsp_valid |-> pending_valid);
