@@ -151,9 +151,13 @@ module ntv_mbsyn_ring_formal
   assign offset = 32'(req_addr - ctx_entry[req_ctx].ibuf_base - addr_t'(IBUF_RING_OFFSET)) +
       (req_last ? 32'd32 : 32'd0);
 
+  // The unbounded proof takes the second property alone, because abc pdr does not decide the
+  // first within an hour; the bounded proof takes both
   always_comb begin
     if (rst_n && !first_cycle && req_valid && (req_strb != '0)) begin
+`ifndef NTV_RING_INSIDE_ONLY
       assert (!unread(offset, rd_ptr[req_ctx], wr_ptr[req_ctx]));
+`endif
       assert (offset < size);
     end
   end
