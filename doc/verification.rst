@@ -912,6 +912,11 @@ The depth column is read from the configuration that sby ran.
        rings of three and four words, with fences (``doc/mbsyn.rst``)
      - Bounded, 12 cycles from reset. The cover run reaches a write after the
        reader has wrapped.
+   * - ``mbsyn_ring_inside``
+     - The same harness never writes outside the ring
+     - Unbounded (``abc pdr``). The first property of ``mbsyn_ring`` is not
+       in this proof, because ``abc pdr`` did not decide it (see the known
+       issues).
    * - ``fifo_depth1`` to ``fifo_depth5``, ``fifo_cover``
      - ``ntv_fifo`` of depth 1 to 5 and width 4: ``count`` equals the items
        held and never exceeds the depth, ``out_valid`` is high exactly when an
@@ -921,6 +926,20 @@ The depth column is read from the configuration that sby ran.
        freely, and counts the items ahead of it.
      - Unbounded (``abc pdr``). The cover run reaches a watched item leaving
        a full FIFO.
+   * - ``oneport_itq``, ``oneport_intra``, ``oneport_mvp``, ``oneport_mbsyn``, ``oneport_dbf``
+     - The one-port RAMs of the unit are never read and written in the same
+       cycle: the scaling store and coefficient ring of ``ntv_itq``, the PCM
+       ring and line buffer of ``ntv_intra``, the neighbour line, list table
+       and co-located buffer of ``ntv_mvp``, the neighbour lines of
+       ``ntv_mbsyn`` and the line buffer of ``ntv_dbf``. The whole unit is
+       read, from reset, with every input free.
+     - Unbounded (``abc pdr``)
+   * - ``oneport_mbsyn_stage``
+     - Each staging bank of ``ntv_mbsyn_stage`` is never read and written in
+       the same cycle. The module is read alone, and the rules of its writer
+       (``a_commit_free_bank``, ``a_commit_words`` and ``a_write_free_bank``)
+       are assumed. They are checked in simulation only.
+     - Unbounded (``abc pdr``)
    * - ``cabac_step_sva``, ``fifo_sva``
      - The properties of ``cabac_step`` and of the FIFO proofs as concurrent
        SVA in Verilator, 200,000 random legal states and 20,000 cycles of
@@ -929,6 +948,20 @@ The depth column is read from the configuration that sby ran.
        simulation that contains the ring writer (``a_no_overwrite`` in
        ``top.ring_wrap`` and ``top.ring_wrap_direct``).
      - Two seeds
+
+The one-port proofs bind a small checker (``formal/oneport``) to the module
+that drives each RAM and read the unit with ``formal/oneport/ntv_ram_free.sv``
+in place of the RAM wrappers, so that every read returns free data and no
+RAM contents enter the proof. The unit's outputs are dropped, so that only
+the logic that reaches the RAM controls is kept. Each property is also a
+concurrent assertion in the unit's checker, which runs in the unit and
+top-level tests. The reconstruction banks of ``ntv_dbf`` are not proved. Their
+rule joins the write bank of ``ntv_intra`` and the read bank of
+``ntv_dbf``, both toggled by the sync pulse of ``ntv_bectl``, and ``ntv_dbf``
+alone with a free write bank fails in two cycles. A proof needs the three
+units together. The POC offsets of ``ntv_nal`` are not proved either: the
+store alone fails when a slice activation meets an SPS build, and ``abc pdr``
+did not decide the whole unit in 30 minutes.
 
 The FIFO harness was checked against faults: every line of
 ``rtl/lib/ntv_fifo.sv`` that the fixed operator list of

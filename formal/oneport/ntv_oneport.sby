@@ -4,7 +4,6 @@ intra
 mvp
 mbsyn
 mbsyn_stage
-nal
 dbf
 
 [options]
@@ -19,14 +18,12 @@ intra: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv 
 mvp: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mvp_pkg.sv ntv_mvp_pred.sv ntv_mvp_nbr.sv ntv_mvp_records.sv ntv_mvp_part.sv ntv_mvp_scale.sv ntv_mvp_direct.sv ntv_mvp_col.sv ntv_mvp_store.sv ntv_mvp.sv  ntv_mvp_oneport.sv --top ntv_mvp --allow-toplevel-iface-ports -D SYNTHESIS
 mbsyn: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_vlc_rom.sv ntv_mbsyn_bitrd.sv ntv_mbsyn_resid.sv ntv_mbsyn_coef.sv ntv_mbsyn_rsdctl.sv ntv_mbsyn_edges.sv ntv_mbsyn_nbr.sv ntv_mbsyn_mbinfo.sv ntv_mbsyn_field.sv ntv_mbsyn_cabac.sv ntv_mbsyn_mvdctx.sv ntv_mbsyn_mbfields.sv ntv_mbsyn_mbfsm.sv ntv_mbsyn_mbctl.sv ntv_mbsyn_stagectl.sv ntv_mbsyn_stage.sv ntv_mbsyn_ringwr.sv ntv_mbsyn.sv  ntv_mbsyn_oneport.sv --top ntv_mbsyn --allow-toplevel-iface-ports -D SYNTHESIS
 mbsyn_stage: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_stage.sv ntv_mbsyn_stage_oneport.sv --top ntv_mbsyn_stage -D SYNTHESIS
-nal: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_nal_pkg.sv ntv_nal_scan.sv ntv_nal_bitrd.sv ntv_nal_vui.sv ntv_nal_ps.sv ntv_nal_weights.sv ntv_nal_slice.sv ntv_nal_store_wr.sv ntv_nal_store.sv ntv_nal_ahead.sv ntv_nal_peek.sv ntv_nal.sv  ntv_nal_oneport.sv --top ntv_nal --allow-toplevel-iface-ports -D SYNTHESIS
 dbf: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_itq_pkg.sv ntv_dbf_pkg.sv ntv_dbf_filter.sv ntv_dbf_bs.sv ntv_dbf_burst.sv ntv_dbf_gather.sv ntv_dbf_motion.sv ntv_dbf_window.sv ntv_dbf_edges.sv ntv_dbf_write.sv ntv_dbf.sv  ntv_dbf_oneport.sv --top ntv_dbf --allow-toplevel-iface-ports -D SYNTHESIS
 itq: hierarchy -check -top ntv_itq
 intra: hierarchy -check -top ntv_intra
 mvp: hierarchy -check -top ntv_mvp
 mbsyn: hierarchy -check -top ntv_mbsyn
 mbsyn_stage: hierarchy -check -top ntv_mbsyn_stage
-nal: hierarchy -check -top ntv_nal
 dbf: hierarchy -check -top ntv_dbf
 proc
 flatten
@@ -110,19 +107,6 @@ rtl/mbsyn/ntv_mbsyn_ringwr.sv
 rtl/mbsyn/ntv_mbsyn.sv
 formal/oneport/ntv_mbsyn_oneport.sv
 formal/oneport/ntv_mbsyn_stage_oneport.sv
-rtl/nal/ntv_nal_pkg.sv
-rtl/nal/ntv_nal_scan.sv
-rtl/nal/ntv_nal_bitrd.sv
-rtl/nal/ntv_nal_vui.sv
-rtl/nal/ntv_nal_ps.sv
-rtl/nal/ntv_nal_weights.sv
-rtl/nal/ntv_nal_slice.sv
-rtl/nal/ntv_nal_store_wr.sv
-rtl/nal/ntv_nal_store.sv
-rtl/nal/ntv_nal_ahead.sv
-rtl/nal/ntv_nal_peek.sv
-rtl/nal/ntv_nal.sv
-formal/oneport/ntv_nal_oneport.sv
 rtl/dbf/ntv_dbf_pkg.sv
 rtl/dbf/ntv_dbf_filter.sv
 rtl/dbf/ntv_dbf_bs.sv
