@@ -95,16 +95,20 @@ def main():
     def netlist(part):
         return os.path.join(args.parts_dir, part, "results/asap7", part, "base")
 
-    # Skip the parts whose netlist is newer than their design
-    pending = []
-    for part in args.parts:
+    def up_to_date(part):
         base = netlist(part)
         design = os.path.join(base, "1_1_yosys_canonicalize.rtlil")
         result = os.path.join(base, "1_2_yosys.v")
+        return os.path.exists(result) and os.path.getmtime(result) >= os.path.getmtime(design)
+
+    # Skip the parts whose netlist is newer than their design
+    pending = []
+    for part in args.parts:
+        design = os.path.join(netlist(part), "1_1_yosys_canonicalize.rtlil")
         if not os.path.exists(design):
             log(f"{part} has no design at {design}")
             return 1
-        if os.path.exists(result) and os.path.getmtime(result) >= os.path.getmtime(design):
+        if up_to_date(part):
             log(f"{part} up to date")
             continue
         pending.append(part)
@@ -188,6 +192,11 @@ def main():
         for part in list(pending):
             if args.max_jobs and len(running) >= args.max_jobs or stopped:
                 break
+            # Another run may have finished the part meanwhile
+            if up_to_date(part):
+                pending.remove(part)
+                log(f"{part} up to date")
+                continue
             need = min(need_mb(part), args.budget_mb)
             if running and (held + need > args.budget_mb or need > free):
                 continue
