@@ -978,27 +978,35 @@ elaborate at depth 1 and leaves the logic unchanged at the other depths.
      - Wall time
    * - ``cabac_step``
      - pass
-     - 134 s
+     - 49 s
    * - ``mbsyn_ring_cover``
      - pass
-     - 52 s
+     - 12 s
    * - ``mbsyn_ring``
      - pass
-     - 385 s
+     - 156 s
+   * - ``mbsyn_ring_inside``
+     - pass
+     - 172 s
    * - ``fifo_depth1`` to ``fifo_depth5``
      - pass
-     - 4 s, 4 s, 7 s, 10 s, 21 s
+     - 2 s, 2 s, 2 s, 2 s, 7 s
    * - ``fifo_cover``
      - pass
-     - 4 s
+     - 1 s
+   * - ``oneport_itq``, ``oneport_intra``, ``oneport_mvp``
+     - pass
+     - 33 s, 30 s, 12 s
+   * - ``oneport_mbsyn``, ``oneport_mbsyn_stage``, ``oneport_dbf``
+     - pass
+     - 98 s, 1 s, 60 s
    * - ``cabac_step_sva``, ``fifo_sva``, builds included
      - pass
-     - 43 s, 11 s
+     - 12 s, 3 s
    * - ``make formal`` with ``JOBS=2``
-     - 11 of 11 pass
-     - 492 s (306 s of processor time), while the 8-core machine ran at a
-       load average of about 20. A second run after the later RTL changes
-       also passed, in 273 s.
+     - 18 of 18 pass
+     - about 7 minutes, while the 8-core machine ran at a load average of
+       about 30
 
 Continuous integration
 ----------------------
