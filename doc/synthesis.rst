@@ -49,6 +49,8 @@ Variable           Default    Meaning
                               before another part starts
 ``SYN_JOBS``       0          most parts side by side, 0 for no limit other
                               than memory
+``SYN_TOP_MEMORY_MB`` 10000   address space limit of the OpenROAD steps of
+                              the whole design
 ``SYN_CORES``      ``JOBS``   threads of the OpenROAD steps
 ``SYN_QUICK``      0          1 stops the floorplan stage before macro
                               placement and reports there

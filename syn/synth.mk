@@ -74,6 +74,11 @@ syn_part_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
 	$(SYN_TOP_ARGS)
 syn_floorplan_steps := do-1_synth $(if $(filter 1,$(SYN_QUICK)),do-2_1_floorplan,do-floorplan)
 
+# The OpenROAD steps of the whole design run under an address space limit, so that a design
+# too large for the machine stops with an error and not by the kernel's out-of-memory killer
+SYN_TOP_MEMORY_MB ?= 10000
+syn_top_limit = ulimit -v $$(( $(SYN_TOP_MEMORY_MB) * 1024 ))
+
 synth:
 	@set -eo pipefail; \
 	test -d $(FLOW_HOME) || { echo "synth: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }; \
@@ -86,6 +91,7 @@ synth:
 	cat $(syn_part_netlists) >$(syn_top_results)/1_2_yosys.v; \
 	cp syn/constraint.sdc $(syn_top_results)/1_2_yosys.sdc; \
 	echo "synth: ntv_top floorplan"; \
+	$(syn_top_limit); \
 	cd $(SYN_TOP) && $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) \
 		$(syn_floorplan_steps) >/dev/null; \
 	$(MAKE) --no-print-directory synth-top-report
@@ -111,6 +117,7 @@ SYN_TRACE_NETS := sync.pulse sync.* picq.* recbc.*
 
 synth-top-report:
 	@set -eo pipefail; \
+	$(syn_top_limit); \
 	echo "synth: ntv_top timing report"; \
 	cd $(SYN_TOP) && NTV_TIMING_STAGE=$(syn_stage) $(call syn_flow,ntv_top,rtl/ntv_top.f,$(SYN_TOP_ARGS)) \
 		run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=ntv_timing >/dev/null; \
