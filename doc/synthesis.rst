@@ -39,23 +39,23 @@ Command                             Result
                                     from the reports in ``$SYN_WORK``
 ==================================  ==========================================
 
-=================  =========  ================================================
-Variable           Default    Meaning
-=================  =========  ================================================
-``SYN_WORK``       see above  work folder of the flow
-``SYN_MEMORY_MB``  10000      memory that the parts of ``make synth`` may
-                              hold together
-``SYN_FREE_MB``    2048       memory that must stay available on the machine
-                              before another part starts
-``SYN_JOBS``       0          most parts side by side, 0 for no limit other
-                              than memory
-``SYN_TOP_MEMORY_MB`` 10000   address space limit of the OpenROAD steps of
-                              the whole design
-``SYN_CORES``      ``JOBS``   threads of the OpenROAD steps
-``SYN_QUICK``      0          1 stops the floorplan stage before macro
-                              placement and reports there
-``SYN_MOCK``       0          1 replaces large memories by the flow's stand-in
-=================  =========  ================================================
+=====================  =========  ================================================
+Variable               Default    Meaning
+=====================  =========  ================================================
+``SYN_WORK``           see above  work folder of the flow
+``SYN_MEMORY_MB``      10000      memory that the parts of ``make synth`` may
+                                  hold together
+``SYN_FREE_MB``        2048       memory that must stay available on the machine
+                                  before another part starts
+``SYN_JOBS``           0          most parts side by side, 0 for no limit other
+                                  than memory
+``SYN_TOP_MEMORY_MB``  10000      address space limit of the OpenROAD steps of
+                                  the whole design
+``SYN_CORES``          ``JOBS``   threads of the OpenROAD steps
+``SYN_QUICK``          0          1 stops the floorplan stage before macro
+                                  placement and reports there
+``SYN_MOCK``           0          1 replaces large memories by the flow's stand-in
+=====================  =========  ================================================
 
 Macro placement moves macros only, so ``SYN_QUICK=1`` changes neither the
 netlist nor the timing before placement, and the ``stage`` line of each
