@@ -21,7 +21,7 @@ Features not built
    * - Top-level cases for the bin ceiling and the front end watchdog
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog has no top-level case.
    * - Whole-design synthesis
-     - ``make synth`` now synthesizes the units as parts side by side and joins their netlists for the floorplan, because one Yosys run of the whole design stayed in its first ``check`` pass. It has not finished on this machine. In the one run (commit ``2c3e900``, a machine shared with seven other jobs) the top wiring, ``ntv_bectl``, ``ntv_mem`` and ``ntv_host`` finished, ``ntv_dbf`` and ``ntv_refc`` were killed when the machine ran out of memory, and the run was stopped after 122 minutes. So the top has no cell count, slack, cross-unit path or sync pulse fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine) SYN_KI_PENDING The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
 
 Failing test cases
 ------------------
@@ -57,7 +57,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, and ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps) and ``ntv_intra`` meet setup, and ``ntv_intra`` has -1.6 ps of hold slack with ideal clocks. SYN_KI_TIMING_PENDING The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -146,6 +146,8 @@ Weaknesses
      - ``make formal`` proves the one-port rule of the line buffers of ``ntv_mbsyn``, ``ntv_intra``, ``ntv_mvp`` and ``ntv_dbf``, the list table and co-located buffer of ``ntv_mvp``, the PCM ring of ``ntv_intra`` and the scaling store and coefficient ring of ``ntv_itq``, each on its whole unit with free inputs. The staging banks of ``ntv_mbsyn`` are proved on ``ntv_mbsyn_stage`` alone, with the writer's rules assumed, which are checked in simulation only. The reconstruction banks of ``ntv_dbf`` are not proved, because the rule joins ``ntv_intra``, ``ntv_dbf`` and the sync pulse of ``ntv_bectl``, and ``ntv_dbf`` alone fails with a free write bank. The POC offsets of ``ntv_nal`` are not proved. ``ntv_nal_store`` alone fails with free inputs (a slice activation in the middle of an SPS build moves the current SPS onto the entry being built), so the rule rests on the order in which ``ntv_nal`` parses, and on when ``ntv_dpb`` asks for offsets, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes. Each rule also has a concurrent assertion that runs in the unit and top-level tests.
    * - Flops in place of macros
      - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
+   * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
+     - The three units are larger than their job needs, for causes in their RTL (see area against the job in ``synthesis.rst``). ``ntv_itq`` keeps a macroblock of coefficients in 7,168 bits of flops, each with its own write multiplexer, and has 91 variable multipliers, of which the 24 DC products could share those of the 4x4 core. ``ntv_inter`` keeps its window double buffer, prediction and list 0 copy in 14,208 bits of flops behind wide multiplexers. ``ntv_intra`` keeps 8,157 bits of sample registers. None was changed, because each change moves the per-macroblock cycle count of its unit or needs its unit tests rerun, for which there was no time.
    * - I_PCM buffer size
      - The I_PCM ring of ``ntv_intra`` takes one 65,536-bit macro, while 96 words (24,576 bits) would hold the seven macroblocks that can be in flight, because a 128-word one-port buffer comes out as 4 macros under the wrapper rule.
    * - Weight table of ``ntv_inter``

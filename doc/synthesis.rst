@@ -356,41 +356,80 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` has not finished on this machine. It was started once on
-commit ``2c3e900`` with ``SYN_JOBS=3``, ``SYN_CORES=3`` and ``SYN_QUICK=1``,
-on a machine shared with seven other jobs (load average 15 to 20 on 8 cores),
-where each part got 15 to 35 % of a core. The elaboration took 8 minutes
-(1.3 GB peak) and the split 1 to 5 minutes. The parts that finished are
-below, with the figures of the flow's ``synth_stat.txt`` (cells include the
-macros) and the time and peak memory of the synthesis step as
-``syn/stages.sh`` prints them. ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` ran
-with the flow's ``synth.tcl``. The queue of the other parts was then stopped
-and restarted by hand with ``syn/synth_part.tcl``, and from there up to six
-parts ran at a time.
+``make synth`` was run on this branch, whose synthesized RTL is that of
+commit ``c672dd6``, with
+``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on the machine shared with
+seven other engineers (load average 25 to 30 on 8 cores, 10 to 21 GB of the
+24 GB in use by all jobs). The elaboration took 12.5 minutes (1,365 MB
+peak) and the split about 6 minutes. The scheduler started ``ntv_refc`` and
+``ntv_dbf`` first, charged at 5,175 MB and 2,760 MB from the peaks of the
+run before, which left no room for the parts that had no measured peak.
+To use the memory that those two did not take, the first scheduler was
+then stopped (``SIGSTOP``, its parts running on) and the other parts were
+run by three more ``syn/parts.py`` runs by hand, on disjoint sets of parts
+with budgets of 1,000, 3,500, 1,500 and 2,800 MB, so that all of them
+together stayed within 10 GB. The table gives the flow's
+``synth_stat.txt`` figures (cells include the macros) and the time and
+peak memory of each synthesis step, as ``syn/stages.sh`` prints them.
 
 ========================  =========  =======  ==========  ==========  =========
 Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
 ========================  =========  =======  ==========  ==========  =========
-``ntv_top`` wiring        -          0        -           0:22.30     165
-``ntv_bectl``             32,949     4        5,237       9:43.36     193
-``ntv_mem``               51,168     0        6,549       23:35.10    210
-``ntv_host``              68,946     0        9,267       14:08.76    308
-``ntv_top`` elaboration   -          -        -           8:11.93     1,311
+``ntv_top`` wiring        -          0        -           0:06        164
+``ntv_bectl``             32,949     4        5,237       3:21        198
+``ntv_host``              68,946     0        9,267       1:59        304
+``ntv_mem``               51,168     0        6,549       1:38        211
+``ntv_cabac``             115,555    1        12,528      7:37        365
+``ntv_nal``               240,075    2        33,832      12:14       1,119
+``ntv_mbsyn``             120,060    4        23,070      7:06        688
+``ntv_mvp``               174,915    6        36,233      7:34        482
+``ntv_intra``             191,714    3        32,766      11:09       1,562
+``ntv_dbf``               512,274    13       89,391      40:14       3,282
 ========================  =========  =======  ==========  ==========  =========
 
-``ntv_dbf`` and ``ntv_refc`` were killed by the kernel's out-of-memory killer
-after 71 and 42 minutes (22 and 14 minutes of CPU time), when the jobs of the
-whole machine had taken its 23 GB. Both had reached technology mapping, and
-their peak memory until then was 2.4 GB and 4.5 GB. ``ntv_mbsyn``,
-``ntv_dpb`` and ``ntv_intra`` had not started. The run was stopped 122
-minutes after its start, with ``ntv_inter`` in ABC for 50 minutes,
-``ntv_itq`` for about 20, ``ntv_cabac`` and ``ntv_mvp`` in ABC as well and
-``ntv_nal`` in its coarse synthesis, because the RTL of most units had
-changed on the main branch by then (see the macro table). The joined netlist,
-the floorplan stage and the unit table have therefore not been run, and the
-whole design has no cell count, slack or cross-unit path of its own yet. The
-floorplan step of ``ntv_bectl`` alone (33,000 instances) took 2.5 minutes
-and 474 MB, which is no guide to the whole design.
+Each finished part was timed on its own netlist with
+``make synth-parts-report`` (``syn/timing.tcl`` at the synthesis stage, slow
+corner, ideal clocks, no wires, the unit ports constrained by the SDC with
+30 % input and output delays). "Register path" is the worst path between
+two registers of the unit, and "all paths" includes the port paths. Hold is
+the worst hold slack over both corners with ideal clocks.
+
+==========  ==============  ===========  =========  =============================================
+Part        Register path   All paths    Hold (ps)  Worst path of all paths
+            slack (ps)      slack (ps)
+==========  ==============  ===========  =========  =============================================
+ntv_bectl   +1,383          +310         +7.7       ``picq.entry`` to ``picq.ready``
+ntv_host    +1,821          +1,019       +50.6      ``s_axil_awvalid`` to ``s_axil_wready``
+ntv_mem     +1,657          +707         +47.1      ``memstat.hold`` to ``bectl_rd.req_ready``
+ntv_cabac   +230            -430         +19.6      ``cabac.window`` to ``u_store/line_data``
+ntv_nal     +217            +217         +26.0      ``u_store/act_sps_entry`` into ``u_ps``
+ntv_mbsyn   +845            +234         +1.4       ``ctxtab.entry`` to ``rec_wr.req_valid``
+ntv_mvp     +935            -734         +2.2       ``sync.step_ctrl`` to ``u_direct/spatial_ref``
+ntv_intra   +846            +846         -1.6       ``row`` to ``recon_luma``
+==========  ==============  ===========  =========  =============================================
+
+Two parts miss 3.125 ns, both on a path that enters at a port:
+
+* ``ntv_cabac`` (-430 ps, 669,646 ps of total negative slack): from the bit
+  window input ``cabac.window[31]`` through 44 cells of the two-bin step in
+  ``u_core`` and 10 cells of ``u_store`` into the context line register
+  ``u_store/line_data``. Its register paths meet timing (+230 ps, from
+  ``u_core/ctrl_q`` to ``u_core/step_q``).
+* ``ntv_mvp`` (-734 ps): from the macroblock control input
+  ``sync.step_ctrl[521]``, through a chain of 16 buffers that Yosys put on
+  that input's fanout, the neighbour availability logic of ``u_nbr`` and the
+  spatial direct reference choice of ``u_direct``, to
+  ``u_direct/spatial_ref[1]``. At the top level the input comes from the
+  control registers of ``ntv_bectl``, so the 938 ps of input delay become
+  the clock-to-output time of those registers and the wires to
+  ``ntv_mvp``, which only the joined netlist can time. The buffer chain is a synthesis artefact that
+  the resizer replaces once the design is placed.
+
+``ntv_intra`` has -1.6 ps of hold slack with ideal clocks, which the clock
+tree and hold repair of the layout will change. The other parts meet setup
+and hold.
+
+SYN_RESULTS_PENDING
 
 The later steps were tried by hand on a reduced top: the wiring part joined
 with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
