@@ -429,7 +429,13 @@ Two parts miss 3.125 ns, both on a path that enters at a port:
 tree and hold repair of the layout will change. The other parts meet setup
 and hold.
 
-SYN_RESULTS_PENDING
+``ntv_refc``, ``ntv_dpb``, ``ntv_inter`` and ``ntv_itq`` had not finished
+their synthesis when this was written, so the joined netlist, the floorplan
+of the whole design and its unit table have not been run, and the whole
+design has no cell count, cross-unit path, sync pulse fanout or hold figure
+of its own. ``ntv_refc`` had been in ABC on ``ntv_refc_tags`` for more than
+50 minutes, and ``ntv_itq`` was stopped by its scheduler to keep the runs
+within 10 GB.
 
 The later steps were tried by hand on a reduced top: the wiring part joined
 with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
