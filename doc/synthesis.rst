@@ -384,6 +384,8 @@ Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
 ``ntv_mbsyn``             120,060    4        23,070      7:06        688
 ``ntv_mvp``               174,915    6        36,233      7:34        482
 ``ntv_intra``             191,714    3        32,766      11:09       1,562
+``ntv_refc``              370,194    19       68,045      64:36       893
+``ntv_inter``             349,488    3        42,814      19:29       2,141
 ``ntv_dbf``               512,274    13       89,391      40:14       3,282
 ========================  =========  =======  ==========  ==========  =========
 
@@ -406,6 +408,9 @@ ntv_nal     +217            +217         +26.0      ``u_store/act_sps_entry`` in
 ntv_mbsyn   +845            +234         +1.4       ``ctxtab.entry`` to ``rec_wr.req_valid``
 ntv_mvp     +935            -734         +2.2       ``sync.step_ctrl`` to ``u_direct/spatial_ref``
 ntv_intra   +846            +846         -1.6       ``row`` to ``recon_luma``
+ntv_refc    +889            +560         -2.0       ``sync.pic`` to ``u_tags/geo_addr``
+ntv_inter   +1,364          +669         +27.5      ``sync.pic`` to the weight table macros of
+                                                    ``u_wprep``
 ==========  ==============  ===========  =========  =============================================
 
 Two parts miss 3.125 ns, both on a path that enters at a port:
@@ -425,17 +430,20 @@ Two parts miss 3.125 ns, both on a path that enters at a port:
   ``ntv_mvp``, which only the joined netlist can time. The buffer chain is a synthesis artefact that
   the resizer replaces once the design is placed.
 
-``ntv_intra`` has -1.6 ps of hold slack with ideal clocks, which the clock
-tree and hold repair of the layout will change. The other parts meet setup
-and hold.
+``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with
+ideal clocks, which the clock tree and hold repair of the layout will
+change. The other parts meet setup and hold.
 
-``ntv_refc``, ``ntv_dpb``, ``ntv_inter`` and ``ntv_itq`` had not finished
-their synthesis when this was written, so the joined netlist, the floorplan
-of the whole design and its unit table have not been run, and the whole
-design has no cell count, cross-unit path, sync pulse fanout or hold figure
-of its own. ``ntv_refc`` had been in ABC on ``ntv_refc_tags`` for more than
-50 minutes, and ``ntv_itq`` was stopped by its scheduler to keep the runs
-within 10 GB.
+``ntv_refc`` took 64.6 minutes, 97 % of it in ABC (51 minutes, most of it on
+``ntv_refc_tags``), with a peak of 893 MB, far below the 4.5 GB that the run before had
+measured when it was killed, so ``syn/part_memory.tsv`` now holds the peaks
+of this run.
+
+``ntv_dpb`` and ``ntv_itq`` had not finished their synthesis when this was
+written, so the joined netlist, the floorplan of the whole design and its
+unit table have not been run, and the whole design has no cell count,
+cross-unit path, sync pulse fanout or hold figure of its own. ``ntv_itq``
+was stopped by its scheduler for 16 minutes to keep the runs within 10 GB.
 
 The later steps were tried by hand on a reduced top: the wiring part joined
 with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
