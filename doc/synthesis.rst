@@ -357,8 +357,8 @@ Whole design
 ~~~~~~~~~~~~
 
 ``make synth`` was run on this branch, whose synthesized RTL is that of
-commit ``c672dd6``, with
-``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on the machine shared with
+commit ``c672dd6``, with ``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on the
+machine shared with
 seven other engineers (load average 25 to 30 on 8 cores, 10 to 21 GB of the
 24 GB in use by all jobs). The elaboration took 12.5 minutes (1,365 MB
 peak) and the split about 6 minutes. The scheduler started ``ntv_refc`` and
@@ -366,7 +366,7 @@ peak) and the split about 6 minutes. The scheduler started ``ntv_refc`` and
 run before, which left no room for the parts that had no measured peak.
 To use the memory that those two did not take, the first scheduler was
 then stopped (``SIGSTOP``, its parts running on) and the other parts were
-run by three more ``syn/parts.py`` runs by hand, on disjoint sets of parts
+run by four more ``syn/parts.py`` runs by hand, on disjoint sets of parts
 with budgets of 1,000, 3,500, 1,500 and 2,800 MB, so that all of them
 together stayed within 10 GB. The table gives the flow's
 ``synth_stat.txt`` figures (cells include the macros) and the time and
@@ -427,8 +427,9 @@ Two parts miss 3.125 ns, both on a path that enters at a port:
   ``u_direct/spatial_ref[1]``. At the top level the input comes from the
   control registers of ``ntv_bectl``, so the 938 ps of input delay become
   the clock-to-output time of those registers and the wires to
-  ``ntv_mvp``, which only the joined netlist can time. The buffer chain is a synthesis artefact that
-  the resizer replaces once the design is placed.
+  ``ntv_mvp``, which only the joined netlist can time. The buffer chain
+  comes from synthesis, and the flow's resizer rebuilds buffer trees after
+  placement, which this run did not reach.
 
 ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with
 ideal clocks, which the clock tree and hold repair of the layout will
@@ -535,7 +536,9 @@ Area against the job
 --------------------
 
 Three back end units are far larger than their job needs, and in each the
-cause is in the RTL. The storage and multiplier figures below were read
+cause is in the RTL. In the run above ``ntv_inter`` has 349,488 cells
+(42,814 um2) and ``ntv_intra`` 191,714 (32,766 um2), while ``ntv_cabac``,
+which holds 1,024 contexts and the two-bin engine, has 115,555. The storage and multiplier figures below were read
 from Yosys after the coarse steps of the flow (``read_slang`` of the unit
 with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
 ``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
