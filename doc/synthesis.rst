@@ -624,6 +624,34 @@ the ``sync.pulse`` output does not start at a ready but at the context reset
 input (``ctxrst.ctx``), with 481 ps of logic between the two port delays and
 769 ps of slack.
 
+The parts of the latest ``make synth`` run give the pulse as it is on this
+tree, one combinational net from ``ntv_bectl`` (the per-stage register copy
+of the pulse is not on this tree). The table lists, for each stage timed by
+``make synth-parts-report``, its ready register to its ready port and its
+pulse port to the registers it reaches. ``ntv_itq`` had not finished
+synthesis and is not in it.
+
+==========  =================  ====================  ===========
+Part        Ready to port      Pulse port to         Registers
+            (ps)               registers (ps)        reached
+==========  =================  ====================  ===========
+ntv_dbf     134                398                   1,113
+ntv_mvp     138                305                   2,305
+ntv_inter   134                195                   28
+ntv_intra   134                277                   34
+ntv_refc    no ready           not connected         0
+==========  =================  ====================  ===========
+
+The pulse reaches 3,480 registers in these four stages, besides those of
+``ntv_bectl``. The longest sum, from the ``ntv_mvp`` ready through the AND of
+``ntv_bectl`` (about 310 ps) into ``ntv_dbf``, is about 850 ps, so about
+2.2 ns are left for the buffer tree and the wires of the net. The
+``sync.flush`` net, which ``ntv_bectl`` drives from its context reset input
+(327 ps of logic from the ``ctxrst.ctx`` port to the ``sync.flush`` port),
+reaches 21,182 registers in ``ntv_refc`` with 941 ps of logic after the
+port, and 2,419 in ``ntv_mvp``, so its fanout is seven times that of the
+pulse.
+
 Failing paths
 -------------
 
