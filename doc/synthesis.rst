@@ -649,7 +649,7 @@ The pulse reaches 3,480 registers in these four stages, besides those of
 ``sync.flush`` net, which ``ntv_bectl`` drives from its context reset input
 (327 ps of logic from the ``ctxrst.ctx`` port to the ``sync.flush`` port),
 reaches 21,182 registers in ``ntv_refc`` with 941 ps of logic after the
-port, and 2,419 in ``ntv_mvp``, so its fanout is seven times that of the
+port, and 2,419 in ``ntv_mvp``, so its fanout is six times that of the
 pulse.
 
 Failing paths
