@@ -411,9 +411,10 @@ ntv_intra   +846            +846         -1.6       ``row`` to ``recon_luma``
 ntv_refc    +889            +560         -2.0       ``sync.pic`` to ``u_tags/geo_addr``
 ntv_inter   +1,364          +669         +27.5      ``sync.pic`` to the weight table macros of
                                                     ``u_wprep``
+ntv_dbf     +1,133          -124         +3.2       ``sync.step_ctrl`` to ``u_filter/tc0``
 ==========  ==============  ===========  =========  =============================================
 
-Two parts miss 3.125 ns, both on a path that enters at a port:
+Three parts miss 3.125 ns, each on a path that enters at a port:
 
 * ``ntv_cabac`` (-430 ps, 669,646 ps of total negative slack): from the bit
   window input ``cabac.window[31]`` through 44 cells of the two-bin step in
@@ -430,6 +431,14 @@ Two parts miss 3.125 ns, both on a path that enters at a port:
   ``ntv_mvp``, which only the joined netlist can time. The buffer chain
   comes from synthesis, and the flow's resizer rebuilds buffer trees after
   placement, which this run did not reach.
+
+* ``ntv_dbf`` (-124 ps, 1,426 ps of total negative slack): from the
+  macroblock control input ``sync.step_ctrl[1831]`` through 16 cells in the
+  top module of the unit, 28 in ``u_gather`` and 9 in ``u_filter`` to the
+  filter threshold register ``u_filter/tc0[11]``. The same path had +649 ps
+  when the unit was synthesized flattened with ``make synth-dbf``, so the
+  kept hierarchy of the parts costs it the optimization across the module
+  boundaries.
 
 ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with
 ideal clocks, which the clock tree and hold repair of the layout will
