@@ -435,10 +435,11 @@ Three parts miss 3.125 ns, each on a path that enters at a port:
 * ``ntv_dbf`` (-124 ps, 1,426 ps of total negative slack): from the
   macroblock control input ``sync.step_ctrl[1831]`` through 16 cells in the
   top module of the unit, 28 in ``u_gather`` and 9 in ``u_filter`` to the
-  filter threshold register ``u_filter/tc0[11]``. The same path had +649 ps
-  when the unit was synthesized flattened with ``make synth-dbf``, so the
-  kept hierarchy of the parts costs it the optimization across the module
-  boundaries.
+  filter threshold register ``u_filter/tc0[11]``. The same start and end had +649 ps
+  in the flattened ``make synth-dbf`` run on commit ``5564e92`` (227,216
+  cells against 512,274 here), so the loss comes from the RTL changes since
+  then, from the kept hierarchy of the parts, or from both. This was not
+  separated.
 
 ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with
 ideal clocks, which the clock tree and hold repair of the layout will
