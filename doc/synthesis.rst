@@ -453,8 +453,17 @@ of this run.
 ``ntv_dpb`` and ``ntv_itq`` had not finished their synthesis when this was
 written, so the joined netlist, the floorplan of the whole design and its
 unit table have not been run, and the whole design has no cell count,
-cross-unit path, sync pulse fanout or hold figure of its own. ``ntv_itq``
-was stopped by its scheduler for 16 minutes to keep the runs within 10 GB.
+cross-unit path or hold figure of its own. ``ntv_itq`` was stopped by its
+scheduler for 16 minutes to keep the runs within 10 GB.
+
+The floorplan of the whole design is not likely to fit in 10 GB either.
+OpenROAD held 2.6 GB to time the 512,274 cells of ``ntv_dbf`` alone, about
+5 kB per cell, and the parts that finished already have 2.2 million cells,
+so the joined design needs more than 11 GB before the floorplan's buffer
+removal and timing repair start. The next step is to time the top with a
+timing model of each part (OpenSTA ``write_timing_model``) in place of its
+netlist, which keeps the top database to the wiring and the port arcs, or
+to run the floorplan on a machine with the memory to spare.
 
 The later steps were tried by hand on a reduced top: the wiring part joined
 with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
