@@ -151,10 +151,12 @@ Unit            Logic   Checkers  Generated  Where the lines go
                                              start codes and the bit reader (574)
 ``ntv_cabac``   2,230   157       641        context store and initialization, the two-bin
                                              engine with its preparation stage, bypass runs
-``ntv_mbsyn``   5,914   358       2,113      macroblock syntax for CAVLC and CABAC, with one
-                                             derivation of neighbour facts for each of the
-                                             frame, field and MBAFF cases, context increments,
-                                             residual control, staging and the ring writer
+``ntv_mbsyn``   5,914   358       2,113      macroblock control and fields for CAVLC and
+                                             CABAC (1,890 lines), neighbour facts with the
+                                             field and MBAFF cases and the line buffers
+                                             (949), residual and coefficients (785), CABAC
+                                             context increments (772), staging and the
+                                             ring writer (609)
 ``ntv_dpb``     2,760   194                  POC types 0 to 2, marking and MMCO, list
                                              initialization and modification, gaps, slot
                                              allocation, bumping, concealment runs
@@ -176,10 +178,9 @@ Shared          2,407   49                   ``ntv_top`` wiring (338), interface
 
 Most of the excess over the guide is in the front end. ``ntv_nal`` and
 ``ntv_mbsyn`` together hold 10,655 lines, a third of the logic, because
-every syntax element is parsed and range-checked in hardware with its own
-state and error exit, and because MBAFF and field pictures add a second
-and third derivation of every neighbour fact. The back end units are near
-the size of their job.
+every syntax element is parsed and range-checked in hardware, and because
+the neighbour facts of field and MBAFF pictures are derived beside those
+of frames.
 
 ``duplicates`` (run over ``rtl/``) finds 947 pairs of places with six or
 more lines of the same shape. Nearly all of them are the regular structure
@@ -194,10 +195,10 @@ same logic are these:
 * The 4x4 and 8x8 intra predictions in ``ntv_intra_pkg`` follow the two
   separate processes of H.264 8.3.1.2 and 8.3.2.2, with the same modes on
   edges of different length. One function with the block size as an
-  argument would serve both, but it was not folded because it changes the
-  prediction logic of ``ntv_intra`` for no change in the hardware.
-* The row stages of the 4x4 and 8x8 cores of ``ntv_itq`` share their
-  rounding and output registers, a few lines each.
+  argument would serve both, but it was not folded, because it would rewrite
+  the prediction logic of ``ntv_intra`` for no gain in the hardware.
+* The 4x4 and 8x8 cores of ``ntv_itq`` repeat the same rounding and
+  output register loops, a few lines each.
 * The bank toggle on the sync pulse is repeated in every back end stage,
   one register each.
 * ``ntv_mem`` copies each of its twelve client interfaces into the request
