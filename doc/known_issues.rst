@@ -21,7 +21,7 @@ Features not built
    * - Top-level cases for the bin ceiling and the front end watchdog
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog has no top-level case.
    * - Whole-design synthesis
-     - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine) twelve of the fourteen parts finished and ``ntv_dpb`` and ``ntv_itq`` had not, so the joined netlist, the floorplan of the whole design and its unit table were not reached. The floorplan would not fit the 10 GB that a run may take on the shared machine anyway: OpenROAD held 2.6 GB for the 512,274 cells of ``ntv_dbf``, and the finished parts alone have 2.2 million cells. Timing the top with a timing model per part is the step to try next. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine, with most parts moved by hand to further scheduler runs as ``synthesis.rst`` describes) twelve of the fourteen parts finished and ``ntv_dpb`` and ``ntv_itq`` had not, so the joined netlist, the floorplan of the whole design and its unit table were not reached. The floorplan would not fit the 10 GB that a run may take on the shared machine anyway: OpenROAD held 2.6 GB for the 512,274 cells of ``ntv_dbf``, and the finished parts alone have 2.2 million cells. Timing the top with a timing model per part is the step to try next. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
 
 Failing test cases
 ------------------
