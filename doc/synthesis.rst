@@ -387,6 +387,7 @@ Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
 ``ntv_refc``              370,194    19       68,045      64:36       893
 ``ntv_inter``             349,488    3        42,814      19:29       2,141
 ``ntv_dbf``               512,274    13       89,391      40:14       3,282
+``ntv_dpb``               754,345    2        86,348      53:06       3,984
 ========================  =========  =======  ==========  ==========  =========
 
 Each finished part was timed on its own netlist with
@@ -412,9 +413,16 @@ ntv_refc    +889            +560         -2.0       ``sync.pic`` to ``u_tags/geo
 ntv_inter   +1,364          +669         +27.5      ``sync.pic`` to the weight table macros of
                                                     ``u_wprep``
 ntv_dbf     +1,133          -124         +3.2       ``sync.step_ctrl`` to ``u_filter/tc0``
+ntv_dpb     -8,948          -8,948       +1.4       ``pic_poc_bottom`` to ``u_list/picked``
 ==========  ==============  ===========  =========  =============================================
 
-Three parts miss 3.125 ns, each on a path that enters at a port:
+Four parts miss 3.125 ns. ``ntv_dpb`` misses by far the most, on a
+register path: from ``pic_poc_bottom[17]`` through 18 cells of the top
+module and 239 cells of ``u_list`` to ``u_list/picked[8]``, 12,054 ps of
+logic in all (52,605,414 ps of total negative slack). That is the list
+initialization choosing the next picture by POC in one cycle, and it needs
+the same treatment as the table scan (registered stages). The other three
+miss on a path that enters at a port:
 
 * ``ntv_cabac`` (-430 ps, 669,646 ps of total negative slack): from the bit
   window input ``cabac.window[31]`` through 44 cells of the two-bin step in
@@ -445,13 +453,14 @@ Three parts miss 3.125 ns, each on a path that enters at a port:
 ideal clocks, which the clock tree and hold repair of the layout will
 change. The other parts meet setup and hold.
 
-``ntv_refc`` took 64.6 minutes, 97 % of it in ABC (51 minutes, most of it on
+``ntv_refc`` took 64.6 minutes and ``ntv_dpb`` 53.1 minutes. ``ntv_refc``
+spent 97 % of its time in ABC (51 minutes, most of it on
 ``ntv_refc_tags``), with a peak of 893 MB, far below the 4.5 GB that the run before had
 measured when it was killed, so ``syn/part_memory.tsv`` now holds the peaks
 of this run.
 
-``ntv_dpb`` and ``ntv_itq`` had not finished their synthesis when this was
-written, so the joined netlist, the floorplan of the whole design and its
+``ntv_itq`` had not finished its synthesis when this was written, so the
+joined netlist, the floorplan of the whole design and its
 unit table have not been run, and the whole design has no cell count,
 cross-unit path or hold figure of its own. ``ntv_itq`` was stopped by its
 scheduler for 16 minutes to keep the runs within 10 GB.
@@ -557,7 +566,9 @@ Area against the job
 Three back end units are far larger than their job needs, and in each the
 cause is in the RTL. In the run above ``ntv_inter`` has 349,488 cells
 (42,814 um2) and ``ntv_intra`` 191,714 (32,766 um2), while ``ntv_cabac``,
-which holds 1,024 contexts and the two-bin engine, has 115,555. The storage and multiplier figures below were read
+which holds 1,024 contexts and the two-bin engine, has 115,555.
+``ntv_dpb`` (754,345 cells) is the largest part of all, but its RTL is
+being reworked for timing and is not covered here. The storage and multiplier figures below were read
 from Yosys after the coarse steps of the flow (``read_slang`` of the unit
 with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
 ``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
@@ -674,8 +685,12 @@ pulse.
 Failing paths
 -------------
 
-``ntv_cabac`` is the only unit that misses 3.125 ns at the floorplan stage.
-After two attempts its best figure is -103 ps, on the path from the input
+This section gives the runs of single units that came before the latest
+``make synth``. The misses of that run (``ntv_dpb``, ``ntv_mvp``,
+``ntv_cabac`` and ``ntv_dbf``) are under Results.
+
+In those earlier runs ``ntv_cabac`` was the only unit that missed 3.125 ns
+at the floorplan stage. After two attempts its best figure was -103 ps, on the path from the input
 ``cabac.window[31]`` through both bins and their renormalization to the
 output ``cabac.consume[1]``, which the port delays hold to 1,250 ps. Its
 register paths meet timing. No other unit run so far has a negative setup or
@@ -701,7 +716,8 @@ balanced trees that keep the lower entry on ties (3,097 ps mapped alone), which
 with the state machine behind it is still longer than the period. The next
 step is to register the scan outputs and let the state machine wait one cycle
 after every table write. ``make synth-dpb SYN_QUICK=1`` was stopped after 38
-minutes in Yosys on the loaded machine, so the unit has no flow figure.
+minutes in Yosys on the loaded machine. Its part of the latest ``make synth``
+finished and misses by 8,948 ps in the list initialization (see Results).
 
 The failing paths of the whole design come from the ``failing paths`` and
 ``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
