@@ -388,6 +388,7 @@ Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
 ``ntv_inter``             349,488    3        42,814      19:29       2,141
 ``ntv_dbf``               512,274    13       89,391      40:14       3,282
 ``ntv_dpb``               754,345    2        86,348      53:06       3,984
+``ntv_itq``               490,024    5        62,535      77:52       2,170
 ========================  =========  =======  ==========  ==========  =========
 
 Each finished part was timed on its own netlist with
@@ -459,16 +460,18 @@ spent 97 % of its time in ABC (51 minutes, most of it on
 measured when it was killed, so ``syn/part_memory.tsv`` now holds the peaks
 of this run.
 
-``ntv_itq`` had not finished its synthesis when this was written, so the
-joined netlist, the floorplan of the whole design and its
-unit table have not been run, and the whole design has no cell count,
-cross-unit path or hold figure of its own. ``ntv_itq`` was stopped by its
-scheduler for 16 minutes to keep the runs within 10 GB.
+``ntv_itq`` finished last, 78 minutes after its start, of which its
+scheduler had stopped it for 16 minutes to keep the runs within 10 GB, and
+47 minutes went to ABC on its top module. All fourteen parts were then
+synthesized, 3.47 million cells in all, but the joined netlist, the
+floorplan of the whole design and its unit table were not run before the
+end of the session, so the whole design has no cross-unit path or hold
+figure of its own.
 
 The floorplan of the whole design is not likely to fit in 10 GB either.
 OpenROAD held 2.6 GB to time the 512,274 cells of ``ntv_dbf`` alone, about
-5 kB per cell, and the parts that finished already have 2.2 million cells,
-so the joined design needs more than 11 GB before the floorplan's buffer
+5 kB per cell, and the parts have 3.47 million cells, so the joined
+design needs about 17 GB before the floorplan's buffer
 removal and timing repair start. The next step is to time the top with a
 timing model of each part (OpenSTA ``write_timing_model``) in place of its
 netlist, which keeps the top database to the wiring and the port arcs, or
