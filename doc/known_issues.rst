@@ -57,7 +57,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` finished synthesis too late to be timed. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 

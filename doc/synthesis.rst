@@ -415,6 +415,7 @@ ntv_inter   +1,364          +669         +27.5      ``sync.pic`` to the weight t
                                                     ``u_wprep``
 ntv_dbf     +1,133          -124         +3.2       ``sync.step_ctrl`` to ``u_filter/tc0``
 ntv_dpb     -8,948          -8,948       +1.4       ``pic_poc_bottom`` to ``u_list/picked``
+ntv_itq     +1,328          +1,280       -1.9       ``sync.step_ctrl`` to ``coef_luma``
 ==========  ==============  ===========  =========  =============================================
 
 Four parts miss 3.125 ns. ``ntv_dpb`` misses by far the most, on a
@@ -450,8 +451,8 @@ miss on a path that enters at a port:
   then, from the kept hierarchy of the parts, or from both. This was not
   separated.
 
-``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with
-ideal clocks, which the clock tree and hold repair of the layout will
+``ntv_intra``, ``ntv_refc`` and ``ntv_itq`` have -1.6 ps, -2.0 ps and
+-1.9 ps of hold slack with ideal clocks, which the clock tree and hold repair of the layout will
 change. The other parts meet setup and hold.
 
 ``ntv_refc`` took 64.6 minutes and ``ntv_dpb`` 53.1 minutes. ``ntv_refc``
@@ -661,8 +662,7 @@ The parts of the latest ``make synth`` run give the pulse as it is on this
 tree, one combinational net from ``ntv_bectl`` (the per-stage register copy
 of the pulse is not on this tree). The table lists, for each stage timed by
 ``make synth-parts-report``, its ready register to its ready port and its
-pulse port to the registers it reaches. ``ntv_itq`` had not finished
-synthesis and is not in it.
+pulse port to the registers it reaches.
 
 ==========  =================  ====================  ===========
 Part        Ready to port      Pulse port to         Registers
@@ -672,18 +672,19 @@ ntv_dbf     134                398                   1,113
 ntv_mvp     138                305                   2,305
 ntv_inter   134                195                   28
 ntv_intra   134                277                   34
+ntv_itq     134                458                   6,584
 ntv_refc    no ready           not connected         0
 ==========  =================  ====================  ===========
 
-The pulse reaches 3,480 registers in these four stages, besides those of
-``ntv_bectl``. The longest sum, from the ``ntv_mvp`` ready through the AND of
-``ntv_bectl`` (about 310 ps) into ``ntv_dbf``, is about 850 ps, so about
-2.2 ns are left for the buffer tree and the wires of the net. The
+The pulse reaches 10,064 registers in these five stages, besides those of
+``ntv_bectl``, 6,584 of them in ``ntv_itq``. The longest sum, from the
+``ntv_mvp`` ready through the AND of ``ntv_bectl`` (about 310 ps) into
+``ntv_itq``, is about 910 ps, so about 2.2 ns are left for the buffer tree
+and the wires of the net. The
 ``sync.flush`` net, which ``ntv_bectl`` drives from its context reset input
 (327 ps of logic from the ``ctxrst.ctx`` port to the ``sync.flush`` port),
 reaches 21,182 registers in ``ntv_refc`` with 941 ps of logic after the
-port, and 2,419 in ``ntv_mvp``, so its fanout is six times that of the
-pulse.
+port, and 2,419 in ``ntv_mvp``, twice the fanout of the pulse.
 
 Failing paths
 -------------

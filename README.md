@@ -94,7 +94,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
 | Planted faults | 30 of 30 killed; M20, M25 and M31 left the table when their line text was gone, and M31, M32 and M33 were drawn in their place | `make mutants` |
-| Synthesis at 320 MHz, slow corner | each part timed on its own netlist before placement: `ntv_dpb` misses by 8,948 ps in its list initialization, and `ntv_cabac` by 430 ps, `ntv_mvp` by 734 ps and `ntv_dbf` by 124 ps, each on a path from an input port; `ntv_bectl`, `ntv_host`, `ntv_mem`, `ntv_nal`, `ntv_mbsyn`, `ntv_intra`, `ntv_refc` and `ntv_inter` meet setup; `ntv_itq` was synthesized last (490,024 cells); the joined top (3.47 million cells) has no floorplan figure, because it needs more memory than a shared run may take; see `doc/synthesis.rst` | `make synth SYN_QUICK=1`, `make synth-parts-report` |
+| Synthesis at 320 MHz, slow corner | each part timed on its own netlist before placement: `ntv_dpb` misses by 8,948 ps in its list initialization, and `ntv_cabac` by 430 ps, `ntv_mvp` by 734 ps and `ntv_dbf` by 124 ps, each on a path from an input port; `ntv_bectl`, `ntv_host`, `ntv_mem`, `ntv_nal`, `ntv_mbsyn`, `ntv_intra`, `ntv_refc`, `ntv_inter` and `ntv_itq` meet setup; the joined top (3.47 million cells) has no floorplan figure, because it needs more memory than a shared run may take; see `doc/synthesis.rst` | `make synth SYN_QUICK=1`, `make synth-parts-report` |
 | Line and branch coverage over the RTL, test plan cover points | 96.6% of lines and 93.4% of branches, every cover point hit; `ntv_nal`, `ntv_itq`, `ntv_host` and `ntv_refc` under 90% in branches; run on the tree before the one-port RAMs, outside CI | `make coverage` |
 | Proofs | 18 of 18 pass: the two-bin CABAC step (unbounded), the ring writer (no overwrite bounded at 12 cycles, inside the ring unbounded), `ntv_fifo` order at depths 1 to 5 (unbounded), the one-port rules of the RAMs of `ntv_itq`, `ntv_intra`, `ntv_mvp` and `ntv_mbsyn` and the `ntv_dbf` line buffer (unbounded), with covers and the same properties in Verilator; the ring's no-overwrite rule is proved to 12 cycles only, and the one-port rules of the `ntv_dbf` reconstruction banks and the `ntv_nal` POC offsets are not proved | `make formal` |
 | Memory macros in the design | 62 (145 before the one-port line buffers and staging RAMs) | `make macros` |
