@@ -568,8 +568,9 @@ Area against the job
 --------------------
 
 Three back end units are far larger than their job needs, and in each the
-cause is in the RTL. In the run above ``ntv_inter`` has 349,488 cells
-(42,814 um2) and ``ntv_intra`` 191,714 (32,766 um2), while ``ntv_cabac``,
+cause is in the RTL. In the run above ``ntv_itq`` has 490,024 cells
+(62,535 um2), ``ntv_inter`` 349,488 (42,814 um2) and ``ntv_intra`` 191,714
+(32,766 um2), while ``ntv_cabac``,
 which holds 1,024 contexts and the two-bin engine, has 115,555.
 ``ntv_dpb`` (754,345 cells) is the largest part of all, but its RTL is
 being reworked for timing and is not covered here. The storage and multiplier figures below were read
