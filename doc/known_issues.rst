@@ -19,7 +19,7 @@ Features not built
    * - Four 1080p contexts (``make perf-contexts``)
      - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
-     - ``make synth`` now synthesizes the units as parts side by side and joins their netlists for the floorplan, because one Yosys run of the whole design stayed in its first ``check`` pass. It has not finished on this machine. In the one run (commit ``2c3e900``, a machine shared with seven other jobs) the top wiring, ``ntv_bectl``, ``ntv_mem`` and ``ntv_host`` finished, ``ntv_dbf`` and ``ntv_refc`` were killed when the machine ran out of memory, and the run was stopped after 122 minutes. So the top has no cell count, slack, cross-unit path or sync pulse fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra``. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine, with most parts moved by hand to further scheduler runs as ``synthesis.rst`` describes) all fourteen parts finished (3.47 million cells, the last, ``ntv_itq``, after 78 minutes and ``ntv_refc`` after 65), but the joined netlist, the floorplan of the whole design and its unit table were not run, so the whole design has no cross-unit path or hold figure. The floorplan would not fit the 10 GB that a run may take on the shared machine: OpenROAD held 2.6 GB for the 512,274 cells of ``ntv_dbf``, which puts the whole design near 17 GB. Timing the top with a timing model per part is the step to try next. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
      - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first coded_block_flag, and the residual blocks (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), mb_qp_delta into a first block that is a luma 8x8 block, end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock. The coded_block_flag of a coded block is still its own request, because taking it into the RESIDUAL request needs a change of ``ntv_cabac``.
 
@@ -65,7 +65,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the tree of commit ``d9ef4d4`` (``make damage``, all 2,000 progressive streams of 12 sources with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart): every job retired, no write left its buffers, and 18,528 of 18,531 clean slices matched ffmpeg (99.98%; CAVLC 10,008 of 10,011, CABAC 8,520 of 8,520), with 302 of 302 intact interlaced pictures. The run still failed 11 of its 2,170 streams on other checks: eight on the ``a_cabac_req_hold`` assertion (see Weaknesses: CABAC request hold) and three field streams on the FLUSH status the damage testbench expected, which now comes from the model's DONE entries. Its three misses were the ``ntv_nal`` header read fault in the faults-found table of the design review, which is fixed. The run has not been repeated on the landed tree. A profile of 30 streams puts the whole run at about 16,000 processor seconds, about 33 minutes on 8 free cores. It took 2 hours 25 minutes on three workers of the shared machine.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` now meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), after the bit buffer moved into the unit and every port of the engine was registered. Its worst path runs from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, so wires after placement can take that margin. Paths between registers keep +748 ps. If that path fails after placement, the request fields that the idle engine decodes (the category bases and ``req_max_coef - 1``) can be formed in ``ntv_mbsyn_cabac`` from its own registers. ``ntv_dpb`` is expected to miss: its table scan, now balanced trees, still has about 3.1 ns of logic mapped alone, and the fix (registered scan outputs) is not built; its flow run was stopped in Yosys. Before placement ``ntv_bectl`` has +941 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` meets 3.125 ns before placement with +666 ps (``make synth-refc SYN_QUICK=1``: 309,227 cells, 19 macros, 25 minutes on the shared machine). Its worst path runs from the picture record input ``sync.pic`` through the serve stage's row clamp and bank line mapping to the registered bank line (1,514 ps of logic after the 937.5 ps port delay), and its worst register path from the descriptor queue RAM to the same register has +1,398 ps. Its hold slack before placement is -1.9 ps, from the tag stage's descriptor register to the descriptor queue macro, with ideal clocks and no hold buffers yet. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` was split and its table scan registered after that run, and has not been synthesized since.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -158,10 +158,12 @@ Weaknesses
      - ``ntv_dpb`` takes no job event of any context while a fence is up, not only none of the fenced context. With the two-entry picture queue this deadlocks: the fence waits for the stream DMA of the fenced context, which is stuck behind ``ntv_nal``'s job event for another context. ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` of ``make damage-bus`` show it and are listed as failing.
    * - Fenced slice records in ``ntv_mbsyn``
      - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen with the two-entry picture queue, in ``damage.buserr_ring_write_slverr`` of ``make damage-bus``. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
-   * - One-port RAMs checked in simulation only
-     - The line buffers of ``ntv_mbsyn``, ``ntv_intra`` and ``ntv_mvp``, the list table and co-located buffer of ``ntv_mvp``, the staging banks of ``ntv_mbsyn``, the POC offsets of ``ntv_nal``, the PCM, scaling and coefficient RAMs of ``ntv_intra`` and ``ntv_itq`` and the reconstruction banks of ``ntv_dbf`` rely on a read and a write never meeting. Each rule has a concurrent assertion that runs in the unit and top-level tests, and none is proved formally.
+   * - One-port RAMs not proved
+     - ``make formal`` proves the one-port rule of the line buffers of ``ntv_mbsyn``, ``ntv_intra``, ``ntv_mvp`` and ``ntv_dbf``, the list table and co-located buffer of ``ntv_mvp``, the PCM ring of ``ntv_intra`` and the scaling store and coefficient ring of ``ntv_itq``, each on its whole unit with free inputs. The staging banks of ``ntv_mbsyn`` are proved on ``ntv_mbsyn_stage`` alone, with the writer's rules assumed, which are checked in simulation only. The reconstruction banks of ``ntv_dbf`` are not proved, because the rule joins ``ntv_intra``, ``ntv_dbf`` and the sync pulse of ``ntv_bectl``, and ``ntv_dbf`` alone fails with a free write bank. The POC offsets of ``ntv_nal`` are not proved. ``ntv_nal_store`` alone fails with free inputs (a slice activation in the middle of an SPS build moves the current SPS onto the entry being built), so the rule rests on the order in which ``ntv_nal`` parses, and on when ``ntv_dpb`` asks for offsets, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes. Each rule also has a concurrent assertion that runs in the unit and top-level tests.
    * - Flops in place of macros
      - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
+   * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
+     - The three units are larger than their job needs, for causes in their RTL (see area against the job in ``synthesis.rst``). ``ntv_itq`` keeps a macroblock of coefficients in 7,168 bits of flops, each with its own write multiplexer, and has 91 variable multipliers, of which the 24 DC products could share those of the 4x4 core. ``ntv_inter`` keeps its window double buffer, prediction and list 0 copy in 14,208 bits of flops behind wide multiplexers. ``ntv_intra`` keeps 8,157 bits of sample registers. None was changed, because each change moves the per-macroblock cycle count of its unit or needs its unit tests rerun, for which there was no time.
    * - I_PCM buffer size
      - The I_PCM ring of ``ntv_intra`` takes one 65,536-bit macro, while 96 words (24,576 bits) would hold the seven macroblocks that can be in flight, because a 128-word one-port buffer comes out as 4 macros under the wrapper rule.
    * - Weight table of ``ntv_inter``
@@ -179,7 +181,7 @@ Weaknesses
    * - Coverage per unit
      - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
    * - Bounded ring proof
-     - The ring writer's proof in ``make formal`` is bounded at 12 cycles.
+     - The ring writer's rule that it never writes a word the reader has not read is proved only to 12 cycles (``mbsyn_ring`` in ``make formal``). ``abc pdr`` did not decide it in 30 minutes on the harness, nor in about 23 minutes with a copy of ``ntv_pkg`` cut to two contexts and four outstanding writes, nor in about 15 minutes with the memory limited to two outstanding bursts (runs by hand on the loaded machine, not kept). k-induction needs invariants over the word and burst FIFOs of ``ntv_mbsyn_ringwr``, which were not written. The rule that it never writes outside the ring is proved unbounded (``mbsyn_ring_inside``).
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - CI time

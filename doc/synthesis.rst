@@ -14,7 +14,7 @@ Running the flow
 
 You need the OpenROAD flow at ``$FLOW_HOME`` (default ``/opt/orfs/flow``).
 The flow writes several gigabytes, so it runs in ``$SYN_WORK`` (default
-``/tmp/syn_work``), outside the repository.
+``build/syn``, which git ignores), and each checkout has its own.
 
 ==================================  ==========================================
 Command                             Result
@@ -39,16 +39,23 @@ Command                             Result
                                     from the reports in ``$SYN_WORK``
 ==================================  ==========================================
 
-=================  =========  ================================================
-Variable           Default    Meaning
-=================  =========  ================================================
-``SYN_WORK``       see above  work folder of the flow
-``SYN_JOBS``       3          parts of ``make synth`` synthesized side by side
-``SYN_CORES``      ``JOBS``   threads of the OpenROAD steps
-``SYN_QUICK``      0          1 stops the floorplan stage before macro
-                              placement and reports there
-``SYN_MOCK``       0          1 replaces large memories by the flow's stand-in
-=================  =========  ================================================
+=====================  =========  ================================================
+Variable               Default    Meaning
+=====================  =========  ================================================
+``SYN_WORK``           see above  work folder of the flow
+``SYN_MEMORY_MB``      10000      memory that the parts of ``make synth`` may
+                                  hold together
+``SYN_FREE_MB``        2048       memory that must stay available on the machine
+                                  before another part starts
+``SYN_JOBS``           0          most parts side by side, 0 for no limit other
+                                  than memory
+``SYN_TOP_MEMORY_MB``  10000      address space limit of the OpenROAD steps of
+                                  the whole design
+``SYN_CORES``          ``JOBS``   threads of the OpenROAD steps
+``SYN_QUICK``          0          1 stops the floorplan stage before macro
+                                  placement and reports there
+``SYN_MOCK``           0          1 replaces large memories by the flow's stand-in
+=====================  =========  ================================================
 
 Macro placement moves macros only, so ``SYN_QUICK=1`` changes neither the
 netlist nor the timing before placement, and the ``stage`` line of each
@@ -66,7 +73,7 @@ The whole design
    unit and one for the top-level wiring, in which every unit is a black box.
    A part whose design did not change keeps its old file, so make does not
    synthesize it again.
-3. The parts are synthesized side by side, ``SYN_JOBS`` at a time, each with
+3. The parts are synthesized side by side by ``syn/parts.py``, each with
    the flow's synthesis script and the top-level settings
    (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
    module above about 20,000 gate equivalents is mapped on its own).
@@ -77,6 +84,29 @@ The whole design
    (``ntv_units.rpt``), both under ``reports/asap7/ntv_top/base`` in
    ``$SYN_WORK/ntv_top``. ``syn/stages.sh`` prints the time and peak memory
    of every step.
+
+The parts are scheduled by memory, not by core count, because memory is
+what stopped the first run. ``syn/parts.py`` starts the largest part that
+fits while the parts already running hold less than ``SYN_MEMORY_MB``
+together and the machine still has ``SYN_FREE_MB`` available after it. The
+first part always starts, so a part larger than the budget runs alone. Each
+part is charged 1.15 times its peak from ``syn/part_memory.tsv`` or from an
+earlier run in this checkout, whichever is larger, and 1.2 GB when neither
+has measured it. While a part runs, the proportional memory (PSS, so that
+pages shared between the flow's processes count once) of its whole process
+group is sampled every 2 s, and a part that has grown past its charge is
+charged what it holds. When the parts together hold more than the budget,
+the youngest of them is stopped (``SIGSTOP``) and no part starts. The oldest
+stopped part goes on when its charge fits again. Only a part that finished,
+or that was killed for memory, leaves its peak for the next run. The peaks of every run are kept in
+``$SYN_WORK/ntv_top_parts/memory.tsv``. A part that the kernel kills for
+memory runs once more, alone.
+
+A stopped run resumes where it was. A part whose netlist is newer than its
+design is not run again. The elaboration runs again only when a file of
+``rtl/ntv_top.f``, a file list or ``syn/config.mk`` changed, and the split
+only after a new elaboration (``split.done`` in the parts folder). The split
+rewrites only the parts whose design changed.
 
 Results gives what one run took on this machine before it was stopped.
 
@@ -326,41 +356,127 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` has not finished on this machine. It was started once on
-commit ``2c3e900`` with ``SYN_JOBS=3``, ``SYN_CORES=3`` and ``SYN_QUICK=1``,
-on a machine shared with seven other jobs (load average 15 to 20 on 8 cores),
-where each part got 15 to 35 % of a core. The elaboration took 8 minutes
-(1.3 GB peak) and the split 1 to 5 minutes. The parts that finished are
-below, with the figures of the flow's ``synth_stat.txt`` (cells include the
-macros) and the time and peak memory of the synthesis step as
-``syn/stages.sh`` prints them. ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` ran
-with the flow's ``synth.tcl``. The queue of the other parts was then stopped
-and restarted by hand with ``syn/synth_part.tcl``, and from there up to six
-parts ran at a time.
+``make synth`` was run on this branch, whose synthesized RTL is that of
+commit ``c672dd6``, with ``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on the
+machine shared with
+seven other engineers (load average 25 to 30 on 8 cores, 10 to 21 GB of the
+24 GB in use by all jobs). The elaboration took 12.5 minutes (1,365 MB
+peak) and the split about 6 minutes. The scheduler started ``ntv_refc`` and
+``ntv_dbf`` first, charged at 5,175 MB and 2,760 MB from the peaks of the
+run before, which left no room for the parts that had no measured peak.
+To use the memory that those two did not take, the first scheduler was
+then stopped (``SIGSTOP``, its parts running on) and the other parts were
+run by four more ``syn/parts.py`` runs by hand, on disjoint sets of parts
+with budgets of 1,000, 3,500, 1,500 and 2,800 MB, so that all of them
+together stayed within 10 GB. The table gives the flow's
+``synth_stat.txt`` figures (cells include the macros) and the time and
+peak memory of each synthesis step, as ``syn/stages.sh`` prints them.
 
 ========================  =========  =======  ==========  ==========  =========
 Part                      Cells      Macros   Area (um2)  Time (m:s)  Peak (MB)
 ========================  =========  =======  ==========  ==========  =========
-``ntv_top`` wiring        -          0        -           0:22.30     165
-``ntv_bectl``             32,949     4        5,237       9:43.36     193
-``ntv_mem``               51,168     0        6,549       23:35.10    210
-``ntv_host``              68,946     0        9,267       14:08.76    308
-``ntv_top`` elaboration   -          -        -           8:11.93     1,311
+``ntv_top`` wiring        -          0        -           0:06        164
+``ntv_bectl``             32,949     4        5,237       3:21        198
+``ntv_host``              68,946     0        9,267       1:59        304
+``ntv_mem``               51,168     0        6,549       1:38        211
+``ntv_cabac``             115,555    1        12,528      7:37        365
+``ntv_nal``               240,075    2        33,832      12:14       1,119
+``ntv_mbsyn``             120,060    4        23,070      7:06        688
+``ntv_mvp``               174,915    6        36,233      7:34        482
+``ntv_intra``             191,714    3        32,766      11:09       1,562
+``ntv_refc``              370,194    19       68,045      64:36       893
+``ntv_inter``             349,488    3        42,814      19:29       2,141
+``ntv_dbf``               512,274    13       89,391      40:14       3,282
+``ntv_dpb``               754,345    2        86,348      53:06       3,984
+``ntv_itq``               490,024    5        62,535      77:52       2,170
 ========================  =========  =======  ==========  ==========  =========
 
-``ntv_dbf`` and ``ntv_refc`` were killed by the kernel's out-of-memory killer
-after 71 and 42 minutes (22 and 14 minutes of CPU time), when the jobs of the
-whole machine had taken its 23 GB. Both had reached technology mapping, and
-their peak memory until then was 2.4 GB and 4.5 GB. ``ntv_mbsyn``,
-``ntv_dpb`` and ``ntv_intra`` had not started. The run was stopped 122
-minutes after its start, with ``ntv_inter`` in ABC for 50 minutes,
-``ntv_itq`` for about 20, ``ntv_cabac`` and ``ntv_mvp`` in ABC as well and
-``ntv_nal`` in its coarse synthesis, because the RTL of most units had
-changed on the main branch by then (see the macro table). The joined netlist,
-the floorplan stage and the unit table have therefore not been run, and the
-whole design has no cell count, slack or cross-unit path of its own yet. The
-floorplan step of ``ntv_bectl`` alone (33,000 instances) took 2.5 minutes
-and 474 MB, which is no guide to the whole design.
+Each finished part was timed on its own netlist with
+``make synth-parts-report`` (``syn/timing.tcl`` at the synthesis stage, slow
+corner, ideal clocks, no wires, the unit ports constrained by the SDC with
+30 % input and output delays). "Register path" is the worst path between
+two registers of the unit, and "all paths" includes the port paths. Hold is
+the worst hold slack over both corners with ideal clocks.
+
+==========  ==============  ===========  =========  =============================================
+Part        Register path   All paths    Hold (ps)  Worst path of all paths
+            slack (ps)      slack (ps)
+==========  ==============  ===========  =========  =============================================
+ntv_bectl   +1,383          +310         +7.7       ``picq.entry`` to ``picq.ready``
+ntv_host    +1,821          +1,019       +50.6      ``s_axil_awvalid`` to ``s_axil_wready``
+ntv_mem     +1,657          +707         +47.1      ``memstat.hold`` to ``bectl_rd.req_ready``
+ntv_cabac   +230            -430         +19.6      ``cabac.window`` to ``u_store/line_data``
+ntv_nal     +217            +217         +26.0      ``u_store/act_sps_entry`` into ``u_ps``
+ntv_mbsyn   +845            +234         +1.4       ``ctxtab.entry`` to ``rec_wr.req_valid``
+ntv_mvp     +935            -734         +2.2       ``sync.step_ctrl`` to ``u_direct/spatial_ref``
+ntv_intra   +846            +846         -1.6       ``row`` to ``recon_luma``
+ntv_refc    +889            +560         -2.0       ``sync.pic`` to ``u_tags/geo_addr``
+ntv_inter   +1,364          +669         +27.5      ``sync.pic`` to the weight table macros of
+                                                    ``u_wprep``
+ntv_dbf     +1,133          -124         +3.2       ``sync.step_ctrl`` to ``u_filter/tc0``
+ntv_dpb     -8,948          -8,948       +1.4       ``pic_poc_bottom`` to ``u_list/picked``
+ntv_itq     +1,328          +1,280       -1.9       ``sync.step_ctrl`` to ``coef_luma``
+==========  ==============  ===========  =========  =============================================
+
+Four parts miss 3.125 ns. ``ntv_dpb`` misses by far the most, on a
+register path: from ``pic_poc_bottom[17]`` through 18 cells of the top
+module and 239 cells of ``u_list`` to ``u_list/picked[8]``, 12,054 ps of
+logic in all (52,605,414 ps of total negative slack). That is the list
+initialization choosing the next picture by POC in one cycle, and it needs
+the same treatment as the table scan (registered stages). The other three
+miss on a path that enters at a port:
+
+* ``ntv_cabac`` (-430 ps, 669,646 ps of total negative slack): from the bit
+  window input ``cabac.window[31]`` through 44 cells of the two-bin step in
+  ``u_core`` and 10 cells of ``u_store`` into the context line register
+  ``u_store/line_data``. Its register paths meet timing (+230 ps, from
+  ``u_core/ctrl_q`` to ``u_core/step_q``).
+* ``ntv_mvp`` (-734 ps): from the macroblock control input
+  ``sync.step_ctrl[521]``, through a chain of 16 buffers that Yosys put on
+  that input's fanout, the neighbour availability logic of ``u_nbr`` and the
+  spatial direct reference choice of ``u_direct``, to
+  ``u_direct/spatial_ref[1]``. At the top level the input comes from the
+  control registers of ``ntv_bectl``, so the 938 ps of input delay become
+  the clock-to-output time of those registers and the wires to
+  ``ntv_mvp``, which only the joined netlist can time. The buffer chain
+  comes from synthesis, and the flow's resizer rebuilds buffer trees after
+  placement, which this run did not reach.
+
+* ``ntv_dbf`` (-124 ps, 1,426 ps of total negative slack): from the
+  macroblock control input ``sync.step_ctrl[1831]`` through 16 cells in the
+  top module of the unit, 28 in ``u_gather`` and 9 in ``u_filter`` to the
+  filter threshold register ``u_filter/tc0[11]``. The same start and end had +649 ps
+  in the flattened ``make synth-dbf`` run on commit ``5564e92`` (227,216
+  cells against 512,274 here), so the loss comes from the RTL changes since
+  then, from the kept hierarchy of the parts, or from both. This was not
+  separated.
+
+``ntv_intra``, ``ntv_refc`` and ``ntv_itq`` have -1.6 ps, -2.0 ps and
+-1.9 ps of hold slack with ideal clocks, which the clock tree and hold repair of the layout will
+change. The other parts meet setup and hold.
+
+``ntv_refc`` took 64.6 minutes and ``ntv_dpb`` 53.1 minutes. ``ntv_refc``
+spent 97 % of its time in ABC (51 minutes, most of it on
+``ntv_refc_tags``), with a peak of 893 MB, far below the 4.5 GB that the run before had
+measured when it was killed, so ``syn/part_memory.tsv`` now holds the peaks
+of this run.
+
+``ntv_itq`` finished last, 78 minutes after its start, of which its
+scheduler had stopped it for 16 minutes to keep the runs within 10 GB, and
+47 minutes went to ABC on its top module. All fourteen parts were then
+synthesized, 3.47 million cells in all, but the joined netlist, the
+floorplan of the whole design and its unit table were not run before the
+end of the session, so the whole design has no cross-unit path or hold
+figure of its own.
+
+The floorplan of the whole design is not likely to fit in 10 GB either.
+OpenROAD held 2.6 GB to time the 512,274 cells of ``ntv_dbf`` alone, about
+5 kB per cell, and the parts have 3.47 million cells, so the joined
+design needs about 17 GB before the floorplan's buffer
+removal and timing repair start. The next step is to time the top with a
+timing model of each part (OpenSTA ``write_timing_model``) in place of its
+netlist, which keeps the top database to the wiring and the port arcs, or
+to run the floorplan on a machine with the memory to spare.
 
 The later steps were tried by hand on a reduced top: the wiring part joined
 with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
@@ -449,6 +565,55 @@ input to ``sync.flush`` (941 ps of slack with the port delays). The worst path o
 at the macroblock control that ``ntv_bectl`` holds in registers and ends in
 the filter threshold (1,538 ps of logic after the port).
 
+Area against the job
+--------------------
+
+Three back end units are far larger than their job needs, and in each the
+cause is in the RTL. In the run above ``ntv_itq`` has 490,024 cells
+(62,535 um2), ``ntv_inter`` 349,488 (42,814 um2) and ``ntv_intra`` 191,714
+(32,766 um2), while ``ntv_cabac``,
+which holds 1,024 contexts and the two-bin engine, has 115,555.
+``ntv_dpb`` (754,345 cells) is the largest part of all, but its RTL is
+being reworked for timing and is not covered here. The storage and multiplier figures below were read
+from Yosys after the coarse steps of the flow (``read_slang`` of the unit
+with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
+``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
+counts of the units are in the results above.
+
+``ntv_itq`` keeps the coefficients of a whole macroblock in flops: 28 blocks
+of 16 coefficients of 16 bits (``coef_luma`` and ``coef_other``, 7,168 bits),
+cleared for every macroblock and written from any lane of a coefficient
+word, so that each coefficient has its own write multiplexer and position
+decode. The top module holds 16,503 flop bits in all. The unit has 91
+variable multipliers: 16 scale products (8-bit weight times the 5-bit level
+scale) and 16 coefficient products (16 by 15 bits) in each of the 4x4 and
+8x8 cores, and in ``ntv_itq_dc`` three scale products and 24 DC products
+computed in 40 bits. The 24 DC products are used only in the DC state of a
+macroblock, when the 4x4 core is idle, so they could run on the 4x4 core's
+multipliers. The weight-times-scale products depend only on the slice's
+scaling lists and QP, so they could be formed once per slice and kept in
+the scaling store. The coefficients could sit in a one-port RAM of 28 words
+of 256 bits, filled in the load cycles that already exist.
+
+``ntv_inter`` keeps its window double buffer (two windows of 21 by 24
+samples, 8,064 bits), the macroblock prediction (``mirror``, 3,072 bits) and
+the list 0 copy for averaging (``list0``, 3,072 bits) in flops, 15,729 flop
+bits in the top module. Each 9 by 9 luma window is selected from the 21 by 24
+window at any 4x4 offset, and each block result is written into ``mirror``
+and ``list0`` at any position, so the flops come with wide multiplexers on
+both sides. The 6-tap filters themselves are 163 constant multiplications,
+which map to adders.
+
+``ntv_intra`` holds 8,157 flop bits in its top module, nearly all of them
+8-bit and 9-bit sample registers of the reconstruction (464 words of 9 bits
+and 448 of 8 bits). Its residual and prediction banks are flop arrays behind
+the RAM wrappers on top of that (see flops in place of macros in the known
+issues).
+
+None of these was changed, because each change moves the per-macroblock
+cycle count of its unit or needs its unit tests rerun on a machine that had
+no time for them. They are listed in the known issues.
+
 Sync pulse
 ----------
 
@@ -486,17 +651,49 @@ At the top level ``syn/units.tcl`` traces ``sync.*_pulse`` from the drivers to
 every register they reach and reports, per unit, the count and the worst
 slack through the nets.
 
+The parts of the latest ``make synth`` run give the pulse as it is on this
+tree, one combinational net from ``ntv_bectl`` (the per-stage register copy
+of the pulse is not on this tree). The table lists, for each stage timed by
+``make synth-parts-report``, its ready register to its ready port and its
+pulse port to the registers it reaches.
+
+==========  =================  ====================  ===========
+Part        Ready to port      Pulse port to         Registers
+            (ps)               registers (ps)        reached
+==========  =================  ====================  ===========
+ntv_dbf     134                398                   1,113
+ntv_mvp     138                305                   2,305
+ntv_inter   134                195                   28
+ntv_intra   134                277                   34
+ntv_itq     134                458                   6,584
+ntv_refc    no ready           not connected         0
+==========  =================  ====================  ===========
+
+The pulse reaches 10,064 registers in these five stages, besides those of
+``ntv_bectl``, 6,584 of them in ``ntv_itq``. The longest sum, from the
+``ntv_mvp`` ready through the AND of ``ntv_bectl`` (about 310 ps) into
+``ntv_itq``, is about 910 ps, so about 2.2 ns are left for the buffer tree
+and the wires of the net. The
+``sync.flush`` net, which ``ntv_bectl`` drives from its context reset input
+(327 ps of logic from the ``ctxrst.ctx`` port to the ``sync.flush`` port),
+reaches 21,182 registers in ``ntv_refc`` with 941 ps of logic after the
+port, and 2,419 in ``ntv_mvp``, twice the fanout of the pulse.
+
 Failing paths
 -------------
 
-No unit run so far has a negative setup or hold slack. ``ntv_cabac`` missed
-by 103 ps on the path from the input ``cabac.window[31]`` through both bins
-and their renormalization to the output ``cabac.consume[1]``, which the port
-delays held to 1,250 ps. The engine now decodes from its own bit buffer and
-every port of the unit is registered, so that path is gone. Its worst path is
-now the request input ``req_max_coef`` through the first step that an idle
-engine prepares to ``step_q`` (2,174 ps of logic after the input delay,
-+3.8 ps), which is too little margin to carry into placement without a check.
+This section gives the runs of single units that came before the latest
+``make synth``. The misses of that run (``ntv_dpb``, ``ntv_mvp``,
+``ntv_cabac`` and ``ntv_dbf``) are under Results.
+
+In those earlier runs ``ntv_cabac`` was the only unit that missed 3.125 ns
+at the floorplan stage. After two attempts its best figure was -103 ps, on the path from the input
+``cabac.window[31]`` through both bins and their renormalization to the
+output ``cabac.consume[1]``, which the port delays hold to 1,250 ps. Its
+register paths meet timing. No other unit run so far has a negative setup or
+hold slack. The engine now decodes from its own bit buffer and every port of
+the unit is registered, so that path is gone, and the unit meets 3.125 ns
+before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``).
 
 The one-cycle window read of ``ntv_refc`` (tag lookup, bank read and the
 byte steering of ``ntv_refc_serve``) has no flow figure yet. Each window byte
@@ -518,7 +715,8 @@ balanced trees that keep the lower entry on ties (3,097 ps mapped alone), which
 with the state machine behind it is still longer than the period. The next
 step is to register the scan outputs and let the state machine wait one cycle
 after every table write. ``make synth-dpb SYN_QUICK=1`` was stopped after 38
-minutes in Yosys on the loaded machine, so the unit has no flow figure.
+minutes in Yosys on the loaded machine. Its part of the latest ``make synth``
+finished and misses by 8,948 ps in the list initialization (see Results).
 
 The failing paths of the whole design come from the ``failing paths`` and
 ``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
