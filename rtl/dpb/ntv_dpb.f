@@ -5,4 +5,7 @@ rtl/dpb/ntv_dpb_list.sv
 rtl/dpb/ntv_dpb_mark.sv
 rtl/dpb/ntv_dpb_rec.sv
 rtl/dpb/ntv_dpb_out.sv
+rtl/dpb/ntv_dpb_table.sv
+rtl/dpb/ntv_dpb_jobs.sv
+rtl/dpb/ntv_dpb_desc.sv
 rtl/dpb/ntv_dpb.sv

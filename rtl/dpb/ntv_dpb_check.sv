@@ -8,6 +8,10 @@ module ntv_dpb_check
     input logic evt_ready,
     input fe_evt_e evt_kind,
     input logic evt_bad,
+    input ctx_t evt_ctx,
+    input logic idle,
+    input logic fence_req,
+    input ctx_t fence_ctx,
     input logic verdict_valid,
     input logic word_ready,
     input logic recw_valid,
@@ -26,6 +30,8 @@ module ntv_dpb_check
     input addr_t desc_addr,
     input logic desc_last,
     input logic alloc,
+    input logic poc_capture,
+    input logic table_fresh,
     input logic alloc_used,
     input logic alloc_recon,
     input logic alloc_out_wait,
@@ -48,6 +54,15 @@ module ntv_dpb_check
   // Nothing is accepted in reset
   a_evt_reset :
   assert property (@(posedge clk) !rst_n |-> !evt_ready);
+
+  // A fence holds back the job events of its own context only
+  a_fence_own_jobs_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_req && evt_valid && evt_ready && (evt_kind != FE_EVT_SLICE) |-> (evt_ctx != fence_ctx));
+
+  a_fence_other_jobs_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && fence_req && evt_valid && (evt_kind != FE_EVT_SLICE) && (evt_ctx != fence_ctx) |-> ##[0:1] evt_ready);
 
   // Every good slice event gets exactly one verdict before the next event or record word
   logic verdict_due;
@@ -113,6 +128,10 @@ module ntv_dpb_check
     alloc |-> !alloc_used && alloc_recon && !alloc_out_wait && !alloc_desc_wait && !alloc_released &&
     alloc_in_range);
 
+  // The gap source is taken from registered scan results that are up to date
+  a_scan_poc_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) poc_capture |-> table_fresh);
+
   // A second field, decoded or concealed, joins a stored first field that has not been output
   a_pair_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -156,6 +175,10 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .evt_ready(evt.ready),
     .evt_kind(evt.kind),
     .evt_bad(evt.bad),
+    .evt_ctx(evt.job.ctx),
+    .idle(state == M_IDLE),
+    .fence_req(ctxrst.req),
+    .fence_ctx(ctxrst.ctx),
     .verdict_valid(evt.verdict_valid),
     .word_ready(evt.word_ready),
     .recw_valid(recw.valid),
@@ -173,7 +196,9 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .desc_ready(desc_wr.req_ready),
     .desc_addr(desc_wr.req_addr),
     .desc_last(desc_wr.req_last),
-    .alloc((state == M_ALLOC) && free_found),
+    .alloc((state == M_ALLOC) && scan_fresh && free_found),
+    .poc_capture((state == M_POC) && poc_done),
+    .table_fresh(table_fresh),
     .alloc_used(table_q[free_entry].used),
     .alloc_recon(recon[ctx][free_slot]),
     .alloc_out_wait(out_wait[ctx][free_slot]),
@@ -186,7 +211,7 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .pair_expected(cs.field_bottom ? 2'b10 : 2'b01),
     .pair_out_wait(out_wait[ctx][table_q[cs.field_entry].slot]),
     .push(out_push),
-    .push_open_field(pic_open && !pic_second && pic.field_pic && (out_entry == pic_entry)),
+    .push_open_field(pic_open && !pic_second && pic.field_pic && (out_in.slot == pic_slot)),
     .pair_wait_recon((pair_wait & recon) != '0),
     .pic_open(pic_open),
     .results_due(results_due != '0),

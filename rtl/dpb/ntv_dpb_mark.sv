@@ -112,7 +112,6 @@ module ntv_dpb_mark
           end
         end
         3'd5: begin
-          // Clear the current entry too, which unmarks the first field of a second field
           long_limit_valid = 1'b1;
           for (int e = 0; e < MAX_SLOTS; e++) begin
             table_next[e].short_fields = '0;

@@ -1,10 +1,9 @@
-// Picture output and job results
+// Picture output queue
 module ntv_dpb_out
   import ntv_pkg::*;
   import ntv_dpb_pkg::*;
 #(
-    parameter int unsigned OUT_DEPTH = 16,
-    parameter int unsigned PEND_W = 6
+    parameter int unsigned OUT_DEPTH = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -24,25 +23,7 @@ module ntv_dpb_out
 
     // Contexts whose PIC entries are dropped, and contexts with entries queued
     input  logic [NUM_CTX-1:0] drop_ctx,
-    output logic [NUM_CTX-1:0] queued,
-
-    // Job results
-    input logic [NUM_JOBS-1:0] job_active,
-    input logic [NUM_JOBS-1:0] job_ended,
-    input logic [NUM_JOBS-1:0] job_concealed,
-    input logic [NUM_JOBS-1:0] job_unsupported,
-    input logic [NUM_JOBS-1:0] job_timeout,
-    input logic [NUM_JOBS-1:0] job_held,
-    input logic [NUM_JOBS-1:0][PEND_W-1:0] job_pics,
-    input logic [NUM_JOBS-1:0][PEND_W-1:0] job_outs,
-    input logic [NUM_JOBS-1:0][31:0] job_slices,
-    input logic [NUM_JOBS-1:0][31:0] job_bad,
-    output logic result_valid,
-    input logic result_ready,
-    output job_t result_job,
-    output status_e result_status,
-    output logic [31:0] result_slices,
-    output logic [31:0] result_bad
+    output logic [NUM_CTX-1:0] queued
 );
 
   // Output queue
@@ -131,37 +112,6 @@ module ntv_dpb_out
       sent <= 1'b0;
     end
   end
-
-  // Job results; the one presented stays until it is taken
-  logic result_found;
-  job_t result_pick;
-  always_comb begin
-    result_found = 1'b0;
-    result_pick  = '0;
-    for (int j = NUM_JOBS - 1; j >= 0; j--) begin
-      if (job_active[j] && job_ended[j] && (job_pics[j] == '0) && (job_outs[j] == '0) && !job_held[j]) begin
-        result_found = 1'b1;
-        result_pick  = job_t'(j);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      result_valid <= 1'b0;
-      result_job   <= '0;
-    end else if (!result_valid || result_ready) begin
-      result_valid <= result_found && !(result_valid && (result_pick == result_job));
-      result_job   <= result_pick;
-    end
-  end
-
-  // A bad slice makes the job CONCEALED even when its picture lost no macroblock
-  assign result_status = job_timeout[result_job] ? ST_TIMEOUT :
-      (job_unsupported[result_job] ? ST_UNSUPPORTED :
-       ((job_concealed[result_job] || (job_bad[result_job] != '0)) ? ST_CONCEALED : ST_OK));
-  assign result_slices = job_slices[result_job];
-  assign result_bad = job_bad[result_job];
 
   // Queue level
   logic unused;

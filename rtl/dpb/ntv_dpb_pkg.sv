@@ -42,6 +42,31 @@ package ntv_dpb_pkg;
     logic [SLOT_W-1:0] field_entry;
   } ctx_state_t;
 
+  // Geometry of a context's first field, which a concealed second field needs after other
+  // contexts have used the picture registers
+  typedef struct packed {
+    logic mbaff;
+    logic [1:0] chroma_format;
+    logic [MB_COLS_W-1:0] width_mbs;
+    logic [MB_POS_W-1:0] height_mbs;
+    logic [15:0] crop_left;
+    logic [15:0] crop_right;
+    logic [15:0] crop_top;
+    logic [15:0] crop_bottom;
+    logic [31:0] slot_bytes_needed;
+  } field_geom_t;
+
+  // Events of the job in work, for its accounting
+  typedef struct packed {
+    logic ended;
+    logic concealed;
+    logic unsupported;
+    logic slice_seen;
+    logic slice_bad;
+    logic pic_started;
+    logic pic_output;
+  } job_note_t;
+
   // Output queue entry
   typedef struct packed {
     ctx_t ctx;
@@ -52,6 +77,50 @@ package ntv_dpb_pkg;
     pic_struct_e structure;
     logic [15:0] errmb;
   } out_entry_t;
+
+  // Steps of the picture manager
+  typedef enum logic [5:0] {
+    M_IDLE,
+    M_SAVE,
+    M_LOAD,
+    M_LOAD_LAST,
+    M_JOB,
+    M_FLUSH,
+    M_CLEAR,
+    M_SLICE,
+    M_PIC_CHECK,
+    M_POC,
+    M_ACCEPT,
+    M_IDR,
+    M_IDR_OUT,
+    M_GAP_SLIDE,
+    M_GAP_ADD,
+    M_BUMP,
+    M_ALLOC,
+    M_PAIR,
+    M_PIC_REC,
+    M_WAIT_RES,
+    M_CONCEAL,
+    M_LIST,
+    M_WORD0,
+    M_WORDS_SCALING,
+    M_WORDS_LIST,
+    M_WORDS_WEIGHT,
+    M_END_WAIT,
+    M_END_CONCEAL,
+    M_MARK,
+    M_SWEEP,
+    M_MMCO,
+    M_END_REC,
+    M_DESC0,
+    M_DESC1,
+    M_REJECT,
+    M_FILL,
+    M_FILL_LOAD,
+    M_FILL_REC,
+    M_FILL_CONCEAL,
+    M_JOB_END
+  } dpb_state_e;
 
   // Record word source
   typedef enum logic [2:0] {

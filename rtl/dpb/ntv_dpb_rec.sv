@@ -20,7 +20,6 @@ module ntv_dpb_rec
     input logic [16:0] expected_mb,
     input logic [16:0] gap_end,
     input logic recent_found,
-    input logic [SLOT_W-1:0] recent_slot,
     input dpb_entry_t recent,
     input logic conceal_own,  // conceal from the other field of the current slot
     input dpb_entry_t own,
@@ -76,12 +75,17 @@ module ntv_dpb_rec
       conceal_rec.ref_pic.errored = own.errored;
     end else if (recent_found) begin
       conceal_rec.ref_pic.valid = 1'b1;
-      conceal_rec.ref_pic.slot = recent_slot;
+      conceal_rec.ref_pic.slot = recent.slot;
       conceal_rec.ref_pic.serial = recent.serial;
       conceal_rec.ref_pic.poc_top = recent.poc_top;
       conceal_rec.ref_pic.poc_bottom = recent.poc_bottom;
       conceal_rec.ref_pic.long_term = &recent.long_fields;
       conceal_rec.ref_pic.errored = recent.errored;
+      // Copy the field of the current parity, or the other one where the reference lacks it
+      if (pic.field_pic) begin
+        conceal_rec.ref_pic.parity = (recent.fields[pic.bottom_field] ? pic.bottom_field : !pic.bottom_field) ?
+            FIELD_BOTTOM : FIELD_TOP;
+      end
     end
 
     end_rec = '0;

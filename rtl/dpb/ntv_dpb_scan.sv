@@ -3,6 +3,7 @@ module ntv_dpb_scan
   import ntv_pkg::*;
   import ntv_dpb_pkg::*;
 (
+    input logic clk,
     input dpb_entry_t [MAX_SLOTS-1:0] table_q,
     input logic [MAX_SLOTS-1:0] recon,
     input logic [MAX_SLOTS-1:0] out_wait,
@@ -187,23 +188,25 @@ module ntv_dpb_scan
     end
   end
 
-  // Take the roots
-  assign used_count = used_sum[0];
-  assign short_count = short_sum[0];
-  assign long_count = long_sum[0];
-  assign bump_found = bump_tree[0].found;
-  assign bump_entry = bump_found ? bump_tree[0].entry : '0;
-  assign bump_poc = bump_found ? bump_tree[0].poc : '0;
-  assign oldest_found = oldest_tree[0].found;
-  assign oldest_entry = oldest_found ? oldest_tree[0].entry : '0;
-  assign oldest_long_found = long_tree[0].found;
-  assign oldest_long_entry = oldest_long_found ? long_tree[0].entry : '0;
-  assign recent_found = recent_tree[0].found;
-  assign recent_entry = recent_found ? recent_tree[0].entry : '0;
-  assign free_entry_found = entry_tree[0].found;
-  assign free_entry = free_entry_found ? entry_tree[0].index : '0;
-  assign free_found = free_entry_found && slot_tree[0].found;
-  assign free_slot = slot_tree[0].found ? slot_tree[0].index : '0;
-  assign any_pending = (out_wait | ~recon | desc_wait | released) != '0;
+  // Register the roots, which describe the inputs of the cycle before
+  always_ff @(posedge clk) begin
+    used_count <= used_sum[0];
+    short_count <= short_sum[0];
+    long_count <= long_sum[0];
+    bump_found <= bump_tree[0].found;
+    bump_entry <= bump_tree[0].found ? bump_tree[0].entry : '0;
+    bump_poc <= bump_tree[0].found ? bump_tree[0].poc : '0;
+    oldest_found <= oldest_tree[0].found;
+    oldest_entry <= oldest_tree[0].found ? oldest_tree[0].entry : '0;
+    oldest_long_found <= long_tree[0].found;
+    oldest_long_entry <= long_tree[0].found ? long_tree[0].entry : '0;
+    recent_found <= recent_tree[0].found;
+    recent_entry <= recent_tree[0].found ? recent_tree[0].entry : '0;
+    free_entry_found <= entry_tree[0].found;
+    free_entry <= entry_tree[0].found ? entry_tree[0].index : '0;
+    free_found <= entry_tree[0].found && slot_tree[0].found;
+    free_slot <= slot_tree[0].found ? slot_tree[0].index : '0;
+    any_pending <= (out_wait | ~recon | desc_wait | released) != '0;
+  end
 
 endmodule
