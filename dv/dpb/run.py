@@ -99,17 +99,29 @@ def run_model(build, case, jobs, slots=16):
     return {"pics": pics, "dones": dones, "rings": rings}
 
 
-def model_slice_mbs(expected, jobs):
-    """Macroblock records after each of the model's slice records, in the order the jobs send the slices."""
+def model_slice_mbs(expected, jobs, bad_from_end=False):
+    """Macroblock records after each of the model's slice records, in the order the jobs send the slices.
+    With bad_from_end, every slice of a picture whose end record counts all its slices bad is reported
+    bad, as -(count + 1); a picture with only some slices bad cannot be told apart and fails the case."""
     counts = {}
     for c, ring in expected["rings"].items():
         counts[c] = []
+        first = 0
         for rec in ring:
             kind = field(rec[0], 0, 8)
-            if kind == REC_SLICE:
+            if kind == REC_PIC:
+                first = len(counts[c])
+            elif kind == REC_SLICE:
                 counts[c].append(0)
             elif kind == REC_MB and counts[c]:
                 counts[c][-1] += 1
+            elif kind == REC_END and bad_from_end:
+                slices = len(counts[c]) - first
+                bad = field(rec[0], 64, 16)
+                if bad not in (0, slices):
+                    raise RuntimeError(f"context {c}: {bad} of {slices} slices of a picture are bad")
+                if bad:
+                    counts[c][first:] = [-n - 1 for n in counts[c][first:]]
     ordered = []
     for kind, ctx, _, _, data in jobs:
         if kind == JOB_DECODE:
@@ -484,6 +496,72 @@ def field_mixed_marking_nals():
     return out
 
 
+def rewrite_aligned(nal, changes):
+    """rewrite_fields with slice_qp_delta moved as little as possible so that the header grows by whole
+    bytes, which keeps the I_PCM alignment of the slice data."""
+    old = {name: bits for _, name, bits, _ in nal.fields}
+    growth = sum(len(bits) - len(old[name]) for name, bits in changes.items())
+    qp = nal.get("slice_qp_delta")
+    for step in (0, 1, -1, 2, -2, 3, -3, 4, -4):
+        code = nc.se_code(qp + step)
+        if (growth + len(code) - len(old["slice_qp_delta"])) % 8 == 0:
+            return rewrite_fields(nal, dict(changes, slice_qp_delta=code))
+    raise ValueError("no slice_qp_delta keeps the header aligned")
+
+
+def marking_code(*elements):
+    """adaptive_ref_pic_marking_mode_flag set, then the MMCO elements and the ending 0."""
+    return "1" + "".join(nc.ue_code(v) for v in elements) + nc.ue_code(0)
+
+
+def rewrite_pictures(nals, changes, aligned=True):
+    """Apply the changes to every slice of the pictures named by their index in decoding order (each
+    field counts as a picture), keeping the header aligned unless the stream has no I_PCM."""
+    out = []
+    picture = -1
+    for n in nals:
+        if n.type not in nc.VCL_TYPES:
+            out.append(n.raw)
+            continue
+        if n.get("first_mb_in_slice") == 0:
+            picture += 1
+        if picture not in changes:
+            out.append(n.raw)
+        else:
+            out.append(rewrite_aligned(n, changes[picture]) if aligned else rewrite_fields(n, changes[picture]))
+    return out
+
+
+def mmco2_missing_nals(build):
+    """baseline (CAVLC without I_PCM) with frame 2 made long-term index 0 by MMCO 4 and 6, then MMCO 2 in frame 4 on long-term
+    picture number 1, which no picture holds, and MMCO 2 in frame 5 on number 0, which frame 2 holds."""
+    flag = "adaptive_ref_pic_marking_mode_flag"
+    return rewrite_pictures(nc.load_stream(nal_run.make_stream(build, "baseline")), {
+        2: {flag: marking_code(4, 2, 6, 0)},
+        4: {flag: marking_code(2, 1)},
+        5: {flag: marking_code(2, 0)}}, aligned=False)
+
+
+def field_index_nals(mmco6):
+    """written_fields with MMCO 4 (MaxLongTermFrameIdx 0) in the bottom field of frame 2, followed by
+    MMCO 3 with long-term index 1, which is beyond it, or by a legal MMCO 3 on the top field of frame 1
+    and MMCO 6 with index 1."""
+    flag = "adaptive_ref_pic_marking_mode_flag"
+    marking = marking_code(4, 1, 3, 2, 0, 6, 1) if mmco6 else marking_code(4, 1, 3, 2, 1)
+    return rewrite_pictures(nc.load_stream(FIELD_STREAM), {5: {flag: marking}})
+
+
+def field_conceal_nals():
+    """written_paff_mixed with first_mb_in_slice 7 in the top first field of frame 2, its bottom second
+    field and the bottom first field of frame 4, so each field starts with a conceal run."""
+    path = os.path.join(HERE, "..", "tests", "cases", "written_paff_mixed.264")
+    first = {"first_mb_in_slice": nc.ue_code(7)}
+    return rewrite_pictures(nc.load_stream(path), {3: first, 4: first, 6: first})
+
+
+# Cases whose slices the reference model finds bad in their data
+DATA_ERROR_CASES = ("field_conceal",)
+
 # Slots given at OPEN where a case needs other than 16
 CASE_SLOTS = {"few_slots": 4, "written_gap_one_ref": 3, "written_gap_nonref": 3}
 
@@ -516,6 +594,12 @@ def case_jobs(build, name):
         jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(unpaired_nals(), 0, 1, 100)
     elif name == "field_mixed_marking":
         jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(field_mixed_marking_nals(), 0, 1, 100)
+    elif name == "mmco2_missing":
+        jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(mmco2_missing_nals(build), 0, 1, 100)
+    elif name in ("field_mmco3_index", "field_mmco6_index"):
+        jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(field_index_nals(name == "field_mmco6_index"), 0, 1, 100)
+    elif name == "field_conceal":
+        jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(field_conceal_nals(), 0, 1, 100)
     elif name == "field_mmco5_second":
         jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(field_mmco5_second_nals(), 0, 1, 100)
     else:
@@ -572,7 +656,8 @@ def run_case(build, sim, name, seed):
     jobs, contexts = case_jobs(build, name)
     slots = CASE_SLOTS.get(name, 16)
     expected = run_model(build, name, jobs, slots)
-    got = simulate(build, sim, name, seed, jobs, model_slice_mbs(expected, jobs), slots=slots)
+    got = simulate(build, sim, name, seed, jobs, model_slice_mbs(expected, jobs, bad_from_end=name in DATA_ERROR_CASES),
+                   slots=slots)
     errors = compare(jobs, expected, got, contexts)
     if name == "few_slots" and not all(int(d["status"]) == STATUS["UNSUPPORTED"] for d in got["dones"]
                                        if int(d["slices"]) > 0):
@@ -593,7 +678,8 @@ CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "tw
          "written_marking", "written_gap_poc1", "written_gap_mmco5", "written_bad_refs", "written_gap_one_ref",
          "written_gap_mmco12", "written_gap_nonref",
          "written_fields", "written_b_fields", "written_field_marking", "written_field_mmco5", "written_paff_mixed",
-         "unpaired_fields", "unpaired_two_ctx", "field_mmco5_second", "field_mixed_marking")
+         "unpaired_fields", "unpaired_two_ctx", "field_mmco5_second", "field_mixed_marking", "mmco2_missing",
+         "field_mmco3_index", "field_mmco6_index", "field_conceal")
 
 
 def main():

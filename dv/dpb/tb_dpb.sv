@@ -370,9 +370,11 @@ module tb_dpb;
       slice_res.valid <= 1'b1;
       slice_res.result.ctx <= result_ctx.pop_front();
       slice_res.result.job <= result_job.pop_front();
-      slice_res.result.bad <= 1'b0;
+      // A negative count -(n + 1) reports a bad slice of n macroblocks
+      slice_res.result.bad <= slice_mbs[slice_index] < 0;
       slice_res.result.first_mb <= mb_addr_t'(result_first.pop_front());
-      slice_res.result.mb_count <= 17'(slice_mbs[slice_index]);
+      slice_res.result.mb_count <= 17'(slice_mbs[slice_index] < 0 ? -slice_mbs[slice_index] - 1 :
+                                       slice_mbs[slice_index]);
       slice_index++;
       bits_done--;
     end
