@@ -470,10 +470,14 @@ module ntv_nal
   // Context reset fence
   logic fence_here;
   assign fence_here = ctxrst.req && job_open && (cur_job.ctx == ctxrst.ctx);
-  assign clear_req = (ctxrst.req && (!fence_here || dropping)) ||
-      (job_evt && job_valid && (job_item.kind == ITEM_JOB) &&
-       ((job_item.job.kind == JOB_OPEN) || (job_item.job.kind == JOB_CLOSE)) && evt.ready);
-  assign clear_ctx = ctxrst.req ? ctxrst.ctx : job_item.job.ctx;
+  logic open_close_taken;
+  assign open_close_taken = job_evt && job_valid && (job_item.kind == ITEM_JOB) &&
+      ((job_item.job.kind == JOB_OPEN) || (job_item.job.kind == JOB_CLOSE)) && evt.ready;
+  assign clear_req = (ctxrst.req && (!fence_here || dropping)) || open_close_taken;
+
+  // ntv_dpb takes an OPEN or CLOSE of another context during a fence, so its clear goes first. The
+  // fence clear repeats every cycle and loses only that one.
+  assign clear_ctx = open_close_taken ? job_item.job.ctx : ctxrst.ctx;
 
   // The lookahead restarts with every job and stops at a fence of its context
   assign ahead_flush = job_ready || fence_here;
