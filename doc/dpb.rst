@@ -9,14 +9,24 @@ a time. Its modules are:
 =================  ================================================================
 module             function
 =================  ================================================================
-``ntv_dpb``        event sequence, DPB table, marking, slot allocation, descriptors
+``ntv_dpb``        event sequence, picture registers, verdicts, fence rules
+``ntv_dpb_table``  DPB table, per-context state, slot flags, table RAM swap,
+                   bumping and allocation steps
+``ntv_dpb_scan``   registered table search for bumping, sliding window,
+                   concealment and free slots
+``ntv_dpb_mark``   MMCO operations, sliding window and marking of the current picture
 ``ntv_dpb_poc``    picture order count, types 0, 1 and 2
 ``ntv_dpb_list``   reference list initialization and modification
-``ntv_dpb_mark``   MMCO operations, sliding window and marking of the current picture
-``ntv_dpb_scan``   table search for bumping, sliding window, concealment, free slots
 ``ntv_dpb_rec``    picture, slice, conceal-run and end records
-``ntv_dpb_out``    output queue, PIC entries and job results
+``ntv_dpb_desc``   picture descriptor writes and the geometry of first fields
+``ntv_dpb_out``    output queue and PIC entries
+``ntv_dpb_jobs``   job accounting and results
 =================  ================================================================
+
+The sequence in ``ntv_dpb`` owns the step (``dpb_state_e``) and the picture
+registers. ``ntv_dpb_table`` owns every table entry, the per-context state and
+the slot flags, and updates them from the step, so each register has one
+writer.
 
 DPB table
 ---------
@@ -36,6 +46,15 @@ counter, the first field that waits for its second field, and the output order
 of the slots. Per context and slot, flops keep four
 flags: reconstructed, waiting for its PIC entry, waiting for its descriptor
 write response, and released by a picture that is still in the back end.
+
+The table search (``ntv_dpb_scan``) is a set of balanced trees over the 32
+entries, and its results are registered, so they describe the table, flags
+and picture registers of the cycle before. A step that uses them waits while
+they are stale. They are stale in the first cycle of every step, in the cycle
+after a bump output or an allocation attempt, and, for the free slot search
+only, in the cycle after a reconstruction report, a PIC entry, a descriptor
+response or the end of a release of the loaded context. The wait costs one
+cycle per step and never depends on another unit.
 
 Pictures
 --------
@@ -218,9 +237,25 @@ record, then the picture is marked, bumping runs, the end record is written
 and the 64-byte picture descriptor is written to the slot. The descriptor
 carries the POC that the PIC entry will report, so a picture with MMCO 5 has
 POC 0 there, while its picture record keeps the POC it was decoded with
-(H.264 8.2.1). Concealment uses the
-most recent reference picture (temporal) or, without one, spatial
-concealment.
+(H.264 8.2.1).
+
+Concealment uses the most recent decoded reference picture (temporal) or,
+without one, spatial concealment. In a frame picture the conceal-run record
+names the reference with parity frame. In a field picture it names one field
+of that reference: the field of the current field's parity where the
+reference holds it, and the other field where it does not (the reference is
+an unpaired first field, or the first field of the current frame when the
+current field is its second field). The copy therefore never reads a field
+that was not decoded.
+
+``slice_num`` in word 0 of a slice record counts the slice records of the
+picture from 0. A slice header that cannot be parsed (a SLICE event with
+``bad`` set) does not count, because the decoder cannot tell which picture it
+belonged to. It still counts as a slice and a bad slice of its job in DONE,
+and of the picture that is open when it arrives in that picture's end record.
+A slice that a verdict rejects as a repeat or an overlap has no slice record
+either, so it does not count in ``slice_num``, but it counts as a bad slice of
+its job and picture.
 
 Marking follows H.264 8.2.5 and is kept per field: IDR pictures become short-term or, with
 ``long_term_reference_flag``, long-term index 0. An MMCO 1, 2 or 3 that names
@@ -338,6 +373,18 @@ A wait of the reset context for slice results, for the end of a picture or for
 a free slot is given up first, because the fence drops the work it waits for.
 A slice record already taken has its remaining record words drained.
 
+While the fence is held, ``ntv_dpb`` takes no job event (JOB_START or JOB_END)
+of the reset context, and keeps taking the job and slice events of every other
+context. A job event of another context waits only while the reset context
+still has a picture open or a slice result due in the picture registers, and
+both are dropped in the first idle cycle of the fence. It is also taken while
+``dpb_done`` is high, because the fence can be waiting there for stream data
+that ``ntv_nal`` sends only after that event. The bound checker asserts both
+halves of the rule (``a_fence_own_jobs_held`` and
+``a_fence_other_jobs_taken``, which requires such an event to be taken within
+one cycle). A job that starts in the cycle of ``dpb_done`` can reuse the job
+number of a job of the reset context, so the reset leaves that job active.
+
 While the fence is held, the head of the output queue is dropped without a PIC
 entry while it belongs to the reset context. An entry already offered to
 ``ntv_host`` stays offered until it is taken, because a valid is never
@@ -371,8 +418,8 @@ kept once, not per context. One copy is exact for these reasons:
    ``results_due`` only when its whole record is written, so every result that
    arrives belongs to the open picture.
 4. When a fence drops the JOB_END of its job, the fence closes the open picture
-   of that job and forgets the result due, which ``ntv_mbsyn`` drops too.
-   During a fence no JOB_START and no slice of another context is taken.
+   of that job and forgets the result due, which ``ntv_mbsyn`` drops too. Both
+   happen before a job event of another context is taken during the fence.
 
 The bound checker asserts the consequence (``a_job_start_clean``): a JOB_START
 is taken only with no picture open and no slice result due.
@@ -390,7 +437,8 @@ Verification
 
 ``make test-dpb`` drives ``ntv_nal`` and ``ntv_dpb`` together with
 stand-ins for ``ntv_mbsyn`` (every slice decodes, with the macroblock count of
-the reference model's slice), the back end (pictures finish in order after 20
+the reference model's slice, except in ``field_conceal``, where a slice that
+the model ends early and follows with a conceal run is reported bad), the back end (pictures finish in order after 20
 to 400 cycles) and the host (random PIC write delays). Every case is also
 written as a command script for the reference model (``ntv_model``), one
 DECODE per access unit with 16 slots of 1 MiB, and the model's results are the
@@ -473,4 +521,15 @@ field_mmco5_second      written_fields with MMCO 4 and 5 in the second field of
 field_mixed_marking     written_fields with MMCO 4 and 3 in field 5, so frame 1
                         has a long-term top and a short-term bottom field in the
                         lists of field 6
+mmco2_missing           baseline with MMCO 4 and 6 in frame 2 (long-term index
+                        0), MMCO 2 on long-term picture number 1, which no
+                        picture holds, in frame 4, and on number 0 in frame 5
+field_mmco3_index       written_fields with MMCO 4 (MaxLongTermFrameIdx 0) and
+                        an MMCO 3 with long-term index 1 in field 5
+field_mmco6_index       written_fields with MMCO 4 (MaxLongTermFrameIdx 0), a
+                        legal MMCO 3 and an MMCO 6 with index 1 in field 5
+field_conceal           written_paff_mixed with first_mb_in_slice 7 in a top
+                        first field, its bottom second field and a bottom first
+                        field, so each starts with a conceal run and its slice
+                        ends early on a data error
 ======================  ==========================================================

@@ -299,6 +299,8 @@ Completion entries
      - 0
      - 0
 
+The slices of a DONE count the slices of the command that the decoder decoded or rejected, and the bad slices count those of them that lost macroblocks: a slice header that cannot be parsed, a slice whose data ends in an error, a slice that repeats or overlaps an earlier slice of its picture, and a slice whose parameter sets the context cannot serve. A slice header that cannot be parsed counts in both, but not in the slice numbers of any picture, because the decoder cannot tell which picture it belonged to. The slices that follow it in its picture therefore keep consecutive numbers.
+
 PIC entries of one context appear in output order. PIC entries of different contexts interleave in any order. Every command gets exactly one DONE, and DONE entries appear in command ring order. A PIC entry is written only after every write of its picture (pixels, error map, motion and descriptor) has its response, so you may read the slot as soon as the entry is visible. The decoder may reuse the slot for a later picture once the PIC entry is written and the picture is no longer used for reference. Among free slots it takes the one output longest ago, which gives the display the most time to read a slot.
 
 A PIC entry with structure 1 or 2 names a field whose second field never arrived. Before the context's next picture or FLUSH, the decoder conceals the missing field from the present one, so the slot still holds a whole frame. Its error map marks the rows of the missing parity as concealed, errmb includes their macroblocks, and the command during which this happens ends CONCEALED.
