@@ -69,82 +69,98 @@ module ntv_dpb_mark
   assign mmco_bad = !final_step && ((((mmco.op == 3'd1) || (mmco.op == 3'd2) || (mmco.op == 3'd3)) &&
       !mmco_found) || (((mmco.op == 3'd3) || (mmco.op == 3'd6)) && index_over));
 
-  // Reference flags after this step; entries left without a role are freed later
+  // Reference flags after this step; entries left without a role are freed later. Every entry is
+  // updated through its own select, so no write has a variable index.
+  logic sliding;
+  logic [1:0] mmco_marks;
+  assign sliding = final_step && (pic.nal_ref_idc != 2'd0) && !pic.idr && !pic.adaptive_marking && !pic_second &&
+      oldest_found && ((short_count + long_count) >= ((pic.seq.max_num_ref_frames == '0) ? 6'd1 :
+                                                       pic.seq.max_num_ref_frames));
+  assign mmco_marks = ((pic.field_pic && (table_q[mmco_entry].long_fields != '0) &&
+                        (table_q[mmco_entry].long_idx == mmco.long_term_frame_idx[3:0])) ?
+                       table_q[mmco_entry].long_fields : 2'b00) | mmco_bit;
+
   always_comb begin
-    logic same_index;
     table_next = table_q;
     set_current_long = 1'b0;
     long_limit_valid = 1'b0;
     long_limit = '0;
-    same_index = (table_q[mmco_entry].long_fields != '0) &&
-        (table_q[mmco_entry].long_idx == mmco.long_term_frame_idx[3:0]);
-    if (!final_step && mmco_bad) begin
-      table_next = table_q;
-    end else if (!final_step) begin
+    if (!final_step && !mmco_bad) begin
       case (mmco.op)
-        3'd1: begin
-          table_next[mmco_entry].short_fields = table_q[mmco_entry].short_fields & ~mmco_bit;
+        3'd4, 3'd5: begin
+          long_limit_valid = 1'b1;
+          long_limit = (mmco.op == 3'd4) ? mmco.max_long_term_frame_idx_plus1[4:0] : 5'd0;
         end
-        3'd2: begin
-          table_next[mmco_entry].long_fields = table_q[mmco_entry].long_fields & ~mmco_bit;
+        3'd6: begin
+          set_current_long = 1'b1;
         end
-        3'd3: begin
+        default: begin
+        end
+      endcase
+    end else if (final_step && (pic.nal_ref_idc != 2'd0) && pic.idr) begin
+      long_limit_valid = 1'b1;
+      long_limit = pic.long_term_reference ? 5'd1 : 5'd0;
+    end
+
+    for (int e = 0; e < MAX_SLOTS; e++) begin
+      logic named;
+      logic current;
+      logic same_index;
+      named = (SLOT_W'(e) == mmco_entry);
+      current = (SLOT_W'(e) == pic_entry);
+      same_index = (table_q[e].long_fields != '0) && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0]);
+      if (!final_step && !mmco_bad) begin
+        case (mmco.op)
+          3'd1: begin
+            if (named) begin
+              table_next[e].short_fields = table_q[e].short_fields & ~mmco_bit;
+            end
+          end
+          3'd2: begin
+            if (named) begin
+              table_next[e].long_fields = table_q[e].long_fields & ~mmco_bit;
+            end
+          end
           // Another picture holding the index loses it; a field joins its frame's index
-          for (int e = 0; e < MAX_SLOTS; e++) begin
-            if ((table_q[e].long_fields != '0) && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0]) &&
-                (!pic.field_pic || (SLOT_W'(e) != mmco_entry))) begin
+          3'd3: begin
+            if (named) begin
+              table_next[e].short_fields = table_q[e].short_fields & ~mmco_bit;
+              table_next[e].long_fields = mmco_marks;
+              table_next[e].long_idx = mmco.long_term_frame_idx[3:0];
+            end else if (same_index) begin
               table_next[e].long_fields = '0;
             end
           end
-          table_next[mmco_entry].short_fields = table_q[mmco_entry].short_fields & ~mmco_bit;
-          table_next[mmco_entry].long_fields = ((pic.field_pic && same_index) ? table_q[mmco_entry].long_fields :
-                                                2'b00) | mmco_bit;
-          table_next[mmco_entry].long_idx = mmco.long_term_frame_idx[3:0];
-        end
-        3'd4: begin
-          long_limit_valid = 1'b1;
-          long_limit = mmco.max_long_term_frame_idx_plus1[4:0];
-          for (int e = 0; e < MAX_SLOTS; e++) begin
+          3'd4: begin
             if ((table_q[e].long_fields != '0) &&
                 (5'(table_q[e].long_idx) >= mmco.max_long_term_frame_idx_plus1[4:0])) begin
               table_next[e].long_fields = '0;
             end
           end
-        end
-        3'd5: begin
-          long_limit_valid = 1'b1;
-          for (int e = 0; e < MAX_SLOTS; e++) begin
+          3'd5: begin
             table_next[e].short_fields = '0;
             table_next[e].long_fields  = '0;
           end
-        end
-        3'd6: begin
-          for (int e = 0; e < MAX_SLOTS; e++) begin
-            if ((table_q[e].long_fields != '0) && (table_q[e].long_idx == mmco.long_term_frame_idx[3:0]) &&
-                (SLOT_W'(e) != pic_entry)) begin
+          3'd6: begin
+            if (current) begin
+              table_next[e].long_idx = mmco.long_term_frame_idx[3:0];
+            end else if (same_index) begin
               table_next[e].long_fields = '0;
             end
           end
-          set_current_long = 1'b1;
-          table_next[pic_entry].long_idx = mmco.long_term_frame_idx[3:0];
-        end
-        default: begin
-        end
-      endcase
-    end else if (pic.nal_ref_idc != 2'd0) begin
-      if (pic.idr) begin
-        long_limit_valid = 1'b1;
-        long_limit = pic.long_term_reference ? 5'd1 : 5'd0;
-      end else if (!pic.adaptive_marking && !pic_second && oldest_found &&
-                   ((short_count + long_count) >= ((pic.seq.max_num_ref_frames == '0) ? 6'd1 :
-                                                   pic.seq.max_num_ref_frames))) begin
+          default: begin
+          end
+        endcase
+      end else if (final_step && (pic.nal_ref_idc != 2'd0)) begin
         // Sliding window, which a second field skips
-        table_next[oldest_entry].short_fields = '0;
-      end
-      if (mark_current_long) begin
-        table_next[pic_entry].long_fields = table_q[pic_entry].long_fields | current_bit;
-      end else begin
-        table_next[pic_entry].short_fields = table_q[pic_entry].short_fields | current_bit;
+        if (sliding && (SLOT_W'(e) == oldest_entry)) begin
+          table_next[e].short_fields = '0;
+        end
+        if (current && mark_current_long) begin
+          table_next[e].long_fields = table_q[e].long_fields | current_bit;
+        end else if (current) begin
+          table_next[e].short_fields = table_q[e].short_fields | current_bit;
+        end
       end
     end
   end

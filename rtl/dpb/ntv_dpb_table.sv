@@ -285,6 +285,7 @@ module ntv_dpb_table
       16'((17'(sl.frame_num) - 17'(sl.seq.max_num_ref_frames)) & (sl_max_frame_num - 17'd1)) : gap_next;
   assign gap_done = (gap_frame_num == sl.frame_num);
   assign ref_frames = (sl.seq.max_num_ref_frames == '0) ? 6'd1 : 6'(sl.seq.max_num_ref_frames);
+  logic gap_slide;
 
   // Entries the sweep frees: neither references nor waiting for output
   logic [MAX_SLOTS-1:0] sweep_free;
@@ -294,6 +295,196 @@ module ntv_dpb_table
           !table_q[e].out_needed && (SLOT_W'(e) != pic_entry);
     end
   end
+
+  // Next table. Every entry is updated through its own select, so no write has a variable index.
+  dpb_entry_t [MAX_SLOTS-1:0] table_d;
+  dpb_entry_t alloc_entry;
+  dpb_entry_t gap_entry;
+
+  always_comb begin
+    alloc_entry = '0;
+    alloc_entry.used = 1'b1;
+    alloc_entry.slot = free_slot;
+    alloc_entry.out_needed = 1'b1;
+    alloc_entry.fields = !sl.field_pic ? 2'b11 : (sl.bottom_field ? 2'b10 : 2'b01);
+    alloc_entry.structure = !sl.field_pic ? (sl.seq.mbaff ? PS_MBAFF : PS_FRAME) :
+        (sl.bottom_field ? PS_BOTTOM : PS_TOP);
+    alloc_entry.frame_num = sl.frame_num;
+    alloc_entry.poc_top = pic_poc_top;
+    alloc_entry.poc_bottom = pic_poc_bottom;
+    alloc_entry.serial = cs.serial + 1'b1;
+    alloc_entry.tag = job.tag;
+
+    gap_entry = '0;
+    gap_entry.used = 1'b1;
+    gap_entry.short_fields = 2'b11;
+    gap_entry.non_existing = 1'b1;
+    gap_entry.fields = 2'b11;
+    gap_entry.errored = !sl.seq.gaps_allowed;
+    gap_entry.slot = gap_source_slot;
+    gap_entry.frame_num = gap_frame_num;
+    gap_entry.poc_top = gap_source_top;
+    gap_entry.poc_bottom = gap_source_bottom;
+    gap_entry.serial = gap_source_serial;
+  end
+
+  always_comb begin
+    table_d = table_q;
+    for (int e = 0; e < MAX_SLOTS; e++) begin
+      logic current;
+      logic bumped;
+      logic oldest;
+      logic oldest_long;
+      logic free;
+      current = (SLOT_W'(e) == pic_entry);
+      bumped = (SLOT_W'(e) == bump_entry);
+      oldest = (SLOT_W'(e) == oldest_entry);
+      oldest_long = (SLOT_W'(e) == oldest_long_entry);
+      free = (SLOT_W'(e) == free_entry);
+      case (state)
+        M_LOAD: begin
+          if ((walk != '0) && (SLOT_W'(e) == walk - 1'b1)) begin
+            table_d[e] = cs.table_valid ? dpb_entry_t'(ram_rd_data) : '0;
+          end
+        end
+        M_LOAD_LAST: begin
+          if (e == MAX_SLOTS - 1) begin
+            table_d[e] = cs.table_valid ? dpb_entry_t'(ram_rd_data) : '0;
+          end
+        end
+
+        // The context starts or ends with an empty DPB
+        M_JOB: begin
+          if ((job.kind == JOB_OPEN) || (job.kind == JOB_CLOSE)) begin
+            table_d[e] = '0;
+          end
+        end
+        M_FLUSH: begin
+          if (out_push && bumped) begin
+            table_d[e].out_needed = 1'b0;
+          end
+        end
+        M_CLEAR: begin
+          table_d[e] = '0;
+        end
+
+        // Sliding window before each non-existing frame of a gap (H.264 8.2.5.2)
+        M_GAP_SLIDE: begin
+          if (table_fresh && !gap_done && gap_slide && oldest) begin
+            table_d[e].short_fields = '0;
+            if (!table_q[e].out_needed) begin
+              table_d[e].used = 1'b0;
+            end
+          end
+        end
+        M_GAP_ADD: begin
+          if (table_fresh && gap_source_valid && free_entry_found && free) begin
+            table_d[e] = gap_entry;
+          end
+        end
+
+        // IDR: prior pictures are output unless no_output_of_prior_pics_flag is set
+        M_IDR: begin
+          table_d[e].short_fields = '0;
+          table_d[e].long_fields  = '0;
+          if (sl.no_output_of_prior_pics) begin
+            table_d[e].out_needed = 1'b0;
+            table_d[e].used = 1'b0;
+          end else if (!table_q[e].out_needed) begin
+            table_d[e].used = 1'b0;
+          end
+        end
+        M_IDR_OUT: begin
+          if (out_push && bumped) begin
+            table_d[e].out_needed = 1'b0;
+            table_d[e].used = 1'b0;
+          end
+        end
+
+        // Bumping (H.264 C.4.5.3) before the marked picture is stored
+        M_BUMP: begin
+          if (out_push && bump_current && current) begin
+            table_d[e].out_needed = 1'b0;
+            table_d[e].used = 1'b0;
+          end else if (out_push && !bump_current && bumped) begin
+            table_d[e].out_needed = 1'b0;
+            if ((table_q[e].short_fields == '0) && (table_q[e].long_fields == '0)) begin
+              table_d[e].used = 1'b0;
+            end
+          end
+        end
+
+        // Every slot holds a reference: unmark the oldest short-term one, else the oldest long-term one
+        M_ALLOC: begin
+          if (scan_fresh && free_found && free) begin
+            table_d[e] = alloc_entry;
+          end else if (scan_fresh && !free_found && !any_pending && oldest_found && oldest) begin
+            table_d[e].short_fields = '0;
+            if (!table_q[e].out_needed) begin
+              table_d[e].used = 1'b0;
+            end
+          end else if (scan_fresh && !free_found && !any_pending && !oldest_found && oldest_long_found &&
+                       oldest_long) begin
+            table_d[e].long_fields = '0;
+            if (!table_q[e].out_needed) begin
+              table_d[e].used = 1'b0;
+            end
+          end
+        end
+        M_FILL_CONCEAL: begin
+          if (table_fresh && rec_moved && current) begin
+            table_d[e].errmb = table_q[e].errmb + 16'(pic_mbs);
+          end
+        end
+        M_MMCO: begin
+          if (mmco_index != pic.mmco_count) begin
+            table_d[e] = mark_table[e];
+          end
+        end
+        M_MARK: begin
+          if (table_fresh) begin
+            table_d[e] = mark_table[e];
+          end
+          if (table_fresh && current) begin
+            table_d[e].errored = (pic_errmb != '0) || (pic_second && table_q[e].errored);
+            if (pic_second) begin
+              // The second field completes the pair
+              table_d[e].errmb = table_q[e].errmb + pic_errmb;
+              table_d[e].fields = 2'b11;
+              table_d[e].structure = PS_PAIR;
+              if (pic.bottom_field) begin
+                table_d[e].poc_bottom = pic_poc_bottom;
+              end else begin
+                table_d[e].poc_top = pic_poc_top;
+              end
+            end else begin
+              table_d[e].errmb = pic_errmb;
+            end
+            if (pic.has_mmco5) begin
+              // After MMCO 5 the picture's POC is counted from its own smaller field
+              table_d[e].frame_num = '0;
+              table_d[e].poc_top = pic_poc_top - frame_poc(pic_poc_top, pic_poc_bottom);
+              table_d[e].poc_bottom = pic_poc_bottom - frame_poc(pic_poc_top, pic_poc_bottom);
+            end
+          end
+        end
+        M_SWEEP: begin
+          if (sweep_free[e]) begin
+            table_d[e].used = 1'b0;
+          end
+        end
+        default: begin
+        end
+      endcase
+
+      // Context reset of the loaded context
+      if (fence_done && (loaded_ctx == fence_ctx)) begin
+        table_d[e] = '0;
+      end
+    end
+  end
+
+  assign gap_slide = ((short_count + long_count) >= ref_frames) && oldest_found;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -313,6 +504,8 @@ module ntv_dpb_table
       gap_frame_num <= '0;
       gap_source_valid <= 1'b0;
     end else begin
+      table_q <= table_d;
+
       // Free released slots once the picture that released them is done; a release in this
       // cycle is kept, because it names a later picture
       for (int c = 0; c < NUM_CTX; c++) begin
@@ -322,34 +515,18 @@ module ntv_dpb_table
       end
 
       case (state)
-        M_LOAD: begin
-          if (walk != '0) begin
-            table_q[walk-1'b1] <= cs.table_valid ? dpb_entry_t'(ram_rd_data) : '0;
-          end
-        end
         M_SAVE: begin
           if (walk == SLOT_W'(MAX_SLOTS - 1)) begin
             cstate[loaded_ctx].table_valid <= 1'b1;
           end
         end
-        M_LOAD_LAST: begin
-          table_q[MAX_SLOTS-1] <= cs.table_valid ? dpb_entry_t'(ram_rd_data) : '0;
-        end
-
-        // The context starts or ends with an empty DPB
         M_JOB: begin
           if ((job.kind == JOB_OPEN) || (job.kind == JOB_CLOSE)) begin
-            table_q <= '0;
             cstate[ctx] <= '0;
             cstate[ctx].table_valid <= 1'b1;
             for (int i = 0; i < MAX_SLOTS; i++) begin
               out_order[ctx][i] <= SLOT_W'(i);
             end
-          end
-        end
-        M_FLUSH: begin
-          if (out_push) begin
-            table_q[bump_entry].out_needed <= 1'b0;
           end
         end
         M_CLEAR: begin
@@ -358,7 +535,6 @@ module ntv_dpb_table
               released[ctx][table_q[e].slot] <= 1'b1;
             end
           end
-          table_q <= '0;
           cstate[ctx].release_serial <= cs.serial;
         end
 
@@ -385,101 +561,28 @@ module ntv_dpb_table
             // the gap does not start a second gap that slides the first one out
             cstate[ctx].prev_ref_frame_num <= 16'((17'(sl.frame_num) + sl_max_frame_num - 17'd1) &
                                                   (sl_max_frame_num - 17'd1));
-          end else if (table_fresh && ((short_count + long_count) >= ref_frames) && oldest_found) begin
-            table_q[oldest_entry].short_fields <= '0;
-            if (!table_q[oldest_entry].out_needed) begin
-              table_q[oldest_entry].used <= 1'b0;
-              released[ctx][table_q[oldest_entry].slot] <= 1'b1;
-              cstate[ctx].release_serial <= cs.serial;
-            end
+          end else if (table_fresh && gap_slide && !table_q[oldest_entry].out_needed) begin
+            released[ctx][table_q[oldest_entry].slot] <= 1'b1;
+            cstate[ctx].release_serial <= cs.serial;
           end
         end
         M_GAP_ADD: begin
           if (table_fresh) begin
-            if (gap_source_valid && free_entry_found) begin
-              table_q[free_entry] <= '0;
-              table_q[free_entry].used <= 1'b1;
-              table_q[free_entry].short_fields <= 2'b11;
-              table_q[free_entry].non_existing <= 1'b1;
-              table_q[free_entry].fields <= 2'b11;
-              table_q[free_entry].errored <= !sl.seq.gaps_allowed;
-              table_q[free_entry].slot <= gap_source_slot;
-              table_q[free_entry].frame_num <= gap_frame_num;
-              table_q[free_entry].poc_top <= gap_source_top;
-              table_q[free_entry].poc_bottom <= gap_source_bottom;
-              table_q[free_entry].serial <= gap_source_serial;
-            end
             gap_frame_num <= 16'((17'(gap_frame_num) + 17'd1) & (max_frame_num - 17'd1));
           end
         end
-
-        // IDR: prior pictures are output unless no_output_of_prior_pics_flag is set
         M_IDR: begin
           for (int e = 0; e < MAX_SLOTS; e++) begin
-            table_q[e].short_fields <= '0;
-            table_q[e].long_fields  <= '0;
-            if (sl.no_output_of_prior_pics) begin
-              table_q[e].out_needed <= 1'b0;
-              table_q[e].used <= 1'b0;
-              if (table_q[e].used) begin
-                released[ctx][table_q[e].slot] <= 1'b1;
-              end
-            end else if (!table_q[e].out_needed) begin
-              table_q[e].used <= 1'b0;
-              if (table_q[e].used) begin
-                released[ctx][table_q[e].slot] <= 1'b1;
-              end
+            if (table_q[e].used && (sl.no_output_of_prior_pics || !table_q[e].out_needed)) begin
+              released[ctx][table_q[e].slot] <= 1'b1;
             end
           end
           cstate[ctx].release_serial <= cs.serial;
         end
-        M_IDR_OUT: begin
-          if (out_push) begin
-            table_q[bump_entry].out_needed <= 1'b0;
-            table_q[bump_entry].used <= 1'b0;
-          end
-        end
-
-        // Bumping (H.264 C.4.5.3) before the marked picture is stored
-        M_BUMP: begin
-          if (out_push && bump_current) begin
-            table_q[pic_entry].out_needed <= 1'b0;
-            table_q[pic_entry].used <= 1'b0;
-          end else if (out_push) begin
-            table_q[bump_entry].out_needed <= 1'b0;
-            if ((table_q[bump_entry].short_fields == '0) && (table_q[bump_entry].long_fields == '0)) begin
-              table_q[bump_entry].used <= 1'b0;
-            end
-          end
-        end
-
         M_ALLOC: begin
           if (scan_fresh && free_found) begin
             cstate[ctx].serial <= cs.serial + 1'b1;
             recon[ctx][free_slot] <= 1'b0;
-            table_q[free_entry] <= '0;
-            table_q[free_entry].used <= 1'b1;
-            table_q[free_entry].slot <= free_slot;
-            table_q[free_entry].out_needed <= 1'b1;
-            table_q[free_entry].fields <= !sl.field_pic ? 2'b11 : (sl.bottom_field ? 2'b10 : 2'b01);
-            table_q[free_entry].structure <= !sl.field_pic ? (sl.seq.mbaff ? PS_MBAFF : PS_FRAME) :
-                (sl.bottom_field ? PS_BOTTOM : PS_TOP);
-            table_q[free_entry].frame_num <= sl.frame_num;
-            table_q[free_entry].poc_top <= pic_poc_top;
-            table_q[free_entry].poc_bottom <= pic_poc_bottom;
-            table_q[free_entry].serial <= cs.serial + 1'b1;
-            table_q[free_entry].tag <= job.tag;
-          end else if (scan_fresh && !any_pending && oldest_found) begin
-            // Every slot holds a reference: unmark the oldest short-term one
-            table_q[oldest_entry].short_fields <= '0;
-            if (!table_q[oldest_entry].out_needed) begin
-              table_q[oldest_entry].used <= 1'b0;
-            end
-          end else if (scan_fresh && !any_pending && oldest_long_found) begin
-            table_q[oldest_long_entry].long_fields <= '0;
-            if (!table_q[oldest_long_entry].out_needed) begin
-              table_q[oldest_long_entry].used <= 1'b0;
-            end
           end
         end
 
@@ -495,7 +598,6 @@ module ntv_dpb_table
         end
         M_FILL_CONCEAL: begin
           if (table_fresh && rec_moved) begin
-            table_q[pic_entry].errmb <= table_q[pic_entry].errmb + 16'(pic_mbs);
             cstate[ctx].field_open <= 1'b0;
           end
         end
@@ -509,7 +611,6 @@ module ntv_dpb_table
         end
         M_MMCO: begin
           if (mmco_index != pic.mmco_count) begin
-            table_q <= mark_table;
             if (mark_set_long) begin
               mark_current_long <= 1'b1;
             end
@@ -520,7 +621,6 @@ module ntv_dpb_table
         end
         M_MARK: begin
           if (table_fresh) begin
-            table_q <= mark_table;
             if (long_limit_valid) begin
               cstate[ctx].max_long_idx_plus1 <= long_limit;
             end
@@ -531,28 +631,6 @@ module ntv_dpb_table
                   pic_poc_top, pic_poc_bottom
               )) : pic.poc_lsb;
             end
-            table_q[pic_entry].errmb <= pic_errmb;
-            if (pic.has_mmco5) begin
-              table_q[pic_entry].frame_num <= '0;
-            end
-            if (pic_second) begin
-              // The second field completes the pair
-              table_q[pic_entry].errmb <= table_q[pic_entry].errmb + pic_errmb;
-              table_q[pic_entry].fields <= 2'b11;
-              table_q[pic_entry].structure <= PS_PAIR;
-              if (pic.bottom_field) begin
-                table_q[pic_entry].poc_bottom <= pic_poc_bottom;
-              end else begin
-                table_q[pic_entry].poc_top <= pic_poc_top;
-              end
-            end else if (pic.has_mmco5) begin
-              // After MMCO 5 the picture's POC is counted from its own smaller field
-              table_q[pic_entry].poc_top <= pic_poc_top - frame_poc(pic_poc_top, pic_poc_bottom);
-              table_q[pic_entry].poc_bottom <= pic_poc_bottom - frame_poc(
-                  pic_poc_top, pic_poc_bottom
-              );
-            end
-            table_q[pic_entry].errored <= (pic_errmb != '0) || (pic_second && table_q[pic_entry].errored);
             cstate[ctx].field_open <= pic.field_pic && !pic_second;
             cstate[ctx].field_bottom <= pic.bottom_field;
             cstate[ctx].field_ref <= (pic.nal_ref_idc != 2'd0);
@@ -566,7 +644,6 @@ module ntv_dpb_table
         M_SWEEP: begin
           for (int e = 0; e < MAX_SLOTS; e++) begin
             if (sweep_free[e]) begin
-              table_q[e].used <= 1'b0;
               released[ctx][table_q[e].slot] <= 1'b1;
             end
           end
@@ -614,9 +691,6 @@ module ntv_dpb_table
         released[fence_ctx] <= '0;
         pair_wait[fence_ctx] <= '0;
         recon[fence_ctx] <= '1;
-        if (loaded_ctx == fence_ctx) begin
-          table_q <= '0;
-        end
       end
     end
   end
