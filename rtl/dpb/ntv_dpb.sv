@@ -340,28 +340,33 @@ module ntv_dpb
   assign slice_res.ready = rst_n;
 
   // Event intake
-  // A slice event of the fenced context is taken and rejected, so ntv_nal can finish its job
+  // Events of the fenced context are taken at once: a slice is rejected and a job event is dropped,
+  // so ntv_nal can go on and drain the stream data that the fence waits for. The host ends the
+  // dropped jobs.
   logic evt_fenced;
   logic fence_slice;
+  logic fence_job;
   logic fence_leftover;
   logic job_evt_take;
   logic job_start;
   assign evt_fenced = ctxrst.req && (evt.job.ctx == ctxrst.ctx);
   assign fence_slice = (state == M_IDLE) && evt.valid && (evt.kind == FE_EVT_SLICE) && evt_fenced;
+  assign fence_job = (state == M_IDLE) && evt.valid && (evt.kind != FE_EVT_SLICE) && evt_fenced;
 
-  // A fence holds back only the job events of its own context. Those of other contexts wait only
-  // until the fenced context's open picture and slice result are dropped. They are also taken while
-  // dpb_done is high, because the fence can wait there for stream data that ntv_nal sends only
-  // after such an event.
+  // Job events of other contexts wait only until the fenced context's open picture and slice result
+  // are dropped. They are also taken while dpb_done is high, because the fence can wait there for
+  // stream data that ntv_nal sends only after such an event.
   assign fence_leftover = fence_own && (pic_open || (results_due != '0));
   assign job_evt_take = (state == M_IDLE) && (evt.kind != FE_EVT_SLICE) && !evt_fenced && !fence_leftover;
   assign job_start = job_evt_take && evt.valid && (evt.kind == FE_EVT_JOB_START);
 
   // Slice events are taken once their picture is started, so the POC type 1 table still holds
-  assign evt.ready = rst_n && (job_evt_take || fence_slice || (state == M_ACCEPT));
+  assign evt.ready = rst_n && (job_evt_take || fence_slice || fence_job || (state == M_ACCEPT));
 
-  // Context reset: clear the context once the manager is idle and its PIC entries are dropped
-  assign ctxrst.dpb_done = ctxrst.req && (state == M_IDLE) && !out_queued[ctxrst.ctx];
+  // Context reset: clear the context once the manager is idle and its PIC entries are dropped. A
+  // fenced job event holds it off for one cycle, so ntv_nal sees the fence on the job it starts and
+  // drops that job too.
+  assign ctxrst.dpb_done = ctxrst.req && (state == M_IDLE) && !out_queued[ctxrst.ctx] && !fence_job;
 
   // Job accounting
   logic slice_refused;
@@ -439,9 +444,9 @@ module ntv_dpb
     end else begin
       case (state)
         M_IDLE: begin
-          if (fence_slice) begin
+          if (fence_slice || fence_job) begin
             // A bad slice event waits for no verdict
-            state <= evt.bad ? M_IDLE : M_REJECT;
+            state <= (fence_slice && !evt.bad) ? M_REJECT : M_IDLE;
           end else if (evt.valid && evt.ready) begin
             if (evt.kind == FE_EVT_JOB_START) begin
               job <= evt.job;

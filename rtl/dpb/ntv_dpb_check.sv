@@ -12,6 +12,7 @@ module ntv_dpb_check
     input logic idle,
     input logic fence_req,
     input ctx_t fence_ctx,
+    input logic fence_done,
     input logic verdict_valid,
     input logic word_ready,
     input logic recw_valid,
@@ -55,10 +56,11 @@ module ntv_dpb_check
   a_evt_reset :
   assert property (@(posedge clk) !rst_n |-> !evt_ready);
 
-  // A fence holds back the job events of its own context only
-  a_fence_own_jobs_held :
+  // A fence drops the job events of its own context, and never in the cycle of dpb_done
+  a_fence_own_jobs_dropped :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fence_req && evt_valid && evt_ready && (evt_kind != FE_EVT_SLICE) |-> (evt_ctx != fence_ctx));
+    idle && fence_req && evt_valid && (evt_kind != FE_EVT_SLICE) && (evt_ctx == fence_ctx) |->
+    evt_ready && !fence_done ##1 idle);
 
   a_fence_other_jobs_taken :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -179,6 +181,7 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .idle(state == M_IDLE),
     .fence_req(ctxrst.req),
     .fence_ctx(ctxrst.ctx),
+    .fence_done(ctxrst.dpb_done),
     .verdict_valid(evt.verdict_valid),
     .word_ready(evt.word_ready),
     .recw_valid(recw.valid),
