@@ -373,17 +373,25 @@ A wait of the reset context for slice results, for the end of a picture or for
 a free slot is given up first, because the fence drops the work it waits for.
 A slice record already taken has its remaining record words drained.
 
-While the fence is held, ``ntv_dpb`` takes no job event (JOB_START or JOB_END)
-of the reset context, and keeps taking the job and slice events of every other
-context. A job event of another context waits only while the reset context
-still has a picture open or a slice result due in the picture registers, and
-both are dropped in the first idle cycle of the fence. It is also taken while
+While the fence is held, ``ntv_dpb`` takes every job event (JOB_START or
+JOB_END) of the reset context at once and drops it, so that job never starts
+and never reports, and ``ntv_host`` ends it. The fence can wait for stream
+data of the reset context that ``ntv_nal`` sends only after such an event (the
+JOB_END of the failed job, or the JOB_START of a later job of the context
+whose stream is already being read), so holding the event back would hang the
+fence. In the cycle in which it drops a JOB_START, ``dpb_done`` is held low, so
+``ntv_nal`` sees the fence on the job it starts and drops that job's data.
+
+The job and slice events of every other context are taken as usual. A job
+event of another context waits only while the reset context still has a
+picture open or a slice result due in the picture registers, and both are
+dropped in the first idle cycle of the fence. It is also taken while
 ``dpb_done`` is high, because the fence can be waiting there for stream data
-that ``ntv_nal`` sends only after that event. The bound checker asserts both
-halves of the rule (``a_fence_own_jobs_held`` and
-``a_fence_other_jobs_taken``, which requires such an event to be taken within
-one cycle). A job that starts in the cycle of ``dpb_done`` can reuse the job
-number of a job of the reset context, so the reset leaves that job active.
+that ``ntv_nal`` sends only after that event. A job that starts in the cycle
+of ``dpb_done`` can reuse the job number of a job of the reset context, so the
+reset leaves that job active. The bound checker asserts both rules
+(``a_fence_own_jobs_dropped`` and ``a_fence_other_jobs_taken``, which requires
+an event of another context to be taken within one cycle).
 
 While the fence is held, the head of the output queue is dropped without a PIC
 entry while it belongs to the reset context. An entry already offered to

@@ -13,7 +13,7 @@ Features not built
    * - Item
      - Reason and effect
    * - Two-entry picture queue
-     - The picture queue between ``ntv_mbsyn`` and ``ntv_bectl`` is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end has taken it, and the halves do not overlap across pictures. A two-entry queue was built and passed ``make test``, but with it the ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` hang (see the fence weakness below), so it was taken out again. On the 1080p streams it changed no back end figure (``make perf``, capped), because the back end is the slower half there.
+     - The picture queue between ``ntv_mbsyn`` and ``ntv_bectl`` is a direct handshake, not the two-entry queue of the design, so the front end cannot start picture N+1 until the back end has taken it, and the halves do not overlap across pictures. A two-entry queue was built and passed ``make test``, but with it the ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` hang, so it was taken out again. The hang came from the handling of job events during a fence in ``ntv_dpb``, which is fixed, and with the queue put back in a copy of the tree both cases pass (``dv/damage/run.py`` cases run alone). On the 1080p streams it changed no back end figure (``make perf``, capped), because the back end is the slower half there.
    * - Drain to a picture boundary
      - Clearing the global enable waits until no job is in flight, not only until the running jobs reach a picture boundary.
    * - ``make coverage`` in CI, ``make pnr``
@@ -36,6 +36,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - Reason
    * - ``top.long_written_bad_refs``, ``top.long_written_gap_one_ref``, ``top.long_written_gap_mmco12``, ``top.long_written_gap_nonref``
      - These streams refer to missing or non-existing pictures on purpose, so their jobs end CONCEALED and the error map marks the substituted macroblocks, while the long stream test expects clean streams. The ring, reconstruction and motion equal the model. ``make test-damage`` checks each of them as a directed damage case.
+   * - ``dpb.field_conceal.s1``, ``dpb.field_conceal.s2``
+     - A conceal run inside a field picture names the field of the current parity of its reference, or the other field where that one is not decoded (``dpb.rst``). The reference model still names parity frame, so the three conceal-run records of the case differ in ``ref_pic.parity``.
 
 Targets
 -------
@@ -74,8 +76,6 @@ Weaknesses
      - ``dv/model/tables/cabac_init.txt`` feeds both the reference model and ``scripts/gen_cabac_rom.py``, so a wrong entry is not caught by ``test-cabac``. Only decoding against ffmpeg at the top level can catch it.
    * - Flop arrays over 4,096 bits
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
-   * - Modules over about 600 lines of logic
-     - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (538, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
    * - ``make elab`` limits
      - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
    * - ``opt_expr`` topological sort message
@@ -98,12 +98,6 @@ Weaknesses
      - A second SPS id received with other content while one is already pending replaces it.
    * - Slice end lookahead cost
      - The first slice of each DECODE waits until the lookahead has read past its data, and the bitstream is read twice through the parameter set read port. Neither cost is measured.
-   * - Field MMCO 3 and 6
-     - The long-term index check of field MMCO 3 and 6 was read and found right, but no case tests it.
-   * - A field with MMCO 5 after an open first field
-     - ``ntv_dpb`` still holds the logic that paired such a field as a second field, which H.264 3.30 excludes and which is no longer reached.
-   * - Conceal runs inside field pictures
-     - A conceal run inside a field picture (not the unpaired-field fill) gives its reference parity "frame", so it always copies the reference's top field. The reference model does the same.
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
@@ -125,11 +119,11 @@ Weaknesses
    * - Sync pulse
      - The pulse stays a combinational AND of every stage's ready. Before placement it is 821 ps of logic and reaches 1,860 registers in ``ntv_bectl`` and 1,113 in ``ntv_dbf`` (``make synth-bectl``, ``make synth-dbf`` with ``SYN_QUICK=1``). The fanout into ``ntv_mvp``, ``ntv_inter``, ``ntv_itq`` and ``ntv_intra`` is not measured, and the path must be checked after placement.
    * - ``slice_num`` of unparsable headers
-     - The specification does not say whether a slice header that cannot be parsed counts in ``slice_num``. The model counts it, ``ntv_dpb`` does not, so the next slice's number differs (``qcif_cavlc_ip.noise17`` of ``make damage``, picture 2).
+     - A slice header that cannot be parsed does not count in ``slice_num`` (``dpb.rst``), and ``ntv_dpb`` follows that rule. The reference model still counts it, so the next slice's number differs (``qcif_cavlc_ip.noise17`` of ``make damage``, picture 2) until the model is changed.
+   * - Descriptor responses of a field pair
+     - ``desc_wait`` is one flag per slot, and the descriptor response of a first field clears it even when the descriptor write of the second field is already outstanding, so the PIC entry of the pair could be written before that write has its response. It needs a first-field response slower than the whole second field (found by reading, not run).
    * - CABAC end of data, stream 171
      - In ``qcif_cabac_ipb.mixed22`` of ``make damage`` (picture 0, slice at 55) the model finds a read past the end of the data in the coded_block_pattern bins of macroblock 58 and drops it, while ``ntv_mbsyn`` keeps it. Not diagnosed.
-   * - MMCO 2 on a missing long-term picture
-     - No stream reaches it.
    * - CABAC cost outside residual blocks
      - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
    * - Streams of the performance figures
@@ -138,8 +132,6 @@ Weaknesses
      - ffmpeg pairs a field with MMCO 5 with the open first field and drops unpaired fields, so ``written_field_mmco5_second`` and ``written_unpaired_field`` are compared with the model only.
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
-   * - Job events during a fence
-     - ``ntv_dpb`` takes no job event of any context while a fence is up, not only none of the fenced context. With the two-entry picture queue this deadlocked: the fence waited for the stream DMA of the fenced context, which was stuck behind ``ntv_nal``'s job event for another context. Without the queue the same cases pass (``make damage-bus``), but the dependency is still there and no test shows it cannot form.
    * - Fenced slice records in ``ntv_mbsyn``
      - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen only with the two-entry picture queue, so no test of the landed tree reaches the drain. A fence that cancels a slice after it starts and before its first data word arrives sends the bit reader to its flush state, which stops at a first word without taking it, so that slice's data can be left in the same way (found by reading, not run).
    * - One-port RAMs checked in simulation only
