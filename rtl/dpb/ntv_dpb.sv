@@ -229,7 +229,8 @@ module ntv_dpb
   always_comb begin
     case (state)
       M_PIC_REC, M_FILL_REC: rec_select = REC_SEL_PIC;
-      M_CONCEAL, M_END_CONCEAL, M_FILL_CONCEAL: rec_select = table_fresh ? REC_SEL_CONCEAL : REC_SEL_NONE;
+      M_CONCEAL, M_END_CONCEAL, M_FILL_CONCEAL:
+      rec_select = table_fresh ? REC_SEL_CONCEAL : REC_SEL_NONE;
       M_WORD0: rec_select = REC_SEL_WORD0;
       M_WORDS_SCALING, M_WORDS_WEIGHT: rec_select = REC_SEL_PASS;
       M_WORDS_LIST: rec_select = REC_SEL_LIST;
@@ -449,8 +450,8 @@ module ntv_dpb
             state <= (fence_slice && !evt.bad) ? M_REJECT : M_IDLE;
           end else if (evt.valid && evt.ready) begin
             if (evt.kind == FE_EVT_JOB_START) begin
-              job <= evt.job;
-              ctx <= evt.job.ctx;
+              job  <= evt.job;
+              ctx  <= evt.job.ctx;
               walk <= '0;
               if (loaded_valid && (loaded_ctx != evt.job.ctx)) begin
                 state <= M_SAVE;
@@ -476,16 +477,10 @@ module ntv_dpb
         end
 
         // Swap the working table to the job's context
-        M_SAVE: begin
+        M_SAVE, M_LOAD: begin
           walk <= walk + 1'b1;
           if (walk == SLOT_W'(MAX_SLOTS - 1)) begin
-            state <= M_LOAD;
-          end
-        end
-        M_LOAD: begin
-          walk <= walk + 1'b1;
-          if (walk == SLOT_W'(MAX_SLOTS - 1)) begin
-            state <= M_LOAD_LAST;
+            state <= (state == M_SAVE) ? M_LOAD : M_LOAD_LAST;
           end
         end
         M_LOAD_LAST: begin

@@ -25,7 +25,7 @@ module ntv_dpb_desc
     output logic [SLOT_W-1:0] done_slot,
 
     // Picture registers of the missing field of the context's unpaired first field
-    input ctx_state_t cs,
+    input  ctx_state_t cs,
     output slice_ctl_t fill_pic
 );
 

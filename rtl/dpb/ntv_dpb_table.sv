@@ -99,8 +99,8 @@ module ntv_dpb_table
       .rd_data(ram_rd_data)
   );
 
-  assign ram_en = (state == M_SAVE) || (state == M_LOAD);
-  assign ram_wr = (state == M_SAVE);
+  assign ram_en   = (state == M_SAVE) || (state == M_LOAD);
+  assign ram_wr   = (state == M_SAVE);
   assign ram_addr = (state == M_SAVE) ? {loaded_ctx, walk} : {ctx, walk};
 
   // Move a slot to the end of the output order when its PIC entry is written
@@ -187,7 +187,7 @@ module ntv_dpb_table
   logic flags_touched;
   logic release_due;
   assign table_fresh = (state == state_before) && !table_touched;
-  assign scan_fresh = table_fresh && !flags_touched;
+  assign scan_fresh  = table_fresh && !flags_touched;
   assign release_due = (released[ctx] != '0) && ($signed(cs.done_serial - cs.release_serial) >= 0);
 
   always_ff @(posedge clk) begin
@@ -235,7 +235,9 @@ module ntv_dpb_table
   logic [SLOT_W-1:0] out_index;
   assign bump_current = (state == M_BUMP) && (pic.nal_ref_idc == 2'd0) && !pic.field_pic &&
       (used_count >= dpb_size) && table_q[pic_entry].out_needed &&
-      (!bump_found || (frame_poc(pic_poc_top, pic_poc_bottom) < bump_poc));
+      (!bump_found || (frame_poc(
+      pic_poc_top, pic_poc_bottom
+  ) < bump_poc));
   // MMCO 5 empties the DPB by bumping before the picture is stored (H.264 C.4.4)
   assign bump_now = !bump_current && bump_found &&
       (((state == M_BUMP) && ((used_count >= dpb_size) || pic.has_mmco5)) || (state == M_IDR_OUT));
