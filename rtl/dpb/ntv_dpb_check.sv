@@ -31,8 +31,6 @@ module ntv_dpb_check
     input addr_t desc_addr,
     input logic desc_last,
     input logic alloc,
-    input logic poc_capture,
-    input logic table_fresh,
     input logic alloc_used,
     input logic alloc_recon,
     input logic alloc_out_wait,
@@ -130,10 +128,6 @@ module ntv_dpb_check
     alloc |-> !alloc_used && alloc_recon && !alloc_out_wait && !alloc_desc_wait && !alloc_released &&
     alloc_in_range);
 
-  // The gap source is taken from registered scan results that are up to date
-  a_scan_poc_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) poc_capture |-> table_fresh);
-
   // A second field, decoded or concealed, joins a stored first field that has not been output
   a_pair_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -200,8 +194,6 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .desc_addr(desc_wr.req_addr),
     .desc_last(desc_wr.req_last),
     .alloc((state == M_ALLOC) && scan_fresh && free_found),
-    .poc_capture((state == M_POC) && poc_done),
-    .table_fresh(table_fresh),
     .alloc_used(table_q[free_entry].used),
     .alloc_recon(recon[ctx][free_slot]),
     .alloc_out_wait(out_wait[ctx][free_slot]),

@@ -37,6 +37,8 @@ module ntv_dpb_scan
   localparam int unsigned NODES = 2 * MAX_SLOTS - 1;
   localparam int unsigned FIRST_LEAF = MAX_SLOTS - 1;
   localparam int unsigned COUNT_W = 6;
+  localparam int unsigned MID_NODES = 8;
+  localparam int unsigned FIRST_MID = MID_NODES - 1;
 
   // Search node: whether a candidate was found, its entry and its key
   typedef struct packed {
@@ -174,8 +176,8 @@ module ntv_dpb_scan
       long_sum[FIRST_LEAF+e] = COUNT_W'(long_used[e]);
     end
 
-    // Reduce pairs towards the root; a node's left child holds the lower entries
-    for (int n = FIRST_LEAF - 1; n >= 0; n--) begin
+    // Reduce pairs down to the middle level; a node's left child holds the lower entries
+    for (int n = FIRST_LEAF - 1; n >= FIRST_MID; n--) begin
       bump_tree[n] = bump_pick(bump_tree[2*n+1], bump_tree[2*n+2]);
       oldest_tree[n] = wrap_pick(oldest_tree[2*n+1], oldest_tree[2*n+2]);
       long_tree[n] = older_pick(long_tree[2*n+1], long_tree[2*n+2]);
@@ -186,27 +188,102 @@ module ntv_dpb_scan
       short_sum[n] = short_sum[2*n+1] + short_sum[2*n+2];
       long_sum[n] = long_sum[2*n+1] + long_sum[2*n+2];
     end
+    for (int n = 0; n < FIRST_MID; n++) begin
+      bump_tree[n] = '0;
+      oldest_tree[n] = '0;
+      long_tree[n] = '0;
+      recent_tree[n] = '0;
+      entry_tree[n] = '0;
+      slot_tree[n] = '0;
+      used_sum[n] = '0;
+      short_sum[n] = '0;
+      long_sum[n] = '0;
+    end
   end
 
-  // Register the roots, which describe the inputs of the cycle before
+  // Register the middle level, which splits each search into two cycles
+  bump_node_t [MID_NODES-1:0] bump_mid;
+  wrap_node_t [MID_NODES-1:0] oldest_mid;
+  serial_node_t [MID_NODES-1:0] long_mid;
+  serial_node_t [MID_NODES-1:0] recent_mid;
+  first_node_t [MID_NODES-1:0] entry_mid;
+  first_node_t [MID_NODES-1:0] slot_mid;
+  logic [MID_NODES-1:0][COUNT_W-1:0] used_mid;
+  logic [MID_NODES-1:0][COUNT_W-1:0] short_mid;
+  logic [MID_NODES-1:0][COUNT_W-1:0] long_mid_sum;
+  logic pending_mid;
+
   always_ff @(posedge clk) begin
-    used_count <= used_sum[0];
-    short_count <= short_sum[0];
-    long_count <= long_sum[0];
-    bump_found <= bump_tree[0].found;
-    bump_entry <= bump_tree[0].found ? bump_tree[0].entry : '0;
-    bump_poc <= bump_tree[0].found ? bump_tree[0].poc : '0;
-    oldest_found <= oldest_tree[0].found;
-    oldest_entry <= oldest_tree[0].found ? oldest_tree[0].entry : '0;
-    oldest_long_found <= long_tree[0].found;
-    oldest_long_entry <= long_tree[0].found ? long_tree[0].entry : '0;
-    recent_found <= recent_tree[0].found;
-    recent_entry <= recent_tree[0].found ? recent_tree[0].entry : '0;
-    free_entry_found <= entry_tree[0].found;
-    free_entry <= entry_tree[0].found ? entry_tree[0].index : '0;
-    free_found <= entry_tree[0].found && slot_tree[0].found;
-    free_slot <= slot_tree[0].found ? slot_tree[0].index : '0;
-    any_pending <= (out_wait | ~recon | desc_wait | released) != '0;
+    for (int m = 0; m < MID_NODES; m++) begin
+      bump_mid[m] <= bump_tree[FIRST_MID+m];
+      oldest_mid[m] <= oldest_tree[FIRST_MID+m];
+      long_mid[m] <= long_tree[FIRST_MID+m];
+      recent_mid[m] <= recent_tree[FIRST_MID+m];
+      entry_mid[m] <= entry_tree[FIRST_MID+m];
+      slot_mid[m] <= slot_tree[FIRST_MID+m];
+      used_mid[m] <= used_sum[FIRST_MID+m];
+      short_mid[m] <= short_sum[FIRST_MID+m];
+      long_mid_sum[m] <= long_sum[FIRST_MID+m];
+    end
+    pending_mid <= (out_wait | ~recon | desc_wait | released) != '0;
+  end
+
+  // Reduce the middle level to the roots
+  bump_node_t [MID_NODES-2:0] bump_top;
+  wrap_node_t [MID_NODES-2:0] oldest_top;
+  serial_node_t [MID_NODES-2:0] long_top;
+  serial_node_t [MID_NODES-2:0] recent_top;
+  first_node_t [MID_NODES-2:0] entry_top;
+  first_node_t [MID_NODES-2:0] slot_top;
+  logic [MID_NODES-2:0][COUNT_W-1:0] used_top;
+  logic [MID_NODES-2:0][COUNT_W-1:0] short_top;
+  logic [MID_NODES-2:0][COUNT_W-1:0] long_top_sum;
+
+  always_comb begin
+    for (int n = FIRST_MID - 1; n >= 0; n--) begin
+      if (2 * n + 1 >= FIRST_MID) begin
+        bump_top[n] = bump_pick(bump_mid[2*n+1-FIRST_MID], bump_mid[2*n+2-FIRST_MID]);
+        oldest_top[n] = wrap_pick(oldest_mid[2*n+1-FIRST_MID], oldest_mid[2*n+2-FIRST_MID]);
+        long_top[n] = older_pick(long_mid[2*n+1-FIRST_MID], long_mid[2*n+2-FIRST_MID]);
+        recent_top[n] = newer_pick(recent_mid[2*n+1-FIRST_MID], recent_mid[2*n+2-FIRST_MID]);
+        entry_top[n] = first_pick(entry_mid[2*n+1-FIRST_MID], entry_mid[2*n+2-FIRST_MID]);
+        slot_top[n] = first_pick(slot_mid[2*n+1-FIRST_MID], slot_mid[2*n+2-FIRST_MID]);
+        used_top[n] = used_mid[2*n+1-FIRST_MID] + used_mid[2*n+2-FIRST_MID];
+        short_top[n] = short_mid[2*n+1-FIRST_MID] + short_mid[2*n+2-FIRST_MID];
+        long_top_sum[n] = long_mid_sum[2*n+1-FIRST_MID] + long_mid_sum[2*n+2-FIRST_MID];
+      end else begin
+        bump_top[n] = bump_pick(bump_top[2*n+1], bump_top[2*n+2]);
+        oldest_top[n] = wrap_pick(oldest_top[2*n+1], oldest_top[2*n+2]);
+        long_top[n] = older_pick(long_top[2*n+1], long_top[2*n+2]);
+        recent_top[n] = newer_pick(recent_top[2*n+1], recent_top[2*n+2]);
+        entry_top[n] = first_pick(entry_top[2*n+1], entry_top[2*n+2]);
+        slot_top[n] = first_pick(slot_top[2*n+1], slot_top[2*n+2]);
+        used_top[n] = used_top[2*n+1] + used_top[2*n+2];
+        short_top[n] = short_top[2*n+1] + short_top[2*n+2];
+        long_top_sum[n] = long_top_sum[2*n+1] + long_top_sum[2*n+2];
+      end
+    end
+  end
+
+  // Register the roots, which describe the inputs of two cycles before
+  always_ff @(posedge clk) begin
+    used_count <= used_top[0];
+    short_count <= short_top[0];
+    long_count <= long_top_sum[0];
+    bump_found <= bump_top[0].found;
+    bump_entry <= bump_top[0].found ? bump_top[0].entry : '0;
+    bump_poc <= bump_top[0].found ? bump_top[0].poc : '0;
+    oldest_found <= oldest_top[0].found;
+    oldest_entry <= oldest_top[0].found ? oldest_top[0].entry : '0;
+    oldest_long_found <= long_top[0].found;
+    oldest_long_entry <= long_top[0].found ? long_top[0].entry : '0;
+    recent_found <= recent_top[0].found;
+    recent_entry <= recent_top[0].found ? recent_top[0].entry : '0;
+    free_entry_found <= entry_top[0].found;
+    free_entry <= entry_top[0].found ? entry_top[0].index : '0;
+    free_found <= entry_top[0].found && slot_top[0].found;
+    free_slot <= slot_top[0].found ? slot_top[0].index : '0;
+    any_pending <= pending_mid;
   end
 
 endmodule

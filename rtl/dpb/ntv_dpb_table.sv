@@ -180,23 +180,33 @@ module ntv_dpb_table
       .any_pending(any_pending)
   );
 
-  // The scan results are registered, so they hold for the current inputs only when no input changed
-  // at the last clock edge. Every step change counts as a change.
+  // The scan takes two cycles, so its results hold for the current inputs only when no input changed
+  // at the last two clock edges. Every step change counts as a change.
   dpb_state_e state_before;
+  dpb_state_e state_earlier;
   logic table_touched;
+  logic table_touched_earlier;
   logic flags_touched;
+  logic flags_touched_earlier;
   logic release_due;
-  assign table_fresh = (state == state_before) && !table_touched;
-  assign scan_fresh  = table_fresh && !flags_touched;
+  assign table_fresh = (state == state_before) && (state_before == state_earlier) && !table_touched &&
+      !table_touched_earlier;
+  assign scan_fresh = table_fresh && !flags_touched && !flags_touched_earlier;
   assign release_due = (released[ctx] != '0) && ($signed(cs.done_serial - cs.release_serial) >= 0);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state_before  <= M_IDLE;
+      state_before <= M_IDLE;
+      state_earlier <= M_IDLE;
       table_touched <= 1'b1;
+      table_touched_earlier <= 1'b1;
       flags_touched <= 1'b1;
+      flags_touched_earlier <= 1'b1;
     end else begin
       state_before <= state;
+      state_earlier <= state_before;
+      table_touched_earlier <= table_touched;
+      flags_touched_earlier <= flags_touched;
       table_touched <= out_push || ((state == M_ALLOC) && scan_fresh) || fence_done;
       flags_touched <= (picdone_valid && (picdone_info.ctx == ctx)) || (popped && (popped_entry.ctx == ctx)) ||
           (desc_done && (desc_done_ctx == ctx)) || release_due;
@@ -268,6 +278,7 @@ module ntv_dpb_table
 
   // Frame number gap in front of a new picture; only the last max_num_ref_frames frames matter
   logic [15:0] gap_frame_num;
+  logic gap_first;
   logic gap_source_valid;
   logic [SLOT_W-1:0] gap_source_slot;
   poc_t gap_source_top;
@@ -504,6 +515,7 @@ module ntv_dpb_table
       pair_wait <= '0;
       mark_current_long <= 1'b0;
       gap_frame_num <= '0;
+      gap_first <= 1'b0;
       gap_source_valid <= 1'b0;
     end else begin
       table_q <= table_d;
@@ -540,15 +552,10 @@ module ntv_dpb_table
           cstate[ctx].release_serial <= cs.serial;
         end
 
-        // Take the gap frames' picture before the sliding window can unmark it
         M_POC: begin
           if (poc_done) begin
             gap_frame_num <= gap_start;
-            gap_source_valid <= recent_found;
-            gap_source_slot <= table_q[recent_entry].slot;
-            gap_source_top <= table_q[recent_entry].poc_top;
-            gap_source_bottom <= table_q[recent_entry].poc_bottom;
-            gap_source_serial <= table_q[recent_entry].serial;
+            gap_first <= 1'b1;
             if (!second_field) begin
               cstate[ctx].field_open <= 1'b0;
             end
@@ -558,6 +565,15 @@ module ntv_dpb_table
         // Frame numbers skipped since the last reference picture become non-existing frames
         // (H.264 8.2.5.2) that point at the most recent reference picture
         M_GAP_SLIDE: begin
+          // Take the gap frames' picture before the sliding window can unmark it
+          if (table_fresh && gap_first) begin
+            gap_first <= 1'b0;
+            gap_source_valid <= recent_found;
+            gap_source_slot <= table_q[recent_entry].slot;
+            gap_source_top <= table_q[recent_entry].poc_top;
+            gap_source_bottom <= table_q[recent_entry].poc_bottom;
+            gap_source_serial <= table_q[recent_entry].serial;
+          end
           if (table_fresh && gap_done) begin
             // PrevRefFrameNum is the last non-existing frame, so that a non-reference picture after
             // the gap does not start a second gap that slides the first one out
