@@ -100,38 +100,54 @@ module ntv_dpb_list
     end
   end
 
-  // Smallest key among the candidates
+  // Smallest key among the candidates, and the nearest decoded picture (the most recent reference).
+  // Both are balanced trees that keep the lower entry unless the higher one is strictly better, so
+  // each returns the first best entry.
+  typedef struct packed {
+    logic found;
+    logic [SLOT_W-1:0] entry;
+    list_key_t key;
+  } key_node_t;
+
+  typedef struct packed {
+    logic found;
+    logic [SLOT_W-1:0] entry;
+    serial_t serial;
+  } newest_node_t;
+
+  key_node_t [2*MAX_SLOTS-2:0] key_tree;
+  newest_node_t [2*MAX_SLOTS-2:0] newest_tree;
+
+  always_comb begin
+    for (int e = 0; e < MAX_SLOTS; e++) begin
+      key_tree[MAX_SLOTS-1+e] = '{found: candidate[e], entry: SLOT_W'(e), key: key[e]};
+      newest_tree[MAX_SLOTS-1+e] = '{
+          found:
+          table_in[e].used
+          && (
+          (table_in[e].short_fields | table_in[e].long_fields) != '0
+          ) && !
+          table_in[e].non_existing,
+          entry: SLOT_W'(e),
+          serial: table_in[e].serial
+      };
+    end
+    for (int n = MAX_SLOTS - 2; n >= 0; n--) begin
+      key_tree[n] = (key_tree[2*n+2].found && (!key_tree[2*n+1].found ||
+                                               (key_tree[2*n+2].key < key_tree[2*n+1].key))) ?
+          key_tree[2*n+2] : key_tree[2*n+1];
+      newest_tree[n] = (newest_tree[2*n+2].found && (!newest_tree[2*n+1].found ||
+                                                     (newest_tree[2*n+2].serial > newest_tree[2*n+1].serial))) ?
+          newest_tree[2*n+2] : newest_tree[2*n+1];
+    end
+  end
+
   logic found;
   logic [SLOT_W-1:0] best;
-
-  always_comb begin
-    list_key_t best_key;
-    found = 1'b0;
-    best = '0;
-    best_key = '1;
-    for (int e = 0; e < MAX_SLOTS; e++) begin
-      if (candidate[e] && (!found || (key[e] < best_key))) begin
-        found = 1'b1;
-        best = SLOT_W'(e);
-        best_key = key[e];
-      end
-    end
-  end
-
-  // Nearest decoded picture: the most recent reference
   logic [SLOT_W:0] substitute;
-  always_comb begin
-    serial_t newest;
-    substitute = '0;
-    newest = '0;
-    for (int e = 0; e < MAX_SLOTS; e++) begin
-      if (table_in[e].used && ((table_in[e].short_fields | table_in[e].long_fields) != '0) &&
-          !table_in[e].non_existing && (!substitute[SLOT_W] || (table_in[e].serial > newest))) begin
-        substitute = {1'b1, SLOT_W'(e)};
-        newest = table_in[e].serial;
-      end
-    end
-  end
+  assign found = key_tree[0].found;
+  assign best = key_tree[0].found ? key_tree[0].entry : '0;
+  assign substitute = newest_tree[0].found ? {1'b1, newest_tree[0].entry} : '0;
 
   // Field lists: the frame list split by parity and interleaved, same parity first (H.264 8.2.4.2.5)
   logic [LIST_LEN-1:0][SLOT_W:0] frames;
