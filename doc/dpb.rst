@@ -48,13 +48,15 @@ flags: reconstructed, waiting for its PIC entry, waiting for its descriptor
 write response, and released by a picture that is still in the back end.
 
 The table search (``ntv_dpb_scan``) is a set of balanced trees over the 32
-entries, and its results are registered, so they describe the table, flags
-and picture registers of the cycle before. A step that uses them waits while
-they are stale. They are stale in the first cycle of every step, in the cycle
-after a bump output or an allocation attempt, and, for the free slot search
-only, in the cycle after a reconstruction report, a PIC entry, a descriptor
-response or the end of a release of the loaded context. The wait costs one
-cycle per step and never depends on another unit.
+entries. The middle level of every tree (8 nodes) and the results are
+registered, so the results describe the table, flags and picture registers of
+two cycles before. A step that uses them waits while they are stale, that is
+while any of their inputs changed at one of the last two clock edges: in the
+first two cycles of every step, in the two cycles after a bump output or an
+allocation attempt, and, for the free slot search only, in the two cycles
+after a reconstruction report, a PIC entry, a descriptor response or the end
+of a release of the loaded context. The wait costs two cycles per step and
+per output picture and never depends on another unit.
 
 Pictures
 --------
