@@ -192,7 +192,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - ``ntv_dpb_list`` compared its 32 list candidates one after another in one cycle, and ``make synth-dpb SYN_QUICK=1`` entered floorplan repair with -8,401 ps at the end of that search. The table scan, with registered outputs only, had 3,634 ps of logic mapped alone.
      - high
      - The list searches are balanced trees, and the table scan registers the middle level of its trees as well.
-     - ``test-dpb`` (the same entries as before). The flow has not been run on the fix. Mapped alone, the scan has 1,807 ps of logic.
+     - ``test-dpb`` (the same entries as before). The flow has not been run on the fix. Mapped alone, the scan has 1,807 ps of logic, but ``ntv_dpb_list`` still has 4,364 ps, so the list fix is not complete (listed in the known issues).
 
 Neither half waits on the other in a cycle
 ------------------------------------------

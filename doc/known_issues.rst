@@ -59,7 +59,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Not measured on 2,000 streams. ``make damage`` ran the first 240 of its 2,000 streams (about 2.5 streams a minute on the shared machine) on the tree before the MBAFF, fence and gap fixes landed: every job retired, no write left its buffers, and 2,339 of 2,339 clean slices matched ffmpeg (1,363 CAVLC and 976 CABAC). On the tree that landed, ``make damage DAMAGE_COUNT=64 DAMAGE_INTERLACED=34`` gave the same: every job of the 98 streams retired, no write left its buffers, and 583 of 583 clean slices matched ffmpeg (343 CAVLC, 240 CABAC). The interlaced streams are reported apart and compared by whole pictures. That run found none of their 26 intact pictures equal to ffmpeg, because the checker compared pictures at the coded height and read MBAFF slots in the frame layout. With the checker fixed, the first 30 interlaced streams (``dv/damage/run.py BUILD --count 0 --interlaced 30``, the script behind ``make damage``) retire every job, write nothing outside their buffers, and match ffmpeg in 22 of 22 intact pictures.
    * - 320 MHz in ASAP7
-     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. Neither change has been through the flow. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
+     - ``ntv_cabac`` misses by 103 ps after the second attempt (``make synth-cabac`` with ``SYN_MOCK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. Before placement ``ntv_bectl`` has +65 ps, ``ntv_dbf`` +649 ps, ``ntv_mem`` +795 ps and ``ntv_host`` +1,006 ps on all paths (``make synth-<unit> SYN_QUICK=1``), and ``ntv_mbsyn`` with its one-port RAMs +234 ps (its part of ``make synth``, timed by ``make synth-parts-report``). ``ntv_refc`` has no flow figure (stopped after 60 minutes in ABC); mapped alone, ``ntv_refc_tags`` has 2.53 ns of logic to the block address. ``ntv_intra``, ``ntv_nal``, ``ntv_mvp``, ``ntv_inter`` and ``ntv_itq`` have no figure on the RTL with one-port RAMs, and the figures of ``ntv_cabac``, ``ntv_inter`` and ``ntv_itq`` predate the RAM tiling. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
