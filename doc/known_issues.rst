@@ -38,12 +38,12 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - The case fences context 3 through a late descriptor write response, meant to arrive while another context holds the front end, so that the DPB table of context 3 is saved at the fence. With the two-entry picture queue the front end runs one picture further ahead, and the fence now begins while the front end last wrote records of context 3, so the case no longer reaches its condition and fails its own check. The fence itself ends as specified (one BUS_ERROR, one ABORTED, the other contexts untouched). The hook timing of the case must be moved.
    * - ``mvp-split-seed56``, ``mvp-split-seed57``, ``mvp-split-seed61`` (``make test-mvp``)
      - The cases put MBAFF frames whose co-located pair has a decoded field top macroblock and a concealed bottom one in RefPicList1[0]. ``ntv_mvp`` takes the field decoding flag of such a pair from its top macroblock (back end page, Direct prediction), while the reference model still decides per block row, so temporal direct differs (18, 179 and 18 errors). With the model's ``col_is_field`` reading the top macroblock of the pair, all three cases pass. They leave this list when the model follows the rule.
-   * - ``damage.buserr_dma_read_slverr``, ``damage.buserr_dma_read_decerr`` (``make damage-bus``)
-     - With the two-entry picture queue these cases hang. An error on a stream DMA read fences the context while the stream DMA still holds its job, and ``ntv_nal`` waits in a job event of another context, which ``ntv_dpb`` does not take while any fence is up. The fence never completes and the watchdog of the testbench fires. The fix belongs in ``ntv_dpb`` and is not on this tree. Taking the job events of other contexts during a fence is not enough. A simulation of both cases with that change still hangs, because ``ntv_nal`` then holds a JOB_START of the fenced context, which ``ntv_dpb`` holds back during the fence, while the stream DMA holds the data of that job. See the weakness "Job events during a fence".
    * - ``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
      - The pair has a decoded field top macroblock and a concealed bottom one. ``ntv_dbf`` and ``ntv_intra`` now place such a pair by the kind of its top macroblock (pixel path page, Pair kind), so the concealed macroblock fills the odd lines. The model still places the concealed macroblock at frame lines 16 to 31 and leaves the odd lines 1 to 15 at 0, so the two differ until the model follows the Pair kind rule.
    * - ``damage.field_conceal_bottom``
      - A conceal run inside a field picture copies the top field of its reference in ``ntv_dpb``, where the model takes the field of the picture's own parity when it has been decoded.
+   * - ``dpb.field_conceal.s1``, ``dpb.field_conceal.s2``
+     - A conceal run inside a field picture names the field of the current parity of its reference, or the other field where that one is not decoded (``dpb.rst``). The reference model still names parity frame, so the three conceal-run records of the case differ in ``ref_pic.parity``.
 
 Targets
 -------
@@ -65,7 +65,7 @@ Targets
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the tree of commit ``d9ef4d4`` (``make damage``, all 2,000 progressive streams of 12 sources with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart): every job retired, no write left its buffers, and 18,528 of 18,531 clean slices matched ffmpeg (99.98%; CAVLC 10,008 of 10,011, CABAC 8,520 of 8,520), with 302 of 302 intact interlaced pictures. The run still failed 11 of its 2,170 streams on other checks: eight on the ``a_cabac_req_hold`` assertion (see Weaknesses: CABAC request hold) and three field streams on the FLUSH status the damage testbench expected, which now comes from the model's DONE entries. Its three misses were the ``ntv_nal`` header read fault in the faults-found table of the design review, which is fixed. The run has not been repeated on the landed tree. A profile of 30 streams puts the whole run at about 16,000 processor seconds, about 33 minutes on 8 free cores. It took 2 hours 25 minutes on three workers of the shared machine.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` was split and its table scan registered after that run, and has not been synthesized since.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -87,7 +87,7 @@ Weaknesses
    * - Flop arrays over 4,096 bits
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
    * - Modules over about 600 lines of logic
-     - ``ntv_dpb`` has 1,372 lines, about 1,085 of them logic (lines that are not blank, comments or declarations). Every other module is under 600 lines of logic by that count, the largest being ``ntv_nal_slice`` (581), ``ntv_mbsyn_mbctl`` (about 580 with the CABAC request chaining, nearly all port connections), ``ntv_intra`` (534) and ``ntv_mvp`` (510).
+     - ``ntv_cabac_core`` has about 830 lines after the registered engine boundary moved the bit buffer into it, and it has not been split. ``ntv_dpb`` is split into modules of at most 595 lines of logic (lines that are not blank, comments or declarations).
    * - ``make elab`` limits
      - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
    * - ``opt_expr`` topological sort message
@@ -114,12 +114,6 @@ Weaknesses
      - A second SPS id received with other content while one is already pending replaces it.
    * - Slice end lookahead cost
      - The first slice of each DECODE waits until the lookahead has read past its data, and the bitstream is read twice through the parameter set read port. Neither cost is measured.
-   * - Field MMCO 3 and 6
-     - The long-term index check of field MMCO 3 and 6 was read and found right, but no case tests it.
-   * - A field with MMCO 5 after an open first field
-     - ``ntv_dpb`` still holds the logic that paired such a field as a second field, which H.264 3.30 excludes and which is no longer reached.
-   * - Conceal runs inside field pictures
-     - A conceal run inside a field picture (not the unpaired-field fill) gives its reference parity "frame" in ``ntv_dpb``, so it always copies the reference's top field. The reference model takes the field of the current parity when that field of the reference frame has been decoded, and the other field otherwise, so the two differ (``damage.field_conceal_bottom``).
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
@@ -144,8 +138,8 @@ Weaknesses
      - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). The fanout of each copy inside ``ntv_mvp``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because ``make synth`` has not been run on it.
    * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
      - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. The eight streams have not been run again.
-   * - MMCO 2 on a missing long-term picture
-     - No stream reaches it.
+   * - Descriptor responses of a field pair
+     - ``desc_wait`` is one flag per slot, and the descriptor response of a first field clears it even when the descriptor write of the second field is already outstanding, so the PIC entry of the pair could be written before that write has its response. It needs a first-field response slower than the whole second field (found by reading, not run).
    * - CABAC cost outside residual blocks
      - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
    * - Streams of the performance figures
@@ -154,8 +148,6 @@ Weaknesses
      - ffmpeg pairs a field with MMCO 5 with the open first field and drops unpaired fields, so ``written_field_mmco5_second`` and ``written_unpaired_field`` are compared with the model only.
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
-   * - Job events during a fence
-     - ``ntv_dpb`` takes no job event of any context while a fence is up, not only none of the fenced context. With the two-entry picture queue this deadlocks: the fence waits for the stream DMA of the fenced context, which is stuck behind ``ntv_nal``'s job event for another context. ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` of ``make damage-bus`` show it and are listed as failing.
    * - Fenced slice records in ``ntv_mbsyn``
      - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen with the two-entry picture queue, in ``damage.buserr_ring_write_slverr`` of ``make damage-bus``. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
    * - One-port RAMs not proved

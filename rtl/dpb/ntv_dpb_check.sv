@@ -8,6 +8,11 @@ module ntv_dpb_check
     input logic evt_ready,
     input fe_evt_e evt_kind,
     input logic evt_bad,
+    input ctx_t evt_ctx,
+    input logic idle,
+    input logic fence_req,
+    input ctx_t fence_ctx,
+    input logic fence_done,
     input logic verdict_valid,
     input logic word_ready,
     input logic recw_valid,
@@ -48,6 +53,16 @@ module ntv_dpb_check
   // Nothing is accepted in reset
   a_evt_reset :
   assert property (@(posedge clk) !rst_n |-> !evt_ready);
+
+  // A fence drops the job events of its own context, and never in the cycle of dpb_done
+  a_fence_own_jobs_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && fence_req && evt_valid && (evt_kind != FE_EVT_SLICE) && (evt_ctx == fence_ctx) |->
+    evt_ready && !fence_done ##1 idle);
+
+  a_fence_other_jobs_taken :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle && fence_req && evt_valid && (evt_kind != FE_EVT_SLICE) && (evt_ctx != fence_ctx) |-> ##[0:1] evt_ready);
 
   // Every good slice event gets exactly one verdict before the next event or record word
   logic verdict_due;
@@ -156,6 +171,11 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .evt_ready(evt.ready),
     .evt_kind(evt.kind),
     .evt_bad(evt.bad),
+    .evt_ctx(evt.job.ctx),
+    .idle(state == M_IDLE),
+    .fence_req(ctxrst.req),
+    .fence_ctx(ctxrst.ctx),
+    .fence_done(ctxrst.dpb_done),
     .verdict_valid(evt.verdict_valid),
     .word_ready(evt.word_ready),
     .recw_valid(recw.valid),
@@ -173,7 +193,7 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .desc_ready(desc_wr.req_ready),
     .desc_addr(desc_wr.req_addr),
     .desc_last(desc_wr.req_last),
-    .alloc((state == M_ALLOC) && free_found),
+    .alloc((state == M_ALLOC) && scan_fresh && free_found),
     .alloc_used(table_q[free_entry].used),
     .alloc_recon(recon[ctx][free_slot]),
     .alloc_out_wait(out_wait[ctx][free_slot]),
@@ -186,7 +206,7 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .pair_expected(cs.field_bottom ? 2'b10 : 2'b01),
     .pair_out_wait(out_wait[ctx][table_q[cs.field_entry].slot]),
     .push(out_push),
-    .push_open_field(pic_open && !pic_second && pic.field_pic && (out_entry == pic_entry)),
+    .push_open_field(pic_open && !pic_second && pic.field_pic && (out_in.slot == pic_slot)),
     .pair_wait_recon((pair_wait & recon) != '0),
     .pic_open(pic_open),
     .results_due(results_due != '0),
