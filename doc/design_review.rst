@@ -302,237 +302,6 @@ Two facts are used throughout. First, the FE hands every record of picture N to 
      - A fence drops the job events of its own context at once, so a JOB_START or JOB_END of the fenced context never waits for the fence, and ``ntv_dpb`` takes the job events of other contexts once the fenced context's open picture and slice result are dropped. Nothing that row 12 waits for waits here.
      - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr``, which hung before this rule. Assertions ``a_fence_own_jobs_dropped``, ``a_fence_other_jobs_taken`` (``ntv_dpb_check``) and ``a_evt_hold``.
    * - 12
-     - The two-bin loop named its contexts through ``ntv_mbsyn`` and the 1,024-entry RAM, estimated at 3.3 to 3.5 ns against the 3.125 ns cycle.
-     - medium
-     - The three probability options are prepared one cycle ahead into registers from a flop cache of the active syntax group, so the RAM and index arithmetic stay outside the loop.
-     - ``formal-cabac`` proves the two-bin step equal to two single-bin steps. Synthesis timing is in ``synthesis.rst``.
-   * - 13
-     - A damaged CABAC slice decodes legal but wrong macroblocks past the start of the next, undamaged slice. Its records are already committed, so the next slice is either rejected or would need the pipeline to go backwards.
-     - high
-     - The front end looks ahead in the DECODE buffer for the next slice header of the same picture and passes its first macroblock in the slice record (``end_mb``). ``ntv_mbsyn`` ends the current slice there and counts it as bad if it tries to continue.
-     - ``test-nal`` checks ``end_mb`` against the rule on every stream, ``test-mbsyn`` has end_mb cases, and the damaged streams of ``test-damage`` reach it. ``test-damage`` case ``damage.cabac_overrun`` flips a bit where the model shows a CABAC slice running into the next one, and the next slice matches ffmpeg.
-   * - 14
-     - A damaged repeat of the active SPS (chroma_format_idc 4:2:2, or another width) replaces the good copy, so every undamaged slice is bad until the next repeat, or new pictures read references with the wrong layout.
-     - high
-     - ``ntv_nal`` keeps the active SPS for the whole coded video sequence. A received SPS with the active id and other content is kept separately and takes effect only at an IDR picture that activates it.
-     - ``test-nal`` (damaged SPS repeat with another frame size after the second slice). The reference model follows the same rule.
-   * - 15
-     - max_num_ref_frames=1 and three slots. A frame_num gap entry points at slot 2 while the sliding window unmarks the picture in slot 2. Three non-reference pictures predict from the gap entry, and the third is allocated slot 2, so it reads its own new pixels.
-     - high
-     - A slot counts as referenced while any DPB entry marked as reference points at it, a non-existing frame included. Substitutes are chosen before the current picture's slot is allocated and are excluded from that allocation.
-     - ``test-dpb`` cases ``written_gap_one_ref`` and ``written_gap_nonref`` (one reference frame, three slots, a gap entry followed by three non-reference pictures that predict from it), and ``test-damage`` case ``damage.written_gap_nonref`` at the top level. The slot-rule assertion in ``ntv_dpb_check`` checks every allocation in every test.
-   * - 16
-     - An all-intra stream with eight slices per picture loses slice 3. Its macroblocks are concealed and the strong filter at its edges changes rows of slices 2 and 4, which are undamaged but then miss ffmpeg, giving 2.5% misses where target 4 allows 1%.
-     - high
-     - ``ntv_dbf`` does not filter an edge between a decoded macroblock and a concealed one, and the reference model follows the same rule.
-     - ``test-dbf`` at the unit level (random concealed macroblocks), and ``test-damage`` case ``damage.i_slices8_drop`` at the top level: an all-intra stream with eight slices per picture loses one slice and the other slices match ffmpeg.
-
-Faults found during implementation
-----------------------------------
-
-These faults were found by tests and by reading after the review. Each had a failing case and was fixed in the RTL.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 8 28 24
-
-   * - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - A context fence while the slice lookahead of that context runs. The fence holds the lookahead's flush high for many cycles, each cycle sent it back into its drain state, so ``ntv_nal`` never reported the fence done and every context stopped.
-     - high
-     - The lookahead enters its drain state only from a running or finished scan.
-     - ``make damage-bus`` cases ``damage.buserr_col_read_*`` (error response to a co-located read).
-   * - The first field of a pair is reported reconstructed while the second field is still in the back end. Both share a slot and serial number, so the PIC entry went out before the second field was written and the slot could be freed early.
-     - high
-     - A per-slot flag holds the pair until its second field is reconstructed.
-     - ``test-top-long`` streams ``written_fields``, ``written_b_fields`` and ``written_field_marking``, and the assertion ``a_pair_wait_recon``.
-   * - A non-reference picture after a frame_num gap saw a second gap, whose sliding window unmarked the gap frame and released the slot it substitutes (finding 15 in another form).
-     - high
-     - PrevRefFrameNum becomes the last non-existing frame's frame_num after a gap.
-     - ``test-dpb`` and ``test-damage`` cases ``written_gap_nonref``.
-   * - A picture abandoned by the back end watchdog ended its job CONCEALED or OK, was output and kept as a reference, and its context was not reset.
-     - high
-     - The job ends TIMEOUT and its context is fenced. No PIC entry of the context is written until the fence.
-     - ``test-damage`` cases ``damage.watchdog_itq`` and ``damage.watchdog_inter`` (a testbench hook holds one stage's ready low).
-   * - A fence while a new picture waits for a slot. The fenced slice event was taken as a job end, so ``ntv_nal`` never got a verdict.
-     - high
-     - A fenced slice event is rejected ahead of everything else.
-     - ``test-dpb`` case ``fence_alloc``.
-   * - A fence on a context whose DPB table is saved in RAM left that table marked valid, so its next job loaded stale pictures (found by reading).
-     - high
-     - The fence marks the saved table invalid.
-     - No direct test.
-   * - A slice cancel while ``ntv_cabac`` runs a residual request. The engine ran on, could stall on the coefficient queue or take bits of the next slice.
-     - high
-     - ``ntv_cabac_if`` carries a cancel that drops the request, the queue and any pending response.
-     - ``test-cabac`` cases ``cabac_abort_*``.
-   * - An MBAFF top macroblock that is skipped was committed with the inferred field flag while its bottom macroblock then read a flag of 1.
-     - high
-     - The skipped top macroblock is held until its bottom macroblock decodes.
-     - ``test-mbsyn`` stream ``mbaff_cavlc_b_spatial`` and the CABAC MBAFF streams, and the assertion ``a_release_first``.
-   * - A CAVLC skip run that covers a top macroblock left the bottom macroblock's upper neighbour unread, so its nC was wrong.
-     - high
-     - A bottom macroblock reads the bottom edge of the pair above again.
-     - ``test-mbsyn`` stream ``mbaff_cavlc_b_spatial``.
-   * - absMvdComp saturated at 33 lost the top context once halved for a field macroblock (9.3.3.1.1.7).
-     - medium
-     - absMvdComp saturates at 66.
-     - The CABAC MBAFF streams of ``test-mbsyn``. No directed case.
-   * - Field pictures were deblocked with frame rules: bS 4 on horizontal macroblock edges, a vertical limit of 4, and references compared by serial number only, so both fields of a frame counted as one picture.
-     - medium
-     - Field rules of 8.7.2.1, and references compared by serial number and parity.
-     - The field cases of ``test-dbf`` and ``test-top-long`` stream ``written_paff_mixed``.
-   * - An MBAFF frame macroblock beside a field pair, with constrained intra prediction. The corner sample of its 8x8 block 2 comes from the bottom field macroblock alone, but ``ntv_intra`` required both left macroblocks to be intra, so the corner was marked unavailable and the prediction differed.
-     - medium
-     - The corner has its own availability flag, taken from the macroblock that supplies it.
-     - ``test-intra`` cases ``intra_mbaff_corner_s16`` and ``intra_mbaff_corner_s18``.
-   * - A flush three cycles after an MBAFF top macroblock starts its neighbour read in ``ntv_mvp``. The read ran on into the next picture, whose first macroblock left its fetch state early with wrong neighbours. With a one-port line buffer the stale read could also meet a write.
-     - low
-     - A flush or a picture start clears the neighbour reader.
-     - ``test-mvp`` flush and reset cases, and the assertion ``a_line_one_port``.
-   * - Pictures with eight short slices. A pulse fell inside a slice record, so the lookup reads of two steps went ahead of its 32 list words and the five-place list word queue of ``ntv_mvp`` overflowed. The lost words left stale reference facts in the one-port list table.
-     - high
-     - The queue holds 16 words, twice the eight lookup reads that can meet one slice record.
-     - ``test-damage`` cases ``damage.clean_qcif_cavlc_i_slices8`` and ``damage.i_slices8_drop``, and the assertions ``a_list_queue_room`` and ``a_list_read_current``.
-   * - An SLVERR on a ring write fences a context while ``ntv_nal`` already sends a slice's data and ``ntv_mbsyn`` has not yet taken the slice record. The record was dropped with the fence, its data was never taken, the stream DMA stayed busy and the fence never completed.
-     - high
-     - ``ntv_mbsyn`` drains the data of a slice record that a fence drops.
-     - ``make damage-bus`` case ``damage.buserr_ring_write_slverr`` with the two-entry picture queue, and the assertion ``a_slice_data_taken``.
-   * - The registered sync pulse with one flop per stage. Synthesis merged the five stage copies into one flop, because the ``keep`` attribute on a variable does not reach its flop through ``read_slang``, so one net would again have carried the pulse into every stage.
-     - medium
-     - Each copy is gated with its own output, so no two copies have the same logic.
-     - ``make synth-bectl SYN_QUICK=1`` reports a separate flop behind each ``sync.*_pulse`` port, and the assertion ``a_pulse_copies`` holds the copies equal in ``test-bectl`` and the top-level tests.
-   * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
-     - low
-     - A bad slice makes the job CONCEALED.
-     - ``test-damage`` case ``damage.cabac_overrun``.
-   * - A NAL unit whose header byte arrives in its own stream item, with the next item held back by the stream DMA. The first Exp-Golomb field of the header (first_mb_in_slice, or profile_idc's neighbours in a parameter set) was read from an empty bit window, found no set bit and was taken as a bad code, so a clean slice or parameter set was rejected. Seen after a damaged slice of ``make damage`` (``qcif_cavlc_ip.noise11``, the slice at macroblock 66 of picture 3), and possible on any clean stream under memory latency.
-     - high
-     - An Exp-Golomb code without a set bit in its first 32 bits is bad only once 32 bits or the end of the NAL unit are in the window. Until then the read waits.
-     - ``test-nal`` case ``nal.header_gap``, whose stream beats end after every NAL header byte and stall for 40 cycles, and ``make damage``.
-   * - A damaged CABAC slice decodes mvd_l0 = 30,125 (a UEG3 code with a long suffix). The CAVLC path ends the slice on an mvd outside -8,192 to 8,191 horizontally or -2,048 to 2,047 vertically, but the CABAC path had no range check, so the macroblock was committed and the slice ran on (``qcif_cabac_pyramid_wp.noise17`` of ``make damage``, picture with POC 14, macroblock 43).
-     - medium
-     - The CABAC path checks the same ranges when the mvd element ends, and the slice ends there.
-     - ``make damage``. No directed case holds that stream yet.
-   * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, as a slice that fails at its bottom macroblock leaves it. ``ntv_dbf`` took the kind of each macroblock from its own ``field`` bit and made every concealed macroblock a frame macroblock, so the concealed macroblock was placed over lines 16 to 31 and replaced the even lines of the top field macroblock there, while the odd lines 1 to 15 were written from stale window samples. A concealed top macroblock over a decoded field bottom one failed the same way.
-     - high
-     - The top macroblock decides the kind of its pair for both macroblocks, and a concealed top macroblock makes a frame pair (pixel path page, Pair kind).
-     - ``test-dbf`` cases ``dbf_mbaff_conceal_s14`` and ``dbf_mbaff_conceal_s15``, which draw every mix of decoded and concealed macroblocks in a pair and check that every line of every pair is written with its expected value.
-   * - A co-located MBAFF pair with a decoded field top macroblock and a concealed bottom one. ``ntv_mvp`` chose the co-located case by the field flag of the current macroblock's own position, so the two positions of one pair were read as different kinds, and temporal direct and colZeroFlag did not follow one flag per pair (found by reading).
-     - medium
-     - Both positions take the field decoding flag of the top macroblock (back end page, Direct prediction).
-     - ``test-mvp`` cases ``mvp-split-seed56``, ``mvp-split-seed57`` and ``mvp-split-seed61``, which pass against the model with the same rule and are listed as known issues until the model follows it.
-   * - A completion entry write gets SLVERR while PIC entries are in flight. The writer pulsed ``pic_done`` only for good responses, so after the fatal error ``ntv_dpb`` waited for ever on the PIC entries in flight, the jobs never finished and STATUS.IDLE never rose.
-     - high
-     - Every response of a PIC entry pulses ``pic_done``, good or not, because the block is fatal and drops the entry anyway.
-     - ``test-host`` case ``host.fatal_cpl``, whose front end model now finishes a job only after the ``pic_done`` of its PIC entries, and the top-level case ``top.fatal_cpl``.
-   * - A command entry read gets SLVERR while the read of the next entry is outstanding. The next entry came back good and moved CMD_HEAD past the failing entry, where the interface keeps CMD_HEAD on it.
-     - medium
-     - After a failed entry no later entry moves CMD_HEAD until the ring is set up again.
-     - ``test-host`` case ``host.fatal_cmd`` with a good entry queued behind the failing one, and the top-level case ``top.fatal_cmd``.
-   * - A context fence cancels a slice after the slice has started and before its first data word arrives. The bit reader went to its flush state, which stopped at a word with ``first`` without taking it, so the slice's data was never taken, the stream DMA stayed busy and the fence never completed.
-     - high
-     - The bit reader notes whether it has taken the slice's first word. Until it has, the flush takes a word with ``first`` as well, and it always takes the slice's words up to the one with ``last``.
-     - ``test-mbsyn`` cases ``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``, and the assertions ``a_flush_takes_first`` and ``a_flush_stops_next``.
-   * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, read by intra macroblocks of the pair to the right and the pair below. ``ntv_dbf`` places the concealed macroblock in the odd lines, but ``ntv_intra`` kept it at frame lines 16 to 31 for its neighbours, so its left registers held stale samples at the odd lines 1 to 15 and its line buffer took row 14 of the concealed macroblock as line 30. Under a concealed top macroblock a decoded field bottom one was kept in the odd lines and line 30 came from the top macroblock. The predictions to the right and below differed from the picture before deblocking.
-     - medium
-     - The bottom macroblock is kept in the left registers and the line buffer by the kind of its pair, which the top macroblock decides (pixel path page, ``ntv_intra``, Neighbors).
-     - ``test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``, which conceal each macroblock of an MBAFF frame on its own, draw every mix of the Pair kind table with intra macroblocks to the right and below that read it, and take the expected neighbours from a picture that the testbench places by the pair kind.
-   * - An SLVERR or DECERR on a stream DMA read of a context while ``ntv_nal`` already offers a job event of another context, or of a later job of the same context whose stream is being read. ``ntv_dpb`` took no job event of any context during a fence, and the fence waited for the stream DMA of the fenced context, which waited for ``ntv_nal``. With the two-entry picture queue the fence never completed. Holding back only the fenced context's events still hung both cases through the later job of that context.
-     - high
-     - A fence drops the job events of its own context, with ``dpb_done`` held low in the cycle of a dropped JOB_START, and takes those of other contexts once the fenced context's open picture and slice result are dropped, also while ``dpb_done`` is high. A job that starts in the cycle of ``dpb_done`` stays active even when it reuses the number of a job of the reset context. ``ntv_nal`` clears the parameter sets of an OPEN or CLOSE taken during another context's fence ahead of the fence clear.
-     - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr``, run alone with the two-entry picture queue put back in a copy of the tree, where they hung before and pass now, and on the landed tree, where they pass. ``test-dpb`` cases ``fence`` and ``fence_alloc``, and the assertions ``a_fence_own_jobs_dropped`` and ``a_fence_other_jobs_taken``.
-   * - A picture of a job is allocated in the cycle in which the back end reports an earlier picture of the same job, or a PIC entry of the job is queued in the cycle in which another one is written. The decrement overwrote the increment, so the job's result could go out before its last picture was reconstructed or output. A bad slice event and a bad slice result of one job in the same cycle counted once (found by reading).
-     - high
-     - ``ntv_dpb_jobs`` adds both sides of each count in one sum.
-     - ``test-dpb`` and ``test-damage`` run the new counts. No case forces the collision.
-   * - A marking releases a slot in the cycle in which an earlier release of the same context ends. The end cleared the new release too, so the slot could be allocated while the picture that released it was still in the back end (found by reading).
-     - medium
-     - The end of a release is applied before the releases of the same cycle.
-     - The slot-rule assertion checks the release flag at every allocation. No case forces the collision.
-   * - A conceal run inside a field picture named parity frame, so it copied the top field of its reference. In the top second field of a bottom-first pair that conceals from its own first field, the top field was not decoded yet.
-     - medium
-     - A concealed macroblock of a field picture copies the field of its own parity of the reference where that field is decoded, and the other field where it is not.
-     - ``test-dpb`` case ``field_conceal``, which fails against the reference model until the model follows the same rule (listed in ``dv/xfail.txt``).
-   * - ``ntv_dpb_list`` compared its 32 list candidates one after another in one cycle, and ``make synth-dpb SYN_QUICK=1`` entered floorplan repair with -8,401 ps at the end of that search. The table scan, with registered outputs only, had 3,634 ps of logic mapped alone.
-     - high
-     - The list searches are balanced trees, and the table scan registers the middle level of its trees as well.
-     - ``test-dpb`` (the same entries as before). The flow has not been run on the fix. Mapped alone, the scan has 1,807 ps of logic, but ``ntv_dpb_list`` still has 4,364 ps, so the list fix is not complete (listed in the known issues).
-
-Neither half waits on the other in a cycle
-------------------------------------------
-
-The front end (FE) runs at most one picture ahead of the back end (BE). The table lists every wait in the decoder and what releases it. A release depends only on work that is further along (an older picture, a record already in the ring, a memory response or the driver), so when you follow the releases from any wait you end at the memory or the driver, and no cycle forms. The one exception is row 11, which is open. The last column names the test or assertion that covers each link.
-
-Two facts are used throughout. First, the FE hands every record of picture N to the ring writer before it can wait on anything for picture N+1, because ``ntv_dpb`` writes the end record of N before the first slice of N+1 is parsed, and the ring writer issues each word without waiting for a later one. Second, read data and write responses are never back-pressured, so the shared AXI channels cannot couple the halves.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 3 20 25 27 25
-
-   * - #
-     - Wait
-     - Released by
-     - Why the release does not wait back
-     - Covered by
-   * - 1
-     - FE: ring space of its context for a record of picture N (``ntv_mbsyn`` ring writer)
-     - The BE reading older words of the context. While the context has no picture in the BE, its read pointer follows the write pointer up to its oldest queued picture record, so the tail of a flushed picture holds no space.
-     - The BE holds N-1 or N. N-1 is entirely in the ring, so the BE finishes it alone and then takes N, whose records it reads as they are published.
-     - Assertion ``a_no_overwrite`` and proof ``mbsyn_ring`` (``make formal``). ``test-top`` cases ``top.ring_wrap`` and ``top.ring_wrap_direct``. ``test-bectl`` cases 3 (ring wrap) and 9 (flushed picture in a small ring).
-   * - 2
-     - FE: picture queue push of N+1, refused while the queue and the BE hold two pictures
-     - The BE finishing N-1
-     - N-1 and N are entirely in the ring when N+1 is offered.
-     - Assertions ``a_no_overflow``, ``a_one_ahead``, ``a_refusal_has_cause`` and ``a_push_served`` (``ntv_bectl_picq_check``). ``test-bectl`` case 7 (slow back end with two pictures held).
-   * - 3
-     - BE: the picture record of the queue head, and the records of its current macroblock
-     - FE ring write responses, which alone move the write pointer
-     - Write responses are never back-pressured. The BE never waits for a whole picture.
-     - Assertions ``a_start_published`` (``ntv_bectl_check``) and ``a_pointer_on_response`` (ring writer). ``test-bectl`` cases 2 (slow front end) and 6 (end record unpublished).
-   * - 4
-     - BE: the sync pulse, until every stage is ready
-     - Each stage finishing its macroblock. ``ntv_inter`` waits only for the windows of its own macroblock, and ``ntv_mvp`` and ``ntv_dbf`` wait only for memory.
-     - ``ntv_refc`` never waits on the pulse. It allocates lines in window order and ``ntv_inter`` releases them in the same order. A stage that never finishes is flushed by the watchdog after 65,536 cycles.
-     - Assertions ``a_pulse_ready`` and ``a_ready_held`` (``ntv_bectl_check``). ``test-damage`` cases ``damage.watchdog_itq`` and ``damage.watchdog_inter``. ``top.long_written_cache_set`` (``make long``).
-   * - 5
-     - BE: the report of the picture's last write (``ntv_picdone_if``) before the next picture starts
-     - ``ntv_dbf``, after its own write responses
-     - Memory only. A flushed picture that is never reported is given up after another 65,536 cycles.
-     - ``test-bectl`` cases 1 and 6 (watchdog)
-   * - 6
-     - Every client: read data and write responses
-     - The memory. RREADY and BREADY are high outside reset, because a read is issued only when its client has room for the data.
-     - These are the leaves. Grants on the shared port come within a bounded number of grants to others.
-     - Assertions ``a_rid_known``, ``a_bid_known``, ``a_read_limit``, ``a_write_limit``, ``a_rd_bounded_wait`` and ``a_wr_bounded_wait`` (``ntv_mem_check``). No assertion checks that RREADY and BREADY stay high; it holds by construction in ``ntv_mem_rd`` and ``ntv_mem_wr``.
-   * - 7
-     - FE: a free slot for picture N+1 (``ntv_dpb``)
-     - Unmarking (the FE's own marking, or the forced unmark when every slot holds a reference), output (row 8) and reconstruction (row 5 for N-1 and N)
-     - N-1 and N are entirely in the ring. Bumping uses min(dpb_size, slots - 2) frames, so a shortage of slots leads to output and never to a wait.
-     - Assertion ``a_slot_free`` (``ntv_dpb_check``). ``test-top`` cases ``top.few_slots``, ``top.ref_slots`` and ``top.close_waiting``.
-   * - 8
-     - PIC and DONE entries: completion ring space
-     - The driver moving the software head
-     - The driver's. The decoder stalls and drops nothing.
-     - ``test-host`` case ``cpl_full``
-   * - 9
-     - Stream DMA: a DECODE's bytes wait for ``ntv_nal`` (``ntv_stream_if``)
-     - ``ntv_nal`` passing slice data to ``ntv_mbsyn`` and events to ``ntv_dpb``
-     - ``ntv_mbsyn`` takes slice data after the slice record, which waits only on rows 1 and 7. Events depend on row 11.
-     - Assertion ``a_stream_stable`` (holding only). No assertion of progress.
-   * - 10
-     - ``ntv_mbsyn``: slice records and reference lists from ``ntv_dpb`` (``ntv_recw_if``)
-     - ``ntv_dpb`` once the slot of the picture is allocated (row 7)
-     - As row 7
-     - Assertion ``a_recw_hold`` (holding only)
-   * - 11
-     - ``ntv_nal``: job start, slice and job end events wait for ``ntv_dpb`` (``ntv_fe_evt_if``)
-     - ``ntv_dpb`` in its idle state. A slice event of a fenced context is taken and rejected.
-     - Open. ``ntv_dpb`` takes no job start or end event of any context while a fence is up. A fence waits for the stream DMA to leave its context (row 12), the stream DMA can wait on ``ntv_nal`` (row 9), and ``ntv_nal`` waits here, so the cycle closes. Taking the events of other contexts during a fence does not close it alone. A simulation with that change still hangs on a JOB_START of the fenced context itself, which ``ntv_dpb`` holds back while the stream DMA holds the data of that job. The fix belongs in ``ntv_dpb`` and ``ntv_nal`` and is not on this tree.
-     - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr`` show the cycle and fail, listed as known issues. Assertion ``a_evt_hold`` (holding only).
-   * - 12
      - Host: fence completion of a context, then its next command
      - Every unit dropping the context's work. ``ntv_bectl`` drops its queued entries and flushes its picture, ``ntv_mbsyn`` drains the data of a dropped slice record, ``ntv_dpb`` rejects its slice events, and every transaction of the context completes (row 6).
      - None of these waits for new work of the context, and other contexts go on.
