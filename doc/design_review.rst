@@ -192,7 +192,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - A co-located MBAFF pair with a decoded field top macroblock and a concealed bottom one. ``ntv_mvp`` chose the co-located case by the field flag of the current macroblock's own position, so the two positions of one pair were read as different kinds, and temporal direct and colZeroFlag did not follow one flag per pair (found by reading).
      - medium
      - Both positions take the field decoding flag of the top macroblock (back end page, Direct prediction).
-     - ``test-mvp`` cases ``mvp-split-seed56``, ``mvp-split-seed57`` and ``mvp-split-seed61``, which pass against the model with the same rule and are listed as known issues until the model follows it.
+     - ``test-mvp`` cases ``mvp-split-seed56``, ``mvp-split-seed57`` and ``mvp-split-seed61``, against the model, which follows the same rule.
    * - A completion entry write gets SLVERR while PIC entries are in flight. The writer pulsed ``pic_done`` only for good responses, so after the fatal error ``ntv_dpb`` waited for ever on the PIC entries in flight, the jobs never finished and STATUS.IDLE never rose.
      - high
      - Every response of a PIC entry pulses ``pic_done``, good or not, because the block is fatal and drops the entry anyway.
@@ -224,7 +224,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - A conceal run inside a field picture named parity frame, so it copied the top field of its reference. In the top second field of a bottom-first pair that conceals from its own first field, the top field was not decoded yet.
      - medium
      - A concealed macroblock of a field picture copies the field of its own parity of the reference where that field is decoded, and the other field where it is not.
-     - ``test-dpb`` case ``field_conceal``, which fails against the reference model until the model follows the same rule (listed in ``dv/xfail.txt``).
+     - ``test-dpb`` case ``field_conceal`` and ``test-damage`` case ``damage.field_conceal_bottom``, against the model, which follows the same rule.
    * - ``ntv_dpb_list`` compared its 32 list candidates one after another in one cycle, and ``make synth-dpb SYN_QUICK=1`` entered floorplan repair with -8,401 ps at the end of that search. The table scan, with registered outputs only, had 3,634 ps of logic mapped alone.
      - high
      - The list searches are balanced trees, and the table scan registers the middle level of its trees as well.

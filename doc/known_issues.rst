@@ -36,22 +36,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - Reason
    * - ``top.fence_saved``
      - The case fences context 3 through a late descriptor write response, meant to arrive while another context holds the front end, so that the DPB table of context 3 is saved at the fence. With the two-entry picture queue the front end runs one picture further ahead, and the fence now begins while the front end last wrote records of context 3, so the case no longer reaches its condition and fails its own check. The fence itself ends as specified (one BUS_ERROR, one ABORTED, the other contexts untouched). The hook timing of the case must be moved.
-   * - ``mvp-split-seed56``, ``mvp-split-seed57``, ``mvp-split-seed61`` (``make test-mvp``)
-     - The cases put MBAFF frames whose co-located pair has a decoded field top macroblock and a concealed bottom one in RefPicList1[0]. ``ntv_mvp`` takes the field decoding flag of such a pair from its top macroblock (back end page, Direct prediction), while the reference model still decides per block row, so temporal direct differs (18, 179 and 18 errors). With the model's ``col_is_field`` reading the top macroblock of the pair, all three cases pass. They leave this list when the model follows the rule.
    * - ``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
      - The pair has a decoded field top macroblock and a concealed bottom one. ``ntv_dbf`` and ``ntv_intra`` now place such a pair by the kind of its top macroblock (pixel path page, Pair kind), so the concealed macroblock fills the odd lines. The model still places the concealed macroblock at frame lines 16 to 31 and leaves the odd lines 1 to 15 at 0, so the two differ until the model follows the Pair kind rule.
-   * - ``damage.field_conceal_bottom``
-     - A conceal run inside a field picture copies the top field of its reference in ``ntv_dpb``, where the model takes the field of the picture's own parity when it has been decoded.
-   * - ``dpb.field_conceal.s1``, ``dpb.field_conceal.s2``
-     - A conceal run inside a field picture names the field of the current parity of its reference, or the other field where that one is not decoded (``dpb.rst``). The reference model still names parity frame, so the three conceal-run records of the case differ in ``ref_pic.parity``.
-
-Targets
--------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
@@ -117,7 +103,7 @@ Weaknesses
    * - Co-located motion
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
-     - ``ntv_mvp`` reads a co-located pair with a decoded field top macroblock and a concealed bottom one as a field pair, so the concealed bottom macroblock's frame vectors are used as the vectors of a bottom field macroblock. This follows the one flag per pair of 8.4.1.2.1 and is exact for every pair that is not split. The model does not follow the rule yet (see Failing test cases).
+     - ``ntv_mvp`` reads a co-located pair with a decoded field top macroblock and a concealed bottom one as a field pair, so the concealed bottom macroblock's frame vectors are used as the vectors of a bottom field macroblock. This follows the one flag per pair of 8.4.1.2.1 and is exact for every pair that is not split. The model follows the same rule, and ``test-mvp`` reaches such pairs (``mvp-split-*``), but no top-level case has a split pair under a direct macroblock.
    * - Width of a CABAC mvd magnitude
      - ``ntv_mbsyn_cabac`` adds the UEG3 suffix of an mvd to a 16-bit magnitude. A suffix of order 15, which only a damaged stream gives, can carry it past 65,535, and the wrapped value can fall inside the mvd range and pass the range check (found by reading, no case reaches it).
    * - Reference cache across pictures
