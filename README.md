@@ -88,8 +88,11 @@ Every figure below names the make target that measured it. The targets of the re
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, CABAC requests chained across syntax elements and residual blocks) | QCIF intra QP 16: 416.0 cycles per macroblock (367.7 residual, 48.3 other), 1.94 residual bins per cycle; 1080p P and B pictures: 34.0 (11.1 residual, 22.9 other) and 41.0 (21.5 residual, 19.5 other) cycles per macroblock, 1.72 and 1.85 residual bins per cycle | `make perf-mbsyn` |
 | Damaged streams | 2,000 progressive streams of 12 sources and 170 interlaced streams: every job retired, no write outside its buffers, 18,528 of 18,531 clean slices (99.98%) equal to ffmpeg, 302 of 302 intact interlaced pictures; 11 streams fail other checks (a CABAC request assertion in `ntv_mbsyn`, and the testbench's FLUSH status after an unpaired field), see the known issues; run on the tree before the `ntv_nal` header read fix, which removes the three misses, and not repeated on the landed tree | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg; `make damage-bus` was run in parts before the last merges (every client but the co-located read on one branch, the co-located read cases on their own), not whole on the landed tree | `make damage-bus`, `make test-damage` |
+| Sixteen contexts open at once (CAVLC and CABAC, frame, PAFF and MBAFF, B pyramid, weights, monochrome), DECODE commands interleaved one access unit at a time, FLUSH and CLOSE in flight, one context reopened, one fenced by a bus error and one by the back end watchdog, both rings run full | 66 pictures equal to ffmpeg and the model, PIC and DONE in order per context, every command retired once, no write outside its job's buffers (`top.multi16`); 151 pictures in the long case | `make test-top`, `make test-top-plan-long` |
+| Clearing CTRL.ENABLE in mid picture with three contexts decoding, and the fatal errors | the fetched commands retire, nothing is fetched or written after STATUS.IDLE, decoding resumes from CMD_HEAD (`top.drain`); after a command read or completion write error the block drains to IDLE with CMD_HEAD on the failing entry and recovers after reset (`top.fatal_cmd`, `top.fatal_cpl`) | `make test-top` |
+| Four 1920x1088 target streams as four contexts, one access unit of each in turn | 93.5 cycles per macroblock for the whole decoder and 1.36 prediction read bytes per sample used over the first eight of 36 pictures, capped at 6,000,000 cycles, so no picture was compared | `make perf-contexts` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
-| CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.92 bins per cycle | `make test-cabac` (case `cabac_qp16_s1`) |
+| CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.98 bins per cycle with coded_block_flag, 2.08 over the residual requests alone | `make test-cabac` (case `cabac_qp16_s1`) |
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
