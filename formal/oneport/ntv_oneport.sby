@@ -16,7 +16,7 @@ abc pdr
 itq: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_itq_pkg.sv ntv_itq_dc.sv ntv_itq_core4.sv ntv_itq_core8.sv ntv_itq.sv  ntv_itq_oneport.sv --top ntv_itq --allow-toplevel-iface-ports -D SYNTHESIS
 intra: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_intra_pkg.sv ntv_intra_rows.sv ntv_intra_nbr.sv ntv_intra.sv  ntv_intra_oneport.sv --top ntv_intra --allow-toplevel-iface-ports -D SYNTHESIS
 mvp: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mvp_pkg.sv ntv_mvp_pred.sv ntv_mvp_nbr.sv ntv_mvp_records.sv ntv_mvp_part.sv ntv_mvp_scale.sv ntv_mvp_direct.sv ntv_mvp_col.sv ntv_mvp_store.sv ntv_mvp.sv  ntv_mvp_oneport.sv --top ntv_mvp --allow-toplevel-iface-ports -D SYNTHESIS
-mbsyn: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_vlc_rom.sv ntv_mbsyn_bitrd.sv ntv_mbsyn_resid.sv ntv_mbsyn_coef.sv ntv_mbsyn_rsdctl.sv ntv_mbsyn_edges.sv ntv_mbsyn_nbr.sv ntv_mbsyn_mbinfo.sv ntv_mbsyn_field.sv ntv_mbsyn_cabac.sv ntv_mbsyn_mvdctx.sv ntv_mbsyn_mbfields.sv ntv_mbsyn_mbfsm.sv ntv_mbsyn_mbctl.sv ntv_mbsyn_stagectl.sv ntv_mbsyn_stage.sv ntv_mbsyn_ringwr.sv ntv_mbsyn.sv  ntv_mbsyn_oneport.sv --top ntv_mbsyn --allow-toplevel-iface-ports -D SYNTHESIS
+mbsyn: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_bins_pkg.sv ntv_mbsyn_vlc_rom.sv ntv_mbsyn_bitrd.sv ntv_mbsyn_resid.sv ntv_mbsyn_coef.sv ntv_mbsyn_rsdctl.sv ntv_mbsyn_edges.sv ntv_mbsyn_nbr.sv ntv_mbsyn_mbinfo.sv ntv_mbsyn_field.sv ntv_mbsyn_cabac.sv ntv_mbsyn_follow.sv ntv_mbsyn_mvdctx.sv ntv_mbsyn_mbfields.sv ntv_mbsyn_mbfsm.sv ntv_mbsyn_mbctl.sv ntv_mbsyn_stagectl.sv ntv_mbsyn_stage.sv ntv_mbsyn_ringwr.sv ntv_mbsyn.sv  ntv_mbsyn_oneport.sv --top ntv_mbsyn --allow-toplevel-iface-ports -D SYNTHESIS
 mbsyn_stage: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_stage.sv ntv_mbsyn_stage_oneport.sv --top ntv_mbsyn_stage -D SYNTHESIS
 dbf: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_itq_pkg.sv ntv_dbf_pkg.sv ntv_dbf_filter.sv ntv_dbf_bs.sv ntv_dbf_burst.sv ntv_dbf_gather.sv ntv_dbf_motion.sv ntv_dbf_window.sv ntv_dbf_edges.sv ntv_dbf_write.sv ntv_dbf.sv  ntv_dbf_oneport.sv --top ntv_dbf --allow-toplevel-iface-ports -D SYNTHESIS
 itq: hierarchy -check -top ntv_itq
@@ -87,6 +87,7 @@ rtl/mvp/ntv_mvp_store.sv
 rtl/mvp/ntv_mvp.sv
 formal/oneport/ntv_mvp_oneport.sv
 rtl/mbsyn/ntv_mbsyn_pkg.sv
+rtl/mbsyn/ntv_mbsyn_bins_pkg.sv
 rtl/mbsyn/ntv_mbsyn_vlc_rom.sv
 rtl/mbsyn/ntv_mbsyn_bitrd.sv
 rtl/mbsyn/ntv_mbsyn_resid.sv
@@ -97,6 +98,7 @@ rtl/mbsyn/ntv_mbsyn_nbr.sv
 rtl/mbsyn/ntv_mbsyn_mbinfo.sv
 rtl/mbsyn/ntv_mbsyn_field.sv
 rtl/mbsyn/ntv_mbsyn_cabac.sv
+rtl/mbsyn/ntv_mbsyn_follow.sv
 rtl/mbsyn/ntv_mbsyn_mvdctx.sv
 rtl/mbsyn/ntv_mbsyn_mbfields.sv
 rtl/mbsyn/ntv_mbsyn_mbfsm.sv
