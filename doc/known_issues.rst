@@ -163,4 +163,4 @@ Weaknesses
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - CI time
-     - ``.ci/run`` passed in 1,457 s (about 24 minutes) on 8 cores, against the ten-minute aim: lint 21 s, then test 1,436 s, elab 765 s, mutants 920 s and formal 855 s side by side, while a 2-core run of ``.ci/run`` (pinned to two of the cores) and a ``make damage-bus`` run shared the machine (load average 9 to 20). On two cores (``taskset -c 6,7``, the same machine and load) lint took 68 s, formal 1,783 s, elab 2,642 s and mutants 2,905 s, and the test stage had not finished 63 minutes after the start, so the 2-core total is not known. ``make test`` now builds the reference model and the ``ntv_top`` testbench once and runs the top-level cases in three groups. The kept-hierarchy ``make elab`` costs more processor time than the flattened check did (see ``make elab`` limits).
+     - ``.ci/run`` passed on a clean clone in 321 s on 8 cores of an otherwise idle machine (lint 8 s, then test 311 s, elab 86 s, mutants 220 s and formal 126 s side by side). The 2-core time of the same tree is given in ``verification.rst`` (Run time) once measured. An earlier run of an older tree took 1,457 s on 8 cores of a machine loaded by other jobs (load average 9 to 20), so the load of the machine decides most of the wall time.

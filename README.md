@@ -87,7 +87,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, CABAC requests chained across syntax elements and residual blocks) | QCIF intra QP 16: 416.0 cycles per macroblock (367.7 residual, 48.3 other), 1.94 residual bins per cycle; 1080p P and B pictures: 34.0 (11.1 residual, 22.9 other) and 41.0 (21.5 residual, 19.5 other) cycles per macroblock, 1.72 and 1.85 residual bins per cycle | `make perf-mbsyn` |
 | Damaged streams | 2,000 progressive streams of 12 sources and 170 interlaced streams: every job retired, no write outside its buffers, 18,528 of 18,531 clean slices (99.98%) equal to ffmpeg, 302 of 302 intact interlaced pictures; 11 streams fail other checks (a CABAC request assertion in `ntv_mbsyn`, and the testbench's FLUSH status after an unpaired field), see the known issues; run on the tree before the `ntv_nal` header read fix, which removes the three misses, and not repeated on the landed tree | `make damage` |
-| Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg; `make damage-bus` was run in parts before the last merges (every client but the co-located read on one branch, the co-located read cases on their own), not whole on the landed tree | `make damage-bus`, `make test-damage` |
+| Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases, every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
 | Sixteen contexts open at once (CAVLC and CABAC, frame, PAFF and MBAFF, B pyramid, weights, monochrome), DECODE commands interleaved one access unit at a time, FLUSH and CLOSE in flight, one context reopened, one fenced by a bus error and one by the back end watchdog, both rings run full | 66 pictures equal to ffmpeg and the model, PIC and DONE in order per context, every command retired once, no write outside its job's buffers (`top.multi16`); 151 pictures in the long case | `make test-top`, `make test-top-plan-long` |
 | Clearing CTRL.ENABLE in mid picture with three contexts decoding, and the fatal errors | the fetched commands retire, nothing is fetched or written after STATUS.IDLE, decoding resumes from CMD_HEAD (`top.drain`); after a command read or completion write error the block drains to IDLE with CMD_HEAD on the failing entry and recovers after reset (`top.fatal_cmd`, `top.fatal_cpl`) | `make test-top` |
 | Four 1920x1088 target streams as four contexts, one access unit of each in turn | 93.5 cycles per macroblock for the whole decoder and 1.36 prediction read bytes per sample used over the first eight of 36 pictures, capped at 6,000,000 cycles, so no picture was compared | `make perf-contexts` |
