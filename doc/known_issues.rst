@@ -162,5 +162,7 @@ Weaknesses
      - The ring writer's rule that it never writes a word the reader has not read is proved only to 12 cycles (``mbsyn_ring`` in ``make formal``). ``abc pdr`` did not decide it in 30 minutes on the harness, nor in about 23 minutes with a copy of ``ntv_pkg`` cut to two contexts and four outstanding writes, nor in about 15 minutes with the memory limited to two outstanding bursts (runs by hand on the loaded machine, not kept). k-induction needs invariants over the word and burst FIFOs of ``ntv_mbsyn_ringwr``, which were not written. The rule that it never writes outside the ring is proved unbounded (``mbsyn_ring_inside``).
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
+   * - Source lists of the one-port proofs
+     - ``formal/oneport/ntv_oneport.sby`` names every source file of each proved unit by hand, not through the unit's ``.f`` list, so a new RTL file must be added there as well. A proof whose list misses a file fails with an elaboration error, as the ``ntv_mbsyn`` proof did once after two files were added.
    * - CI time
      - ``.ci/run`` passed on a clean clone in 321 s on 8 cores of an otherwise idle machine (lint 8 s, then test 311 s, elab 86 s, mutants 220 s and formal 126 s side by side). The 2-core time of the same tree is given in ``verification.rst`` (Run time) once measured. An earlier run of an older tree took 1,457 s on 8 cores of a machine loaded by other jobs (load average 9 to 20), so the load of the machine decides most of the wall time.
