@@ -356,11 +356,10 @@ Results
 Whole design
 ~~~~~~~~~~~~
 
-``make synth`` was run on this branch, whose synthesized RTL is that of
-commit ``c672dd6``, with ``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on the
-machine shared with
-seven other engineers (load average 25 to 30 on 8 cores, 10 to 21 GB of the
-24 GB in use by all jobs). The elaboration took 12.5 minutes (1,365 MB
+``make synth`` was run on the RTL of commit ``c672dd6``, with
+``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on a machine shared with other
+jobs (load average 25 to 30 on 8 cores, 10 to 21 GB of the 24 GB in use by
+all jobs). The elaboration took 12.5 minutes (1,365 MB
 peak) and the split about 6 minutes. The scheduler started ``ntv_refc`` and
 ``ntv_dbf`` first, charged at 5,175 MB and 2,760 MB from the peaks of the
 run before, which left no room for the parts that had no measured peak.
@@ -465,8 +464,8 @@ of this run.
 scheduler had stopped it for 16 minutes to keep the runs within 10 GB, and
 47 minutes went to ABC on its top module. All fourteen parts were then
 synthesized, 3.47 million cells in all, but the joined netlist, the
-floorplan of the whole design and its unit table were not run before the
-end of the session, so the whole design has no cross-unit path or hold
+floorplan of the whole design and its unit table were not run, so the
+whole design has no cross-unit path or hold
 figure of its own.
 
 The floorplan of the whole design is not likely to fit in 10 GB either.
