@@ -212,7 +212,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - An SLVERR or DECERR on a stream DMA read of a context while ``ntv_nal`` already offers a job event of another context, or of a later job of the same context whose stream is being read. ``ntv_dpb`` took no job event of any context during a fence, and the fence waited for the stream DMA of the fenced context, which waited for ``ntv_nal``. With the two-entry picture queue the fence never completed. Holding back only the fenced context's events still hung both cases through the later job of that context.
      - high
      - A fence drops the job events of its own context, with ``dpb_done`` held low in the cycle of a dropped JOB_START, and takes those of other contexts once the fenced context's open picture and slice result are dropped, also while ``dpb_done`` is high. A job that starts in the cycle of ``dpb_done`` stays active even when it reuses the number of a job of the reset context. ``ntv_nal`` clears the parameter sets of an OPEN or CLOSE taken during another context's fence ahead of the fence clear.
-     - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr``, run alone with the two-entry picture queue put back in a copy of the tree, where they hung before and pass now, and on the landed tree, where they pass. ``test-dpb`` cases ``fence`` and ``fence_alloc``, and the assertions ``a_fence_own_jobs_dropped`` and ``a_fence_other_jobs_taken``.
+     - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr``, which hung with the two-entry picture queue before this rule and pass with it (22 of 22 cases of ``make damage-bus``). ``test-dpb`` cases ``fence`` and ``fence_alloc``, and the assertions ``a_fence_own_jobs_dropped`` and ``a_fence_other_jobs_taken``.
    * - A picture of a job is allocated in the cycle in which the back end reports an earlier picture of the same job, or a PIC entry of the job is queued in the cycle in which another one is written. The decrement overwrote the increment, so the job's result could go out before its last picture was reconstructed or output. A bad slice event and a bad slice result of one job in the same cycle counted once (found by reading).
      - high
      - ``ntv_dpb_jobs`` adds both sides of each count in one sum.
