@@ -165,4 +165,4 @@ Weaknesses
    * - Source lists of the one-port proofs
      - ``formal/oneport/ntv_oneport.sby`` names every source file of each proved unit by hand, not through the unit's ``.f`` list, so a new RTL file must be added there as well. A proof whose list misses a file fails with an elaboration error, as the ``ntv_mbsyn`` proof did once after two files were added.
    * - CI time
-     - ``.ci/run`` passed on a clean clone in 321 s on 8 cores of an otherwise idle machine (lint 8 s, then test 311 s, elab 86 s, mutants 220 s and formal 126 s side by side). The 2-core time of the same tree is given in ``verification.rst`` (Run time) once measured. An earlier run of an older tree took 1,457 s on 8 cores of a machine loaded by other jobs (load average 9 to 20), so the load of the machine decides most of the wall time.
+     - ``.ci/run`` passed on a clean clone in 321 s on 8 cores of an otherwise idle machine (lint 8 s, then test 311 s, elab 86 s, mutants 220 s and formal 126 s side by side). On two cores (a clean clone run with ``taskset -c 0,1`` while a ``make damage`` run used the other six cores) it passed in 1,733 s: lint 12 s, then test 1,721 s, elab 619 s, mutants 1,032 s and formal 581 s side by side. Both are within the CI limits of 15 minutes on 8 cores and 60 minutes on 2, and the ten-minute aim is met on 8 cores only. An earlier run of an older tree took 1,457 s on 8 cores of a machine loaded by other jobs (load average 9 to 20), so the load of the machine decides most of the wall time.

@@ -1453,51 +1453,41 @@ a mutant.
 Run time
 ~~~~~~~~
 
-The aim is ten minutes for ``make ci`` on 8 cores. The machine that
-measured the figures below was shared with other jobs, so each figure gives
-the load average during the run.
-
-``.ci/run`` was run on a clean clone of the tree with every change above and
-with ``make formal`` as a fourth stage, on the 8-core machine, while a 2-core
-run of ``.ci/run`` (pinned with ``taskset -c 6,7``) and a ``make damage-bus``
-run shared it (load average 9 to 20). The 2-core run is in the last column.
+The aim is ten minutes for ``make ci`` on 8 cores, and CI must finish within
+15 minutes on 8 cores and 60 minutes on 2. ``.ci/run`` was run on two clean
+clones of the same tree. The 8-core run had the machine to itself. The
+2-core run was pinned with ``taskset -c 0,1``, so ``nproc`` gave 2 and the
+stages took their 2-core shares, while a ``make damage`` run used the other
+six cores.
 
 .. list-table::
    :header-rows: 1
 
    * - Stage
-     - 8 cores, load 9 to 20
-     - 2 cores, same machine and load
-     - Before these changes, 8 cores, shared machine
+     - 8 cores, idle machine
+     - 2 cores
    * - ``make lint``
-     - 21 s
-     - 68 s
-     - 23 s
+     - 8 s
+     - 12 s
    * - ``make test``
-     - 1,436 s
-     - not finished after 63 minutes
-     - 1,209 s
+     - 311 s
+     - 1,721 s
    * - ``make elab``
-     - 765 s, every job clean
-     - 2,642 s
-     - 349 s
+     - 86 s, every job clean
+     - 619 s
    * - ``make mutants``
-     - 920 s, 30 of 30 killed
-     - 2,905 s
-     - 826 s
+     - 220 s, 30 of 30 killed
+     - 1,032 s
    * - ``make formal``
-     - 855 s, 11 of 11 pass
-     - 1,783 s
-     - not in CI
+     - 126 s, 18 of 18 pass
+     - 581 s
    * - ``.ci/run`` in all
-     - 1,457 s
-     - not known
-     - 1,232 s
+     - 321 s
+     - 1,733 s
 
-The ten-minute aim is missed on 8 cores. ``make test`` is the longest stage,
-and ``make elab`` with the hierarchy kept costs about three times the
-processor time of the flattened check it replaces. The time on a free
-machine has not been measured.
+An earlier tree took 1,457 s on 8 cores of a machine loaded by other jobs
+(load average 9 to 20), so the load of the machine decides most of the wall
+time. ``make test`` is the longest stage on both.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~

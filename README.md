@@ -96,6 +96,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
+| `.ci/run` on a clean clone | 321 s on 8 cores of an idle machine, 1,733 s on 2 cores (`taskset -c 0,1`) | `.ci/run` (`make ci`) |
 | Planted faults | 30 of 30 killed; M20, M25 and M31 left the table when their line text was gone, and M31, M32 and M33 were drawn in their place | `make mutants` |
 | Synthesis at 320 MHz, slow corner | each part of `make synth SYN_QUICK=1` on commit `c672dd6`, timed on its own netlist before placement: `ntv_dpb` misses by 8,948 ps in its list initialization, `ntv_cabac` by 430 ps, `ntv_mvp` by 734 ps and `ntv_dbf` by 124 ps, each on a path from an input port, and the other parts meet setup; after the changes that followed, `ntv_cabac` +3.8 ps, `ntv_bectl` +941 ps and `ntv_refc` +666 ps (`make synth-<unit> SYN_QUICK=1`); the joined top (3.47 million cells) has no floorplan figure, because it needs more memory than a shared run may take; see `doc/synthesis.rst` | `make synth SYN_QUICK=1`, `make synth-parts-report`, `make synth-<unit> SYN_QUICK=1` |
 | Line and branch coverage over the RTL, test plan cover points | 96.6% of lines and 93.4% of branches, every cover point hit; `ntv_nal`, `ntv_itq`, `ntv_host` and `ntv_refc` under 90% in branches; run on the tree before the one-port RAMs, outside CI | `make coverage` |
