@@ -86,7 +86,7 @@ Every figure below names the make target that measured it. The targets of the re
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
 | Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, CABAC requests chained across syntax elements and residual blocks) | QCIF intra QP 16: 416.0 cycles per macroblock (367.7 residual, 48.3 other), 1.94 residual bins per cycle; 1080p P and B pictures: 34.0 (11.1 residual, 22.9 other) and 41.0 (21.5 residual, 19.5 other) cycles per macroblock, 1.72 and 1.85 residual bins per cycle | `make perf-mbsyn` |
-| Damaged streams | 2,000 progressive streams of 12 sources and 170 interlaced streams: every job retired, no write outside its buffers, 18,528 of 18,531 clean slices (99.98%) equal to ffmpeg, 302 of 302 intact interlaced pictures; 11 streams fail other checks (a CABAC request assertion in `ntv_mbsyn`, and the testbench's FLUSH status after an unpaired field), see the known issues; run on the tree before the `ntv_nal` header read fix, which removes the three misses, and not repeated on the landed tree | `make damage` |
+| Damaged streams | 2,000 progressive streams of 12 sources (CAVLC and CABAC, weights, direct, B pyramid, several slices) and 170 interlaced streams, on the landed RTL (commit `7abfd09`): every job retired, no write outside its buffers, 18,531 of 18,531 clean slices equal to ffmpeg, 302 of 302 intact interlaced pictures, 2,170 of 2,170 streams pass; 16 streams differ from the model in the ring of damaged slices and 48 of 11,989 output pictures differ from the model, not examined | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases, every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
 | Sixteen contexts open at once (CAVLC and CABAC, frame, PAFF and MBAFF, B pyramid, weights, monochrome), DECODE commands interleaved one access unit at a time, FLUSH and CLOSE in flight, one context reopened, one fenced by a bus error and one by the back end watchdog, both rings run full | 66 pictures equal to ffmpeg and the model, PIC and DONE in order per context, every command retired once, no write outside its job's buffers (`top.multi16`); 151 pictures in the long case | `make test-top`, `make test-top-plan-long` |
 | Clearing CTRL.ENABLE in mid picture with three contexts decoding, and the fatal errors | the fetched commands retire, nothing is fetched or written after STATUS.IDLE, decoding resumes from CMD_HEAD (`top.drain`); after a command read or completion write error the block drains to IDLE with CMD_HEAD on the failing entry and recovers after reset (`top.fatal_cmd`, `top.fatal_cpl`) | `make test-top` |
