@@ -6,7 +6,7 @@ build="${1:-build/perf}"
 jobs="${JOBS:-2}"
 shards="${SHARDS:-4}"
 latency="${READ_LATENCY:-120}"
-read -r -a streams <<<"${STREAMS:-perf_1080_intra_qp16 perf_1080_pan perf_1080_objects perf_1080_fade perf_1080_rotate perf_1080_mbaff}"
+read -r -a streams <<<"${STREAMS:-perf_1080_intra_qp16 perf_1080_pan perf_1080_objects perf_1080_fade perf_1080_rotate perf_1080_mbaff perf_1080_rate}"
 mkdir -p "$build"
 
 # Build the reference model, its reconstruction player and the testbench

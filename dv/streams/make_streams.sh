@@ -117,6 +117,12 @@ encode perf_1080_rotate "testsrc2=size=1920x1080:rate=25,rotate=a=t*0.4:c=black,
 encode perf_1080_intra_qp16 "mandelbrot=size=1920x1080:rate=25" 2 "keyint=1:qp=16:8x8dct=1" \
   -profile:v high
 
+# The bit rate that level 5.2 allows at 1,958,400 macroblocks per second (300,000 kbit/s
+# for High, about 153 bits per macroblock). Light noise on a moving test picture at QP 23
+# gives about 144 bits per macroblock over the stream, I pictures included.
+encode perf_1080_rate "testsrc2=size=1920x1080:rate=25,noise=alls=6:allf=t" 9 "$perf:qp=23" \
+  -profile:v high -level 5.2
+
 # The same settings on an interlaced, rotating picture in MBAFF. x264 turns weightp off in
 # interlaced mode.
 encode perf_1080_mbaff "testsrc2=size=1920x1080:rate=50,rotate=a=t*0.2:c=black,interlace=scan=tff" 9 \
