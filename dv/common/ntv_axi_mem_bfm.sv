@@ -54,8 +54,15 @@ module ntv_axi_mem_bfm #(
     logic last;
   } wbeat_t;
 
-  // Sparse byte store; unwritten bytes read as fill_byte
-  logic [7:0] mem[longint unsigned];
+  // Sparse store of 64-byte lines, each with a mask of its written bytes; unwritten bytes read
+  // as fill_byte. Whole lines keep a 1080p run to a few hundred megabytes, where a map entry
+  // per byte took gigabytes.
+  localparam int unsigned LINE_BYTES = 64;
+  typedef struct packed {
+    logic [LINE_BYTES-1:0]   written;
+    logic [8*LINE_BYTES-1:0] data;
+  } line_t;
+  line_t lines[longint unsigned];
   logic [7:0] fill_byte = 8'h00;
 
   // Knobs a test may change at any time
@@ -120,11 +127,18 @@ module ntv_axi_mem_bfm #(
 
   // Byte access for tests
   function automatic logic [7:0] mem_read8(longint unsigned addr);
-    return mem.exists(addr) ? mem[addr] : fill_byte;
+    longint unsigned tag = addr / LINE_BYTES;
+    int unsigned lane = int'(addr % LINE_BYTES);
+    if (!lines.exists(tag) || !lines[tag].written[lane]) return fill_byte;
+    return lines[tag].data[8*lane+:8];
   endfunction
 
   function automatic void mem_write8(longint unsigned addr, logic [7:0] value);
-    mem[addr] = value;
+    longint unsigned tag = addr / LINE_BYTES;
+    int unsigned lane = int'(addr % LINE_BYTES);
+    if (!lines.exists(tag)) lines[tag] = '0;
+    lines[tag].data[8*lane+:8] = value;
+    lines[tag].written[lane] = 1'b1;
   endfunction
 
   function automatic logic [31:0] mem_read32(longint unsigned addr);
@@ -134,15 +148,15 @@ module ntv_axi_mem_bfm #(
   endfunction
 
   function automatic void mem_write32(longint unsigned addr, logic [31:0] value);
-    for (int i = 0; i < 4; i++) mem[addr+longint'(i)] = value[8*i+:8];
+    for (int i = 0; i < 4; i++) mem_write8(addr + longint'(i), value[8*i+:8]);
   endfunction
 
   function automatic void mem_write64(longint unsigned addr, logic [63:0] value);
-    for (int i = 0; i < 8; i++) mem[addr+longint'(i)] = value[8*i+:8];
+    for (int i = 0; i < 8; i++) mem_write8(addr + longint'(i), value[8*i+:8]);
   endfunction
 
   function automatic void mem_write_bytes(longint unsigned addr, logic [7:0] bytes[$]);
-    foreach (bytes[i]) mem[addr+longint'(i)] = bytes[i];
+    foreach (bytes[i]) mem_write8(addr + longint'(i), bytes[i]);
   endfunction
 
   function automatic void mem_read_bytes(longint unsigned addr, int unsigned count,
@@ -152,7 +166,7 @@ module ntv_axi_mem_bfm #(
   endfunction
 
   function automatic void mem_fill(longint unsigned addr, int unsigned count, logic [7:0] value);
-    for (int unsigned i = 0; i < count; i++) mem[addr+longint'(i)] = value;
+    for (int unsigned i = 0; i < count; i++) mem_write8(addr + longint'(i), value);
   endfunction
 
   // Load a binary file; returns its length, or -1 if it cannot be opened
@@ -165,7 +179,7 @@ module ntv_axi_mem_bfm #(
     count = 0;
     ch = $fgetc(fd);
     while (ch >= 0) begin
-      mem[addr+longint'(count)] = ch[7:0];
+      mem_write8(addr + longint'(count), ch[7:0]);
       count++;
       ch = $fgetc(fd);
     end
@@ -231,7 +245,7 @@ module ntv_axi_mem_bfm #(
       end
       if (aw.resp == 2'b00) begin
         for (int i = 0; i < BEAT_BYTES; i++) begin
-          if (beat.strb[i]) mem[aw.addr+longint'(b*BEAT_BYTES+i)] = beat.data[8*i+:8];
+          if (beat.strb[i]) mem_write8(aw.addr + longint'(b * BEAT_BYTES + i), beat.data[8*i+:8]);
         end
       end
     end

@@ -64,6 +64,11 @@ simulate() {
   height=${size#*,}
   frames=$(($(stat -c %s "$work/ffmpeg.yuv") / (width * height * 3 / 2)))
   coded=$(sed -n "s/^recon: coded size //p" "$work/recon.log")
+  # Read the slot layout from the SPS, as dv/top/run.sh does
+  local extra=()
+  if "$build/ntv_model" --headers "$PWD/$path" 2>/dev/null | grep -q "^frame_mbs_only_flag 0$"; then
+    extra+=(+field_layout)
+  fi
   # Run to the end of the stream; the bound only ends a hang. CYCLES cuts a check run short.
   timeout=$((frames * (width / 16) * (${coded#*x} / 16) * 800 + 2000000))
   if [ -n "${CYCLES:-}" ]; then
@@ -76,7 +81,7 @@ simulate() {
     "+read_latency=$latency" "+timeout=$timeout" "+job_cycles=$timeout" +stall=400000 "+stream=$path" \
     "+ffmpeg=$work/ffmpeg.yuv" "+width=$width" "+height=$height" "+coded_height=${coded#*x}" \
     "+model=$work/output_ctx2.yuv" "+before=$work/before.yuv" "+motion=$work/motion.txt" \
-    "+ring=$work/records_ctx2.bin" >"$work/tb.log" 2>&1
+    "+ring=$work/records_ctx2.bin" "${extra[@]}" >"$work/tb.log" 2>&1
   if [ -n "${CYCLES:-}" ]; then echo "perf: capped at $CYCLES cycles" >>"$work/tb.log"; fi
   echo "perf: $stream finished: $(grep -E '^RESULT' "$work/tb.log" || echo 'no result')"
 }
