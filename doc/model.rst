@@ -122,7 +122,7 @@ An MBAFF slice is decoded pair by pair, top macroblock first. A pair without mb_
 
 Neighbouring macroblocks, blocks and samples follow 6.4.12.2 and Table 6-4. This covers the CABAC context increments, CAVLC nC, intra mode prediction and the coded_block_pattern contexts across pairs of different kinds. The increment of ref_idx counts a field neighbour of a frame macroblock only when its index is above 1, and the mvd increment doubles the vertical absMvdComp of a field neighbour of a frame macroblock and halves that of a frame neighbour of a field macroblock. QP prediction uses the previous macroblock in decoding order, as in frames.
 
-The reconstruction half reconstructs a field macroblock in a half-height view of its parity and writes its rows back into the frame. In that view the neighbouring samples of Table 6-4 are the geometric neighbours, so intra prediction needs only the pair availability. Under constrained intra prediction, a neighbouring sample is available only when the macroblock that holds it is intra. The row above a top frame macroblock or a field macroblock then comes from the bottom macroblock of the pair above, except that a field macroblock under a field pair uses the macroblock of its own parity, and the row above a bottom frame macroblock comes from the top macroblock of its pair. The left samples of a frame macroblock beside a field pair alternate between both macroblocks, so both must be intra, and those of a field macroblock beside a frame pair come from the top macroblock for its upper eight lines and from the bottom one for the others. Intra 16x16 and the horizontal and plane chroma modes need every left sample. Chroma DC decides per 4x4 block row (8.3.4.1 to 8.3.4.3), so the upper and lower chroma blocks of a field macroblock beside a frame pair can differ in what they predict from. A concealed bottom macroblock under a field top macroblock takes the top macroblock's last row (line 30 of the pair) as its line above, as the pixel notes specify. Motion vector prediction takes neighbours through Table 6-4 and scales them between frame and field macroblocks (8.4.1.3.1). The table lists the other rules the hardware must apply in the same way.
+The reconstruction half reconstructs a field macroblock in a half-height view of its parity and writes its rows back into the frame. In that view the neighbouring samples of Table 6-4 are the geometric neighbours, so intra prediction needs only the pair availability. Under constrained intra prediction, a neighbouring sample is available only when the macroblock that holds it is intra. The row above a top frame macroblock or a field macroblock then comes from the bottom macroblock of the pair above, except that a field macroblock under a field pair uses the macroblock of its own parity, and the row above a bottom frame macroblock comes from the top macroblock of its pair. The left samples of a frame macroblock beside a field pair alternate between both macroblocks, so both must be intra, and those of a field macroblock beside a frame pair come from the top macroblock for its upper eight lines and from the bottom one for the others. Intra 16x16 and the horizontal and plane chroma modes need every left sample. Chroma DC decides per 4x4 block row (8.3.4.1 to 8.3.4.3), so the upper and lower chroma blocks of a field macroblock beside a frame pair can differ in what they predict from. A concealed bottom macroblock under a field top macroblock takes the top macroblock's last row (line 30 of the pair) as its line above, as the pixel notes specify. It is built as a frame macroblock and then placed by the kind of its pair (pixel path notes, Pair kind), so its row r goes to pair line 2r + 1, and the even lines of the top macroblock stay as they were. Deblocking also takes the kind of every pair from its top macroblock, a concealed top macroblock being a frame macroblock, so such a bottom macroblock is filtered as a bottom field macroblock in the odd lines. Motion vector prediction takes neighbours through Table 6-4 and scales them between frame and field macroblocks (8.4.1.3.1). The table lists the other rules the hardware must apply in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -355,7 +355,7 @@ The model applies the error rules of the design notes (Errors and concealment) a
    * - Co-located pairs split by concealment
      - Both macroblocks of a co-located MBAFF pair take the field decoding flag of the top macroblock (see MBAFF frames).
    * - Deblocking beside concealed macroblocks
-     - An edge between a decoded and a concealed macroblock is not filtered, in frame, field and MBAFF pictures, as the pixel pipeline notes require (see MBAFF frames for the mixed edges).
+     - An edge between a decoded and a concealed macroblock is not filtered, in frame, field and MBAFF pictures, as the pixel path notes require (Concealed neighbours). In an MBAFF frame the decision is made for every line of a macroblock edge from the p macroblock of that line, so a frame macroblock beside a field pair can filter alternate lines only, and the top edge of a top frame macroblock under a field pair is decided once per parity. Internal edges of a concealed macroblock are filtered.
    * - Gap frames after the sliding window
      - The gap frames of one gap all point at the decoded reference picture with the highest serial number before the first of them is added. With ``max_num_ref_frames`` 1 that picture is unmarked by the sliding window, and the gap frame holds its slot until the gap frame is unmarked in turn.
 

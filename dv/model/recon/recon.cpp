@@ -252,6 +252,13 @@ void Recon::reconstruct_pair_member(const MbRec& mb, int emap) {
 
   // The body below indexes its state by state_index_ and its samples by the view address
   state_index_ = mb_y * width + mb_x;
+
+  // A concealed bottom macroblock under a decoded field top macroblock is built as a frame
+  // macroblock at frame lines 16 to 31, then placed in the odd lines of its field pair
+  const MbState& pair_top = current_.mbs[state_index_ - (bottom ? width : 0)];
+  bool split = bottom && !field && emap == EMAP_CONCEALED && pair_top.decoded && pair_top.field;
+  Frame saved_lines;
+  if (split) saved_lines = current_.before_deblock;
   int view_x = mb_x;
   int view_y = field ? pair_ / width : mb_y;
   MbState& state = current_.mbs[state_index_];
@@ -297,6 +304,24 @@ void Recon::reconstruct_pair_member(const MbRec& mb, int emap) {
   state.decoded = true;
   current_.emap[state_index_] = uint8_t(emap);
   last_qp_ = state.qp;
+
+  // Move the rows of a split pair's bottom macroblock to the odd lines, row r to pair line 2r + 1
+  if (split) {
+    for (int plane = 0; plane < 3; plane++) {
+      int size = plane == 0 ? 16 : 8;
+      Plane& built = plane == 0 ? current_.before_deblock.luma
+                                : (plane == 1 ? current_.before_deblock.cb : current_.before_deblock.cr);
+      const Plane& before = plane == 0 ? saved_lines.luma : (plane == 1 ? saved_lines.cb : saved_lines.cr);
+      int pair_row0 = (pair_ / width) * 2 * size;
+      std::vector<uint8_t> rows(size_t(size) * size);
+      for (int y = 0; y < size; y++)
+        for (int x = 0; x < size; x++) rows[size_t(y) * size + x] = built.at(mb_x * size + x, pair_row0 + size + y);
+      for (int y = size; y < 2 * size; y++)
+        for (int x = 0; x < size; x++) built.at(mb_x * size + x, pair_row0 + y) = before.at(mb_x * size + x, pair_row0 + y);
+      for (int y = 0; y < size; y++)
+        for (int x = 0; x < size; x++) built.at(mb_x * size + x, pair_row0 + 2 * y + 1) = rows[size_t(y) * size + x];
+    }
+  }
 
   // Write the field macroblock back into its rows of the frame
   if (field) {
@@ -1681,7 +1706,10 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
   if (!q.decoded || q.slice < 0 || q.slice >= int(slices_.size())) return;
   const SliceRec& slice_rec = slices_[q.slice].rec;
   if (slice_rec.disable_deblocking == 1) return;
-  field_ = q.field;
+
+  // Both macroblocks take the kind of the pair's top macroblock, a concealed top being a frame one
+  const bool q_field = current_.mbs[raster(pair, 0)].field;
+  field_ = q_field;
   auto usable = [&](int p) {
     if (p < 0) return false;
     const MbState& top = current_.mbs[raster(p, 0)];
@@ -1696,9 +1724,9 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
   int offset_b = slice_rec.beta_offset_div2 * 2;
   bool chroma = current_.pic.chroma_format != 0;
   Frame& frame = current_.after_deblock;
-  int step = q.field ? 2 : 1;
-  int luma_row0 = q.field ? pair_y * 32 + bottom : (pair_y * 2 + bottom) * 16;
-  int chroma_row0 = q.field ? pair_y * 16 + bottom : (pair_y * 2 + bottom) * 8;
+  int step = q_field ? 2 : 1;
+  int luma_row0 = q_field ? pair_y * 32 + bottom : (pair_y * 2 + bottom) * 16;
+  int chroma_row0 = q_field ? pair_y * 16 + bottom : (pair_y * 2 + bottom) * 8;
   int luma_col0 = pair_x * 16;
   int chroma_col0 = pair_x * 8;
   auto mixed_strength = [](const MbState& p, int p_block, const MbState& q_state, int q_block, bool vertical) {
@@ -1735,7 +1763,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
   int pair_a = pair_x > 0 ? pair - 1 : -1;
   if (usable(pair_a)) {
     bool a_field = current_.mbs[raster(pair_a, 0)].field;
-    bool mixed = a_field != q.field;
+    bool mixed = a_field != q_field;
     const MbState* p_line[16];
     int bs_line[16];
     for (int line = 0; line < 16; line++) {
@@ -1755,7 +1783,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
       for (int component = 0; component < 2; component++) {
         Plane& plane = component == 0 ? frame.cb : frame.cr;
         for (int line = 0; line < 8; line++) {
-          int luma_line = mixed && !q.field ? 4 * (line >> 1) + (line & 1) : 2 * line;
+          int luma_line = mixed && !q_field ? 4 * (line >> 1) + (line & 1) : 2 * line;
           filter_line(plane, true, true, chroma_col0, chroma_row0 + step * line, 1, bs_line[luma_line],
                       chroma_qp(component, p_line[luma_line]->qp), chroma_qp(component, q.qp));
         }
@@ -1783,7 +1811,7 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
   // Top macroblock edge
   int pair_b = pair_y > 0 ? pair - width : -1;
   bool b_field = usable(pair_b) && current_.mbs[raster(pair_b, 0)].field;
-  if (!q.field && bottom == 0 && usable(pair_b) && b_field) {
+  if (!q_field && bottom == 0 && usable(pair_b) && b_field) {
     // A frame macroblock under a field pair filters its top edge once per field
     for (int parity = 0; parity < 2; parity++) {
       const MbState& p = current_.mbs[raster(pair_b, parity)];
@@ -1803,11 +1831,11 @@ void Recon::deblock_mbaff_mb(int pair, int bottom) {
   } else {
     const MbState* p = nullptr;
     bool mixed = false;
-    if (!q.field && bottom == 1) {
+    if (!q_field && bottom == 1) {
       p = &current_.mbs[raster(pair, 0)];
     } else if (usable(pair_b)) {
-      p = &current_.mbs[raster(pair_b, q.field && bottom == 0 && b_field ? 0 : 1)];
-      mixed = b_field != q.field;
+      p = &current_.mbs[raster(pair_b, q_field && bottom == 0 && b_field ? 0 : 1)];
+      mixed = b_field != q_field;
     }
     if (p != nullptr && concealed_apart(*p)) p = nullptr;
     if (p != nullptr) {
