@@ -36,8 +36,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - Reason
    * - ``top.fence_saved``
      - The case fences context 3 through a late descriptor write response, meant to arrive while another context holds the front end, so that the DPB table of context 3 is saved at the fence. With the two-entry picture queue the front end runs one picture further ahead, and the fence now begins while the front end last wrote records of context 3, so the case no longer reaches its condition and fails its own check. The fence itself ends as specified (one BUS_ERROR, one ABORTED, the other contexts untouched). The hook timing of the case must be moved.
-   * - ``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
-     - The pair has a decoded field top macroblock and a concealed bottom one. ``ntv_dbf`` and ``ntv_intra`` now place such a pair by the kind of its top macroblock (pixel path page, Pair kind), so the concealed macroblock fills the odd lines. The model still places the concealed macroblock at frame lines 16 to 31 and leaves the odd lines 1 to 15 at 0, so the two differ until the model follows the Pair kind rule.
+   * - ``damage.cabac_mvd_range``
+     - In the committed stream ``qcif_cabac_pyramid_wp_noise17`` the damaged slice at macroblock 33 of the picture with POC 14 codes a CABAC mvd_l0 of 30,125 in macroblock 43. The model ends the slice there, as the mvd is outside -8,192 to 8,191, and conceals the rest of it (errmb 25). ``ntv_mbsyn`` commits macroblock 43 with that mvd and the slice runs on (errmb 2), so three pictures differ from the model. The CABAC mvd range check of the design review does not end this slice.
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
@@ -113,9 +113,9 @@ Weaknesses
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Deblocking next to concealed MBAFF macroblocks
-     - The model's ``deblock_mbaff_mb`` now skips edges between a decoded and a concealed macroblock, written from the rule as the pixel path page gave it before its Concealed neighbours section was added. The model has not been compared with that per-line rule, and ``test-dbf`` still applies the rule itself.
-   * - Mixed MBAFF pairs in ``ntv_intra`` and the model
-     - ``ntv_dbf`` places both macroblocks of a pair by the kind of the top macroblock (pixel path page, Pair kind), so a concealed bottom macroblock under a decoded field top macroblock fills the odd lines. ``ntv_intra`` keeps both macroblocks in the same lines for its neighbours (``make test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``). Those cases still take their expected neighbour samples from a picture that the testbench places by the pair kind itself (``luma_place``, ``chroma_place`` and ``neighbour_row`` in ``dv/intra/tb_intra.sv``), with the model's prediction functions on top. The model reconstructs the concealed macroblock at frame lines 16 to 31 and does not place it by the pair kind yet, so a top-level case with such a pair differs from the model. ``make test-dbf`` reaches every mix in ``ntv_dbf`` alone (cases 14 and 15), and no committed stream reaches it.
+     - The model's ``deblock_mbaff_mb`` was compared by reading with the per-line rule of the pixel path page (Concealed neighbours): the left edge decides line by line from the p macroblock of each line, chroma follows its luma line, the top edge of a top frame macroblock under a field pair is decided once per parity, and internal edges are filtered. It now also takes the kind of both macroblocks from the top macroblock of their pair. At the top it is compared on the damaged MBAFF streams of ``make test-damage`` and of the interlaced part of the damage run (see the damage run target). ``test-dbf`` still applies the rule itself (``dv/dbf/tb_dbf_ref.svh``).
+   * - Mixed MBAFF pairs in ``ntv_intra``
+     - ``ntv_intra`` keeps both macroblocks of a pair in the lines where ``ntv_dbf`` places them (``make test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``). Those cases still take their expected neighbour samples from a picture that the testbench places by the pair kind itself (``luma_place``, ``chroma_place`` and ``neighbour_row`` in ``dv/intra/tb_intra.sv``), with the model's prediction functions on top. The model now places a concealed bottom macroblock under a decoded field top macroblock in the odd lines, and ``damage.mbaff_split_field_top`` and ``damage.mbaff_split_colocated`` equal the model at the top. A decoded field bottom macroblock under a concealed top macroblock is not placed by the model, because its front end never writes such a pair.
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
      - The field scale factors of ``ntv_mvp_scale`` (10 small multipliers, about 770 flops) and the MBAFF neighbour muxes in front of the prepared CABAC requests of ``ntv_mbsyn`` have not been synthesized. The intra-mode check of ``ntv_mbsyn`` runs after the residual, which costs cycles only on damaged streams. No directed case has an absMvdComp between 33 and 65.
    * - MBAFF worst case in ``ntv_dbf``

@@ -606,9 +606,22 @@ smaller counts runs the first streams of the same sequence. ``make
 test-damage``, part of ``make test``, runs the first 12 progressive streams
 (one noise-damaged copy of each clean source) and the directed cases below. ``dv/damage/run.py`` does the work, and
 ``dv/damage/run.sh BUILD --count N --interlaced M`` runs the first N and M
-streams. ``--keep`` keeps the files of every case, and ``--reuse`` then checks
-the simulations that finished before instead of running them again. Every
-stream is made in the build folder and nothing is committed.
+streams. ``--every K`` runs only every Kth round of both parts (a round is one
+stream of each source), with the same streams and seeds as the whole run, so
+``--count 2000 --every 10`` samples 17 rounds of the progressive part.
+``--keep`` keeps the files of every case, and ``--reuse`` then checks the
+simulations that finished before instead of running them again. Every stream
+is made in the build folder and nothing is committed.
+
+Every run writes its differences from the model to
+``differences-<UTC time>.txt`` in its build folder, and ``differences.txt``
+links to the newest. Each line names the case and one difference: a picture
+(its index in output order, tag and POC) whose order, errmb, samples (the
+number of differing macroblocks and the first one) or error map (the first
+differing macroblock) differs, a picture output by one side only, the first
+ring word that differs besides end_mb (with its record, picture record, slice
+and macroblock), or a DONE entry. The files of a case with a difference are
+kept in ``runs/``.
 
 The clean streams are encoded with libx264 from ffmpeg's synthetic sources.
 The first eight keep ``weightp=0`` and, in B streams, ``direct=none`` and
@@ -856,6 +869,18 @@ ffmpeg substitutes missing references in its own way.
        the top field of its own frame, because the bottom field of that frame
        is the one being decoded, and the second copies from the bottom field
        of the frame before it. Every picture equals the model.
+   * - ``damage.cabac_mvd_range``
+     - ``dv/tests/cases/qcif_cabac_pyramid_wp_noise17.264``, stream 200
+       (``qcif_cabac_pyramid_wp.noise17``) of the damage run, committed
+       because the noise filter's choices depend on the ffmpeg version. It
+       was made from the clean ``qcif_cabac_pyramid_wp`` with ``ffmpeg -i
+       qcif_cabac_pyramid_wp.264 -c copy -bsf:v
+       "noise=amount=if(eq(mod(n+17\,3)\,0)\,0\,4613)" -f h264``.
+     - The damaged CABAC slice at macroblock 33 of the picture with POC 14
+       decodes an mvd outside the range of the level limits in macroblock 43,
+       so the slice ends there and the picture has 25 concealed macroblocks
+       (design review). Every picture, the ring records and the DONE entries
+       equal the model.
    * - ``damage.written_bad_refs``
      - ``written_bad_refs``: three list entries with one picture held, MMCO 1
        on a missing picture number, MMCO 3 with a long-term index beyond

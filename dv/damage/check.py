@@ -217,11 +217,18 @@ def ring_difference(model_path, words):
     end_mb_only = 0
     record = 0
     start = 0
+    picture = -1
+    slice_at = "no slice"
     for index, want in enumerate(expected):
         if index == start:
             head = want
             record += 1
             start = index + max(1, (want >> 8) & 0xFF)
+            if head & 0xFF == 1:
+                picture += 1
+                slice_at = "no slice"
+            elif head & 0xFF == 2:
+                slice_at = f"slice {(head >> 48) & 0xFFFF} at macroblock {(head >> 64) & 0xFFFF}"
         if index >= len(words):
             return end_mb_only, f"the front end wrote {len(words)} ring words, the model {len(expected)}"
         got = words[index]
@@ -237,6 +244,7 @@ def ring_difference(model_path, words):
             where = f"record {record} ({KINDS.get(kind, kind)})"
             if kind == 3:
                 where += f" of macroblock {(head >> 16) & 0xFFFF}"
+            where += f", picture record {picture}, {slice_at}"
             return end_mb_only, (f"ring word {index}, {where} word {index - (start - ((head >> 8) & 0xFF))}: "
                                  f"front end {got:064x}, model {want:064x}")
     if len(words) > len(expected):
@@ -301,3 +309,31 @@ def first_damaged_unit(clean, damaged, report=None):
                 first = min(first, k)
                 break
     return first, jobs
+
+
+def picture_difference(got, want, width, height):
+    """Macroblocks whose samples differ between two cropped 4:2:0 pictures. Returns (count of
+    differing macroblocks, first one as (x, y)) in frame macroblock units."""
+    if len(got) != len(want):
+        return -1, None
+    width_mbs = (width + 15) // 16
+    height_mbs = (height + 15) // 16
+    luma = width * height
+    bad = set()
+    for plane in range(3):
+        shift = 0 if plane == 0 else 1
+        stride = width >> shift
+        rows = height >> shift
+        base = 0 if plane == 0 else luma + (plane - 1) * (luma // 4)
+        size = 16 >> shift
+        for y in range(rows):
+            row = base + y * stride
+            if got[row:row + stride] == want[row:row + stride]:
+                continue
+            for x in range(stride):
+                if got[row + x] != want[row + x]:
+                    bad.add((y // size) * width_mbs + x // size)
+    if not bad:
+        return 0, None
+    first = min(bad)
+    return len(bad), (first % width_mbs, first // width_mbs)

@@ -8,6 +8,7 @@ import signal
 import subprocess
 import sys
 import threading
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.abspath(os.path.join(HERE, "..", ".."))
@@ -83,6 +84,10 @@ DIRECTED = [(f"damage.clean_{entry[0]}", entry[0], ["--rate", "0"]) for entry in
     ("damage.mbaff_split_frame_top", "mbaff_cavlc_ip", ["--truncate", "6:90"]),
     ("damage.mbaff_split_colocated", "mbaff_cavlc_b_temporal", ["--truncate", "12:579"]),
     ("damage.field_conceal_bottom", "written_paff_mixed", ["--truncate", "6:4000", "--truncate", "8:2000"]),
+    # Stream 200 of the damage run, committed because the noise filter's choices depend on the
+    # ffmpeg version. Made from the clean stream with
+    # ffmpeg -i qcif_cabac_pyramid_wp.264 -c copy -bsf:v "noise=amount=if(eq(mod(n+17\,3)\,0)\,0\,4613)" -f h264
+    ("damage.cabac_mvd_range", "qcif_cabac_pyramid_wp", ["--file", "qcif_cabac_pyramid_wp_noise17.264"]),
 ] + [(f"damage.{entry[0]}", entry[0], ["--rate", "0"]) for entry in WRITTEN]
 
 # Clean streams of the bus-error cases of clients that the I and P stream leaves idle; co-located
@@ -249,6 +254,9 @@ def make_damaged(clean, seed, method, folder, options=None):
     if REUSE and os.path.exists(out):
         report = os.path.join(folder, "damaged.txt")
         return open(out, "rb").read(), check.read_report(report) if os.path.exists(report) else None
+    if options and options[0] == "--file":
+        shutil.copyfile(os.path.join(ROOT, "dv", "tests", "cases", options[1]), out)
+        return open(out, "rb").read(), None
     if options:
         subprocess.run([sys.executable, os.path.join(ROOT, "dv", "streams", "damage.py"), clean["path"],
                         out, "--seed", "0"] + options, check=True, stdout=subprocess.DEVNULL)
@@ -265,6 +273,34 @@ def make_damaged(clean, seed, method, folder, options=None):
     return open(out, "rb").read(), check.read_report(os.path.join(folder, "damaged.txt"))
 
 
+def picture_differences(i, p, model_pics, model_frames, model_maps, width, height):
+    """What differs between output picture i of the design and of the model, one line each."""
+    if i >= len(model_pics) or i >= len(model_frames):
+        return [f"picture {i} (tag {p['tag']}, poc {p['poc']}): output by the design only"]
+    want = model_pics[i]
+    name = f"picture {i} (tag {want['tag']}, poc {want['poc']})"
+    lines = []
+    if (p["tag"], p["poc"]) != (want["tag"], want["poc"]):
+        lines.append(f"{name}: order, the design outputs tag {p['tag']} poc {p['poc']}")
+    if p["errmb"] != want["errmb"]:
+        lines.append(f"{name}: errmb {p['errmb']} where the model has {want['errmb']}")
+    count, first = check.picture_difference(p.get("yuv", b""), model_frames[i], width, height)
+    if count < 0:
+        lines.append(f"{name}: pixels, the design wrote {len(p.get('yuv', b''))} bytes")
+    elif count:
+        lines.append(f"{name}: pixels, {count} macroblocks differ, first at x={first[0]} y={first[1]}")
+    got_map = p.get("emap", b"")
+    want_map = model_maps[i] if i < len(model_maps) else b""
+    if got_map != want_map:
+        where = next((k for k in range(min(len(got_map), len(want_map))) if got_map[k] != want_map[k]), None)
+        if where is None:
+            lines.append(f"{name}: error map of {len(got_map)} bytes where the model has {len(want_map)}")
+        else:
+            lines.append(f"{name}: error map, first at macroblock {where} design {got_map[where]} "
+                         f"model {want_map[where]}")
+    return lines
+
+
 def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
     case_id = f"damage.{clean['name']}.{method}{seed}"
     folder = os.path.join(build, "runs", f"{index:04d}_{clean['name']}_{method}{seed}")
@@ -277,7 +313,7 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
     interlaced = "coded_height" in clean
     result = {"id": case_id, "checked": 0, "matched": 0, "misses": [], "failures": [],
               "pictures": 0, "model_equal": 0, "end_mb": 0, "ring": None, "done": None,
-              "interlaced": interlaced, "cabac": "cabac" in clean["name"]}
+              "interlaced": interlaced, "cabac": "cabac" in clean["name"], "differences": []}
     try:
         damaged, report = make_damaged(clean, seed, method, folder, directed[1] if directed else None)
         if interlaced:
@@ -325,6 +361,8 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
         if os.path.exists(dump) and os.path.exists(os.path.join(folder, "records_ctx2.bin")):
             result["end_mb"], result["ring"] = check.ring_difference(
                 os.path.join(folder, "records_ctx2.bin"), check.read_dump_ring(dump))
+            if result["ring"]:
+                result["differences"].append(f"ring: {result['ring']}")
         if "RESULT: " not in log:
             result["failures"].append("the testbench did not finish")
         result["retired"] = "RESULT: " in log and not any(
@@ -391,6 +429,12 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
                     p["errmb"] == model_pics[i]["errmb"] and p.get("yuv") == model_frames[i] and \
                     p.get("emap") == model_maps[i]:
                 result["model_equal"] += 1
+            else:
+                result["differences"] += picture_differences(i, p, model_pics, model_frames, model_maps,
+                                                             width, height)
+        for i in range(len(pictures), len(model_pics)):
+            result["differences"].append(f"picture {i} (tag {model_pics[i]['tag']}, poc {model_pics[i]['poc']}): "
+                                         f"output by the model only")
         result["model_pictures"] = len(model_pics)
 
         # Every DONE with its status and slice counts against the model's
@@ -400,13 +444,14 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
             for got, want in zip(got_done + [""] * len(want_done), want_done + [""] * len(got_done)):
                 if got != want:
                     result["done"] = f"{got or 'no DONE'} where the model has {want or 'no DONE'}"
+                    result["differences"].append(f"done: {result['done']}")
                     break
     except Exception as exc:  # a case that cannot run fails
         result["failures"].append(f"case could not run: {exc}")
         result.setdefault("retired", False)
         result.setdefault("inside", False)
         result.setdefault("model_pictures", 0)
-    if not keep and not result["failures"] and not result["misses"]:
+    if not keep and not result["failures"] and not result["misses"] and not result["differences"]:
         shutil.rmtree(folder, ignore_errors=True)
     return result
 
@@ -506,6 +551,9 @@ def main():
     parser.add_argument("--watchdog", action="store_true", help="run the back end watchdog cases as well")
     parser.add_argument("--strict", action="store_true",
                         help="fail a case on any miss or model difference, as make test does")
+    parser.add_argument("--every", type=int, default=1,
+                        help="run only every Nth round of damaged streams (a round is one stream of each "
+                             "source), keeping the streams and seeds of the whole run")
     parser.add_argument("--only", default="",
                         help="run only the directed cases named here, separated by commas")
     parser.add_argument("--reuse", action="store_true",
@@ -543,13 +591,17 @@ def main():
     for n in range(args.count):
         round_number = n // len(cleans)
         method = "noise" if round_number % 2 == 0 else "mixed"
-        cases.append((n, cleans[n % len(cleans)], round_number + 1, method))
+        if round_number % args.every == 0:
+            cases.append((n, cleans[n % len(cleans)], round_number + 1, method))
     if args.interlaced:
         sources = [prepare_interlaced(build, entry, model) for entry in INTERLACED]
         for n in range(args.interlaced):
             round_number = n // len(sources)
             method = "noise" if round_number % 2 == 0 else "mixed"
-            cases.append((args.count + n, sources[n % len(sources)], round_number + 1, method))
+            if round_number % args.every == 0:
+                cases.append((args.count + n, sources[n % len(sources)], round_number + 1, method))
+    if args.every > 1:
+        say(f"damage: every {args.every}th round only, {len(cases)} damaged streams")
 
     totals = {"checked": 0, "matched": 0, "pictures": 0, "model_equal": 0, "model_pictures": 0}
     passed = failed = known = 0
@@ -570,6 +622,17 @@ def main():
     signal.signal(signal.SIGTERM, stop)
     signal.signal(signal.SIGINT, stop)
     finished = 0
+
+    # Keep every difference from the model of this run in a file of its own
+    stamp = time.strftime("%Y%m%d-%H%M%S", time.gmtime())
+    difference_path = os.path.join(build, f"differences-{stamp}.txt")
+    difference_file = open(difference_path, "w")
+    difference_file.write("# stream: picture or record, kind of difference\n")
+    latest = os.path.join(build, "differences.txt")
+    if os.path.islink(latest) or os.path.exists(latest):
+        os.remove(latest)
+    os.symlink(os.path.basename(difference_path), latest)
+    difference_streams = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures += [pool.submit(run_case, build, tb, model, clean, n, seed, method, args.keep)
                     for n, clean, seed, method in cases]
@@ -609,6 +672,11 @@ def main():
                     totals[key] += r.get(key, 0)
                 not_retired += 0 if r["retired"] else 1
                 outside += 0 if r["inside"] else 1
+            for difference in r.get("differences", []):
+                difference_file.write(f"{r['id']}: {difference}\n")
+            if r.get("differences"):
+                difference_streams += 1
+                difference_file.flush()
             for miss in r["misses"]:
                 say(f"damage: miss {r['id']}: {miss}")
             for failure in r["failures"][:5]:
@@ -653,6 +721,8 @@ def main():
         f"{totals['model_equal']} of {totals['pictures']} output pictures equal the model")
     say(f"damage: {ring_cases} streams with a ring difference besides end_mb, {end_mb_cases} with "
         f"slice records whose end_mb differs")
+    difference_file.close()
+    say(f"damage: {difference_streams} streams differ from the model, listed in {difference_path}")
     # The share is the target of the whole run; make test judges its cases one by one
     if args.count and totals["checked"] == 0:
         say("damage: no clean slice was checked")
