@@ -34,8 +34,6 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
 
    * - Case
      - Reason
-   * - ``top.fence_saved``
-     - The case fences context 3 through a late descriptor write response, meant to arrive while another context holds the front end, so that the DPB table of context 3 is saved at the fence. With the two-entry picture queue the front end runs one picture further ahead, and the fence now begins while the front end last wrote records of context 3, so the case no longer reaches its condition and fails its own check. The fence itself ends as specified (one BUS_ERROR, one ABORTED, the other contexts untouched). The hook timing of the case must be moved.
    * - ``damage.cabac_mvd_range``
      - In the committed stream ``qcif_cabac_pyramid_wp_noise17`` the damaged slice at macroblock 33 of the picture with POC 14 codes a CABAC mvd_l0 of 30,125 in macroblock 43. The model ends the slice there, as the mvd is outside -8,192 to 8,191, and conceals the rest of it (errmb 25). ``ntv_mbsyn`` commits macroblock 43 with that mvd and the slice runs on (errmb 2), so three pictures differ from the model. The CABAC mvd range check of the design review does not end this slice.
    * - Target
@@ -93,7 +91,7 @@ Weaknesses
    * - Write checks with several contexts
      - The ports do not name the context of a write, so the bus checker accepts a write in the buffers of any open context of the right kind. A write into another open context's buffers is caught only when it changes a picture that is later output.
    * - Fences and saved DPB tables
-     - A fence now marks a context's saved DPB table invalid (found by reading). ``top.fence_saved`` fences a context while the front end works on another one and then decodes it again without CLOSE and OPEN. That the table was saved at the fence is inferred from the syntax ring writes at the ports, not read from ``ntv_dpb``, and the case needs write responses held back 20,000 cycles, because the front end starts a picture only after the back end has finished the one before. ``dpb.fence_alloc`` compares context 0 by PIC order, POC, error count and results only, because a slow back end changes its slots.
+     - A fence now marks a context's saved DPB table invalid (found by reading). ``top.fence_saved`` fences a context while the front end works on another one and then decodes it again without CLOSE and OPEN. That the table was saved at the fence is inferred from the syntax ring writes at the ports, not read from ``ntv_dpb``. The case relies on the front end running one or two pictures ahead through the picture queue when a pixel write of context 3 fails, so a change of that distance can move the fence back into a picture of context 3, and the case then fails its own check. ``dpb.fence_alloc`` compares context 0 by PIC order, POC, error count and results only, because a slow back end changes its slots.
    * - Ring length
      - ``ntv_bectl`` and ``test-bectl`` assume a ring length that is a multiple of 64 bytes. ``ntv_bectl`` does not round the length, while the ring writer rounds it down to whole 32-byte words.
    * - One pending SPS per context

@@ -337,15 +337,14 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
      - The same with every access unit of each stream (``make
        test-top-plan-long``).
    * - ``top.fence_saved``
-     - Three contexts. The front end starts a picture only once the back end
-       has finished the one before, so a transaction of context 3 can fail
-       while the front end works on another context only if its response
-       comes late. The picture descriptor write of the third picture of
-       context 3 is answered SLVERR, and descriptor write responses are held
-       back 20,000 cycles. The fence must begin while the last syntax ring
-       records written belong to another context, so that ``ntv_dpb`` holds
-       context 3's table saved, and context 3 then decodes its stream again
-       without CLOSE and OPEN.
+     - Three contexts, one access unit of each in turn. A pixel write 40
+       macroblocks into the third picture of context 3 is answered SLVERR.
+       The front end runs one or two pictures ahead of the back end through
+       the picture queue, so it is then writing records of context 4 or 6.
+       The fence must begin while the last syntax ring records written
+       belong to another context, so that ``ntv_dpb`` holds context 3's table
+       saved, and context 3 then decodes its stream again without CLOSE and
+       OPEN.
    * - ``top.timeout_later``
      - Context 9 sends three access units in a row, and the back end holds
        its second picture until the watchdog fires, so the front end holds
@@ -366,6 +365,9 @@ The results below come from one run of ``make test-top-4`` and ``make
 test-top-5`` on the tree that added the cases, each case on seed 31. The two
 ``top.multi16`` cases were run again with ``dv/top/plan.py`` after the
 command ring grew from 16 to 64 entries, and the figures are from that run.
+``top.fence_saved`` was run again alone with ``dv/top/plan.py`` (seed 31)
+after its failing write moved from a late descriptor response to a pixel
+write.
 
 .. list-table::
    :header-rows: 1
@@ -386,9 +388,10 @@ command ring grew from 16 to 64 entries, and the figures are from that run.
        completion ring 2 times.
    * - ``top.fence_saved``
      - passed
-     - The fence of context 3 began while the last records came from
-       context 6. One BUS_ERROR and one ABORTED job, then 5 of 5 pictures
-       decoded again.
+     - The fence of context 3 began at cycle 80,500 while the last records
+       came from context 4. One BUS_ERROR job (tag 3102) and no ABORTED job,
+       because no later job of context 3 had started, then 5 of 5 pictures
+       decoded again. Contexts 4 and 6 output 5 of 5 pictures.
    * - ``top.timeout_later``
      - passed
      - Picture abandoned after 65,536 held cycles. Job 9101 TIMEOUT, job 9102

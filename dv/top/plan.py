@@ -69,14 +69,14 @@ CASES = {
     },
     "top.multi16": lambda: multi16(False),
     "top.multi16_long": lambda: multi16(True),
-    # A context fenced while another context runs in the front end, which then decodes on. The
-    # failing descriptor write of its third picture is answered 20,000 cycles late, after the
-    # front end has moved on to the next context.
+    # A context fenced while another context runs in the front end, which then decodes on. A
+    # pixel write 40 macroblocks into the third picture of context 3 fails, while the front end,
+    # one or two pictures ahead through the picture queue, writes records of context 4 or 6.
     "top.fence_saved": lambda: {
         "contexts": [(3, "qcif_main_cabac_ip", 5, 6), (4, "qcif_cbp_ip", 5, 6),
                      (6, "qcif_cavlc_weight_p", 5, 6)],
         "cmd_entries": 16, "cpl_entries": 32,
-        "buserr": (3, "desc_write", 3, 1), "bdelay": [(5, 20000)], "restart": [3], "saved": 3,
+        "buserr": (3, "pixel_write", 3, 40), "restart": [3], "saved": 3,
     },
     # A back end time-out with the context's next job already in flight: three access units of
     # a context in a row, so that the front end takes the next job of the same context
