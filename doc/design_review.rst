@@ -184,11 +184,11 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - A damaged CABAC slice decodes mvd_l0 = 30,125 (a UEG3 code with a long suffix). The CAVLC path ends the slice on an mvd outside -8,192 to 8,191 horizontally or -2,048 to 2,047 vertically, but the CABAC path had no range check, so the macroblock was committed and the slice ran on (``qcif_cabac_pyramid_wp.noise17`` of ``make damage``, picture with POC 14, macroblock 43).
      - medium
      - The CABAC path checks the same ranges when the mvd element ends, and the slice ends there.
-     - ``make damage``. No directed case holds that stream yet.
+     - ``make test-damage`` case ``damage.cabac_mvd_range``, which holds that stream. On the tree with the range check the macroblock is still committed with that mvd and the case fails (known issues).
    * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, as a slice that fails at its bottom macroblock leaves it. ``ntv_dbf`` took the kind of each macroblock from its own ``field`` bit and made every concealed macroblock a frame macroblock, so the concealed macroblock was placed over lines 16 to 31 and replaced the even lines of the top field macroblock there, while the odd lines 1 to 15 were written from stale window samples. A concealed top macroblock over a decoded field bottom one failed the same way.
      - high
      - The top macroblock decides the kind of its pair for both macroblocks, and a concealed top macroblock makes a frame pair (pixel path page, Pair kind).
-     - ``test-dbf`` cases ``dbf_mbaff_conceal_s14`` and ``dbf_mbaff_conceal_s15``, which draw every mix of decoded and concealed macroblocks in a pair and check that every line of every pair is written with its expected value.
+     - ``test-dbf`` cases ``dbf_mbaff_conceal_s14`` and ``dbf_mbaff_conceal_s15``, which draw every mix of decoded and concealed macroblocks in a pair and check that every line of every pair is written with its expected value. At the top, ``make test-damage`` cases ``damage.mbaff_split_field_top`` and ``damage.mbaff_split_colocated`` equal the reference model, which places such a pair by the same rule.
    * - A co-located MBAFF pair with a decoded field top macroblock and a concealed bottom one. ``ntv_mvp`` chose the co-located case by the field flag of the current macroblock's own position, so the two positions of one pair were read as different kinds, and temporal direct and colZeroFlag did not follow one flag per pair (found by reading).
      - medium
      - Both positions take the field decoding flag of the top macroblock (back end page, Direct prediction).
