@@ -81,7 +81,11 @@ finished first. A new picture goes through these steps:
    that slot and uses no slot of its own. With ``max_num_ref_frames`` 1 the
    sliding window unmarks that picture, and the gap frame then keeps its slot
    from being allocated until the gap frame is unmarked in turn. A gap frame is
-   flagged errored when ``gaps_in_frame_num_value_allowed_flag`` is 0.
+   flagged errored when ``gaps_in_frame_num_value_allowed_flag`` is 0. Gap
+   frames count towards the DPB fullness of bumping although they use no slot,
+   so before each one is added, bumping runs while the DPB is full, as H.264
+   C.4.2 requires, and a picture waiting for output can leave ahead of the
+   picture that follows the gap.
 4. A free table entry and a free slot are allocated (see below) and the
    picture record is written.
 

@@ -356,6 +356,10 @@ The model applies the error rules of the design notes (Errors and concealment) a
      - Both macroblocks of a co-located MBAFF pair take the field decoding flag of the top macroblock (see MBAFF frames).
    * - Deblocking beside concealed macroblocks
      - An edge between a decoded and a concealed macroblock is not filtered, in frame, field and MBAFF pictures, as the pixel path notes require (Concealed neighbours). In an MBAFF frame the decision is made for every line of a macroblock edge from the p macroblock of that line, so a frame macroblock beside a field pair can filter alternate lines only, and the top edge of a top frame macroblock under a field pair is decided once per parity. Internal edges of a concealed macroblock are filtered.
+   * - Levels beyond the 16-bit range
+     - Dequantization and the inverse transforms wrap at 20 bits and keep the low 16 bits of the residual, at the places the pixel path notes give (``ntv_itq``), so a damaged level gives the same samples as in the hardware.
+   * - Bumping at a frame_num gap
+     - Gap frames count towards the DPB fullness, and bumping runs before each one is added while the DPB is full (H.264 C.4.2, picture manager notes, Pictures).
    * - Gap frames after the sliding window
      - The gap frames of one gap all point at the decoded reference picture with the highest serial number before the first of them is added. With ``max_num_ref_frames`` 1 that picture is unmarked by the sliding window, and the gap frame holds its slot until the gap frame is unmarked in turn.
 

@@ -37,7 +37,7 @@ The scaling RAM has one port. A slice record word broadcast in the same cycle as
 
 The 4x4 pipeline takes luma blocks in raster stripes and then chroma in the order Cb, Cb, Cr, Cr per stripe, so rows become complete in order. The 8x8 engine runs its row pass into one half of a two-block transpose store while the column pass reads the other half, so the chroma blocks of an 8x8 macroblock go through the 4x4 pipeline at the same time. Every valid macroblock gets all 24 rows, written as zero where it has no coefficients.
 
-Dequantized values and transform intermediates are 20 bits wide and the residual is the low 16 bits of the rounded result. A conforming stream stays inside 16 bits at every point (H.264, 8.5.12.1), so the extra bits only keep damaged content from wrapping early.
+Dequantized values and transform intermediates are 20 bits wide and the residual is the low 16 bits of the rounded result. A conforming stream stays inside 16 bits at every point (H.264, 8.5.12.1), so the extra bits only keep damaged content from wrapping early. Damaged content does wrap, and the model must wrap in the same places, so the rule is exact: the product of a level and its scale is formed in full, and the dequantized value after its shift is reduced to 20-bit two's complement. Every sum, difference and shifted term of the row and column passes (4x4 and 8x8), of the luma DC Hadamard and of the chroma DC transform is a 20-bit value, and a right shift acts on the reduced value. The rounding addition of 32 is reduced to 20 bits before the shift by 6, and the residual is the low 16 bits of that result.
 
 The storage of ``ntv_itq`` is:
 

@@ -11,6 +11,19 @@ int clip3(int low, int high, int value) {
 
 int clip1(int value) { return clip3(0, 255, value); }
 
+// Keep a value in the 20-bit two's complement range of the transform datapath (pixel path
+// notes, ntv_itq). Conforming streams never reach the wrap.
+int wrap20(long long value) {
+  long long low = value & 0xFFFFF;
+  return int(low >= 0x80000 ? low - 0x100000 : low);
+}
+
+// The residual is the low 16 bits of the rounded transform output
+int residual16(int value) {
+  int low = value & 0xFFFF;
+  return low >= 0x8000 ? low - 0x10000 : low;
+}
+
 // Table 8-15
 const int kChromaQpTable[22] = {29, 30, 31, 32, 32, 33, 34, 34, 35, 35, 36,
                                 36, 37, 37, 37, 38, 38, 38, 39, 39, 39, 39};
@@ -75,41 +88,41 @@ int level_scale_8x8(int qp, int weight, int row, int col) {
 }
 
 void butterfly_4(const int in[4], int out[4]) {
-  int e0 = in[0] + in[2];
-  int e1 = in[0] - in[2];
-  int e2 = (in[1] >> 1) - in[3];
-  int e3 = in[1] + (in[3] >> 1);
-  out[0] = e0 + e3;
-  out[1] = e1 + e2;
-  out[2] = e1 - e2;
-  out[3] = e0 - e3;
+  int e0 = wrap20(in[0] + in[2]);
+  int e1 = wrap20(in[0] - in[2]);
+  int e2 = wrap20((in[1] >> 1) - in[3]);
+  int e3 = wrap20(in[1] + (in[3] >> 1));
+  out[0] = wrap20(e0 + e3);
+  out[1] = wrap20(e1 + e2);
+  out[2] = wrap20(e1 - e2);
+  out[3] = wrap20(e0 - e3);
 }
 
 void butterfly_8(const int d[8], int out[8]) {
-  int a0 = d[0] + d[4];
-  int a4 = d[0] - d[4];
-  int a2 = (d[2] >> 1) - d[6];
-  int a6 = d[2] + (d[6] >> 1);
-  int b0 = a0 + a6;
-  int b2 = a4 + a2;
-  int b4 = a4 - a2;
-  int b6 = a0 - a6;
-  int a1 = -d[3] + d[5] - d[7] - (d[7] >> 1);
-  int a3 = d[1] + d[7] - d[3] - (d[3] >> 1);
-  int a5 = -d[1] + d[7] + d[5] + (d[5] >> 1);
-  int a7 = d[3] + d[5] + d[1] + (d[1] >> 1);
-  int b1 = a1 + (a7 >> 2);
-  int b7 = a7 - (a1 >> 2);
-  int b3 = a3 + (a5 >> 2);
-  int b5 = (a3 >> 2) - a5;
-  out[0] = b0 + b7;
-  out[1] = b2 + b5;
-  out[2] = b4 + b3;
-  out[3] = b6 + b1;
-  out[4] = b6 - b1;
-  out[5] = b4 - b3;
-  out[6] = b2 - b5;
-  out[7] = b0 - b7;
+  int a0 = wrap20(d[0] + d[4]);
+  int a4 = wrap20(d[0] - d[4]);
+  int a2 = wrap20((d[2] >> 1) - d[6]);
+  int a6 = wrap20(d[2] + (d[6] >> 1));
+  int b0 = wrap20(a0 + a6);
+  int b2 = wrap20(a4 + a2);
+  int b4 = wrap20(a4 - a2);
+  int b6 = wrap20(a0 - a6);
+  int a1 = wrap20(-d[3] + d[5] - d[7] - (d[7] >> 1));
+  int a3 = wrap20(d[1] + d[7] - d[3] - (d[3] >> 1));
+  int a5 = wrap20(-d[1] + d[7] + d[5] + (d[5] >> 1));
+  int a7 = wrap20(d[3] + d[5] + d[1] + (d[1] >> 1));
+  int b1 = wrap20(a1 + (a7 >> 2));
+  int b7 = wrap20(a7 - (a1 >> 2));
+  int b3 = wrap20(a3 + (a5 >> 2));
+  int b5 = wrap20((a3 >> 2) - a5);
+  out[0] = wrap20(b0 + b7);
+  out[1] = wrap20(b2 + b5);
+  out[2] = wrap20(b4 + b3);
+  out[3] = wrap20(b6 + b1);
+  out[4] = wrap20(b6 - b1);
+  out[5] = wrap20(b4 - b3);
+  out[6] = wrap20(b2 - b5);
+  out[7] = wrap20(b0 - b7);
 }
 
 // Neighbor access for the directional 4x4 and 8x8 modes. top[x] is
@@ -253,11 +266,11 @@ void ntv_dequant_4x4(const int coef[16], int qp, const int weight[16],
       out[0] = coef[0];
       continue;
     }
-    int scaled = coef[i] * level_scale_4x4(qp, weight[i], row, col);
+    long long scaled = (long long)coef[i] * level_scale_4x4(qp, weight[i], row, col);
     if (qp >= 24) {
-      out[i] = scaled * (1 << (qp / 6 - 4));
+      out[i] = wrap20(scaled * (1 << (qp / 6 - 4)));
     } else {
-      out[i] = (scaled + (1 << (3 - qp / 6))) >> (4 - qp / 6);
+      out[i] = wrap20((scaled + (1 << (3 - qp / 6))) >> (4 - qp / 6));
     }
   }
 }
@@ -274,18 +287,18 @@ void ntv_itrans_4x4(const int in[16], int out[16]) {
     int result[4];
     for (int k = 0; k < 4; k++) column[k] = temp[k * 4 + col];
     butterfly_4(column, result);
-    for (int k = 0; k < 4; k++) out[k * 4 + col] = (result[k] + 32) >> 6;
+    for (int k = 0; k < 4; k++) out[k * 4 + col] = residual16(wrap20(result[k] + 32) >> 6);
   }
 }
 
 void ntv_dequant_8x8(const int coef[64], int qp, const int weight[64],
                      int out[64]) {
   for (int i = 0; i < 64; i++) {
-    int scaled = coef[i] * level_scale_8x8(qp, weight[i], i >> 3, i & 7);
+    long long scaled = (long long)coef[i] * level_scale_8x8(qp, weight[i], i >> 3, i & 7);
     if (qp >= 36) {
-      out[i] = scaled * (1 << (qp / 6 - 6));
+      out[i] = wrap20(scaled * (1 << (qp / 6 - 6)));
     } else {
-      out[i] = (scaled + (1 << (5 - qp / 6))) >> (6 - qp / 6);
+      out[i] = wrap20((scaled + (1 << (5 - qp / 6))) >> (6 - qp / 6));
     }
   }
 }
@@ -300,7 +313,7 @@ void ntv_itrans_8x8(const int in[64], int out[64]) {
     int result[8];
     for (int k = 0; k < 8; k++) column[k] = temp[k * 8 + col];
     butterfly_8(column, result);
-    for (int k = 0; k < 8; k++) out[k * 8 + col] = (result[k] + 32) >> 6;
+    for (int k = 0; k < 8; k++) out[k * 8 + col] = residual16(wrap20(result[k] + 32) >> 6);
   }
 }
 
@@ -315,37 +328,38 @@ void ntv_luma_dc(const int coef[16], int qp, int weight_dc, int out[16]) {
     for (int j = 0; j < 4; j++) {
       int sum = 0;
       for (int k = 0; k < 4; k++) sum += kH[i][k] * coef[k * 4 + j];
-      temp[i * 4 + j] = sum;
+      temp[i * 4 + j] = wrap20(sum);
     }
   }
   for (int i = 0; i < 4; i++) {
     for (int j = 0; j < 4; j++) {
       int sum = 0;
       for (int k = 0; k < 4; k++) sum += temp[i * 4 + k] * kH[k][j];
-      f[i * 4 + j] = sum;
+      f[i * 4 + j] = wrap20(sum);
     }
   }
 
   // Scale with the DC level scale
   int scale = level_scale_4x4(qp, weight_dc, 0, 0);
   for (int i = 0; i < 16; i++) {
+    long long product = (long long)f[i] * scale;
     if (qp >= 36) {
-      out[i] = (f[i] * scale) * (1 << (qp / 6 - 6));
+      out[i] = wrap20(product * (1 << (qp / 6 - 6)));
     } else {
-      out[i] = (f[i] * scale + (1 << (5 - qp / 6))) >> (6 - qp / 6);
+      out[i] = wrap20((product + (1 << (5 - qp / 6))) >> (6 - qp / 6));
     }
   }
 }
 
 void ntv_chroma_dc(const int coef[4], int qp, int weight_dc, int out[4]) {
   int f[4];
-  f[0] = coef[0] + coef[1] + coef[2] + coef[3];
-  f[1] = coef[0] - coef[1] + coef[2] - coef[3];
-  f[2] = coef[0] + coef[1] - coef[2] - coef[3];
-  f[3] = coef[0] - coef[1] - coef[2] + coef[3];
+  f[0] = wrap20(coef[0] + coef[1] + coef[2] + coef[3]);
+  f[1] = wrap20(coef[0] - coef[1] + coef[2] - coef[3]);
+  f[2] = wrap20(coef[0] + coef[1] - coef[2] - coef[3]);
+  f[3] = wrap20(coef[0] - coef[1] - coef[2] + coef[3]);
   int scale = level_scale_4x4(qp, weight_dc, 0, 0);
   for (int i = 0; i < 4; i++) {
-    out[i] = ((f[i] * scale) * (1 << (qp / 6))) >> 5;
+    out[i] = wrap20((((long long)f[i] * scale) * (1 << (qp / 6))) >> 5);
   }
 }
 
