@@ -610,8 +610,9 @@ test-damage``, part of ``make test``, runs the first 12 progressive streams
 (one noise-damaged copy of each clean source) and the directed cases below. ``dv/damage/run.py`` does the work, and
 ``dv/damage/run.sh BUILD --count N --interlaced M`` runs the first N and M
 streams. ``--every K`` runs only every Kth round of both parts (a round is one
-stream of each source), with the same streams and seeds as the whole run, so
-``--count 2000 --every 10`` samples 17 rounds of the progressive part.
+stream of each source), with the same streams and seeds as the whole run.
+Rounds alternate between the two damage methods, so an odd K samples both:
+``--count 2000 --every 11`` runs 16 rounds of the progressive part.
 ``--keep`` keeps the files of every case, and ``--reuse`` then checks the
 simulations that finished before instead of running them again. Every stream
 is made in the build folder and nothing is committed.
