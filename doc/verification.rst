@@ -612,7 +612,8 @@ test-damage``, part of ``make test``, runs the first 12 progressive streams
 streams. ``--every K`` runs only every Kth round of both parts (a round is one
 stream of each source), with the same streams and seeds as the whole run.
 Rounds alternate between the two damage methods, so an odd K samples both:
-``--count 2000 --every 11`` runs 16 rounds of the progressive part.
+``--count 2000 --every 11`` runs 16 rounds of the progressive part, and
+``--start N`` leaves out the streams numbered below N in both parts.
 ``--keep`` keeps the files of every case, and ``--reuse`` then checks the
 simulations that finished before instead of running them again. Every stream
 is made in the build folder and nothing is committed.
@@ -1014,12 +1015,28 @@ Results
      - 170 streams, every job retires, no write leaves its buffers, 302 of
        302 intact whole pictures match ffmpeg
      - ``make damage``
-   * - The 43 cases of ``make test-damage``, commit ``529d193``
-     - 40 cases pass and 3 fail as listed in ``dv/xfail.txt``
-       (``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
-       and ``damage.field_conceal_bottom``). Every job retires, and 449 of
-       449 clean slices match ffmpeg.
+   * - The 44 cases of ``make test-damage`` on the tree that added
+       ``damage.cabac_mvd_range``, run as three parts on one or two workers
+       of a machine shared with other jobs: the first 29 cases, the last 11
+       directed cases alone (``--only``), and the four cases that an earlier
+       run of the same testbench had kept, checked again with ``--reuse``
+       against the model with the 20-bit transform rule
+     - 43 cases pass and ``damage.cabac_mvd_range`` fails as listed in
+       ``dv/xfail.txt``. Every job retires, no write leaves its buffers,
+       468 of 468 clean slices match ffmpeg, and every output picture of the
+       43 passing cases equals the model's. The 12 noise streams of the first
+       progressive round are among the cases and have no difference from the
+       model.
      - ``make test-damage``
+   * - Interlaced streams 1 to 34 of the damage run (rounds 1 and 2 of 10),
+       on the same tree, on one or two workers, stopped there for time
+     - Every job retires, no write leaves its buffers, 26 of 26 intact whole
+       pictures match ffmpeg. Three streams differed from the model:
+       ``mbaff_cavlc_slices.noise1`` (the model's transform arithmetic, now
+       fixed), ``written_paff_mixed.noise1`` (the order of two PIC entries
+       after a frame_num gap) and ``written_paff_mixed.mixed2`` (a nonzero
+       pcm_alignment_zero_bit). See known issues.
+     - ``dv/damage/run.sh BUILD --count 0 --interlaced 170``
 
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.

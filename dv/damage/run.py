@@ -554,6 +554,8 @@ def main():
     parser.add_argument("--every", type=int, default=1,
                         help="run only every Nth round of damaged streams (a round is one stream of each "
                              "source), keeping the streams and seeds of the whole run")
+    parser.add_argument("--start", type=int, default=0,
+                        help="leave out the damaged streams numbered below this, in both parts")
     parser.add_argument("--only", default="",
                         help="run only the directed cases named here, separated by commas")
     parser.add_argument("--reuse", action="store_true",
@@ -591,14 +593,14 @@ def main():
     for n in range(args.count):
         round_number = n // len(cleans)
         method = "noise" if round_number % 2 == 0 else "mixed"
-        if round_number % args.every == 0:
+        if round_number % args.every == 0 and n >= args.start:
             cases.append((n, cleans[n % len(cleans)], round_number + 1, method))
     if args.interlaced:
         sources = [prepare_interlaced(build, entry, model) for entry in INTERLACED]
         for n in range(args.interlaced):
             round_number = n // len(sources)
             method = "noise" if round_number % 2 == 0 else "mixed"
-            if round_number % args.every == 0:
+            if round_number % args.every == 0 and n >= args.start:
                 cases.append((args.count + n, sources[n % len(sources)], round_number + 1, method))
     if args.every > 1:
         say(f"damage: every {args.every}th round only, {len(cases)} damaged streams")
