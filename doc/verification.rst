@@ -1028,15 +1028,23 @@ Results
        progressive round are among the cases and have no difference from the
        model.
      - ``make test-damage``
-   * - Interlaced streams 1 to 34 of the damage run (rounds 1 and 2 of 10),
-       on the same tree, on one or two workers, stopped there for time
-     - Every job retires, no write leaves its buffers, 26 of 26 intact whole
+   * - Interlaced streams 1 to 58 of the damage run (rounds 1 to 3 of 10
+       and part of round 4), on the same tree, on one or two workers,
+       stopped there for time
+     - Every job retires, no write leaves its buffers, 61 of 61 intact whole
        pictures match ffmpeg. Three streams differed from the model:
        ``mbaff_cavlc_slices.noise1`` (the model's transform arithmetic, now
        fixed), ``written_paff_mixed.noise1`` (the order of two PIC entries
        after a frame_num gap) and ``written_paff_mixed.mixed2`` (a nonzero
        pcm_alignment_zero_bit). See known issues.
      - ``dv/damage/run.sh BUILD --count 0 --interlaced 170``
+   * - A sample of the progressive part: round 12 and the first three
+       streams of round 23 (``--count 2000 --every 11 --start 12``, stopped
+       after 15 streams for time), on the same tree
+     - Every job retires, no write leaves its buffers, 102 of 102 clean
+       slices match ffmpeg, 91 of 91 output pictures equal the model, and no
+       stream differs from the model.
+     - ``dv/damage/run.sh BUILD --count 2000 --every 11 --start 12``
 
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.
