@@ -34,10 +34,8 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
 
    * - Case
      - Reason
-   * - ``top.fence_saved``
-     - The case fences context 3 through a late descriptor write response, meant to arrive while another context holds the front end, so that the DPB table of context 3 is saved at the fence. With the two-entry picture queue the front end runs one picture further ahead, and the fence now begins while the front end last wrote records of context 3, so the case no longer reaches its condition and fails its own check. The fence itself ends as specified (one BUS_ERROR, one ABORTED, the other contexts untouched). The hook timing of the case must be moved.
-   * - ``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
-     - The pair has a decoded field top macroblock and a concealed bottom one. ``ntv_dbf`` and ``ntv_intra`` now place such a pair by the kind of its top macroblock (pixel path page, Pair kind), so the concealed macroblock fills the odd lines. The model still places the concealed macroblock at frame lines 16 to 31 and leaves the odd lines 1 to 15 at 0, so the two differ until the model follows the Pair kind rule.
+   * - ``damage.cabac_mvd_range``
+     - In the committed stream ``qcif_cabac_pyramid_wp_noise17`` the damaged slice at macroblock 33 of the picture with POC 14 codes a CABAC mvd_l0 of 30,125 in macroblock 43. The model ends the slice there, as the mvd is outside -8,192 to 8,191, and conceals the rest of it (errmb 25). ``ntv_mbsyn`` commits macroblock 43 with that mvd and the slice runs on (errmb 2), so three pictures differ from the model. The CABAC mvd range check of the design review does not end this slice.
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
@@ -49,7 +47,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
-     - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. 16 streams differ from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differ from the model; these differences are in damaged areas and have not been examined. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
+     - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. In that run 16 streams differed from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differed from the model. Their list was not kept. The interlaced streams 1 to 58 (rounds 1 to 3 of 10 and part of round 4), the first progressive round and 15 streams of rounds 12 and 23 were run again on a later tree with at most two workers (``dv/damage/run.sh`` with ``--interlaced 170`` and with ``--count 2000 --every 11 --start 12``, both stopped for time, and ``make test-damage``). They showed four causes, each listed here: the CABAC mvd range (failing test cases), bumping at a frame_num gap and a nonzero pcm_alignment_zero_bit (both in the RTL), and the transform arithmetic on damaged levels (the model, now fixed). The other 112 interlaced streams and the rest of the progressive part were not run again. The run now keeps its differences from the model in ``differences.txt`` of its build folder. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
      - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
    * - About 64 macros
@@ -93,7 +91,7 @@ Weaknesses
    * - Write checks with several contexts
      - The ports do not name the context of a write, so the bus checker accepts a write in the buffers of any open context of the right kind. A write into another open context's buffers is caught only when it changes a picture that is later output.
    * - Fences and saved DPB tables
-     - A fence now marks a context's saved DPB table invalid (found by reading). ``top.fence_saved`` fences a context while the front end works on another one and then decodes it again without CLOSE and OPEN. That the table was saved at the fence is inferred from the syntax ring writes at the ports, not read from ``ntv_dpb``, and the case needs write responses held back 20,000 cycles, because the front end starts a picture only after the back end has finished the one before. ``dpb.fence_alloc`` compares context 0 by PIC order, POC, error count and results only, because a slow back end changes its slots.
+     - A fence now marks a context's saved DPB table invalid (found by reading). ``top.fence_saved`` fences a context while the front end works on another one and then decodes it again without CLOSE and OPEN. That the table was saved at the fence is inferred from the syntax ring writes at the ports, not read from ``ntv_dpb``. The case relies on the front end running one or two pictures ahead through the picture queue when a pixel write of context 3 fails, so a change of that distance can move the fence back into a picture of context 3, and the case then fails its own check. ``dpb.fence_alloc`` compares context 0 by PIC order, POC, error count and results only, because a slow back end changes its slots.
    * - Ring length
      - ``ntv_bectl`` and ``test-bectl`` assume a ring length that is a multiple of 64 bytes. ``ntv_bectl`` does not round the length, while the ring writer rounds it down to whole 32-byte words.
    * - One pending SPS per context
@@ -113,9 +111,9 @@ Weaknesses
    * - Expected values computed in testbenches
      - ``test-inter`` computes implicit weights and the MBAFF field selection from H.264 8.4.2.1 and 8.4.2.3.1 in its own C++, ``test-refc`` checks MBAFF windows against its own model of the slot contents, and ``test-dbf`` retypes the edge and strength rules of the model's ``deblock_mbaff_mb`` in SystemVerilog (``dv/dbf/tb_dbf_ref.svh``), because the reference model has no separate function for them.
    * - Deblocking next to concealed MBAFF macroblocks
-     - The model's ``deblock_mbaff_mb`` now skips edges between a decoded and a concealed macroblock, written from the rule as the pixel path page gave it before its Concealed neighbours section was added. The model has not been compared with that per-line rule, and ``test-dbf`` still applies the rule itself.
-   * - Mixed MBAFF pairs in ``ntv_intra`` and the model
-     - ``ntv_dbf`` places both macroblocks of a pair by the kind of the top macroblock (pixel path page, Pair kind), so a concealed bottom macroblock under a decoded field top macroblock fills the odd lines. ``ntv_intra`` keeps both macroblocks in the same lines for its neighbours (``make test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``). Those cases still take their expected neighbour samples from a picture that the testbench places by the pair kind itself (``luma_place``, ``chroma_place`` and ``neighbour_row`` in ``dv/intra/tb_intra.sv``), with the model's prediction functions on top. The model reconstructs the concealed macroblock at frame lines 16 to 31 and does not place it by the pair kind yet, so a top-level case with such a pair differs from the model. ``make test-dbf`` reaches every mix in ``ntv_dbf`` alone (cases 14 and 15), and no committed stream reaches it.
+     - The model's ``deblock_mbaff_mb`` was compared by reading with the per-line rule of the pixel path page (Concealed neighbours): the left edge decides line by line from the p macroblock of each line, chroma follows its luma line, the top edge of a top frame macroblock under a field pair is decided once per parity, and internal edges are filtered. It now also takes the kind of both macroblocks from the top macroblock of their pair. At the top it is compared on the damaged MBAFF streams of ``make test-damage`` and of the interlaced part of the damage run (see the damage run target). ``test-dbf`` still applies the rule itself (``dv/dbf/tb_dbf_ref.svh``).
+   * - Mixed MBAFF pairs in ``ntv_intra``
+     - ``ntv_intra`` keeps both macroblocks of a pair in the lines where ``ntv_dbf`` places them (``make test-intra`` cases ``intra_mbaff_pair_kind_s19`` and ``intra_mbaff_pair_kind_s20``). Those cases still take their expected neighbour samples from a picture that the testbench places by the pair kind itself (``luma_place``, ``chroma_place`` and ``neighbour_row`` in ``dv/intra/tb_intra.sv``), with the model's prediction functions on top. The model now places a concealed bottom macroblock under a decoded field top macroblock in the odd lines, and ``damage.mbaff_split_field_top`` and ``damage.mbaff_split_colocated`` equal the model at the top. A decoded field bottom macroblock under a concealed top macroblock is not placed by the model, because its front end never writes such a pair.
    * - MBAFF in ``ntv_mvp`` and ``ntv_mbsyn``
      - The field scale factors of ``ntv_mvp_scale`` (10 small multipliers, about 770 flops) and the MBAFF neighbour muxes in front of the prepared CABAC requests of ``ntv_mbsyn`` have not been synthesized. The intra-mode check of ``ntv_mbsyn`` runs after the residual, which costs cycles only on damaged streams. No directed case has an absMvdComp between 33 and 65.
    * - MBAFF worst case in ``ntv_dbf``
@@ -124,6 +122,12 @@ Weaknesses
      - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). The fanout of each copy inside ``ntv_mvp``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because ``make synth`` has not been run on it.
    * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
      - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. All eight pass in the later ``make damage`` run on the landed RTL.
+   * - Bumping at a frame_num gap
+     - In ``damage.written_paff_mixed.noise1`` of the interlaced damage run, a non-reference frame (POC 20) follows a frame_num gap while an unpaired field (POC 33) waits for output and the DPB is full. The model bumps the waiting field out when the gap frames are added (H.264 C.4.2, now stated in the picture manager notes, Pictures), and ``ntv_dpb`` outputs the frame first, so the two PIC entries come in the other order. The pictures themselves equal the model's. Not fixed in the RTL.
+   * - Nonzero pcm_alignment_zero_bit
+     - In ``damage.written_paff_mixed.mixed2`` of the interlaced damage run an I_PCM macroblock (19 of the picture with POC 12) has a pcm_alignment_zero_bit of 1. The model ends the slice there, as H.264 7.4.5 and the requirement on values out of range ask, and the macroblock syntax notes now list it among the errors. ``ntv_mbsyn`` commits the macroblock and the slice runs on, so the ring, the DONE entry and three pictures differ from the model. Not fixed in the RTL.
+   * - Transform arithmetic on damaged levels
+     - The pixel path notes gave 20-bit transform values and a 16-bit residual, but not where values wrap, and the model computed in 32 bits. A damaged CAVLC level of 6,179 at QP 32 (``damage.mbaff_cavlc_slices.noise1`` of the interlaced damage run, macroblock 77 of the second picture) wraps in the hardware and gave a 4x4 block of opposite sign. The notes now say where every value wraps (``ntv_itq``), the model follows them, and that stream equals the model. Whether ``test-itq`` reaches levels that wrap was not checked.
    * - Descriptor responses of a field pair
      - ``desc_wait`` is one flag per slot, and the descriptor response of a first field clears it even when the descriptor write of the second field is already outstanding, so the PIC entry of the pair could be written before that write has its response. It needs a first-field response slower than the whole second field (found by reading, not run).
    * - CABAC cost outside residual blocks

@@ -337,15 +337,14 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
      - The same with every access unit of each stream (``make
        test-top-plan-long``).
    * - ``top.fence_saved``
-     - Three contexts. The front end starts a picture only once the back end
-       has finished the one before, so a transaction of context 3 can fail
-       while the front end works on another context only if its response
-       comes late. The picture descriptor write of the third picture of
-       context 3 is answered SLVERR, and descriptor write responses are held
-       back 20,000 cycles. The fence must begin while the last syntax ring
-       records written belong to another context, so that ``ntv_dpb`` holds
-       context 3's table saved, and context 3 then decodes its stream again
-       without CLOSE and OPEN.
+     - Three contexts, one access unit of each in turn. A pixel write 40
+       macroblocks into the third picture of context 3 is answered SLVERR.
+       The front end runs one or two pictures ahead of the back end through
+       the picture queue, so it is then writing records of context 4 or 6.
+       The fence must begin while the last syntax ring records written
+       belong to another context, so that ``ntv_dpb`` holds context 3's table
+       saved, and context 3 then decodes its stream again without CLOSE and
+       OPEN.
    * - ``top.timeout_later``
      - Context 9 sends three access units in a row, and the back end holds
        its second picture until the watchdog fires, so the front end holds
@@ -366,6 +365,9 @@ The results below come from one run of ``make test-top-4`` and ``make
 test-top-5`` on the tree that added the cases, each case on seed 31. The two
 ``top.multi16`` cases were run again with ``dv/top/plan.py`` after the
 command ring grew from 16 to 64 entries, and the figures are from that run.
+``top.fence_saved`` was run again alone with ``dv/top/plan.py`` (seed 31)
+after its failing write moved from a late descriptor response to a pixel
+write.
 
 .. list-table::
    :header-rows: 1
@@ -386,9 +388,10 @@ command ring grew from 16 to 64 entries, and the figures are from that run.
        completion ring 2 times.
    * - ``top.fence_saved``
      - passed
-     - The fence of context 3 began while the last records came from
-       context 6. One BUS_ERROR and one ABORTED job, then 5 of 5 pictures
-       decoded again.
+     - The fence of context 3 began at cycle 80,500 while the last records
+       came from context 4. One BUS_ERROR job (tag 3102) and no ABORTED job,
+       because no later job of context 3 had started, then 5 of 5 pictures
+       decoded again. Contexts 4 and 6 output 5 of 5 pictures.
    * - ``top.timeout_later``
      - passed
      - Picture abandoned after 65,536 held cycles. Job 9101 TIMEOUT, job 9102
@@ -606,9 +609,24 @@ smaller counts runs the first streams of the same sequence. ``make
 test-damage``, part of ``make test``, runs the first 12 progressive streams
 (one noise-damaged copy of each clean source) and the directed cases below. ``dv/damage/run.py`` does the work, and
 ``dv/damage/run.sh BUILD --count N --interlaced M`` runs the first N and M
-streams. ``--keep`` keeps the files of every case, and ``--reuse`` then checks
-the simulations that finished before instead of running them again. Every
-stream is made in the build folder and nothing is committed.
+streams. ``--every K`` runs only every Kth round of both parts (a round is one
+stream of each source), with the same streams and seeds as the whole run.
+Rounds alternate between the two damage methods, so an odd K samples both:
+``--count 2000 --every 11`` runs 16 rounds of the progressive part, and
+``--start N`` leaves out the streams numbered below N in both parts.
+``--keep`` keeps the files of every case, and ``--reuse`` then checks the
+simulations that finished before instead of running them again. Every stream
+is made in the build folder and nothing is committed.
+
+Every run writes its differences from the model to
+``differences-<UTC time>.txt`` in its build folder, and ``differences.txt``
+links to the newest. Each line names the case and one difference: a picture
+(its index in output order, tag and POC) whose order, errmb, samples (the
+number of differing macroblocks and the first one) or error map (the first
+differing macroblock) differs, a picture output by one side only, the first
+ring word that differs besides end_mb (with its record, picture record, slice
+and macroblock), or a DONE entry. The files of a case with a difference are
+kept in ``runs/``.
 
 The clean streams are encoded with libx264 from ffmpeg's synthetic sources.
 The first eight keep ``weightp=0`` and, in B streams, ``direct=none`` and
@@ -856,6 +874,18 @@ ffmpeg substitutes missing references in its own way.
        the top field of its own frame, because the bottom field of that frame
        is the one being decoded, and the second copies from the bottom field
        of the frame before it. Every picture equals the model.
+   * - ``damage.cabac_mvd_range``
+     - ``dv/tests/cases/qcif_cabac_pyramid_wp_noise17.264``, stream 200
+       (``qcif_cabac_pyramid_wp.noise17``) of the damage run, committed
+       because the noise filter's choices depend on the ffmpeg version. It
+       was made from the clean ``qcif_cabac_pyramid_wp`` with ``ffmpeg -i
+       qcif_cabac_pyramid_wp.264 -c copy -bsf:v
+       "noise=amount=if(eq(mod(n+17\,3)\,0)\,0\,4613)" -f h264``.
+     - The damaged CABAC slice at macroblock 33 of the picture with POC 14
+       decodes an mvd outside the range of the level limits in macroblock 43,
+       so the slice ends there and the picture has 25 concealed macroblocks
+       (design review). Every picture, the ring records and the DONE entries
+       equal the model.
    * - ``damage.written_bad_refs``
      - ``written_bad_refs``: three list entries with one picture held, MMCO 1
        on a missing picture number, MMCO 3 with a long-term index beyond
@@ -985,12 +1015,36 @@ Results
      - 170 streams, every job retires, no write leaves its buffers, 302 of
        302 intact whole pictures match ffmpeg
      - ``make damage``
-   * - The 43 cases of ``make test-damage``, commit ``529d193``
-     - 40 cases pass and 3 fail as listed in ``dv/xfail.txt``
-       (``damage.mbaff_split_field_top``, ``damage.mbaff_split_colocated``
-       and ``damage.field_conceal_bottom``). Every job retires, and 449 of
-       449 clean slices match ffmpeg.
+   * - The 44 cases of ``make test-damage`` on the tree that added
+       ``damage.cabac_mvd_range``, run as three parts on one or two workers
+       of a machine shared with other jobs: the first 29 cases, the last 11
+       directed cases alone (``--only``), and the four cases that an earlier
+       run of the same testbench had kept, checked again with ``--reuse``
+       against the model with the 20-bit transform rule
+     - 43 cases pass and ``damage.cabac_mvd_range`` fails as listed in
+       ``dv/xfail.txt``. Every job retires, no write leaves its buffers,
+       468 of 468 clean slices match ffmpeg, and every output picture of the
+       43 passing cases equals the model's. The 12 noise streams of the first
+       progressive round are among the cases and have no difference from the
+       model.
      - ``make test-damage``
+   * - Interlaced streams 1 to 58 of the damage run (rounds 1 to 3 of 10
+       and part of round 4), on the same tree, on one or two workers,
+       stopped there for time
+     - Every job retires, no write leaves its buffers, 61 of 61 intact whole
+       pictures match ffmpeg. Three streams differed from the model:
+       ``mbaff_cavlc_slices.noise1`` (the model's transform arithmetic, now
+       fixed), ``written_paff_mixed.noise1`` (the order of two PIC entries
+       after a frame_num gap) and ``written_paff_mixed.mixed2`` (a nonzero
+       pcm_alignment_zero_bit). See known issues.
+     - ``dv/damage/run.sh BUILD --count 0 --interlaced 170``
+   * - A sample of the progressive part: round 12 and the first three
+       streams of round 23 (``--count 2000 --every 11 --start 12``, stopped
+       after 15 streams for time), on the same tree
+     - Every job retires, no write leaves its buffers, 102 of 102 clean
+       slices match ffmpeg, 91 of 91 output pictures equal the model, and no
+       stream differs from the model.
+     - ``dv/damage/run.sh BUILD --count 2000 --every 11 --start 12``
 
 The failing cases of ``make test-damage`` and ``make damage-bus`` are listed in
 ``dv/xfail.txt`` with their reasons.
