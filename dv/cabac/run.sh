@@ -21,9 +21,11 @@ fi
 
 # Case id, seed, then plusargs; kind 0 random mix, 1 QP 16 residual, 2 cut slice,
 # 3 bin ceiling, 4 reset in mid-traffic, 5 level out of range, 6 bad start offset,
-# 7 coefficient bin ceiling, 8 UEG suffix out of range, 9 abort of a stalled residual request
+# 7 coefficient bin ceiling, 8 UEG suffix out of range, 9 abort of a stalled residual request,
+# 10 QP 16 residual with coded_block_flag in the RESIDUAL request
 cases=(
   "cabac_qp16_s1 1 +kind=1"
+  "cabac_qp16_joined_s1 1 +kind=10"
   "cabac_ceiling_s1 1 +kind=3"
   "cabac_coef_ceiling_s1 1 +kind=7"
   "cabac_coef_ceiling_s2 2 +kind=7"

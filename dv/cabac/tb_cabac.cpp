@@ -432,6 +432,31 @@ struct Builder {
     t.arg[4] = int(enc.bin_count - before);
   }
 
+  // A block whose RESIDUAL request starts with its coded_block_flag, coded nine times in ten
+  void joined_residual(int cat, bool field) {
+    int coded = rand_int(0, 9) != 0;
+    int ctx = 85 + 4 * cat + rand_int(0, 3);
+    int n = kMaxCoef[cat];
+    Txn& t = add(TXN_RESIDUAL);
+    long before = enc.bin_count;
+    enc.decision(ctx, coded);
+    if (coded) {
+      std::vector<int> c = random_block(rng, n, true);
+      encode_residual(enc, ResidualCtx{cat, field}, c, t.coefs);
+      out.block_bins += enc.bin_count - before - 1;
+      out.residual_blocks++;
+    }
+    out.residual_bins += enc.bin_count - before;
+    t.arg[0] = cat;
+    t.arg[1] = n;
+    t.arg[2] = field;
+    t.arg[3] = int(t.coefs.size());
+    t.arg[4] = int(enc.bin_count - before);
+    t.arg[5] = 1;
+    t.arg[6] = ctx;
+    t.arg[7] = coded;
+  }
+
   // A block behind its coded_block_flag, coded nine times in ten
   void coded_residual(int cat) {
     int coded = rand_int(0, 9) != 0;
@@ -521,6 +546,14 @@ bool model_check(Case& c) {
         }
         break;
       case TXN_RESIDUAL: {
+        if (t.arg[5]) {
+          int coded = dec.decision(unsigned(t.arg[6]));
+          if (coded != t.arg[7]) {
+            c.error = std::string("model disagrees on coded_block_flag at ") + where;
+            return false;
+          }
+          if (!coded) break;
+        }
         std::vector<Coef> got = decode_residual(dec, ResidualCtx{t.arg[0], t.arg[2] != 0}, t.arg[1]);
         bool same = got.size() == t.coefs.size();
         for (size_t i = 0; same && i < got.size(); i++)
@@ -548,11 +581,13 @@ bool model_check(Case& c) {
 
 // Case kinds: 0 random mix, 1 QP 16 intra residual, 2 truncated slice, 3 bin ceiling,
 // 4 random mix with a reset part way, 5 level out of range, 6 start offset of 510 or 511,
-// 7 coefficient bin ceiling, 8 UEG suffix out of range
+// 7 coefficient bin ceiling, 8 UEG suffix out of range, 10 QP 16 residual with each
+// coded_block_flag in its RESIDUAL request
 extern "C" int cabac_tb_build(int kind, int seed) {
   g_case = Case();
   Builder b(g_case, unsigned(seed) * 7919u + unsigned(kind));
-  if (kind == 1) {
+  if (kind == 1 || kind == 10) {
+    // Kind 10 takes each coded_block_flag into the RESIDUAL request of its block
     b.init(2, 0, 16, false);
     for (int mb = 0; mb < 40; mb++) {
       b.add(TXN_MB_START);
@@ -560,11 +595,16 @@ extern "C" int cabac_tb_build(int kind, int seed) {
       if (use8x8) {
         for (int blk = 0; blk < 4; blk++) b.residual(5, false, true);
       } else {
-        for (int blk = 0; blk < 16; blk++) b.coded_residual(2);
+        for (int blk = 0; blk < 16; blk++) {
+          if (kind == 10) b.joined_residual(2, false);
+          else b.coded_residual(2);
+        }
       }
-      b.coded_residual(3);
-      b.coded_residual(3);
-      for (int blk = 0; blk < 8; blk++) b.coded_residual(4);
+      for (int blk = 0; blk < 10; blk++) {
+        int cat = blk < 2 ? 3 : 4;
+        if (kind == 10) b.joined_residual(cat, false);
+        else b.coded_residual(cat);
+      }
       b.terminate(0);
     }
     b.end_slice();
@@ -642,8 +682,10 @@ extern "C" int cabac_tb_build(int kind, int seed) {
             b.ueg(k, value);
           } else if (pick < 58) {
             b.terminate(0);
-          } else {
+          } else if (pick < 75) {
             b.residual(b.rand_int(0, 5), b.rand_int(0, 1) != 0, b.rand_int(0, 1) != 0);
+          } else {
+            b.joined_residual(b.rand_int(0, 4), b.rand_int(0, 1) != 0);
           }
         }
         if (b.rand_int(0, 9) == 0) b.pcm();

@@ -359,13 +359,23 @@ module tb_cabac;
           cabac.req_block_cat = 4'(arg[0]);
           cabac.req_max_coef = 7'(arg[1]);
           cabac.req_field = arg[2][0];
+          cabac.req_two_if1 = arg[5][0];
+          cabac.req_ctx0 = cabac_ctx_t'(arg[6]);
           for (int coef = 0; coef < arg[3]; coef++) begin
             exp_index.push_back(cabac_tb_coef(index, coef, 0));
             exp_level.push_back(cabac_tb_coef(index, coef, 1));
             exp_last.push_back(coef == arg[3] - 1);
           end
-          residual_busy = 1'b1;
+          residual_busy = (arg[3] != 0);
+          cbf_busy = arg[5][0];
           send(ok);
+
+          // A request that starts with coded_block_flag answers it
+          if (ok && arg[5][0]) begin
+            wait_rsp(ok);
+            if (ok) check("coded_block_flag", rsp_bins & 1, arg[7]);
+          end
+          cbf_busy = 1'b0;
           if (ok && reset_at == -2 && index >= abort_from && arg[3] >= 6) begin
             abort_residual();
             return;
@@ -415,7 +425,7 @@ module tb_cabac;
     if (!$value$plusargs("kind=%d", kind)) kind = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     debug = $test$plusargs("debug");
-    stalls = (kind != 1) && !$test$plusargs("nostall");
+    stalls = (kind != 1) && (kind != 10) && !$test$plusargs("nostall");
     truncated = (kind == 2);
     errors = 0;
     err_seen = 1'b0;
@@ -492,7 +502,7 @@ module tb_cabac;
       $display("  error: unexpected engine error");
       errors++;
     end
-    if (kind == 1) begin
+    if (kind == 1 || kind == 10) begin
       $display(
           "tb_cabac: residual bins with coded_block_flag %0d in %0d cycles, %0.3f bins per cycle",
           cabac_tb_residual_bins(), residual_cycles,

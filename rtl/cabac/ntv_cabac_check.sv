@@ -203,8 +203,8 @@ bind ntv_cabac_core ntv_cabac_check #(
     .fill_req(fill_req),
     .armed_q(armed_q),
     .all_hit(all_hit),
-    .residual_phase((ctrl_q.phase == PH_SIG) || (ctrl_q.phase == PH_LAST) ||
-                    (ctrl_q.phase == PH_LVL)),
+    .residual_phase((ctrl_q.phase == PH_CBF) || (ctrl_q.phase == PH_SIG) ||
+                    (ctrl_q.phase == PH_LAST) || (ctrl_q.phase == PH_LVL)),
     .line_valid(line_valid),
     .line_tag(line_tag),
     .step_row0(step_q.desc.ctx0[CABAC_CTX_W-1:3]),

@@ -32,7 +32,6 @@ module ntv_cabac_core
   localparam int unsigned BUF_COUNT_W = 7;
   localparam int unsigned WORD_BITS = 32;
   localparam int unsigned USED_W = 5;
-  localparam int unsigned NEED_ROWS = 9;
   localparam int unsigned COEF_W = POS_W + 16 + 1;
   localparam int unsigned COEF_DEPTH = 4;
   localparam int unsigned UEG_K_MAX = 15;
@@ -49,7 +48,6 @@ module ntv_cabac_core
   logic stop_taken_q;
   range_t range_q;
   range_t offset_q;
-  req_t req_q;
   logic engine_only_q;
   logic [POS_W-1:0] stack_q[64];
   logic [POS_W:0] stack_count_q;
@@ -60,44 +58,50 @@ module ntv_cabac_core
   logic [4:0] rsp_count_q;
   logic [15:0] rsp_value_q;
 
-  // Bit buffer. Bits past buffer_count are zero, apart from the stop bit after the last word.
+  // Bit buffer
   logic [BUF_BITS-1:0] buffer_q;
   logic [BUF_COUNT_W-1:0] buffer_count_q;
   logic buffer_end_q;
   logic lent_q;
-  logic bits_ready_q;
-  logic [USED_W-1:0] bits_used_q;
-  logic bits_release_q;
-  logic [WINDOW_NEED-1:0] bits;
-  logic [BUF_COUNT_W-1:0] bits_avail;
-  logic bits_ok;
   logic take;
-
-  assign bits = buffer_q[BUF_BITS-1-:WINDOW_NEED];
-  assign bits_avail = buffer_count_q + BUF_COUNT_W'(buffer_end_q && !stop_taken_q);
-  assign bits_ok = buffer_end_q || (buffer_count_q >= BUF_COUNT_W'(WINDOW_NEED));
-
-  // Decode the bit counts that fit the buffer ahead of the step, so that the late step result
-  // only selects
+  logic [WINDOW_NEED-1:0] bits;
+  logic bits_ok;
   logic [31:0] fits_count;
   logic [31:0] fits_avail;
+  logic stop_engine;
+  logic [4:0] used;
 
-  always_comb begin
-    for (int amount = 0; amount < 32; amount++) begin
-      fits_count[amount] = (BUF_COUNT_W'(amount) <= buffer_count_q);
-      fits_avail[amount] = (BUF_COUNT_W'(amount) <= bits_avail);
-    end
-  end
-
-  // Cache row lookup
-  function automatic logic cache_hit(logic [ROW_ADDR_W-1:0] row);
-    logic hit;
-    hit = 1'b0;
-    for (int line = 0; line < LINES; line++) begin
-      hit = hit | (line_valid[line] && (line_tag[line] == row));
-    end
-    return hit;
-  endfunction
+  ntv_cabac_bitbuf #(
+      .WINDOW_NEED(WINDOW_NEED),
+      .BUF_BITS(BUF_BITS),
+      .BUF_COUNT_W(BUF_COUNT_W),
+      .WORD_BITS(WORD_BITS),
+      .USED_W(USED_W)
+  ) u_bitbuf (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cancel(cabac.cancel),
+      .init_accept(init_accept),
+      .bits_valid(cabac.bits_valid),
+      .bits_ready(cabac.bits_ready),
+      .bits_data(cabac.bits_data),
+      .bits_count(cabac.bits_count),
+      .bits_end(cabac.bits_end),
+      .bits_used(cabac.bits_used),
+      .bits_release(cabac.bits_release),
+      .stop_taken(stop_taken_q),
+      .stop_engine(stop_engine),
+      .used(used),
+      .bits(bits),
+      .bits_ok(bits_ok),
+      .fits_count(fits_count),
+      .fits_avail(fits_avail),
+      .buffer_q(buffer_q),
+      .buffer_count_q(buffer_count_q),
+      .buffer_end_q(buffer_end_q),
+      .lent_q(lent_q),
+      .take(take)
+  );
 
   // Decision datapath
   logic step_bin0;
@@ -129,79 +133,57 @@ module ntv_cabac_core
       .used(step_used)
   );
 
-  // Request fields; an idle engine prepares from the request it is offered
+  // Request fields and the cache rows they need
+  logic req_accept;
+  logic init_accept;
   req_t req_in;
-  req_t req_now;
+  req_t req_q;
+  logic all_hit;
 
-  always_comb begin
-    req_in.op = cabac.req_op;
-    req_in.ctx0 = cabac.req_ctx0;
-    req_in.ctx1_if0 = cabac.req_ctx1_if0;
-    req_in.ctx1_if1 = cabac.req_ctx1_if1;
-    req_in.two_if0 = cabac.req_two_if0;
-    req_in.two_if1 = cabac.req_two_if1;
-    req_in.cat3 = (cabac.req_block_cat == 4'd3);
-    req_in.cat5 = (cabac.req_block_cat == 4'd5);
-    req_in.field = cabac.req_field;
-    req_in.last_pos = POS_W'(cabac.req_max_coef - 7'd1);
-    if (cabac.req_block_cat == 4'd5) begin
-      req_in.sig_base  = cabac.req_field ? SIG8X8_FIELD_BASE : SIG8X8_FRAME_BASE;
-      req_in.last_base = cabac.req_field ? LAST8X8_FIELD_BASE : LAST8X8_FRAME_BASE;
-      req_in.abs_base  = ABS8X8_BASE;
-    end else begin
-      req_in.sig_base = (cabac.req_field ? SIG_FIELD_BASE : SIG_FRAME_BASE) +
-          cat_offset(cabac.req_block_cat);
-      req_in.last_base = (cabac.req_field ? LAST_FIELD_BASE : LAST_FRAME_BASE) +
-          cat_offset(cabac.req_block_cat);
-      req_in.abs_base = ABS_BASE + abs_cat_offset(cabac.req_block_cat);
-    end
-  end
+  ntv_cabac_request #(
+      .LINES(LINES)
+  ) u_request (
+      .clk(clk),
+      .req_op(cabac.req_op),
+      .req_ctx0(cabac.req_ctx0),
+      .req_ctx1_if0(cabac.req_ctx1_if0),
+      .req_ctx1_if1(cabac.req_ctx1_if1),
+      .req_two_if0(cabac.req_two_if0),
+      .req_two_if1(cabac.req_two_if1),
+      .req_block_cat(cabac.req_block_cat),
+      .req_max_coef(cabac.req_max_coef),
+      .req_field(cabac.req_field),
+      .req_accept(req_accept),
+      .idle(ctrl_q.phase == PH_IDLE),
+      .req_in(req_in),
+      .req_q(req_q),
+      .line_valid(line_valid),
+      .line_tag(line_tag),
+      .all_hit(all_hit),
+      .fill_row(fill_row),
+      .fill_keep(fill_keep)
+  );
 
-  assign req_now = (ctrl_q.phase == PH_IDLE) ? req_in : req_q;
-
-  // Outcomes of the current step, prepared ahead of the bins
+  // Outcomes of the current step, prepared ahead of the bins. An idle engine prepares the first
+  // step from the request it is offered, and every other step comes from registers.
   move_t [3:0] moves;
   step_t [3:0] next_steps;
   fwd_t [3:0] fwds;
-  step_t prep_step;
+  step_t start_step;
+  step_t resume_step;
   move_t suffix_move;
-  ctrl_t start_ctrl;
-  ctrl_t prep_ctrl;
+  ctrl_t resume_ctrl;
 
-  // Start a residual block at its first map position or at its only coefficient
-  always_comb begin
-    start_ctrl = '0;
-    start_ctrl.phase = (req_now.last_pos == '0) ? PH_LVL : PH_SIG;
-  end
-
-  always_comb begin
-    prep_ctrl = ctrl_q;
-    if (ctrl_q.phase == PH_RFILL) begin
-      prep_ctrl = start_ctrl;
-    end else if (ctrl_q.phase == PH_IDLE) begin
-      prep_ctrl = (cabac.req_op == CABAC_RESIDUAL) ? start_ctrl : '0;
-      if (cabac.req_op == CABAC_DECISION) prep_ctrl.phase = PH_DEC;
-    end
-  end
+  assign resume_ctrl = (ctrl_q.phase == PH_RFILL) ? start_ctrl(req_q) : ctrl_q;
 
   ntv_cabac_prep #(
       .LINES(LINES)
   ) u_prep (
       .ctrl(ctrl_q),
       .step(step_q),
-      .prep_ctrl(prep_ctrl),
-      .cat3(req_now.cat3),
-      .cat5(req_now.cat5),
-      .field(req_now.field),
-      .last_pos(req_now.last_pos),
-      .sig_base(req_now.sig_base),
-      .last_base(req_now.last_base),
-      .abs_base(req_now.abs_base),
-      .req_ctx0(req_now.ctx0),
-      .req_ctx1_if0(req_now.ctx1_if0),
-      .req_ctx1_if1(req_now.ctx1_if1),
-      .req_two_if0(req_now.two_if0),
-      .req_two_if1(req_now.two_if1),
+      .resume_ctrl(resume_ctrl),
+      .req(req_q),
+      .start_req(req_in),
       .stack_top(stack_q[POS_W'(stack_count_q-1'b1)]),
       .stack_empty(stack_count_q == '0),
       .line_valid(line_valid),
@@ -210,61 +192,10 @@ module ntv_cabac_core
       .moves(moves),
       .next_steps(next_steps),
       .fwds(fwds),
-      .prep_step(prep_step),
+      .start_step(start_step),
+      .resume_step(resume_step),
       .suffix_move(suffix_move)
   );
-
-  // Rows the current request needs in the cache
-  logic [NEED_ROWS-1:0][ROW_ADDR_W-1:0] need_row;
-  logic [NEED_ROWS-1:0] need_en;
-  logic [NEED_ROWS-1:0] need_miss;
-  logic all_hit;
-
-  always_comb begin
-    need_row = '0;
-    need_en  = '0;
-    if (req_now.op == CABAC_RESIDUAL) begin
-      // Fifteen map contexts span at most three rows, ten level contexts likewise
-      for (int part = 0; part < 3; part++) begin
-        need_row[part]   = ROW_ADDR_W'((req_now.sig_base + map_span(part)) >> 3);
-        need_row[3+part] = ROW_ADDR_W'((req_now.last_base + map_span(part)) >> 3);
-      end
-      need_row[6] = ROW_ADDR_W'(req_now.abs_base >> 3);
-      need_row[7] = ROW_ADDR_W'((req_now.abs_base + 10'd4) >> 3);
-      need_row[8] = ROW_ADDR_W'((req_now.abs_base + 10'd9) >> 3);
-      need_en = '1;
-    end else begin
-      need_row[0] = req_now.ctx0[CABAC_CTX_W-1:3];
-      need_row[1] = req_now.ctx1_if0[CABAC_CTX_W-1:3];
-      need_row[2] = req_now.ctx1_if1[CABAC_CTX_W-1:3];
-      need_en[0]  = 1'b1;
-      need_en[1]  = req_now.two_if0;
-      need_en[2]  = req_now.two_if1;
-    end
-    for (int need = 0; need < NEED_ROWS; need++) begin
-      need_miss[need] = need_en[need] && !cache_hit(need_row[need]);
-    end
-    fill_keep = '0;
-    for (int line = 0; line < LINES; line++) begin
-      for (int need = 0; need < NEED_ROWS; need++) begin
-        if (need_en[need] && line_valid[line] && (line_tag[line] == need_row[need])) begin
-          fill_keep[line] = 1'b1;
-        end
-      end
-    end
-    fill_row = need_row[0];
-    for (int need = NEED_ROWS - 1; need >= 0; need--) begin
-      if (need_miss[need]) fill_row = need_row[need];
-    end
-  end
-
-  assign all_hit = (need_miss == '0);
-
-  // Offsets that reach every row of the map contexts; chroma DC uses three
-  function automatic cabac_ctx_t map_span(int part);
-    if (req_now.cat3) return (part == 0) ? 10'd0 : 10'd2;
-    return 10'(7 * part);
-  endfunction
 
   // Coefficient queue
   logic fail;
@@ -275,7 +206,6 @@ module ntv_cabac_core
   logic [COEF_W-1:0] coef_pop_data;
   logic [$clog2(COEF_DEPTH+1)-1:0] coef_fill;
   logic coef_rst_n;
-  logic init_accept;
 
   // Drop the coefficients of a block cut short by an error at the next init, or at once on a cancel
   assign coef_rst_n = rst_n && !(init_accept && err_q) && !cabac.cancel;
@@ -300,8 +230,6 @@ module ntv_cabac_core
   assign cabac.coef_last  = coef_pop_data[0];
 
   // Handshakes
-  logic req_accept;
-
   // Both readies are registers, so nothing is taken in a cancel cycle whatever they show
   logic init_ready_q;
   logic req_ready_q;
@@ -361,9 +289,8 @@ module ntv_cabac_core
 
   // Loop state
   logic level_phase;
-  logic [4:0] used;
   logic [2:0] bins_now;
-  logic coef_bins_now;
+  logic [2:0] coef_bins_now;
   logic [1:0] step_update_en;
   logic [1:0] outcome;
   logic term_stop;
@@ -416,7 +343,7 @@ module ntv_cabac_core
     fill_req = 1'b0;
     used = '0;
     bins_now = '0;
-    coef_bins_now = 1'b0;
+    coef_bins_now = '0;
     fail = 1'b0;
     term_stop = 1'b0;
     move = '0;
@@ -431,7 +358,7 @@ module ntv_cabac_core
           case (cabac.req_op)
             CABAC_DECISION: begin
               ctrl_d.phase = PH_DEC;
-              step_d = prep_step;
+              step_d = start_step;
               armed_d = all_hit;
             end
             CABAC_TERMINATE: ctrl_d.phase = PH_TERM;
@@ -448,9 +375,9 @@ module ntv_cabac_core
               fail = (cabac.req_count > 5'(UEG_K_MAX));
             end
             CABAC_RESIDUAL: begin
-              ctrl_d = all_hit ? start_ctrl : ctrl_q;
-              ctrl_d.phase = all_hit ? start_ctrl.phase : PH_RFILL;
-              step_d = prep_step;
+              ctrl_d = all_hit ? start_ctrl(req_in) : ctrl_q;
+              ctrl_d.phase = all_hit ? ctrl_d.phase : PH_RFILL;
+              step_d = start_step;
               armed_d = all_hit;
               fail = (cabac.req_block_cat > 4'd5) || (cabac.req_max_coef == '0) ||
                   (cabac.req_max_coef > 7'd64);
@@ -507,8 +434,8 @@ module ntv_cabac_core
         if (!all_hit) begin
           fill_req = !fill_busy;
         end else if (!fill_busy) begin
-          ctrl_d  = start_ctrl;
-          step_d  = prep_step;
+          ctrl_d  = start_ctrl(req_q);
+          step_d  = resume_step;
           armed_d = 1'b1;
         end
       end
@@ -516,7 +443,7 @@ module ntv_cabac_core
       PH_SUF: begin
         if (bits_ok && (!level_phase || coef_push_ready)) begin
           suffix_advance = 1'b1;
-          coef_bins_now = (suffix_mode_q == SUF_LEVEL);
+          coef_bins_now = (suffix_mode_q == SUF_LEVEL) ? suffix_lanes : '0;
           used = 5'(suffix_lanes);
           bins_now = suffix_lanes;
           offset_d = suffix_offset;
@@ -565,7 +492,7 @@ module ntv_cabac_core
           if (ctrl_q.phase == PH_DEC && !all_hit) begin
             fill_req = !fill_busy;
           end else if (!fill_busy) begin
-            step_d  = prep_step;
+            step_d  = resume_step;
             armed_d = 1'b1;
           end
         end else if (bits_ok && (!level_phase || coef_push_ready)) begin
@@ -573,7 +500,13 @@ module ntv_cabac_core
           range_d = step_range;
           offset_d = step_offset;
           bins_now = 3'd1 + 3'(step_two) + 3'(step_byp);
-          coef_bins_now = (ctrl_q.phase != PH_DEC);
+
+          // coded_block_flag counts with the other bins
+          if (ctrl_q.phase == PH_CBF) begin
+            coef_bins_now = 3'(step_two);
+          end else if (ctrl_q.phase != PH_DEC) begin
+            coef_bins_now = bins_now;
+          end
 
           // Write back the updated contexts
           step_update_en[0] = fwds[outcome].en0;
@@ -589,6 +522,12 @@ module ntv_cabac_core
             rsp_count_d = step_two ? 5'd2 : 5'd1;
             ctrl_d.phase = PH_IDLE;
           end else begin
+            // Answer a coded_block_flag, and end the request when it is 0
+            if (ctrl_q.phase == PH_CBF) begin
+              rsp_d = 1'b1;
+              rsp_bins_d = {15'd0, step_bin0};
+              rsp_count_d = 5'd1;
+            end
             move = moves[outcome];
             ctrl_d = move.ctrl;
             step_d = next_steps[outcome];
@@ -625,75 +564,7 @@ module ntv_cabac_core
   // A failing or cancelled step changes no context and takes no bits
   assign update_en = (fail || ceiling_hit || cabac.cancel) ? 2'b00 : step_update_en;
 
-  // Bits taken from the slice data; the stop bit is not counted
-  logic [USED_W-1:0] consumed;
-  logic [WORD_BITS:0] word_ext;
-  logic [BUF_BITS+WORD_BITS-1:0] joined;
-  logic [BUF_BITS+WORD_BITS-1:0] moved;
-  logic [BUF_BITS-1:0] shifted;
-  logic unused_moved;
-  logic [BUF_COUNT_W-1:0] buffer_count_d;
-  logic [BUF_COUNT_W-1:0] count_after_take;
-  logic stop_engine;
-
-  assign consumed = fits_count[used] ? used : USED_W'(buffer_count_q);
-  assign take = cabac.bits_valid && bits_ready_q && !cabac.cancel && !init_accept;
   assign stop_engine = fail || ceiling_hit || term_stop;
-
-  // Place the new word and its stop bit behind the buffered bits ahead of the step, then shift
-  // by the step's bit count, which arrives last
-  assign word_ext = {cabac.bits_data, 1'b0} |
-      (cabac.bits_end ? ((WORD_BITS + 1)'(1) << (6'(WORD_BITS) - cabac.bits_count)) : '0);
-  assign joined = {buffer_q, WORD_BITS'(0)} |
-      (take ? ({word_ext, (BUF_BITS - 1)'(0)} >> buffer_count_q) : '0);
-  assign moved = joined << used;
-  assign shifted = moved[BUF_BITS+WORD_BITS-1-:BUF_BITS];
-  assign unused_moved = ^moved[WORD_BITS-1:0];
-  assign count_after_take = buffer_count_q + (take ? BUF_COUNT_W'(cabac.bits_count) : '0);
-  assign buffer_count_d = count_after_take - BUF_COUNT_W'(consumed);
-
-  // Bit buffer and word channel
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      buffer_q <= '0;
-      buffer_count_q <= '0;
-      buffer_end_q <= 1'b0;
-      lent_q <= 1'b0;
-      bits_ready_q <= 1'b0;
-      bits_used_q <= '0;
-      bits_release_q <= 1'b0;
-    end else if (cabac.cancel || init_accept) begin
-      // The ready rises a cycle after the init, behind the release of the previous slice's bits
-      buffer_q <= '0;
-      buffer_count_q <= '0;
-      buffer_end_q <= 1'b0;
-      lent_q <= init_accept;
-      bits_ready_q <= 1'b0;
-      bits_used_q <= '0;
-      bits_release_q <= lent_q;
-    end else if (stop_engine) begin
-      buffer_q <= '0;
-      buffer_count_q <= '0;
-      buffer_end_q <= 1'b0;
-      lent_q <= 1'b0;
-      bits_ready_q <= 1'b0;
-      bits_used_q <= consumed;
-      bits_release_q <= lent_q;
-    end else begin
-      buffer_q <= shifted;
-      buffer_count_q <= buffer_count_d;
-      if (take && cabac.bits_end) begin
-        buffer_end_q <= 1'b1;
-      end
-      bits_ready_q <= lent_q && (count_after_take < BUF_COUNT_W'(WORD_BITS));
-      bits_used_q <= consumed;
-      bits_release_q <= 1'b0;
-    end
-  end
-
-  assign cabac.bits_ready = rst_n && bits_ready_q;
-  assign cabac.bits_used = bits_used_q;
-  assign cabac.bits_release = bits_release_q;
 
   // Bin ceiling per macroblock
   logic [BIN_COUNT_W-1:0] coef_bins_d;
@@ -702,11 +573,8 @@ module ntv_cabac_core
   always_comb begin
     coef_bins_d  = cabac.mb_start ? '0 : coef_bins_q;
     other_bins_d = cabac.mb_start ? '0 : other_bins_q;
-    if (coef_bins_now) begin
-      coef_bins_d = coef_bins_d + BIN_COUNT_W'(bins_now);
-    end else begin
-      other_bins_d = other_bins_d + BIN_COUNT_W'(bins_now);
-    end
+    coef_bins_d  = coef_bins_d + BIN_COUNT_W'(coef_bins_now);
+    other_bins_d = other_bins_d + BIN_COUNT_W'(bins_now - coef_bins_now);
     ceiling_hit = (coef_bins_d > BIN_COUNT_W'(MB_COEF_BIN_CEILING)) ||
         (other_bins_d > BIN_COUNT_W'(MB_OTHER_BIN_CEILING));
   end
@@ -791,37 +659,13 @@ module ntv_cabac_core
     end
   end
 
-  // Request fields and the prepared step
+  // Prepared step and position stack
   always_ff @(posedge clk) begin
-    if (req_accept) begin
-      req_q <= req_in;
-    end
     step_q <= step_d;
     if (push) begin
       stack_q[stack_count_q[POS_W-1:0]] <= push_pos;
     end
   end
-
-  // ctxBlockCatOffset, H.264 Table 9-40
-  function automatic cabac_ctx_t cat_offset(logic [3:0] cat);
-    case (cat)
-      4'd1: return 10'd15;
-      4'd2: return 10'd29;
-      4'd3: return 10'd44;
-      4'd4: return 10'd47;
-      default: return 10'd0;
-    endcase
-  endfunction
-
-  function automatic cabac_ctx_t abs_cat_offset(logic [3:0] cat);
-    case (cat)
-      4'd1: return 10'd10;
-      4'd2: return 10'd20;
-      4'd3: return 10'd30;
-      4'd4: return 10'd39;
-      default: return 10'd0;
-    endcase
-  endfunction
 
   // Outputs
   assign cabac.rsp_valid = rsp_valid_q;

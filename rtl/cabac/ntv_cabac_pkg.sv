@@ -58,6 +58,7 @@ package ntv_cabac_pkg;
     PH_TERM,
     PH_SUF,
     PH_RFILL,
+    PH_CBF,
     PH_SIG,
     PH_LAST,
     PH_LVL,
@@ -79,6 +80,7 @@ package ntv_cabac_pkg;
     cabac_ctx_t ctx1_if1;
     logic two_if0;
     logic two_if1;
+    logic cbf;
     logic cat3;
     logic cat5;
     logic field;
@@ -137,6 +139,25 @@ package ntv_cabac_pkg;
     cabac_opt_t opt1_if0;
     cabac_opt_t opt1_if1;
   } step_t;
+
+  // First position of a request: a decision, or a residual block at its coded_block_flag, its
+  // first map position or its only coefficient. Only the op and the residual fields are read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ctrl_t start_ctrl(req_t r);
+    ctrl_t result;
+    result = '0;
+    if (r.op == CABAC_DECISION) begin
+      result.phase = PH_DEC;
+    end else if (r.cbf) begin
+      result.phase = PH_CBF;
+    end else if (r.last_pos == '0) begin
+      result.phase = PH_LVL;
+    end else begin
+      result.phase = PH_SIG;
+    end
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // rangeTabLPS, H.264 Table 9-44, four quarters per state packed low to high
   localparam logic [31:0] RANGE_LPS[64] = '{

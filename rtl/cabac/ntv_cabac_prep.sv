@@ -9,21 +9,11 @@ module ntv_cabac_prep
     // Current step and controller state
     input ctrl_t ctrl,
     input step_t step,
-    input ctrl_t prep_ctrl,
+    input ctrl_t resume_ctrl,
 
-    // Request
-    input logic cat3,
-    input logic cat5,
-    input logic field,
-    input logic [POS_W-1:0] last_pos,
-    input cabac_ctx_t sig_base,
-    input cabac_ctx_t last_base,
-    input cabac_ctx_t abs_base,
-    input cabac_ctx_t req_ctx0,
-    input cabac_ctx_t req_ctx1_if0,
-    input cabac_ctx_t req_ctx1_if1,
-    input logic req_two_if0,
-    input logic req_two_if1,
+    // Request of the current step, and the request offered to an idle engine
+    input req_t req,
+    input req_t start_req,
     input logic [POS_W-1:0] stack_top,
     input logic stack_empty,
 
@@ -36,7 +26,8 @@ module ntv_cabac_prep
     output move_t [3:0] moves,
     output step_t [3:0] next_steps,
     output fwd_t [3:0] fwds,
-    output step_t prep_step,
+    output step_t start_step,
+    output step_t resume_step,
     output move_t suffix_move
 );
 
@@ -56,74 +47,86 @@ module ntv_cabac_prep
     return value;
   endfunction
 
+  // Each context function reads only a few request fields
+  /* verilator lint_off UNUSEDSIGNAL */
+
   // Context increments of the significance map
-  function automatic cabac_ctx_t sig_ctx(logic [POS_W:0] index);
+  function automatic cabac_ctx_t sig_ctx(req_t r, logic [POS_W:0] index);
     logic [POS_W-1:0] pos;
     logic [3:0] inc8x8;
     pos = (index > 7'd63) ? 6'd63 : index[POS_W-1:0];
-    inc8x8 = field ? SIG8X8_FIELD[pos] : SIG8X8_FRAME[pos];
-    if (cat5) return sig_base + 10'(inc8x8);
-    if (cat3) return sig_base + ((pos > 6'd2) ? 10'd2 : 10'(pos));
-    return sig_base + 10'(pos);
+    inc8x8 = r.field ? SIG8X8_FIELD[pos] : SIG8X8_FRAME[pos];
+    if (r.cat5) return r.sig_base + 10'(inc8x8);
+    if (r.cat3) return r.sig_base + ((pos > 6'd2) ? 10'd2 : 10'(pos));
+    return r.sig_base + 10'(pos);
   endfunction
 
-  function automatic cabac_ctx_t last_ctx(logic [POS_W:0] index);
+  function automatic cabac_ctx_t last_ctx(req_t r, logic [POS_W:0] index);
     logic [POS_W-1:0] pos;
     pos = (index > 7'd63) ? 6'd63 : index[POS_W-1:0];
-    if (cat5) return last_base + 10'(LAST8X8[pos]);
-    if (cat3) return last_base + ((pos > 6'd2) ? 10'd2 : 10'(pos));
-    return last_base + 10'(pos);
+    if (r.cat5) return r.last_base + 10'(LAST8X8[pos]);
+    if (r.cat3) return r.last_base + ((pos > 6'd2) ? 10'd2 : 10'(pos));
+    return r.last_base + 10'(pos);
   endfunction
 
   // Level prefix contexts
-  function automatic cabac_ctx_t level_first_ctx(logic [2:0] eq1, logic [2:0] gt1);
-    if (gt1 != '0) return abs_base;
-    return abs_base + ((eq1 >= 3'd3) ? 10'd4 : 10'(eq1) + 10'd1);
+  function automatic cabac_ctx_t level_first_ctx(req_t r, logic [2:0] eq1, logic [2:0] gt1);
+    if (gt1 != '0) return r.abs_base;
+    return r.abs_base + ((eq1 >= 3'd3) ? 10'd4 : 10'(eq1) + 10'd1);
   endfunction
 
-  function automatic cabac_ctx_t level_rest_ctx(logic [2:0] gt1);
+  function automatic cabac_ctx_t level_rest_ctx(req_t r, logic [2:0] gt1);
     logic [2:0] limit;
-    limit = cat3 ? 3'd3 : 3'd4;
-    return abs_base + 10'd5 + 10'((gt1 > limit) ? limit : gt1);
+    limit = r.cat3 ? 3'd3 : 3'd4;
+    return r.abs_base + 10'd5 + 10'((gt1 > limit) ? limit : gt1);
   endfunction
+
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Contexts and bin pattern of the step a controller state asks for
-  function automatic desc_t describe(ctrl_t target);
+  function automatic desc_t describe(req_t r, ctrl_t target);
     desc_t desc;
     logic [POS_W:0] next_pos;
     next_pos = {1'b0, target.pos} + 7'd1;
     desc = '0;
     case (target.phase)
       PH_DEC: begin
-        desc.ctx0 = req_ctx0;
-        desc.ctx1_if0 = req_ctx1_if0;
-        desc.ctx1_if1 = req_ctx1_if1;
-        desc.two_if0 = req_two_if0;
-        desc.two_if1 = req_two_if1;
+        desc.ctx0 = r.ctx0;
+        desc.ctx1_if0 = r.ctx1_if0;
+        desc.ctx1_if1 = r.ctx1_if1;
+        desc.two_if0 = r.two_if0;
+        desc.two_if1 = r.two_if1;
+      end
+      // coded_block_flag, then significant_coeff_flag[0] after a 1
+      PH_CBF: begin
+        desc.ctx0 = r.ctx0;
+        desc.ctx1_if0 = sig_ctx(r, '0);
+        desc.ctx1_if1 = sig_ctx(r, '0);
+        desc.two_if1 = (r.last_pos != '0);
       end
       PH_SIG: begin
-        desc.ctx0 = sig_ctx({1'b0, target.pos});
-        desc.ctx1_if0 = sig_ctx(next_pos);
-        desc.ctx1_if1 = last_ctx({1'b0, target.pos});
-        desc.two_if0 = (next_pos < {1'b0, last_pos});
+        desc.ctx0 = sig_ctx(r, {1'b0, target.pos});
+        desc.ctx1_if0 = sig_ctx(r, next_pos);
+        desc.ctx1_if1 = last_ctx(r, {1'b0, target.pos});
+        desc.two_if0 = (next_pos < {1'b0, r.last_pos});
         desc.two_if1 = 1'b1;
       end
       PH_LAST: begin
-        desc.ctx0 = last_ctx({1'b0, target.pos});
-        desc.ctx1_if0 = sig_ctx(next_pos);
+        desc.ctx0 = last_ctx(r, {1'b0, target.pos});
+        desc.ctx1_if0 = sig_ctx(r, next_pos);
         desc.ctx1_if1 = desc.ctx0;
-        desc.two_if0 = (next_pos < {1'b0, last_pos});
+        desc.two_if0 = (next_pos < {1'b0, r.last_pos});
       end
       PH_LVL: begin
         desc.fuse = 1'b1;
         desc.two_if1 = (target.prefix < 4'(LEVEL_PREFIX_MAX - 1));
         if (target.prefix == '0) begin
-          desc.ctx0 = level_first_ctx(target.eq1, target.gt1);
+          desc.ctx0 = level_first_ctx(r, target.eq1, target.gt1);
         end else begin
-          desc.ctx0 = level_rest_ctx(target.gt1);
+          desc.ctx0 = level_rest_ctx(r, target.gt1);
         end
         desc.ctx1_if0 = desc.ctx0;
-        desc.ctx1_if1 = level_rest_ctx(target.gt1);
+        desc.ctx1_if1 = level_rest_ctx(r, target.gt1);
       end
       default: begin
       end
@@ -200,9 +203,9 @@ module ntv_cabac_prep
     result.ctrl.prefix = '0;
     result.ctrl.eq1 = '0;
     result.ctrl.gt1 = '0;
-    if (index >= {1'b0, last_pos}) begin
+    if (index >= {1'b0, req.last_pos}) begin
       result.ctrl.phase = PH_LVL;
-      result.ctrl.pos   = last_pos;
+      result.ctrl.pos   = req.last_pos;
     end else begin
       result.ctrl.phase = PH_SIG;
       result.ctrl.pos   = index[POS_W-1:0];
@@ -225,6 +228,17 @@ module ntv_cabac_prep
     move = '0;
     move.ctrl = ctrl;
     case (ctrl.phase)
+      PH_CBF: begin
+        if (!bin0) begin
+          move.ctrl.phase = PH_IDLE;
+        end else if (!two) begin
+          move.ctrl.phase = PH_LVL;
+        end else if (!bin1) begin
+          move = map_advance(move, 7'd1);
+        end else begin
+          move.ctrl.phase = PH_LAST;
+        end
+      end
       PH_SIG: begin
         if (!bin0) begin
           if (!two) begin
@@ -299,11 +313,13 @@ module ntv_cabac_prep
     for (int outcome = 0; outcome < 4; outcome++) begin
       fwds[outcome] = outcome_updates(outcome[1], outcome[0]);
       moves[outcome] = advance(outcome[1], outcome[0]);
-      next_steps[outcome] = prepare(describe(moves[outcome].ctrl), fwds[outcome]);
+      next_steps[outcome] = prepare(describe(req, moves[outcome].ctrl), fwds[outcome]);
     end
   end
 
-  assign prep_step = prepare(describe(prep_ctrl), no_fwd);
+  // First step of the offered request, and the step after a fill or a level suffix
+  assign start_step  = prepare(describe(start_req, start_ctrl(start_req)), no_fwd);
+  assign resume_step = prepare(describe(req, resume_ctrl), no_fwd);
 
   // Next coefficient after a level suffix
   always_comb begin
