@@ -59,10 +59,12 @@ package ntv_mbsyn_bins_pkg;
       EL_SUB_P: result.ctx = CABAC_CTX_W'(10'd21);
       EL_REF: result.ctx = CABAC_CTX_W'(10'd54 + 10'(ref_inc_in[0]) + 10'(ref_inc_in[1]) * 10'd2);
       EL_MVD: result.ctx = CABAC_CTX_W'((mvd_vertical_in ? 10'd47 : 10'd40) + 10'(mvd_inc_in));
+      // One RESIDUAL request, which decodes coded_block_flag first unless it is inferred
       EL_BLOCK: begin
         result.ctx = cat_cbf_base(block_cat_in) + CABAC_CTX_W'(cbf_inc_in[0]) +
             CABAC_CTX_W'({cbf_inc_in[1], 1'b0});
-        result.op = (block_cat_in == 4'd5) ? CABAC_RESIDUAL : CABAC_DECISION;
+        result.cat = block_cat_in;
+        result.op  = CABAC_RESIDUAL;
       end
       default: begin
       end
@@ -341,13 +343,6 @@ package ntv_mbsyn_bins_pkg;
         result.code = 17'(index) + 17'(bin);
       end
 
-      // coded_block_flag; a zero ends the block
-      EL_BLOCK: begin
-        result.finish = !bin;
-        result.code = '0;
-        result.next.op = CABAC_RESIDUAL;
-      end
-
       default: result.finish = 1'b1;
     endcase
 
@@ -396,6 +391,12 @@ package ntv_mbsyn_bins_pkg;
         (after0.next.op == CABAC_DECISION);
     result.two_if1 = (pos.op == CABAC_DECISION) && !after1.finish &&
         (after1.next.op == CABAC_DECISION);
+    result.cat = pos.cat;
+
+    // A RESIDUAL request with two_if1 starts with coded_block_flag at ctx0
+    if (pos.op == CABAC_RESIDUAL) begin
+      result.two_if1 = (pos.cat != 4'd5);
+    end
 
     // Take the next mode's flag after a flag of 1
     if ((pos.kind == EL_PRED_MODE) && (pos.bin_index == 7'd0) && pos.suffix &&

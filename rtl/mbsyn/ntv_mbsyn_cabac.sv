@@ -90,10 +90,8 @@ module ntv_mbsyn_cabac
   seq_req_t req_q;
   seq_req_t next_req;
   logic [6:0] coef_total;
-  // The category changes only when a request is taken, because a waiting request must hold
-  // its fields
+  // Category of the block whose coefficients arrive, set when its request is taken
   logic [3:0] cat;
-  logic [3:0] cat_next;
 
   // Position and request of an element's first bin
   seq_t first_pos;
@@ -216,7 +214,6 @@ module ntv_mbsyn_cabac
   // First request of the next block, for an empty and for a coded current block, ready before
   // the current block ends
   logic ahead_valid_q;
-  logic [3:0] ahead_cat_q;
   seq_t ahead_pos;
   seq_t ahead_pos_q;
   seq_req_t ahead_req_q;
@@ -251,12 +248,19 @@ module ntv_mbsyn_cabac
     );
   end
 
-  // Coefficients taken from the engine
+  // Coefficients taken from the engine, and the coded_block_flag of 0 that ends a block at once
   logic coef_take;
   logic coef_chain;
+  logic block_empty;
 
-  assign coef_take  = (state == E_COEF) && cabac.coef_valid && !coef_hold;
+  assign coef_take = (state == E_COEF) && cabac.coef_valid && !coef_hold;
   assign coef_chain = coef_take && cabac.coef_last && ahead_valid_q;
+  assign block_empty = (state == E_COEF) && cabac.rsp_valid && !cabac.rsp_bins[0];
+
+  // Saturate a damaged mvd magnitude, so that the range check rejects it instead of a wrapped value
+  logic [16:0] mvd_total;
+
+  assign mvd_total = 17'(pos_q.mvd_abs) + 17'(cabac.rsp_value);
 
   // Response of the request in flight
   seq_cand_t taken;
@@ -294,6 +298,10 @@ module ntv_mbsyn_cabac
       chain = 1'b1;
       ahead_taken = 1'b1;
       next_req = ahead_coded_req_q;
+    end else if (block_empty) begin
+      chain = ahead_valid_q;
+      ahead_taken = ahead_valid_q;
+      next_req = ahead_req_q;
     end else if ((state == E_WAIT) && cabac.rsp_valid) begin
       if (pos_q.op == CABAC_UEG_SUFFIX) begin
         chain = 1'b1;
@@ -303,10 +311,6 @@ module ntv_mbsyn_cabac
         chain = 1'b1;
         follow_taken = taken.follow;
         next_req = taken.req;
-      end else if (decision_rsp && (pos_q.kind == EL_BLOCK) && ahead_valid_q) begin
-        chain = 1'b1;
-        ahead_taken = 1'b1;
-        next_req = ahead_req_q;
       end
     end
   end
@@ -327,8 +331,8 @@ module ntv_mbsyn_cabac
   assign cabac.req_two_if0 = next_req.two_if0;
   assign cabac.req_two_if1 = next_req.two_if1;
   assign cabac.req_count = (next_req.op == CABAC_UEG_SUFFIX) ? 5'd3 : 5'd1;
-  assign cabac.req_block_cat = cat;
-  assign cabac.req_max_coef = cat_max_coef(cat);
+  assign cabac.req_block_cat = next_req.cat;
+  assign cabac.req_max_coef = cat_max_coef(next_req.cat);
   assign cabac.req_field = field_pic;
   assign cabac.coef_ready = (state == E_COEF) && !coef_hold;
 
@@ -356,8 +360,9 @@ module ntv_mbsyn_cabac
         end
       end
       E_COEF: begin
-        el_done = coef_take && cabac.coef_last;
-        el_code = 17'(coef_total) + 17'd1;
+        el_done = (coef_take && cabac.coef_last) || block_empty;
+        el_code = block_empty ? '0 : (17'(coef_total) + 17'd1);
+        el_bits = '0;
       end
       default: begin
       end
@@ -377,9 +382,7 @@ module ntv_mbsyn_cabac
       cand_q <= '0;
       coef_total <= '0;
       cat <= '0;
-      cat_next <= '0;
       ahead_valid_q <= 1'b0;
-      ahead_cat_q <= '0;
       ahead_pos_q <= '0;
       ahead_req_q <= '0;
       ahead_coded_pos_q <= '0;
@@ -387,11 +390,13 @@ module ntv_mbsyn_cabac
     end else begin
       cand_q <= cand_d;
       ahead_valid_q <= ahead_valid;
-      ahead_cat_q <= ahead_cat;
       ahead_pos_q <= ahead_pos;
       ahead_req_q <= request(ahead_pos, nbr, mono);
       ahead_coded_pos_q <= ahead_coded_pos;
       ahead_coded_req_q <= request(ahead_coded_pos, nbr, mono);
+      if (cabac.req_valid && cabac.req_ready && !cancel) begin
+        cat <= next_req.cat;
+      end
       if (cancel || (cabac.err && (state != E_IDLE) && (state != E_INIT))) begin
         state <= E_IDLE;
       end else begin
@@ -401,8 +406,6 @@ module ntv_mbsyn_cabac
               init_kind <= el_kind;
               pos_q <= first_pos;
               req_q <= first_req;
-              cat <= block_cat;
-              cat_next <= block_cat;
               coef_total <= '0;
               state <= ((el_kind == EL_INIT) || (el_kind == EL_REINIT)) ? E_INIT : E_REQ;
             end
@@ -416,7 +419,6 @@ module ntv_mbsyn_cabac
 
           E_REQ: begin
             if (cabac.req_ready) begin
-              cat   <= cat_next;
               state <= (req_q.op == CABAC_RESIDUAL) ? E_COEF : E_WAIT;
             end
           end
@@ -426,22 +428,11 @@ module ntv_mbsyn_cabac
               if (chain) begin
                 req_q <= next_req;
                 if (pos_q.op == CABAC_UEG_SUFFIX) begin
-                  pos_q.mvd_abs <= pos_q.mvd_abs + cabac.rsp_value;
+                  pos_q.mvd_abs <= mvd_total[16] ? '1 : mvd_total[15:0];
                   pos_q.op <= CABAC_BYPASS;
-                end else if (ahead_taken) begin
-                  pos_q <= ahead_pos_q;
-                  cat_next <= ahead_cat_q;
-                  if (cabac.req_ready) begin
-                    cat <= ahead_cat_q;
-                  end
-                  coef_total <= '0;
                 end else begin
                   pos_q <= taken.adv.next;
                   if (first_block_taken) begin
-                    cat_next <= follow_cat;
-                    if (cabac.req_ready) begin
-                      cat <= follow_cat;
-                    end
                     coef_total <= '0;
                   end
                 end
@@ -457,19 +448,15 @@ module ntv_mbsyn_cabac
           end
 
           E_COEF: begin
-            if (coef_chain) begin
+            if (coef_chain || (block_empty && ahead_valid_q)) begin
               req_q <= next_req;
-              pos_q <= ahead_coded_pos_q;
-              cat_next <= ahead_cat_q;
-              if (cabac.req_ready) begin
-                cat <= ahead_cat_q;
-              end
+              pos_q <= coef_chain ? ahead_coded_pos_q : ahead_pos_q;
               coef_total <= '0;
               if (!cabac.req_ready) begin
                 state <= E_REQ;
-              end else if (next_req.op != CABAC_RESIDUAL) begin
-                state <= E_WAIT;
               end
+            end else if (block_empty) begin
+              state <= E_IDLE;
             end else if (coef_take) begin
               coef_total <= coef_total + 7'd1;
               if (cabac.coef_last) begin

@@ -94,6 +94,7 @@ package ntv_mbsyn_pkg;
     logic [4:0] code_offset;
     logic mvd_y;
     logic [15:0] mvd_abs;
+    logic [3:0] cat;  // residual block category
     cabac_op_e op;
     cabac_ctx_t ctx;
   } seq_t;
@@ -106,6 +107,7 @@ package ntv_mbsyn_pkg;
     cabac_ctx_t ctx1_if1;
     logic two_if0;
     logic two_if1;
+    logic [3:0] cat;
   } seq_req_t;
 
   // Outcome of one bin
