@@ -183,8 +183,8 @@ These faults were found by tests and by reading after the review. Each had a fai
      - ``test-nal`` case ``nal.header_gap``, whose stream beats end after every NAL header byte and stall for 40 cycles, and ``make damage``.
    * - A damaged CABAC slice decodes mvd_l0 = 30,125 (a UEG3 code with a long suffix). The CAVLC path ends the slice on an mvd outside -8,192 to 8,191 horizontally or -2,048 to 2,047 vertically, but the CABAC path had no range check, so the macroblock was committed and the slice ran on (``qcif_cabac_pyramid_wp.noise17`` of ``make damage``, picture with POC 14, macroblock 43).
      - medium
-     - The CABAC path checks the same ranges when the mvd element ends, and the slice ends there.
-     - ``make damage``. No directed case holds that stream yet.
+     - The CABAC path checks the same ranges when the mvd element ends, and the slice ends there. The state machine did not act on that check until a written stream showed it, and the magnitude now saturates at 65,535 so that a suffix of order 15 cannot wrap into the range.
+     - ``make damage``, and ``test-mbsyn`` cases ``mbsyn-directed_mvd_wrap-s1`` and ``-s3`` (a written CABAC stream with an mvd magnitude of 65,536).
    * - An MBAFF pair with a decoded field top macroblock and a concealed bottom one, as a slice that fails at its bottom macroblock leaves it. ``ntv_dbf`` took the kind of each macroblock from its own ``field`` bit and made every concealed macroblock a frame macroblock, so the concealed macroblock was placed over lines 16 to 31 and replaced the even lines of the top field macroblock there, while the odd lines 1 to 15 were written from stale window samples. A concealed top macroblock over a decoded field bottom one failed the same way.
      - high
      - The top macroblock decides the kind of its pair for both macroblocks, and a concealed top macroblock makes a frame pair (pixel path page, Pair kind).

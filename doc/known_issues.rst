@@ -104,8 +104,6 @@ Weaknesses
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
      - ``ntv_mvp`` reads a co-located pair with a decoded field top macroblock and a concealed bottom one as a field pair, so the concealed bottom macroblock's frame vectors are used as the vectors of a bottom field macroblock. This follows the one flag per pair of 8.4.1.2.1 and is exact for every pair that is not split. The model follows the same rule, and ``test-mvp`` reaches such pairs (``mvp-split-*``), but no top-level case has a split pair under a direct macroblock.
-   * - Width of a CABAC mvd magnitude
-     - ``ntv_mbsyn_cabac`` adds the UEG3 suffix of an mvd to a 16-bit magnitude. A suffix of order 15, which only a damaged stream gives, can carry it past 65,535, and the wrapped value can fall inside the mvd range and pass the range check (found by reading, no case reaches it).
    * - Reference cache across pictures
      - ``ntv_refc`` clears its block cache at every picture, so neighboring pictures that read the same reference fetch its blocks again. Keeping lines would need the context's OPEN and CLOSE and a serial number wrap rule that ``ntv_refc`` does not see (``backend.rst``, Reuse across pictures).
    * - One cache set for many references

@@ -211,6 +211,19 @@ for kind in pcm pcm_mono escape noise; do
   simulate "mbsyn-$name-s3" "$name/split" 3 +ring_bytes=1024 +reader=5 +stall=50
 done
 
+# A written CABAC stream whose mvd magnitude passes 65,535 and must end the slice. ffmpeg does not
+# check the mvd range, so only the model is asked.
+name="directed_mvd_wrap"
+echo "test-mbsyn: case $name"
+mkdir -p "$build/cases/$name"
+if python3 dv/mbsyn/write_stream.py mvd_wrap "$build/cases/$name/stream.264" >"$build/cases/$name/write.log" 2>&1 &&
+  prepare "$name" "$build/cases/$name/stream.264" && grep -q "mvd out of range" "$build/cases/$name/model.log"; then
+  simulate "mbsyn-$name-s1" "$name" 1
+  simulate "mbsyn-$name-s3" "$name/split" 3 +ring_bytes=1024 +reader=5 +stall=50
+else
+  record "mbsyn-$name" 0
+fi
+
 # Damaged slice data: flipped bits and slices cut short
 for stream in dv/tests/cases/qcif_main_refs_b.264 dv/tests/cases/qcif_high_8x8_cqm.264 dv/tests/cases/qcif_main_slices.264 \
   dv/tests/cases/qcif_high_cabac_slices.264 dv/tests/cases/qcif_main_cabac_ip.264 \

@@ -8,8 +8,13 @@ escape    three IDR pictures whose Intra4x4 blocks carry random levels up
           to 8000, so every level_prefix escape, suffixLength step and nC
           table is used
 noise     an x264 High profile intra stream of noise at QP 1
+mvd_wrap  a one-macroblock CABAC IDR picture, then a P picture whose
+          horizontal mvd has a UEG3 suffix of order 15 and a magnitude of
+          65,536, which is out of range
 """
+import os
 import random
+import re
 import subprocess
 import sys
 
@@ -271,6 +276,218 @@ def intra_picture(mono, seed, escape_levels=False):
     return nal(5, writer)
 
 
+def model_tables():
+    """rangeTabLPS and the state transitions, read from the reference model's source."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model", "cabac_engine.cpp")
+    with open(path) as handle:
+        text = handle.read()
+
+    def numbers(name):
+        body = re.search(name + r"[^=]*=\s*\{(.*?)\};", text, re.S).group(1)
+        return [int(value) for value in re.findall(r"\d+", body)]
+
+    lps = numbers("kRangeTabLps")
+    return [lps[index:index + 4] for index in range(0, 256, 4)], numbers("kTransIdxLps"), numbers("kTransIdxMps")
+
+
+def init_table():
+    """(m, n) per ctxIdx for I slices and cabac_init_idc 0 to 2."""
+    path = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "model", "tables", "cabac_init.txt")
+    table = {}
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("#") or not line.strip():
+                continue
+            fields = line.split()
+            table[int(fields[0])] = [tuple(int(value) for value in pair.split(",")) for pair in fields[1:]]
+    return table
+
+
+class CabacWriter:
+    """Arithmetic encoder of H.264 9.3.4.2, writing into a BitWriter."""
+
+    def __init__(self, writer, column, qp):
+        self.writer = writer
+        self.range_lps, self.trans_lps, self.trans_mps = model_tables()
+        self.state = {}
+        self.mps = {}
+        for ctx, pairs in init_table().items():
+            m, n = pairs[column]
+            pre = min(max(((m * qp) >> 4) + n, 1), 126)
+            self.state[ctx] = 63 - pre if pre <= 63 else pre - 64
+            self.mps[ctx] = 0 if pre <= 63 else 1
+        self.low = 0
+        self.range = 510
+        self.first = True
+        self.outstanding = 0
+
+    def put(self, bit):
+        if self.first:
+            self.first = False
+        else:
+            self.writer.u(1, bit)
+        while self.outstanding:
+            self.writer.u(1, 1 - bit)
+            self.outstanding -= 1
+
+    def renorm(self):
+        while self.range < 256:
+            if self.low < 256:
+                self.put(0)
+            elif self.low >= 512:
+                self.low -= 512
+                self.put(1)
+            else:
+                self.low -= 256
+                self.outstanding += 1
+            self.range <<= 1
+            self.low <<= 1
+
+    def decision(self, ctx, bin_value):
+        state = self.state[ctx]
+        r_lps = self.range_lps[state][(self.range >> 6) & 3]
+        self.range -= r_lps
+        if bin_value != self.mps[ctx]:
+            self.low += self.range
+            self.range = r_lps
+            if state == 0:
+                self.mps[ctx] = 1 - self.mps[ctx]
+            self.state[ctx] = self.trans_lps[state]
+        else:
+            self.state[ctx] = self.trans_mps[state]
+        self.renorm()
+
+    def bypass(self, bin_value):
+        self.low <<= 1
+        if bin_value:
+            self.low += self.range
+        if self.low >= 1024:
+            self.put(1)
+            self.low -= 1024
+        elif self.low < 512:
+            self.put(0)
+        else:
+            self.low -= 512
+            self.outstanding += 1
+
+    def terminate(self, bin_value):
+        """end_of_slice_flag; a 1 flushes and writes the rbsp_stop_one_bit."""
+        self.range -= 2
+        if bin_value:
+            self.low += self.range
+            self.range = 2
+            self.renorm()
+            self.put((self.low >> 9) & 1)
+            self.writer.u(1, (self.low >> 8) & 1)
+            self.writer.u(1, 1)
+        else:
+            self.renorm()
+
+
+def cabac_parameter_sets():
+    sps = BitWriter()
+    sps.u(8, 77)  # Main
+    sps.u(8, 0)
+    sps.u(8, 30)
+    sps.ue(0)
+    sps.ue(0)  # log2_max_frame_num_minus4
+    sps.ue(2)  # pic_order_cnt_type
+    sps.ue(1)
+    sps.u(1, 0)
+    sps.ue(0)  # one macroblock
+    sps.ue(0)
+    sps.u(1, 1)
+    sps.u(1, 1)
+    sps.u(1, 0)
+    sps.u(1, 0)
+    sps.trailing()
+    pps = BitWriter()
+    pps.ue(0)
+    pps.ue(0)
+    pps.u(1, 1)  # CABAC
+    pps.u(1, 0)
+    pps.ue(0)
+    pps.ue(0)
+    pps.ue(0)
+    pps.u(1, 0)
+    pps.u(2, 0)
+    pps.se(0)
+    pps.se(0)
+    pps.se(0)
+    pps.u(1, 1)
+    pps.u(1, 0)
+    pps.u(1, 0)
+    pps.trailing()
+    return nal(7, sps) + nal(8, pps)
+
+
+def cabac_start(writer):
+    while not writer.aligned():
+        writer.u(1, 1)  # cabac_alignment_one_bit
+
+
+def mvd_wrap_stream():
+    qp = 26
+
+    # IDR: one I_16x16_2_0_0 macroblock with an empty DC block
+    idr = BitWriter()
+    idr.ue(0)
+    idr.ue(7)
+    idr.ue(0)
+    idr.u(4, 0)
+    idr.ue(0)
+    idr.u(1, 0)
+    idr.u(1, 0)
+    idr.se(0)
+    idr.ue(1)
+    cabac_start(idr)
+    encoder = CabacWriter(idr, 0, qp)
+    for ctx, bin_value in ((3, 1), (None, 0), (6, 0), (7, 0), (9, 1), (10, 0)):
+        if ctx is None:
+            encoder.terminate(bin_value)
+        else:
+            encoder.decision(ctx, bin_value)
+    encoder.decision(64, 0)  # intra_chroma_pred_mode
+    encoder.decision(60, 0)  # mb_qp_delta
+    encoder.decision(88, 0)  # coded_block_flag of the DC block, both neighbors missing
+    encoder.terminate(1)
+    while not idr.aligned():
+        idr.u(1, 0)
+
+    # P picture: P_L0_16x16 with mvd_l0 x of 9 + 65,527
+    picture = BitWriter()
+    picture.ue(0)
+    picture.ue(5)
+    picture.ue(0)
+    picture.u(4, 1)
+    picture.u(1, 0)  # num_ref_idx_active_override_flag
+    picture.u(1, 0)  # ref_pic_list_modification_flag_l0
+    picture.u(1, 0)  # adaptive_ref_pic_marking_mode_flag
+    picture.ue(0)  # cabac_init_idc
+    picture.se(0)
+    picture.ue(1)
+    cabac_start(picture)
+    encoder = CabacWriter(picture, 1, qp)
+    encoder.decision(11, 0)  # mb_skip_flag
+    for ctx in (14, 15, 16):
+        encoder.decision(ctx, 0)
+    for ctx in (40, 43, 44, 45, 46, 46, 46, 46, 46):
+        encoder.decision(ctx, 1)
+    for _ in range(12):
+        encoder.bypass(1)  # unary part, k from 3 to 15
+    encoder.bypass(0)
+    for _ in range(15):
+        encoder.bypass(1)
+    encoder.bypass(0)  # sign
+    encoder.decision(47, 0)  # mvd_l0 y
+    for ctx in (73, 74, 75, 76, 77):
+        encoder.decision(ctx, 0)  # coded_block_pattern
+    encoder.terminate(1)
+    while not picture.aligned():
+        picture.u(1, 0)
+    return cabac_parameter_sets() + nal(5, idr) + b"\x00\x00\x00\x01" + escape(bytes([0x41]) + picture.data())
+
+
 def main():
     kind, out = sys.argv[1], sys.argv[2]
     if kind in ("pcm", "pcm_mono"):
@@ -280,6 +497,9 @@ def main():
     elif kind == "escape":
         with open(out, "wb") as handle:
             handle.write(parameter_sets(False) + b"".join(intra_picture(False, seed, True) for seed in (11, 12, 13)))
+    elif kind == "mvd_wrap":
+        with open(out, "wb") as handle:
+            handle.write(mvd_wrap_stream())
     elif kind == "noise":
         subprocess.run(
             ["ffmpeg", "-hide_banner", "-loglevel", "error", "-nostdin", "-y", "-f", "lavfi", "-i",

@@ -443,6 +443,8 @@ module ntv_mbsyn_mbfsm
             end else if (!walk_uses) begin
               step <= step + 5'd1;
               sub_index <= '0;
+            end else if (step_fire && value_bad) begin
+              state <= M_ERROR;
             end else if (step_fire) begin
               component <= !component;
               if (component) begin
