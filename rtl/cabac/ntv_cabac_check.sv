@@ -207,9 +207,9 @@ bind ntv_cabac_core ntv_cabac_check #(
                     (ctrl_q.phase == PH_LAST) || (ctrl_q.phase == PH_LVL)),
     .line_valid(line_valid),
     .line_tag(line_tag),
-    .step_row0(step_q.desc.ctx0[CABAC_CTX_W-1:3]),
-    .step_row1_if0(step_q.desc.ctx1_if0[CABAC_CTX_W-1:3]),
-    .step_row1_if1(step_q.desc.ctx1_if1[CABAC_CTX_W-1:3]),
+    .step_row0(step_q.desc.ctx0[ntv_pkg::CABAC_CTX_W-1:3]),
+    .step_row1_if0(step_q.desc.ctx1_if0[ntv_pkg::CABAC_CTX_W-1:3]),
+    .step_row1_if1(step_q.desc.ctx1_if1[ntv_pkg::CABAC_CTX_W-1:3]),
     .step_two_if0(step_q.desc.two_if0),
     .step_two_if1(step_q.desc.two_if1)
 );

@@ -58,6 +58,9 @@ module ntv_cabac_core
   logic [4:0] rsp_count_q;
   logic [15:0] rsp_value_q;
 
+  logic req_accept;
+  logic init_accept;
+
   // Bit buffer
   logic [BUF_BITS-1:0] buffer_q;
   logic [BUF_COUNT_W-1:0] buffer_count_q;
@@ -134,8 +137,6 @@ module ntv_cabac_core
   );
 
   // Request fields and the cache rows they need
-  logic req_accept;
-  logic init_accept;
   req_t req_in;
   req_t req_q;
   logic all_hit;
@@ -562,7 +563,7 @@ module ntv_cabac_core
   end
 
   // A failing or cancelled step changes no context and takes no bits
-  assign update_en = (fail || ceiling_hit || cabac.cancel) ? 2'b00 : step_update_en;
+  assign update_en   = (fail || ceiling_hit || cabac.cancel) ? 2'b00 : step_update_en;
 
   assign stop_engine = fail || ceiling_hit || term_stop;
 
@@ -571,9 +572,9 @@ module ntv_cabac_core
   logic [BIN_COUNT_W-1:0] other_bins_d;
 
   always_comb begin
-    coef_bins_d  = cabac.mb_start ? '0 : coef_bins_q;
+    coef_bins_d = cabac.mb_start ? '0 : coef_bins_q;
     other_bins_d = cabac.mb_start ? '0 : other_bins_q;
-    coef_bins_d  = coef_bins_d + BIN_COUNT_W'(coef_bins_now);
+    coef_bins_d = coef_bins_d + BIN_COUNT_W'(coef_bins_now);
     other_bins_d = other_bins_d + BIN_COUNT_W'(bins_now - coef_bins_now);
     ceiling_hit = (coef_bins_d > BIN_COUNT_W'(MB_COEF_BIN_CEILING)) ||
         (other_bins_d > BIN_COUNT_W'(MB_OTHER_BIN_CEILING));

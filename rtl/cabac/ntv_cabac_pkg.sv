@@ -85,6 +85,8 @@ package ntv_cabac_pkg;
     logic cat5;
     logic field;
     logic [POS_W-1:0] last_pos;
+    logic single;  // maxNumCoeff of 1
+    logic map_two;  // maxNumCoeff above 2
     cabac_ctx_t sig_base;
     cabac_ctx_t last_base;
     cabac_ctx_t abs_base;
@@ -150,7 +152,7 @@ package ntv_cabac_pkg;
       result.phase = PH_DEC;
     end else if (r.cbf) begin
       result.phase = PH_CBF;
-    end else if (r.last_pos == '0) begin
+    end else if (r.single) begin
       result.phase = PH_LVL;
     end else begin
       result.phase = PH_SIG;

@@ -317,8 +317,20 @@ module ntv_cabac_prep
     end
   end
 
+  // Take the bin pattern of a first step from the maxNumCoeff compares made at the port, which
+  // keeps the last position subtraction off the path from the request input
+  function automatic desc_t describe_start(req_t r);
+    desc_t desc;
+    ctrl_t target;
+    target = start_ctrl(r);
+    desc   = describe(r, target);
+    if (target.phase == PH_SIG) desc.two_if0 = r.map_two;
+    if (target.phase == PH_CBF) desc.two_if1 = !r.single;
+    return desc;
+  endfunction
+
   // First step of the offered request, and the step after a fill or a level suffix
-  assign start_step  = prepare(describe(start_req, start_ctrl(start_req)), no_fwd);
+  assign start_step  = prepare(describe_start(start_req), no_fwd);
   assign resume_step = prepare(describe(req, resume_ctrl), no_fwd);
 
   // Next coefficient after a level suffix

@@ -48,6 +48,8 @@ module ntv_cabac_request
     req_in.cat5 = (req_block_cat == 4'd5);
     req_in.field = req_field;
     req_in.last_pos = POS_W'(req_max_coef - 7'd1);
+    req_in.single = (req_max_coef == 7'd1);
+    req_in.map_two = (req_max_coef > 7'd2);
     if (req_block_cat == 4'd5) begin
       req_in.sig_base  = req_field ? SIG8X8_FIELD_BASE : SIG8X8_FRAME_BASE;
       req_in.last_base = req_field ? LAST8X8_FIELD_BASE : LAST8X8_FRAME_BASE;
