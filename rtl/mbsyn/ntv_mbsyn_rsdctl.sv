@@ -201,9 +201,7 @@ module ntv_mbsyn_rsdctl
     end
   end
 
-  // A luma 8x8 block starts with its RESIDUAL request, which waits for the residual sequencer
-  assign first_valid = cabac && first_found &&
-      !(transform_8x8 && (first_step != SEQ_LUMA_DC) && (first_step <= 5'd16));
+  assign first_valid = cabac && first_found;
 
   // Start a block once the previous one leaves the collect buffer; an empty 4x4 block needs no handoff
   assign can_start = !pend || handoff_ready;
