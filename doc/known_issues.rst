@@ -21,7 +21,7 @@ Features not built
    * - Whole-design synthesis
      - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine, with most parts moved by hand to further scheduler runs as ``synthesis.rst`` describes) all fourteen parts finished (3.47 million cells, the last, ``ntv_itq``, after 78 minutes and ``ntv_refc`` after 65), but the joined netlist, the floorplan of the whole design and its unit table were not run, so the whole design has no cross-unit path or hold figure. The floorplan would not fit the 10 GB that a run may take on the shared machine: OpenROAD held 2.6 GB for the 512,274 cells of ``ntv_dbf``, which puts the whole design near 17 GB. Timing the top with a timing model per part is the step to try next. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
-     - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first coded_block_flag, and the residual blocks (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), mb_qp_delta into a first block that is a luma 8x8 block, end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock. The coded_block_flag of a coded block is still its own request, because taking it into the RESIDUAL request needs a change of ``ntv_cabac``.
+     - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first residual block (luma 8x8 blocks included), and the residual blocks, each of which is one RESIDUAL request with its coded_block_flag inside (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock, and a remainder does not share a request with the next mode's flag. These elements cost little on ``intra_qp16``, where residual syntax takes 358.7 of 407.0 cycles per macroblock at 1.99 bins per cycle (``make perf-mbsyn``), close to the two bins per cycle of the engine.
 
 Failing test cases
 ------------------
@@ -43,9 +43,9 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
      - Met on every picture measured (``make perf``): I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, and B pictures 87.8 to 88.2 on the first three B pictures of ``perf_1080_pan`` and ``perf_1080_objects``. The run was capped at 4,000,000 cycles, so the later pictures of those streams and the other two target streams were not measured. On the 1920x1088 MBAFF stream ``perf_1080_mbaff`` the first four pictures took 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) cycles per macroblock, measured with the ``make perf`` script without its build step and capped at 3,000,000 cycles. None of these runs was repeated on the tree that landed last.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives 1.94 bins per cycle over the residual syntax of QCIF intra QP 16 with CABAC requests chained across syntax elements and residual blocks (1.90 before).
+     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives 1.99 bins per cycle over the residual syntax of QCIF intra QP 16 with each residual block one RESIDUAL request with its coded_block_flag inside (1.94 before, 1.90 with requests chained only within an element), and ``make test-cabac`` gives 2.10 in case ``cabac_qp16_joined_s1``.
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16 at the time). With CABAC requests chained across syntax elements and residual blocks, ``make perf-mbsyn`` gives 416.0 cycles per macroblock on QCIF intra QP 16 (367.7 of them residual syntax), which is still far above 163. ``make perf`` has not been run again since. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
+     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16 at the time). With CABAC requests chained across syntax elements and residual blocks, and each residual block one RESIDUAL request with its coded_block_flag inside, ``make perf-mbsyn`` gives 407.0 cycles per macroblock on QCIF intra QP 16 (358.7 of them residual syntax at 1.99 bins per cycle, 48.3 other), which is still far above 163. The residual syntax runs close to the two bins per cycle of the decision step, so the intra QP 16 rate is bounded by the bins themselves rather than by request overhead. ``make perf`` has not been run again since. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
@@ -73,7 +73,7 @@ Weaknesses
    * - Flop arrays over 4,096 bits
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
    * - Modules over about 600 lines of logic
-     - ``ntv_cabac_core`` has about 830 lines after the registered engine boundary moved the bit buffer into it, and it has not been split. ``ntv_dpb`` is split into modules of at most 595 lines of logic (lines that are not blank, comments or declarations).
+     - ``ntv_cabac_core`` is split: the bit buffer (``ntv_cabac_bitbuf``) and the request decode with the cache row checks (``ntv_cabac_request``) are modules of their own, and the core keeps about 470 lines of logic. ``ntv_dpb`` is split into modules of at most 595 lines of logic (lines that are not blank, comments or declarations).
    * - ``make elab`` limits
      - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
    * - ``opt_expr`` topological sort message
@@ -125,7 +125,7 @@ Weaknesses
    * - Descriptor responses of a field pair
      - ``desc_wait`` is one flag per slot, and the descriptor response of a first field clears it even when the descriptor write of the second field is already outstanding, so the PIC entry of the pair could be written before that write has its response. It needs a first-field response slower than the whole second field (found by reading, not run).
    * - CABAC cost outside residual blocks
-     - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
+     - On ``intra_qp16`` (``make perf-mbsyn``) the syntax outside residual blocks takes 48.3 cycles per macroblock: about 17.8 for the intra modes, 8.5 for mb_type, 5.7 waiting for the packer before the commit and about 5 for end_of_slice_flag and the start of the next macroblock. A DECISION request takes two cycles from request to response, so an element decodes at most one two-bin request every two cycles, chained or not.
    * - Streams of the performance figures
      - The 1080p streams use synthetic content only (ffmpeg test sources). x264 turns weighted prediction off for ``perf_1080_mbaff``.
    * - Field streams checked against the model only
