@@ -64,7 +64,7 @@ package ntv_mbsyn_bins_pkg;
         result.ctx = cat_cbf_base(block_cat_in) + CABAC_CTX_W'(cbf_inc_in[0]) +
             CABAC_CTX_W'({cbf_inc_in[1], 1'b0});
         result.cat = block_cat_in;
-        result.op  = CABAC_RESIDUAL;
+        result.op = CABAC_RESIDUAL;
       end
       default: begin
       end

@@ -253,8 +253,8 @@ module ntv_mbsyn_cabac
   logic coef_chain;
   logic block_empty;
 
-  assign coef_take = (state == E_COEF) && cabac.coef_valid && !coef_hold;
-  assign coef_chain = coef_take && cabac.coef_last && ahead_valid_q;
+  assign coef_take   = (state == E_COEF) && cabac.coef_valid && !coef_hold;
+  assign coef_chain  = coef_take && cabac.coef_last && ahead_valid_q;
   assign block_empty = (state == E_COEF) && cabac.rsp_valid && !cabac.rsp_bins[0];
 
   // Saturate a damaged mvd magnitude, so that the range check rejects it instead of a wrapped value
