@@ -51,7 +51,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. 16 streams differ from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differ from the model; these differences are in damaged areas and have not been examined. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL gives a worst setup slack of +128.8 ps in the flow's floorplan report (slow corner, before placement), from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data. The unit's own timing step (``syn/timing.tcl``) had not finished when this was written, and the unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
