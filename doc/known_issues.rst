@@ -21,7 +21,7 @@ Features not built
    * - Whole-design synthesis
      - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine, with most parts moved by hand to further scheduler runs as ``synthesis.rst`` describes) all fourteen parts finished (3.47 million cells, the last, ``ntv_itq``, after 78 minutes and ``ntv_refc`` after 65), but the joined netlist, the floorplan of the whole design and its unit table were not run, so the whole design has no cross-unit path or hold figure. The floorplan would not fit the 10 GB that a run may take on the shared machine: OpenROAD held 2.6 GB for the 512,274 cells of ``ntv_dbf``, which puts the whole design near 17 GB. Timing the top with a timing model per part is the step to try next. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
-     - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first coded_block_flag, and the residual blocks (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), mb_qp_delta into a first block that is a luma 8x8 block, end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock. The coded_block_flag of a coded block is still its own request, because taking it into the RESIDUAL request needs a change of ``ntv_cabac``.
+     - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first residual block (luma 8x8 blocks included), and the residual blocks, each of which is one RESIDUAL request with its coded_block_flag inside (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock, and a remainder does not share a request with the next mode's flag. These elements cost little on ``intra_qp16``, where residual syntax takes 358.7 of 407.0 cycles per macroblock at 1.99 bins per cycle (``make perf-mbsyn``), close to the two bins per cycle of the engine.
 
 Failing test cases
 ------------------
@@ -41,15 +41,15 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
      - Met on every picture measured (``make perf``): I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, and B pictures 87.8 to 88.2 on the first three B pictures of ``perf_1080_pan`` and ``perf_1080_objects``. The run was capped at 4,000,000 cycles, so the later pictures of those streams and the other two target streams were not measured. On the 1920x1088 MBAFF stream ``perf_1080_mbaff`` the first four pictures took 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) cycles per macroblock, measured with the ``make perf`` script without its build step and capped at 3,000,000 cycles. None of these runs was repeated on the tree that landed last.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives 1.94 bins per cycle over the residual syntax of QCIF intra QP 16 with CABAC requests chained across syntax elements and residual blocks (1.90 before).
+     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives 1.99 bins per cycle over the residual syntax of QCIF intra QP 16 with each residual block one RESIDUAL request with its coded_block_flag inside (1.94 before, 1.90 with requests chained only within an element), and ``make test-cabac`` gives 2.10 in case ``cabac_qp16_joined_s1``.
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16 at the time). With CABAC requests chained across syntax elements and residual blocks, ``make perf-mbsyn`` gives 416.0 cycles per macroblock on QCIF intra QP 16 (367.7 of them residual syntax), which is still far above 163. ``make perf`` has not been run again since. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
+     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16 at the time). With CABAC requests chained across syntax elements and residual blocks, and each residual block one RESIDUAL request with its coded_block_flag inside, ``make perf-mbsyn`` gives 407.0 cycles per macroblock on QCIF intra QP 16 (358.7 of them residual syntax at 1.99 bins per cycle, 48.3 other), which is still far above 163. The residual syntax runs close to the two bins per cycle of the decision step, so the intra QP 16 rate is bounded by the bins themselves rather than by request overhead. ``make perf`` has not been run again since. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. In that run 16 streams differed from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differed from the model. Their list was not kept. The interlaced streams 1 to 58 (rounds 1 to 3 of 10 and part of round 4), the first progressive round and 15 streams of rounds 12 and 23 were run again on a later tree with at most two workers (``dv/damage/run.sh`` with ``--interlaced 170`` and with ``--count 2000 --every 11 --start 12``, both stopped for time, and ``make test-damage``). They showed four causes, each listed here: the CABAC mvd range (failing test cases), bumping at a frame_num gap and a nonzero pcm_alignment_zero_bit (both in the RTL), and the transform arithmetic on damaged levels (the model, now fixed). The other 112 interlaced streams and the rest of the progressive part were not run again. The run now keeps its differences from the model in ``differences.txt`` of its build folder. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -71,7 +71,7 @@ Weaknesses
    * - Flop arrays over 4,096 bits
      - The tags and line state of ``ntv_refc`` (16 kbit) are flops, because every lookup compares all entries at once. ``ntv_mbsyn`` keeps per-column field and intra flags for MBAFF in 768 flops, and the ``ntv_dbf`` window and left-unit flops grew to 15,104 bits with MBAFF.
    * - Modules over about 600 lines of logic
-     - ``ntv_cabac_core`` has about 830 lines after the registered engine boundary moved the bit buffer into it, and it has not been split. ``ntv_dpb`` is split into modules of at most 595 lines of logic (lines that are not blank, comments or declarations).
+     - ``ntv_cabac_core`` is split: the bit buffer (``ntv_cabac_bitbuf``) and the request decode with the cache row checks (``ntv_cabac_request``) are modules of their own, and the core keeps about 470 lines of logic. ``ntv_dpb`` is split into modules of at most 595 lines of logic (lines that are not blank, comments or declarations).
    * - ``make elab`` limits
      - ``make elab`` reads every unit with its hierarchy kept and the top with the units as black boxes, so a loop that runs through two units is checked only by ``elab-top-loops`` in ``make long``. Yosys does not report a ``logic`` variable that is never assigned (``read_slang`` gives it X), which is left to lint, and a loop that drives nothing is removed before the flattened check. Its longest jobs take 205 s (``elab-dbf``), 186 s (``elab-dpb``) and 163 s (``elab-top``) of processor time, against an aim of two minutes for the stage, and all jobs at once need about 11 GB.
    * - ``opt_expr`` topological sort message
@@ -102,8 +102,6 @@ Weaknesses
      - In sequences with frame_mbs_only_flag clear, every direct macroblock reads both entries of its page row (256 bytes of co-located motion instead of 128), frame pictures included. The first non-direct macroblock of a B slice waits for its early read if the pulse period is under about 100 cycles. A slot never written since OPEN can by chance hold the expected serial number (about 1 in 65,536 per macroblock), which gives wrong but bounded motion.
    * - Split co-located MBAFF pairs
      - ``ntv_mvp`` reads a co-located pair with a decoded field top macroblock and a concealed bottom one as a field pair, so the concealed bottom macroblock's frame vectors are used as the vectors of a bottom field macroblock. This follows the one flag per pair of 8.4.1.2.1 and is exact for every pair that is not split. The model follows the same rule, and ``test-mvp`` reaches such pairs (``mvp-split-*``), but no top-level case has a split pair under a direct macroblock.
-   * - Width of a CABAC mvd magnitude
-     - ``ntv_mbsyn_cabac`` adds the UEG3 suffix of an mvd to a 16-bit magnitude. A suffix of order 15, which only a damaged stream gives, can carry it past 65,535, and the wrapped value can fall inside the mvd range and pass the range check (found by reading, no case reaches it).
    * - Reference cache across pictures
      - ``ntv_refc`` clears its block cache at every picture, so neighboring pictures that read the same reference fetch its blocks again. Keeping lines would need the context's OPEN and CLOSE and a serial number wrap rule that ``ntv_refc`` does not see (``backend.rst``, Reuse across pictures).
    * - One cache set for many references
@@ -131,7 +129,7 @@ Weaknesses
    * - Descriptor responses of a field pair
      - ``desc_wait`` is one flag per slot, and the descriptor response of a first field clears it even when the descriptor write of the second field is already outstanding, so the PIC entry of the pair could be written before that write has its response. It needs a first-field response slower than the whole second field (found by reading, not run).
    * - CABAC cost outside residual blocks
-     - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
+     - On ``intra_qp16`` (``make perf-mbsyn``) the syntax outside residual blocks takes 48.3 cycles per macroblock: about 17.8 for the intra modes, 8.5 for mb_type, 5.7 waiting for the packer before the commit and about 5 for end_of_slice_flag and the start of the next macroblock. A DECISION request takes two cycles from request to response, so an element decodes at most one two-bin request every two cycles, chained or not.
    * - Streams of the performance figures
      - The 1080p streams use synthetic content only (ffmpeg test sources). x264 turns weighted prediction off for ``perf_1080_mbaff``.
    * - Field streams checked against the model only

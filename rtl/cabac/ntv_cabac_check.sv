@@ -203,13 +203,13 @@ bind ntv_cabac_core ntv_cabac_check #(
     .fill_req(fill_req),
     .armed_q(armed_q),
     .all_hit(all_hit),
-    .residual_phase((ctrl_q.phase == PH_SIG) || (ctrl_q.phase == PH_LAST) ||
-                    (ctrl_q.phase == PH_LVL)),
+    .residual_phase((ctrl_q.phase == PH_CBF) || (ctrl_q.phase == PH_SIG) ||
+                    (ctrl_q.phase == PH_LAST) || (ctrl_q.phase == PH_LVL)),
     .line_valid(line_valid),
     .line_tag(line_tag),
-    .step_row0(step_q.desc.ctx0[CABAC_CTX_W-1:3]),
-    .step_row1_if0(step_q.desc.ctx1_if0[CABAC_CTX_W-1:3]),
-    .step_row1_if1(step_q.desc.ctx1_if1[CABAC_CTX_W-1:3]),
+    .step_row0(step_q.desc.ctx0[ntv_pkg::CABAC_CTX_W-1:3]),
+    .step_row1_if0(step_q.desc.ctx1_if0[ntv_pkg::CABAC_CTX_W-1:3]),
+    .step_row1_if1(step_q.desc.ctx1_if1[ntv_pkg::CABAC_CTX_W-1:3]),
     .step_two_if0(step_q.desc.two_if0),
     .step_two_if1(step_q.desc.two_if1)
 );
