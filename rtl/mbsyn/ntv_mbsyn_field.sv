@@ -56,6 +56,15 @@ module ntv_mbsyn_field
 
   assign bits_ok   = (avail >= WIN_COUNT_W'(STEP_BITS)) || ended;
 
+  // Alignment bits up to the byte boundary: zeros before I_PCM samples, ones before CABAC data
+  logic [7:0] align_mask;
+  logic [7:0] align_bits;
+  logic align_bad;
+
+  assign align_mask = 8'hFF << byte_phase;
+  assign align_bits = window[WIN_BITS-1-:8] & align_mask;
+  assign align_bad  = (state == M_PCM_ALIGN) ? (align_bits != 8'h00) : (align_bits != align_mask);
+
   always_comb begin
     eg_zeros = 5'd31;
     for (int bit_index = EG_MAX_ZEROS; bit_index >= 0; bit_index--) begin
@@ -117,7 +126,8 @@ module ntv_mbsyn_field
         end
         M_PCM_ALIGN, M_CABAC_ALIGN: begin
           if (bits_ok) begin
-            fail = ended && (WIN_COUNT_W'(4'd8 - 4'(byte_phase)) > avail) && (byte_phase != 3'd0);
+            fail = (ended && (WIN_COUNT_W'(4'd8 - 4'(byte_phase)) > avail) || align_bad) &&
+                (byte_phase != 3'd0);
             own_consume = (fail || (byte_phase == 3'd0)) ? '0 : USE_W'(4'd8 - 4'(byte_phase));
           end
         end
