@@ -19,14 +19,19 @@ The flow writes several gigabytes, so it runs in ``$SYN_WORK`` (default
 ==================================  ==========================================
 Command                             Result
 ==================================  ==========================================
-``make synth``                      synthesis, floorplan and timing of
-                                    ``ntv_top`` at full size, with the unit
-                                    table
-``make synth-top-report``           the timing report and the unit table of
-                                    the last ``make synth``, read again from
-                                    its floorplan database
+``make synth``                      synthesis of every unit and of the
+                                    top-level wiring as parts, timing of each
+                                    part with its timing models, and timing of
+                                    ``ntv_top`` with the models, with the
+                                    whole-design table
+``make synth-top-report``           the top-level timing and the table again,
+                                    from the part models in ``$SYN_WORK``
+``make synth-models``               timing and timing models of every
+                                    synthesized part whose models are older
+                                    than its netlist
 ``make synth-parts-report``         timing of every synthesized part of the
-                                    last ``make synth`` on its own netlist
+                                    last ``make synth`` through the flow's
+                                    own timing script
 ``make macros``                     memory macros per unit, from elaboration
                                     only
 ``make synth-<unit>``               synthesis, floorplan and timing of one
@@ -39,76 +44,79 @@ Command                             Result
                                     from the reports in ``$SYN_WORK``
 ==================================  ==========================================
 
-=====================  =========  ================================================
-Variable               Default    Meaning
-=====================  =========  ================================================
-``SYN_WORK``           see above  work folder of the flow
-``SYN_MEMORY_MB``      10000      memory that the parts of ``make synth`` may
-                                  hold together
-``SYN_FREE_MB``        2048       memory that must stay available on the machine
-                                  before another part starts
-``SYN_JOBS``           0          most parts side by side, 0 for no limit other
-                                  than memory
-``SYN_TOP_MEMORY_MB``  10000      address space limit of the OpenROAD steps of
-                                  the whole design
-``SYN_CORES``          ``JOBS``   threads of the OpenROAD steps
-``SYN_QUICK``          0          1 stops the floorplan stage before macro
-                                  placement and reports there
-``SYN_MOCK``           0          1 replaces large memories by the flow's stand-in
-=====================  =========  ================================================
+=======================  =========  ================================================
+Variable                 Default    Meaning
+=======================  =========  ================================================
+``SYN_WORK``             see above  work folder of the flow
+``SYN_REUSE``            empty      other work folders, separated by colons, whose
+                                    netlists ``make synth`` takes when their key
+                                    matches
+``SYN_MEMORY_MB``        9000       memory that the parts of ``make synth`` may
+                                    hold together
+``SYN_FREE_MB``          2048       memory that must stay available on the machine
+                                    before another part starts
+``SYN_JOBS``             0          most parts side by side, 0 for no limit other
+                                    than memory
+``SYN_MODEL_JOBS``       2          part timing runs side by side
+``SYN_MODEL_MEMORY_MB``  4500       address space limit of each part timing run
+``SYN_TOP_MEMORY_MB``    4500       address space limit of the top-level timing
+``SYN_PATH_COUNT``       400        endpoints listed by the top-level timing, for
+                                    setup and for hold
+``SYN_CORES``            ``JOBS``   threads of the OpenROAD steps of one unit
+``SYN_QUICK``            0          1 stops the floorplan stage of
+                                    ``make synth-<unit>`` before macro placement
+                                    and reports there
+``SYN_MOCK``             0          1 replaces large memories by the flow's stand-in
+=======================  =========  ================================================
 
 Macro placement moves macros only, so ``SYN_QUICK=1`` changes neither the
 netlist nor the timing before placement, and the ``stage`` line of each
 report says where it was taken (``2_1_floorplan`` or ``2_floorplan``).
+``make synth`` stops at the synthesized netlists and does not use it.
 
 The whole design
 ~~~~~~~~~~~~~~~~
 
 ``make synth`` takes ``ntv_top`` through these steps:
 
-1. The flow elaborates the whole design once (``1_1_yosys_canonicalize``).
-   This step is skipped when no file in ``rtl/`` and not ``syn/config.mk``
-   changed since the last run.
-2. ``syn/split.tcl`` cuts the elaborated design into 14 parts, one per
+1. ``syn/part_key.sh`` gives every part a key (``keys.tsv`` in the parts
+   folder). A part whose netlist has that key in this work folder, or in a
+   folder of ``SYN_REUSE``, is not synthesized again (see Reusing parts).
+2. When a part is left to synthesize, the flow elaborates the whole design
+   once (``1_1_yosys_canonicalize``). The elaboration is skipped when no file
+   in ``rtl/`` and not ``syn/config.mk`` changed since the last run.
+3. ``syn/split.tcl`` cuts the elaborated design into 14 parts, one per
    unit and one for the top-level wiring, in which every unit is a black box.
-   A part whose design did not change keeps its old file, so make does not
-   synthesize it again.
-3. The parts are synthesized side by side by ``syn/parts.py``, each with
+4. The parts are synthesized side by side by ``syn/parts.py``, each with
    the flow's synthesis script and the top-level settings
    (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
-   module above about 20,000 gate equivalents is mapped on its own).
-4. The part netlists are joined into one ``ntv_top`` netlist, which the flow
-   reads and flattens for the floorplan stage.
-5. ``syn/timing.tcl`` writes the headline figures and the worst paths
-   (``ntv_timing.rpt``), and ``syn/units.tcl`` writes the unit table
-   (``ntv_units.rpt``), both under ``reports/asap7/ntv_top/base`` in
-   ``$SYN_WORK/ntv_top``. ``syn/stages.sh`` prints the time and peak memory
-   of every step.
+   module above about 20,000 gate equivalents is mapped on its own). The key
+   is written beside the netlist once the part has finished.
+5. ``syn/part_model.tcl`` times every unit on its own netlist in OpenSTA
+   and writes its timing models (``make synth-models``).
+6. ``syn/top_model.tcl`` times the top-level wiring with the unit models in
+   place of the units, and ``syn/table.py`` prints the whole-design table
+   (``make synth-top-report``). ``syn/stages.sh`` then prints the time and
+   peak memory of every step.
 
 The parts are scheduled by memory, not by core count, because memory is
-what stopped the first run. ``syn/parts.py`` starts the largest part that
-fits while the parts already running hold less than ``SYN_MEMORY_MB``
-together and the machine still has ``SYN_FREE_MB`` available after it. The
-first part always starts, so a part larger than the budget runs alone. Each
-part is charged 1.15 times its peak from ``syn/part_memory.tsv`` or from an
-earlier run in this checkout, whichever is larger, and 1.2 GB when neither
-has measured it. While a part runs, the proportional memory (PSS, so that
-pages shared between the flow's processes count once) of its whole process
-group is sampled every 2 s, and a part that has grown past its charge is
-charged what it holds. When the parts together hold more than the budget,
-the youngest of them is stopped (``SIGSTOP``) and no part starts. The oldest
-stopped part goes on when its charge fits again. Only a part that finished,
-or that was killed for memory, leaves its peak for the next run. The peaks of every run are kept in
-``$SYN_WORK/ntv_top_parts/memory.tsv``. A part that the kernel kills for
-memory runs once more, alone.
-
-A stopped run resumes where it was. A part whose netlist is newer than its
-design is not run again. The elaboration runs again only when a file of
-``rtl/ntv_top.f``, a file list or ``syn/config.mk`` changed, and the split
-only after a new elaboration (``split.done`` in the parts folder). The split
-rewrites only the parts whose design changed.
-
-Results gives what one run took on this machine before it was stopped.
+what stopped the first run. ``syn/parts.py`` starts the parts that took
+longest in an earlier run first (the ``minutes`` column of
+``syn/part_memory.tsv``), and then the largest part that fits, while the
+parts already running hold less than ``SYN_MEMORY_MB`` together and the
+machine still has ``SYN_FREE_MB`` available after it. The first part always
+starts, so a part larger than the budget runs alone. Each part is charged
+1.15 times its peak from ``syn/part_memory.tsv`` or from an earlier run in
+this work folder, whichever is larger, and 1.2 GB when neither has measured
+it. While a part runs, the proportional memory (PSS, so that pages shared
+between the flow's processes count once) of its whole process group is
+sampled every 2 s, and a part that has grown past its charge is charged what
+it holds. When the parts together hold more than the budget, the youngest of
+them is stopped (``SIGSTOP``) and no part starts. The oldest stopped part
+goes on when its charge fits again. Only a part that finished, or that was
+killed for memory, leaves its peak for the next run, and a part that finished
+also leaves its time. Both are kept in ``$SYN_WORK/ntv_top_parts/memory.tsv``.
+A part that the kernel kills for memory runs once more, alone.
 
 A single Yosys run of the whole design is not used. Run flattened, it did
 not leave the first ``check`` pass in 40 minutes. Run with
@@ -123,42 +131,94 @@ steps as Yosys ``synth`` without its ``check`` passes. Those passes build a
 bit-level loop graph of the wide coarse cells. In the first run they took 5
 to 6 minutes each in ``ntv_inter`` and more than 8 minutes in ``ntv_dbf``,
 three times per part. The netlist does not change (``ntv_bectl`` was
-synthesized both ways and the two netlists are identical). Loops, latches and conflicting drivers are found by ``make elab``,
-and the flow still checks the mapped netlist with ``check -assert -mapped``.
+synthesized both ways and the two netlists are identical). Loops, latches and
+conflicting drivers are found by ``make elab``, and the flow still checks the
+mapped netlist with ``check -assert -mapped``.
 
-The unit table
-~~~~~~~~~~~~~~
+Reusing parts
+~~~~~~~~~~~~~
 
-``syn/units.tcl`` groups the instances and the timing endpoints of the
-floorplan database by the first level of the instance name (``u_host``,
-``u_mem`` and so on). ``top`` holds the few cells of the top-level wiring
-and ``port`` the output ports.
+The key of a part is a SHA-256 over the names and contents of its source
+files, ``syn/config.mk``, ``syn/constraint.sdc``, ``SYN_MOCK`` and the Yosys
+version. The sources of a unit are those that ``make synth-<unit>`` reads
+(the shared lists, the unit's own list and its ``SYN_EXTRA_<unit>`` files),
+and the sources of the top-level wiring are the whole design. The macro
+models in ``rtl/lib/sim`` are left out, because synthesis replaces them by
+black boxes. ``make synth-<unit>`` writes the same key beside its netlist
+(``1_2_yosys.key`` in the results folder), so a unit synthesized on its own
+in another work folder can stand in for the part:
 
-================  ============================================================
-Column            Meaning
-================  ============================================================
-``cells``         standard cells, without well taps
-``area_um2``      cell area with the macros
-``macros``        memory macros
-``endpoints``     register data pins and macro inputs in the unit
-``wns_ps``        worst setup slack of the paths that end in the unit, at the
-                  slow corner, with ideal clocks and without wire parasitics
-``from``          the unit in which that worst path starts
-``depth``         combinational cells on that path
-================  ============================================================
+.. code-block:: sh
 
-Below the table it lists, for each net of ``SYN_TRACE_NETS`` (the sync
-pulse, every ``sync`` signal, the picture queue and the record broadcast),
-the registers each unit has in the net's fan-out and the worst slack through
-the net into that unit. Then come the failing paths, one per endpoint and
-worst first, and the worst path for each pair of units that a path crosses.
+   make synth SYN_QUICK=1 SYN_REUSE=/work/syn/dpb:/work/syn/inter
 
-``make synth-parts-report`` times each part on its own synthesized netlist,
-with the unit ports constrained by the SDC as in ``make synth-<unit>``, and
-writes ``ntv_timing.rpt`` in the part's folder under
-``$SYN_WORK/ntv_top_parts``. It needs no floorplan, so it gives figures per
-unit while the whole design is not finished, but it cannot see the paths that
-cross units.
+``syn/parts.py`` looks for ``<folder>/ntv_<unit>/results/asap7/ntv_<unit>/base``
+(the layout of ``make synth-<unit>``) and for the same path under
+``<folder>/ntv_top_parts`` (the layout of ``make synth``). It copies the
+netlist and its key into the parts folder. The key is written only after a
+synthesis has finished, and it is copied last, so a part stopped half way is
+never taken.
+
+Note that the key leaves out how the netlist was mapped. A unit from
+``make synth-<unit>`` is flattened and has been through the flow's ``check``
+passes, and a part of ``make synth`` keeps the hierarchy above 20,000 gate
+equivalents. Both have the same logic and the same ports, but the mapping and
+so the slack differ by the usual run-to-run amount. A netlist without a key
+(from a checkout that did not write keys) is never taken.
+
+Timing with part models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The joined netlist of all parts would need about 17 GB in OpenROAD (see
+Results), so the top is timed in OpenSTA with a timing model of each unit.
+``syn/part_model.tcl`` reads one part netlist with the slow (``WC``) and
+fast (``BC``) libraries, applies ``syn/constraint.sdc`` and writes two
+Liberty models with ``write_timing_model`` (``ntv_<unit>_WC.lib`` and
+``ntv_<unit>_BC.lib`` in the part's ``model`` folder). A model is one cell
+with the unit's ports and these arcs, each a table over input slew and output
+load:
+
+* setup and hold of every input against ``clk``, from the port through the
+  logic to the first registers and macro pins,
+* clock to output of every output that leaves a register or a macro,
+* input to output of every combinational feedthrough.
+
+The internal register paths are not in the model, so the same run also writes
+``ntv_part.rpt`` with the unit's own figures: cells, flops, macros and area,
+the worst register-to-register path and the worst path of all at ``WC``, the
+worst hold path at ``BC``, and for every ``sync`` port its direct loads, the
+registers it reaches and its worst path. The models are written before the
+false path on ``rst_n`` is set, so that the top sees every arc.
+
+``syn/top_model.tcl`` reads the top-level wiring part (the ``ntv_top`` part of
+the split, which holds the flat ports, the interfaces between the units and
+the sync pulse copies between ``ntv_bectl`` and the stages) with every unit as
+its model, applies the same SDC and cuts ``rst_n``. Its report lists every
+setup endpoint at ``WC`` and every hold endpoint at ``BC`` up to
+``SYN_PATH_COUNT``, worst first, with the unit where the path starts, the unit
+where it ends, the units it passes through and the top-level cells on it, and
+for every sync pulse copy its slack and the unit pins that take it.
+
+``syn/table.py`` joins the part reports and the top-level report into one
+table:
+
+* one row per unit: cells, flops, macros, area, register-to-register slack,
+  slack of all paths with the port delays of the SDC, hold slack and the
+  worst path,
+* the worst cross-unit paths and the worst path of every pair of units,
+* the sync pulse copies, each with its slack at the top and the loads and
+  registers it reaches in its unit,
+* the worst hold paths of the top at ``BC``,
+* the worst setup slack and hold slack of the whole design, which take the
+  register paths of every unit and the top-level paths (a port path of a
+  unit alone is replaced by the real path through the top).
+
+All figures are before placement, with ideal clocks and without wire
+parasitics. The model arcs are exact for the netlist, so a cross-unit path is
+the driving unit's clock-to-output time, the top-level wiring and the
+receiving unit's setup time, without the 30 % port budgets of the SDC.
+``make synth-top-report`` fails when a unit has no model, and lists the
+units it lacks.
 
 Constraints
 -----------

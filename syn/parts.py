@@ -2,6 +2,7 @@
 # Synthesis parts scheduled by memory
 import argparse
 import os
+import shutil
 import signal
 import subprocess
 import sys
@@ -11,7 +12,7 @@ PAGE_KB = os.sysconf("SC_PAGE_SIZE") // 1024
 POLL_SECONDS = 2.0
 
 
-def read_table(path):
+def read_table(path, column=1):
     table = {}
     if not path or not os.path.exists(path):
         return table
@@ -20,7 +21,8 @@ def read_table(path):
             fields = line.split()
             if not fields or fields[0].startswith("#") or fields[0] == "part":
                 continue
-            table[fields[0]] = int(fields[1])
+            if len(fields) > column and fields[column] != "-":
+                table[fields[0]] = int(float(fields[column]))
     return table
 
 
@@ -59,18 +61,62 @@ def log(message):
     print(f"parts: {message}", flush=True)
 
 
+def read_keys(path):
+    keys = {}
+    with open(path) as handle:
+        for line in handle:
+            fields = line.split()
+            if len(fields) == 2:
+                keys[fields[0]] = fields[1]
+    return keys
+
+
+def key_of(base):
+    # A netlist counts only with the key file written after its synthesis finished
+    path = os.path.join(base, "1_2_yosys.key")
+    if not os.path.exists(path) or not os.path.exists(os.path.join(base, "1_2_yosys.v")):
+        return None
+    with open(path) as handle:
+        return handle.read().strip()
+
+
+def find_reuse(part, key, folders):
+    # Look in the layout of make synth-<unit> and in the parts folder of make synth
+    for folder in [folder for folder in folders.split(":") if folder]:
+        for base in (os.path.join(folder, part, "results/asap7", part, "base"),
+                     os.path.join(folder, "ntv_top_parts", part, "results/asap7", part, "base")):
+            if key_of(base) == key:
+                return base
+    return None
+
+
+def take(source, target):
+    # Copy the key last, so that an interrupted copy is not taken for a netlist
+    os.makedirs(target, exist_ok=True)
+    for name in ("1_2_yosys.v", "1_2_yosys.sdc"):
+        path = os.path.join(source, name)
+        if os.path.exists(path):
+            shutil.copyfile(path, os.path.join(target, name) + ".new")
+            os.replace(os.path.join(target, name) + ".new", os.path.join(target, name))
+    shutil.copyfile(os.path.join(source, "1_2_yosys.key"), os.path.join(target, "1_2_yosys.key"))
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--parts-dir", required=True)
-    parser.add_argument("--budget-mb", type=int, required=True)
+    parser.add_argument("--budget-mb", type=int, default=9000)
     parser.add_argument("--reserve-mb", type=int, default=2048,
                         help="memory left free for the other jobs of the machine")
     parser.add_argument("--default-mb", type=int, default=1200)
     parser.add_argument("--margin", type=float, default=1.15)
     parser.add_argument("--max-jobs", type=int, default=0)
     parser.add_argument("--table", help="measured peaks shipped with the flow")
-    parser.add_argument("--record", required=True, help="peaks measured by this run")
-    parser.add_argument("--command", required=True, help="command per part, {part} replaced")
+    parser.add_argument("--record", help="peaks measured by this run")
+    parser.add_argument("--command", help="command per part, {part} replaced")
+    parser.add_argument("--keys", required=True, help="part and key per line")
+    parser.add_argument("--reuse", default="", help="work folders to take netlists from, colon separated")
+    parser.add_argument("--check", action="store_true",
+                        help="only take what is up to date or reusable; exit 3 when a part is left")
     parser.add_argument("parts", nargs="+")
     args = parser.parse_args()
 
@@ -78,6 +124,8 @@ def main():
     estimate = read_table(args.table)
     for part, peak in read_table(args.record).items():
         estimate[part] = max(peak, estimate.get(part, 0))
+    minutes = read_table(args.table, 2)
+    minutes.update(read_table(args.record, 2))
 
     def need_mb(part):
         return int(estimate.get(part, args.default_mb) * args.margin)
@@ -95,36 +143,56 @@ def main():
     def netlist(part):
         return os.path.join(args.parts_dir, part, "results/asap7", part, "base")
 
-    def up_to_date(part):
-        base = netlist(part)
-        design = os.path.join(base, "1_1_yosys_canonicalize.rtlil")
-        result = os.path.join(base, "1_2_yosys.v")
-        return os.path.exists(result) and os.path.getmtime(result) >= os.path.getmtime(design)
+    keys = read_keys(args.keys)
 
-    # Skip the parts whose netlist is newer than their design
+    def up_to_date(part):
+        return key_of(netlist(part)) == keys[part]
+
+    # Skip the parts whose netlist has the key of their sources, and copy the ones that
+    # another work folder has with that key
     pending = []
     for part in args.parts:
-        design = os.path.join(netlist(part), "1_1_yosys_canonicalize.rtlil")
-        if not os.path.exists(design):
-            log(f"{part} has no design at {design}")
+        if part not in keys:
+            log(f"{part} has no key in {args.keys}")
             return 1
         if up_to_date(part):
             log(f"{part} up to date")
             continue
+        source = find_reuse(part, keys[part], args.reuse)
+        if source:
+            take(source, netlist(part))
+            log(f"{part} taken from {source}")
+            continue
         pending.append(part)
-    pending.sort(key=need_mb, reverse=True)
+    if args.check:
+        if pending:
+            log(f"{len(pending)} parts to synthesize: {' '.join(pending)}")
+            return 3
+        return 0
+    if not args.command or not args.record:
+        log("synthesis needs --command and --record")
+        return 1
+    for part in pending:
+        design = os.path.join(netlist(part), "1_1_yosys_canonicalize.rtlil")
+        if not os.path.exists(design):
+            log(f"{part} has no design at {design}")
+            return 1
+    # Start the longest parts first, so that none of them is left to run alone at the end,
+    # then the largest of those not timed yet
+    pending.sort(key=lambda part: (minutes.get(part, 0), need_mb(part)), reverse=True)
     log(f"{len(pending)} parts to run, budget {args.budget_mb} MB")
 
     running = {}
     failed = []
     retried = set()
     records = read_table(args.record)
+    record_minutes = read_table(args.record, 2)
 
     def write_record():
         with open(args.record, "w") as handle:
-            handle.write("part peak_mb\n")
+            handle.write("part peak_mb minutes\n")
             for part in sorted(records):
-                handle.write(f"{part} {records[part]}\n")
+                handle.write(f"{part} {records[part]} {record_minutes.get(part, '-')}\n")
 
     def stop_all(signum, frame):
         for job in running.values():
@@ -165,7 +233,7 @@ def main():
         for part in [part for part, job in running.items() if job["process"].poll() is not None]:
             job = running.pop(part)
             code = job["process"].returncode
-            minutes = (time.time() - job["start"]) / 60
+            elapsed = (time.time() - job["start"]) / 60
             # Keep the peak of a part that finished or was killed for memory, the only runs
             # that reached their largest size
             if code == 0 or killed(part, code):
@@ -173,17 +241,19 @@ def main():
                 estimate[part] = max(job["peak"], estimate.get(part, 0))
                 write_record()
             if code == 0:
-                log(f"{part} finished in {minutes:.1f} min, peak {job['peak']} MB")
+                record_minutes[part] = round(elapsed)
+                write_record()
+                log(f"{part} finished in {elapsed:.1f} min, peak {job['peak']} MB")
                 continue
             # A killed part runs again alone, once
             if killed(part, code) and part not in retried:
-                log(f"{part} killed (code {code}) after {minutes:.1f} min, peak {job['peak']} MB,"
+                log(f"{part} killed (code {code}) after {elapsed:.1f} min, peak {job['peak']} MB,"
                     " queued to run alone")
                 retried.add(part)
                 estimate[part] = args.budget_mb
                 pending.insert(0, part)
                 continue
-            log(f"{part} failed (code {code}) after {minutes:.1f} min, peak {job['peak']} MB")
+            log(f"{part} failed (code {code}) after {elapsed:.1f} min, peak {job['peak']} MB")
             failed.append(part)
 
         # Start the largest part that fits the budget and the free memory

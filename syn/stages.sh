@@ -1,5 +1,5 @@
 #!/bin/bash
-# Print the elapsed time and peak memory of every flow step of the top run
+# Print the elapsed time and peak memory of every step of make synth
 set -uo pipefail
 work=$1
 shift
@@ -16,7 +16,11 @@ row() {
     cells=${cells:--}
     area=${area:--}
   fi
-  line=$(grep -h "^Elapsed time:" "$log" | tail -1)
+  if [ ! -f "$log" ] && [ -s "$(dirname "$stat")/../../../../results/asap7/$part/base/1_2_yosys.key" ]; then
+    printf '%-12s %-24s netlist taken by its key, no flow log\n' "$part" "$(basename "$log" .log)"
+    return
+  fi
+  line=$(grep -h "^Elapsed time:" "$log" 2>/dev/null | tail -1)
   if [ -z "$line" ]; then
     printf '%-12s %-24s no time in %s\n' "$part" "$(basename "$log" .log)" "$log"
     missing=$((missing + 1))
@@ -31,10 +35,16 @@ for part in "$@"; do
   dir=$work/ntv_top_parts/$part
   row "$part" "$dir/logs/asap7/$part/base/1_2_yosys.log" "$dir/reports/asap7/$part/base/synth_stat.txt"
 done
-for log in 1_1_yosys_canonicalize 1_synth 2_1_floorplan 2_2_floorplan_macro 2_3_floorplan_tapcell \
-  2_4_floorplan_pdn ntv_timing ntv_units; do
-  file=$work/ntv_top/logs/asap7/ntv_top/base/$log.log
-  [ -f "$file" ] && row ntv_top "$file"
+file=$work/ntv_top/logs/asap7/ntv_top/base/1_1_yosys_canonicalize.log
+[ -f "$file" ] && row ntv_top "$file"
+
+# Add the OpenSTA steps, which log their own time and peak
+for log in "$work"/ntv_top_parts/*/model/model.log "$work"/ntv_top/ntv_top.log; do
+  [ -f "$log" ] || continue
+  part=$(basename "$(dirname "$(dirname "$log")")")
+  [ "$log" = "$work/ntv_top/ntv_top.log" ] && part=ntv_top
+  awk -v part="$part" -v step="$(basename "$log" .log)" '$1 == "peak_kb" {
+    printf "%-12s %-24s %9.0fs %9.0f\n", part, step, $4, $2 / 1024 }' "$log" | tail -n 1
 done
 if [ "$missing" -gt 0 ]; then
   echo "synth: $missing steps have no time"
