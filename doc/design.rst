@@ -125,87 +125,113 @@ These rules hold for damaged input:
 * A slot counts as referenced while any DPB entry marked as reference points at it, a non-existing frame from a frame_num gap included. Substitutes for missing references are chosen before the current picture's slot is allocated and are never that slot.
 * ``ntv_dbf`` does not filter an edge between a decoded macroblock and a concealed one, so that concealed pixels never spread into undamaged slices. A macroblock counts as decoded for any error map value other than concealed. An edge between two concealed macroblocks is filtered as usual, with the parameters of the slice whose slot the concealed macroblocks carry. The reference model follows the same rules.
 
-Size
-----
+Where the size goes
+-------------------
 
-The RTL has 37,834 lines in ``rtl/``. Of these, 32,686 are hand-written
-logic (units, interfaces, packages and the RAM wrappers with their simulation
-models), 2,394 are the bound checker modules, and 2,754 are the two
-generated constant tables with their generators in ``scripts/``. The logic
-alone is about 1.5 times the 16,000 to 22,000 lines that the requirements
-give as a guide. The counts below are ``wc -l`` of the files, comments and
-blank lines included.
+The RTL has 40,019 lines in ``rtl/``, against the 16,000 to 22,000 lines
+that the requirements give as a guide. Of these, 34,341 are hand-written
+logic (29,698 without blank and comment lines), 2,924 are the bound checker
+modules and 2,754 are the two generated constant tables. The hand-written
+logic alone is 1.6 to 2.1 times the guide. The table comes from
+``syn/lines.sh``, which you can run again after any change. A file counts as
+a checker when its name contains ``_check`` and as generated when its header
+says so. "Lines" counts every line of the hand-written files, "code" the
+lines left without blanks and comments.
 
-==============  ======  ========  =========  =================================================
-Unit            Logic   Checkers  Generated  Where the lines go
-==============  ======  ========  =========  =================================================
-``ntv_host``    1,514   213                  registers, command fetch, dispatch, in-order
-                                             retire, completion writer, stream DMA
-``ntv_mem``     1,220   258                  six read and six write clients, outstanding
-                                             tables, write guard, error attribution
-``ntv_nal``     4,741   147                  SPS, PPS and VUI parsing with a range check on
-                                             every field (925 lines), slice headers with
-                                             lists, weights and MMCO (888), the parameter set
-                                             store and its writer (819), the lookahead for
-                                             the next slice of a damaged picture (600),
-                                             start codes and the bit reader (574)
-``ntv_cabac``   2,230   157       641        context store and initialization, the two-bin
-                                             engine with its preparation stage, bypass runs
-``ntv_mbsyn``   5,914   358       2,113      macroblock control and fields for CAVLC and
-                                             CABAC (1,890 lines), neighbour facts with the
-                                             field and MBAFF cases and the line buffers
-                                             (949), residual and coefficients (785), CABAC
-                                             context increments (772), staging and the
-                                             ring writer (609)
-``ntv_dpb``     2,760   194                  POC types 0 to 2, marking and MMCO, list
-                                             initialization and modification, gaps, slot
-                                             allocation, bumping, concealment runs
-``ntv_bectl``   868     93                   ring reader, record broadcast, sync, watchdog
-``ntv_mvp``     2,821   242                  prediction, direct modes, co-located fetch
-                                             (598), motion store, list table
-``ntv_refc``    1,764   253                  address mapping, interleaved cache, tags,
-                                             request queue
-``ntv_inter``   1,313   99                   interpolation, weights, window double buffer
-``ntv_itq``     1,365   76                   coefficient ring, DC transforms, 4x4 and 8x8
-                                             cores
-``ntv_intra``   1,605   131                  4x4, 8x8, 16x16 and chroma prediction, I_PCM,
-                                             reconstruction, line buffer
-``ntv_dbf``     2,164   124                  boundary strength, filters, MBAFF edge cases,
-                                             tiled write-back
-Shared          2,407   49                   ``ntv_top`` wiring (338), interfaces (671),
-                                             ``ntv_pkg`` (746), RAM wrappers and models (652)
-==============  ======  ========  =========  =================================================
+==============  ======  ======  ========  =========  ==============================================
+Folder          Lines   Code    Checkers  Generated  What makes it large
+==============  ======  ======  ========  =========  ==============================================
+``nal``         4,751   4,216   147                  SPS, PPS and VUI parsing with a range check
+                                                     on every field, slice headers with lists,
+                                                     weights and MMCO, the parameter set store and
+                                                     its writer, the lookahead for the next slice
+                                                     of a damaged picture, start codes and the bit
+                                                     reader
+``mbsyn``       6,425   5,627   501       2,113      macroblock control and fields for CAVLC and
+                                                     CABAC, neighbour facts with the field and
+                                                     MBAFF cases and the line buffers, residual
+                                                     and coefficients, CABAC context increments,
+                                                     staging and the ring writer, and the CAVLC
+                                                     code table (generated)
+``dpb``         3,345   2,914   214                  POC types 0 to 2, marking and MMCO, list
+                                                     initialization and modification as balanced
+                                                     search trees, gaps, slot allocation, bumping,
+                                                     concealment runs
+``mvp``         2,825   2,400   253                  prediction, spatial and temporal direct,
+                                                     co-located fetch, motion store, list table
+``cabac``       2,325   2,046   215       641        context store and initialization ROM
+                                                     (generated), the two-bin engine with its
+                                                     preparation stage, bypass runs
+``dbf``         2,166   1,901   174                  boundary strength, filters, MBAFF edge cases,
+                                                     tiled write-back
+``refc``        1,923   1,616   351                  address mapping, interleaved cache, tags,
+                                                     request queue
+``intra``       1,608   1,392   131                  4x4, 8x8, 16x16 and chroma prediction, I_PCM,
+                                                     reconstruction, line buffer
+``host``        1,527   1,280   213                  registers, command fetch, dispatch, in-order
+                                                     retire, completion writer, stream DMA
+``itq``         1,365   1,170   76                   coefficient ring, DC transforms, 4x4 and 8x8
+                                                     cores
+``inter``       1,313   1,099   99                   interpolation, weights, window double buffer
+``mem``         1,220   1,065   258                  six read and six write clients, outstanding
+                                                     tables, write guard, error attribution
+``bectl``       1,022   866     243                  ring reader, record broadcast, sync, watchdog
+``pkg``         746     619                          shared types and record layouts
+``if``          735     600                          the twenty interfaces between units
+``lib``         707     593     49                   RAM wrappers, FIFO, macro simulation models
+``top``         338     294                          ``ntv_top`` wiring
+Total           34,341  29,698  2,924     2,754
+==============  ======  ======  ========  =========  ==============================================
 
 Most of the excess over the guide is in the front end. ``ntv_nal`` and
-``ntv_mbsyn`` together hold 10,655 lines, a third of the logic, because
-every syntax element is parsed and range-checked in hardware, and because
-the neighbour facts of field and MBAFF pictures are derived beside those
-of frames.
+``ntv_mbsyn`` together hold 11,176 hand-written lines, a third of the logic,
+because every syntax element is parsed and range-checked in hardware, and
+because the neighbour facts of field and MBAFF pictures are derived beside
+those of frames. Lines and cells do not follow each other: ``ntv_itq`` and
+``ntv_inter`` are among the smallest folders and among the largest netlists
+(see Area against the job in ``synthesis.rst``).
 
-``duplicates`` (run over ``rtl/``) finds 947 pairs of places with six or
-more lines of the same shape. Nearly all of them are the regular structure
-of tables, port lists, interface connections and the generated CAVLC
-table, which are not the same job written twice. The pairs that are the
-same logic are these:
+Repeated code
+~~~~~~~~~~~~~
 
-* The simulation models of the seven ``fakeram7`` and ``fakeregfile``
-  macros differ only in their sizes. They are read by synthesis too, where
-  the macro libraries replace them, so they are kept as separate modules
-  with the macro names.
-* The 4x4 and 8x8 intra predictions in ``ntv_intra_pkg`` follow the two
-  separate processes of H.264 8.3.1.2 and 8.3.2.2, with the same modes on
-  edges of different length. One function with the block size as an
-  argument would serve both, but it was not folded, because it would rewrite
-  the prediction logic of ``ntv_intra`` for no gain in the hardware.
-* The 4x4 and 8x8 cores of ``ntv_itq`` repeat the same rounding and
-  output register loops, a few lines each.
-* The bank toggle on the sync pulse is repeated in every back end stage,
-  one register each.
-* ``ntv_mem`` copies each of its twelve client interfaces into the request
-  arrays of its arbiters with the same ten ``assign`` statements. A loop
-  would need the clients as an array of interfaces at the top level, which
-  changes the ports of every unit, so they are kept.
+``duplicates --most 60 --seconds 120`` over ``rtl/`` finds 1,004 pairs of
+places with six or more lines of the same shape, 908 of them by shape alone.
+Nearly all of them are the regular structure of tables, enumerations, port
+lists, interface connections and the generated CAVLC table, which are not the
+same job written twice.
 
-No repeated logic was folded. Apart from the intra predictions, every pair
-above is either a few lines long or a copy that SystemVerilog cannot loop
-over without changing a port.
+The simulation models of the seven ``fakeram7`` and ``fakeregfile`` macros
+were the same job seven times. Each model now keeps the port list of its
+macro, which the flow needs to black-box it by name, and instantiates one of
+two shared bodies in ``rtl/lib/sim``, ``ntv_macro_sp_model`` or
+``ntv_macro_1r1w_model``. The folder has 55 more lines than before, because
+each model still lists its ports, but the behavior is written once per port
+type.
+
+These pairs are the same logic and are left to the units that own them:
+
+==============  ===========================================================  ==================
+Unit            Repeated logic                                               Why it is kept
+==============  ===========================================================  ==================
+``ntv_intra``   the 4x4 and 8x8 predictions in ``ntv_intra_pkg`` (H.264      owned by the unit
+                8.3.1.2 and 8.3.2.2), the same modes on edges of different
+                length, which one function with the block size could serve
+``ntv_itq``     the rounding and output register loops of the 4x4 and 8x8    a few lines each
+                cores
+``ntv_refc``    the window request structure, declared both in               owned by the unit
+                ``ntv_refc`` and in ``ntv_refc_pkg``
+``ntv_dpb``     the leaf and node loops of the search trees in               owned by the unit
+                ``ntv_dpb_scan``
+back end        the bank toggle on the sync pulse, one register in every     one register each
+                stage
+``ntv_mem``     the ten ``assign`` statements that copy each of the twelve   a loop needs the
+                client interfaces into the request arrays of the arbiters    clients as an array
+                                                                             of interfaces,
+                                                                             which changes the
+                                                                             port of every unit
+``lib``         the column and row counts of a tiling, formed in             a shared function
+                ``tile_count`` of ``ntv_ram_pkg`` and again in both RAM      changes the
+                wrappers                                                     synthesis key of
+                                                                             every part for
+                                                                             three lines
+==============  ===========================================================  ==================

@@ -11,20 +11,19 @@ module fakeregfile_32x46 (
     output logic [45:0] rdata_out
 );
 
-  logic [45:0] mem[32];
-
-  // Write the masked bits
-  always_ff @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (wdata_in & wmask_in) | (mem[waddr_in] & ~wmask_in);
-    end
-  end
-
-  // Read with one cycle of latency
-  always_ff @(posedge rclk) begin
-    if (ren_in) begin
-      rdata_out <= mem[raddr_in];
-    end
-  end
+  ntv_macro_1r1w_model #(
+      .DEPTH(32),
+      .WIDTH(46)
+  ) u_model (
+      .rclk(rclk),
+      .wclk(wclk),
+      .ren_in(ren_in),
+      .wen_in(wen_in),
+      .raddr_in(raddr_in),
+      .waddr_in(waddr_in),
+      .wdata_in(wdata_in),
+      .wmask_in(wmask_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule
