@@ -92,9 +92,9 @@ The whole design
    (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
    module above about 20,000 gate equivalents is mapped on its own). The key
    is written beside the netlist once the part has finished.
-5. ``syn/part_model.tcl`` times every unit on its own netlist in OpenSTA
-   and writes its timing models (``make synth-models``).
-6. ``syn/top_model.tcl`` times the top-level wiring with the unit models in
+5. ``syn/part_timing.tcl`` times every unit on its own netlist in OpenSTA
+   and ``syn/port_model.py`` writes its timing models (``make synth-models``).
+6. ``syn/top_timing.tcl`` times the top-level wiring with the unit models in
    place of the units, and ``syn/table.py`` prints the whole-design table
    (``make synth-top-report``). ``syn/stages.sh`` then prints the time and
    peak memory of every step.
@@ -171,26 +171,51 @@ Timing with part models
 
 The joined netlist of all parts would need about 17 GB in OpenROAD (see
 Results), so the top is timed in OpenSTA with a timing model of each unit.
-``syn/part_model.tcl`` reads one part netlist with the slow (``WC``) and
-fast (``BC``) libraries, applies ``syn/constraint.sdc`` and writes two
-Liberty models with ``write_timing_model`` (``ntv_<unit>_WC.lib`` and
-``ntv_<unit>_BC.lib`` in the part's ``model`` folder). A model is one cell
-with the unit's ports and these arcs, each a table over input slew and output
-load:
-
-* setup and hold of every input against ``clk``, from the port through the
-  logic to the first registers and macro pins,
-* clock to output of every output that leaves a register or a macro,
-* input to output of every combinational feedthrough.
-
-The internal register paths are not in the model, so the same run also writes
+``syn/part_timing.tcl`` reads one part netlist with the slow (``WC``) and
+fast (``BC``) libraries and applies ``syn/constraint.sdc``. It first writes
 ``ntv_part.rpt`` with the unit's own figures: cells, flops, macros and area,
 the worst register-to-register path and the worst path of all at ``WC``, the
 worst hold path at ``BC``, and for every ``sync`` port its direct loads, the
-registers it reaches and its worst path. The models are written before the
-false path on ``rst_n`` is set, so that the top sees every arc.
+registers it reaches and its worst path. Then it writes one line per port
+bit (``ports.txt``) from two searches over the whole part:
 
-``syn/top_model.tcl`` reads the top-level wiring part (the ``ntv_top`` part of
+* For an input, the setup margin at ``WC`` and the hold margin at ``BC``
+  from the port to the registers and macro pins it reaches.
+* For an output, the latest clock-to-output time at ``WC`` and the earliest
+  at ``BC``, from the registers and macros that drive it.
+* For an output with a combinational path from an input, the worst input to
+  output delay at each corner and the inputs that have such a path.
+
+The margins come from the port slacks with the feedthroughs cut
+(``set_false_path`` from the inputs to the outputs), so that an input margin
+ends at registers and an output time starts there. The feedthroughs are taken
+before that cut, from one search per corner from every input to every output.
+``syn/port_model.py`` writes the figures as two Liberty models
+(``ntv_<unit>_WC.lib`` and ``ntv_<unit>_BC.lib`` in the part's ``model``
+folder), each one cell with the unit's ports and a scalar setup and hold
+check, clock-to-output arc and feedthrough arc per bit.
+
+OpenSTA ``write_timing_model`` gives the same kind of model, with load
+tables on the output arcs. It was tried first and is not used, because it
+runs one search per input bit and corner over every endpoint of the part: on
+``ntv_mbsyn`` (123,036 cells) it had not finished the slow corner after 5
+minutes, and the large parts have ten times the ports. A boundary netlist
+(the cells between the ports and their first registers) was tried as well.
+It kept 77,713 of the 123,036 cells of ``ntv_mbsyn``, because the macroblock
+control and record inputs reach most of the unit, so the whole design would
+still not fit.
+
+The scalar model has these limits, which you must keep in mind when you read
+the top-level figures:
+
+* An output time is measured with the 2 fF load of the SDC, and an input
+  margin with the ``BUFx2`` drive of the SDC, so a port net with a large
+  fanout is timed as if the receiving unit had a buffer at its input.
+* A feedthrough carries the worst delay from any of its inputs, so a path
+  through it can only be pessimistic.
+* A port whose paths are all cut (the reset, an unused input) has no check.
+
+``syn/top_timing.tcl`` reads the top-level wiring part (the ``ntv_top`` part of
 the split, which holds the flat ports, the interfaces between the units and
 the sync pulse copies between ``ntv_bectl`` and the stages) with every unit as
 its model, applies the same SDC and cuts ``rst_n``. Its report lists every
@@ -214,11 +239,14 @@ table:
   unit alone is replaced by the real path through the top).
 
 All figures are before placement, with ideal clocks and without wire
-parasitics. The model arcs are exact for the netlist, so a cross-unit path is
-the driving unit's clock-to-output time, the top-level wiring and the
-receiving unit's setup time, without the 30 % port budgets of the SDC.
-``make synth-top-report`` fails when a unit has no model, and lists the
-units it lacks.
+parasitics. A cross-unit path is the driving unit's clock-to-output time, the
+top-level wiring and the receiving unit's setup margin, without the 30 % port
+budgets of the SDC.
+
+``make synth-top-report`` times the top and prints the table also when a
+unit has no model yet. That unit is then a black box without timing, so no
+path through it is seen, and the target fails at the end with the list of
+units that the table lacks.
 
 Constraints
 -----------
@@ -532,19 +560,9 @@ The floorplan of the whole design is not likely to fit in 10 GB either.
 OpenROAD held 2.6 GB to time the 512,274 cells of ``ntv_dbf`` alone, about
 5 kB per cell, and the parts have 3.47 million cells, so the joined
 design needs about 17 GB before the floorplan's buffer
-removal and timing repair start. The next step is to time the top with a
-timing model of each part (OpenSTA ``write_timing_model``) in place of its
-netlist, which keeps the top database to the wiring and the port arcs, or
-to run the floorplan on a machine with the memory to spare.
-
-The later steps were tried by hand on a reduced top: the wiring part joined
-with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
-for the other units. The flow read and linked it (``1_synth``, 61 s, 545 MB)
-and ``syn/units.tcl`` ran on that database in about 3 minutes. Its table
-matched the part figures (32,945 cells and 4 macros in ``u_bectl``, 51,168
-cells in ``u_mem``), so the join and the grouping by unit work. Note that
-the list of crossing paths is taken from the 2,000 worst endpoints only, so a
-pair of units whose paths all have more slack than those does not appear.
+removal and timing repair start. That run used the joined floorplan and
+``syn/units.tcl``, which the part models have since replaced (see Timing
+with part models).
 
 Units alone
 ~~~~~~~~~~~
@@ -627,17 +645,67 @@ the filter threshold (1,538 ps of logic after the port).
 Area against the job
 --------------------
 
-Three back end units are far larger than their job needs, and in each the
-cause is in the RTL. In the run above ``ntv_itq`` has 490,024 cells
-(62,535 um2), ``ntv_inter`` 349,488 (42,814 um2) and ``ntv_intra`` 191,714
-(32,766 um2), while ``ntv_cabac``,
-which holds 1,024 contexts and the two-bin engine, has 115,555.
-``ntv_dpb`` (754,345 cells) is the largest part of all, but its RTL is
-being reworked for timing and is not covered here. The storage and multiplier figures below were read
-from Yosys after the coarse steps of the flow (``read_slang`` of the unit
-with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
-``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
-counts of the units are in the results above.
+The table gives the cells of each unit in the ``make synth`` run on commit
+``c672dd6`` (Results) and in the run on commit ``6a90150`` where that run
+finished the unit, and says whether the count fits the job of the unit. A
+unit fits when its cells go to the storage and arithmetic that its job and
+its throughput target need. Where it does not, the cause named is in the RTL.
+The storage and multiplier figures were read from Yosys after the coarse
+steps of the flow (``read_slang`` of the unit with ``--keep-hierarchy``, then
+``proc``, ``opt``, ``wreduce``, ``alumacc``, ``memory -nomap`` and
+``stat -width``), run by hand on commit ``c672dd6``.
+
+==========  ==========  ==========  ====  ===================================================
+Unit        Cells       Cells       Fits  Where the cells go
+            c672dd6     6a90150
+==========  ==========  ==========  ====  ===================================================
+ntv_bectl   32,949      34,565      yes   ring reader, record broadcast and the macroblock
+                                          control registers of every stage
+ntv_host    68,946      69,294      yes   registers and job state of 16 contexts, command
+                                          fetch, retire and the stream DMA
+ntv_mem     51,168      51,168      yes   six read and six write clients with their
+                                          outstanding tables and the write guard
+ntv_cabac   115,555     see below   yes   the context initialization ROM as logic (16 tables
+                                          of 4,096 bits) and the two-bin engine
+ntv_mbsyn   120,060     123,040     yes   CAVLC and CABAC syntax with the neighbour line
+                                          buffers in macros
+ntv_nal     240,075     see below   no    not analyzed; about twice ``ntv_mbsyn`` for header
+                                          parsing, which is more than the job suggests
+ntv_mvp     174,915     see below   yes   neighbour prediction, spatial and temporal direct
+                                          for two lists, the motion store
+ntv_intra   191,714     see below   no    8,157 flop bits of reconstruction samples in the
+                                          top module, and residual and prediction banks as
+                                          flop arrays behind the RAM wrappers
+ntv_refc    370,194     see below   no    the tag store (10,240 flop bits) compared by eight
+                                          window rows against four ways in one cycle
+ntv_inter   349,488     see below   no    the window double buffer, prediction and list 0
+                                          copy in flops, read and written at any position
+ntv_itq     490,024     see below   no    the coefficients of a macroblock in flops with a
+                                          write multiplexer per coefficient, and 91
+                                          multipliers
+ntv_dbf     512,274     see below   no    the deblocking window in flops, read at any row or
+                                          column, and an eight-entry motion queue in flops
+ntv_dpb     754,345     see below   no    list initialization that forms and compares the
+                                          sort key of all 32 entries in the cycle of every
+                                          pick, and the table and both lists in flops
+==========  ==========  ==========  ====  ===================================================
+
+"See below" marks a unit that the run on ``6a90150`` had not finished when
+these figures were taken (see Results). The units that do not fit are
+described below. ``ntv_dpb``, ``ntv_itq`` and ``ntv_inter`` are being
+reworked for area and timing at the time of writing, so the causes are
+described here and not changed.
+
+``ntv_dpb`` keeps a working copy of the context's DPB table (32 entries of
+171 bits, 5,472 flop bits) and both reference lists (32 entries of 128 bits,
+8,192 flop bits) in flops, because marking, list initialization and slot
+choice compare every entry in the same cycle. The list initialization picks
+the next picture by POC or frame number with a balanced search tree over the
+32 entries, but the sort key of every entry is formed and compared in the
+cycle of each pick. Mapped alone, ``ntv_dpb_list`` has 364,160 of the
+unit's gates, and the same path misses 3.125 ns by 8,948 ps. The keys could
+be formed once per list and registered, which takes that logic out of every
+pick.
 
 ``ntv_itq`` keeps the coefficients of a whole macroblock in flops: 28 blocks
 of 16 coefficients of 16 bits (``coef_luma`` and ``coef_other``, 7,168 bits),
@@ -654,6 +722,15 @@ scaling lists and QP, so they could be formed once per slice and kept in
 the scaling store. The coefficients could sit in a one-port RAM of 28 words
 of 256 bits, filled in the load cycles that already exist.
 
+``ntv_dbf`` holds a 40 by 20 luma window (6,400 bits) and a 24 by 12 chroma
+window (4,608 bits) in flops, and ``ntv_dbf_gather`` picks four rows of
+eight samples from any row or column of it in a cycle, so every gathered
+sample has a multiplexer over the whole window. The window is written back
+at any position after the filter, which adds a write multiplexer in front of
+every sample. The motion queue (eight entries of 1,253 bits, 10,024 bits) is
+read as a whole entry at its head. A window that shifts by a fixed step and
+is read at a few fixed taps would remove most of the multiplexers.
+
 ``ntv_inter`` keeps its window double buffer (two windows of 21 by 24
 samples, 8,064 bits), the macroblock prediction (``mirror``, 3,072 bits) and
 the list 0 copy for averaging (``list0``, 3,072 bits) in flops, 15,729 flop
@@ -663,15 +740,21 @@ and ``list0`` at any position, so the flops come with wide multiplexers on
 both sides. The 6-tap filters themselves are 163 constant multiplications,
 which map to adders.
 
+``ntv_refc`` looks up eight window rows per cycle, each against the four ways
+of its set, in a tag store of 10,240 flop bits, and steers each window byte
+from the 32 bytes of its row's line. Its 19 macros hold the data. The tag
+compare and the byte steering are what the one-cycle window read costs.
+
 ``ntv_intra`` holds 8,157 flop bits in its top module, nearly all of them
 8-bit and 9-bit sample registers of the reconstruction (464 words of 9 bits
 and 448 of 8 bits). Its residual and prediction banks are flop arrays behind
 the RAM wrappers on top of that (see flops in place of macros in the known
 issues).
 
-None of these was changed, because each change moves the per-macroblock
-cycle count of its unit or needs its unit tests rerun on a machine that had
-no time for them. They are listed in the known issues.
+``ntv_nal`` has not been broken down by module. Its 240,075 cells are twice
+those of ``ntv_mbsyn`` for the parsing of parameter sets and slice headers,
+which run at most once per slice, so the count is suspicious and should be
+read per module from the hierarchical part netlist before it is changed.
 
 Sync pulse
 ----------
@@ -706,9 +789,9 @@ copy nets across the floorplan are timed only by ``make synth``, which has
 not been run on this design. The register costs one cycle per macroblock
 when a stage limits the step (see the back end figures of ``make test-top``).
 
-At the top level ``syn/units.tcl`` traces ``sync.*_pulse`` from the drivers to
-every register they reach and reports, per unit, the count and the worst
-slack through the nets.
+At the top level ``make synth-top-report`` lists every ``sync.*_pulse`` copy
+with its slack at the top and, from the part netlist of the unit that takes
+it, its direct loads and the registers it reaches.
 
 The parts of the latest ``make synth`` run give the pulse as it is on this
 tree, one combinational net from ``ntv_bectl`` (the per-stage register copy
@@ -777,10 +860,10 @@ after every table write. ``make synth-dpb SYN_QUICK=1`` was stopped after 38
 minutes in Yosys on the loaded machine. Its part of the latest ``make synth``
 finished and misses by 8,948 ps in the list initialization (see Results).
 
-The failing paths of the whole design come from the ``failing paths`` and
-``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
-produced yet. The finished parts of that run were timed on their own
-netlists with ``make synth-parts-report`` and none has a failing path:
+The failing cross-unit paths of the whole design are listed by
+``make synth-top-report`` (see Results). The parts of the ``c672dd6`` run
+that are listed below were timed on their own netlists with
+``make synth-parts-report``, and none has a failing path:
 
 ===========  ===========  =========  ===========================================
 Part         Setup (ps)   Hold (ps)  Worst setup path

@@ -1,5 +1,5 @@
 #!/bin/bash
-# Part timing and timing models of every synthesized part
+# Timing and timing model of every synthesized part
 # Usage: syn/models.sh <parts folder> <jobs> <memory MB per job> <part>...
 set -uo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -25,10 +25,14 @@ model() {
   rm -f "$out/model.key"
   echo "model: $part started"
   if ! (ulimit -v $((memory_mb * 1024)) && NTV_PART=$part NTV_NETLIST=$base/1_2_yosys.v NTV_OUT=$out \
-    "$root/syn/sta.sh" "$root/syn/part_model.tcl" "$out/model.log"); then
+    "$root/syn/sta.sh" "$root/syn/part_timing.tcl" "$out/model.log"); then
     echo "model: $part failed, see $out/model.log"
     return 1
   fi
+  for corner in WC BC; do
+    python3 "$root/syn/port_model.py" --part "$part" --corner $corner "$out/ports.txt" \
+      "$out/${part}_$corner.lib" || { echo "model: $part $corner model failed"; return 1; }
+  done
   cp "$base/1_2_yosys.key" "$out/model.key"
   echo "model: $part finished, $(tail -n 1 "$out/model.log")"
 }

@@ -54,7 +54,7 @@ syn_run = \
 # top-level wiring, and the parts are synthesized side by side with the same config and SDC.
 # A single Yosys run of the whole design spent more than 40 minutes in its first check pass.
 # The joined netlist needs about 17 GB in OpenROAD, so the top is timed with a timing model of
-# each part in its place (syn/part_model.tcl, syn/top_model.tcl).
+# each part in its place (syn/part_timing.tcl, syn/top_timing.tcl).
 SYN_TOP := $(SYN_WORK)/ntv_top
 SYN_PARTS := $(SYN_WORK)/ntv_top_parts
 # The parts run side by side as long as their measured peaks fit SYN_MEMORY_MB, and while
@@ -140,20 +140,25 @@ synth-top-report:
 	echo "synth: ntv_top timing with the unit models"; \
 	test -s $(call syn_part_results,ntv_top)/1_2_yosys.v || { \
 		echo "synth: no ntv_top wiring netlist in $(call syn_part_results,ntv_top)"; exit 1; }; \
+	models=; \
 	missing=; \
 	for part in $(addprefix ntv_,$(SYN_UNITS)); do \
-		test -s $(SYN_PARTS)/$$part/model/$${part}_BC.lib || missing="$$missing $$part"; \
+		if test -s $(SYN_PARTS)/$$part/model/$${part}_BC.lib; then \
+			models="$$models $(SYN_PARTS)/$$part/model/$$part"; \
+		else \
+			missing="$$missing $$part"; \
+		fi; \
 	done; \
-	test -z "$$missing" || { echo "synth: no timing model for$$missing"; exit 1; }; \
+	test -z "$$missing" || echo "synth: no timing model for$$missing, timed as black boxes"; \
 	$(syn_top_limit); \
 	NTV_NETLIST=$(call syn_part_results,ntv_top)/1_2_yosys.v NTV_OUT=$(SYN_TOP) \
-		NTV_PATH_COUNT=$(SYN_PATH_COUNT) \
-		NTV_MODELS="$(foreach part,$(addprefix ntv_,$(SYN_UNITS)),$(SYN_PARTS)/$(part)/model/$(part))" \
-		syn/sta.sh syn/top_model.tcl $(SYN_TOP)/ntv_top.log; \
+		NTV_PATH_COUNT=$(SYN_PATH_COUNT) NTV_MODELS="$$models" \
+		syn/sta.sh syn/top_timing.tcl $(SYN_TOP)/ntv_top.log; \
 	echo "synth: tree $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with changes')"; \
 	python3 syn/table.py --parts-dir $(SYN_PARTS) --top-dir $(SYN_TOP) $(addprefix ntv_,$(SYN_UNITS)) \
 		| tee $(SYN_TOP)/ntv_table.rpt; \
-	syn/stages.sh $(SYN_WORK) $(syn_parts)
+	syn/stages.sh $(SYN_WORK) $(syn_parts); \
+	test -z "$$missing" || { echo "synth: the table lacks$$missing"; exit 1; }
 
 # Timing of each synthesized part on its own netlist, as the flow's timing script gives it
 synth-parts-report:

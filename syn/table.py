@@ -13,15 +13,15 @@ def read_lines(path):
 def read_part(path):
     # Keep the summary lines above the first full path report
     part = {"ports": []}
+    keys = ("design", "netlist", "cells", "flops", "macros", "area_um2", "reg_path", "all_path",
+            "hold_path", "boundary_cells")
     for line in read_lines(path):
-        if line.startswith("Startpoint"):
-            break
         fields = line.split()
         if not fields:
             continue
         if fields[0] == "port":
             part["ports"].append(fields[1:])
-        else:
+        elif fields[0] in keys:
             part[fields[0]] = fields[1:]
     return part
 

@@ -1,5 +1,5 @@
 # Timing of ntv_top with every unit as its timing model
-# Run with OpenSTA: sta -no_init -exit syn/top_model.tcl
+# Run with OpenSTA: sta -no_init -exit syn/top_timing.tcl
 set netlist $::env(NTV_NETLIST)
 set out $::env(NTV_OUT)
 set models $::env(NTV_MODELS)
