@@ -19,7 +19,7 @@ Features not built
    * - Four 1080p contexts (``make perf-contexts``)
      - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
-     - ``make synth`` synthesizes the units as parts side by side, scheduled by their measured memory, and joins their netlists for the floorplan. In its run on this tree (``SYN_QUICK=1``, within 10 GB on the shared machine, with most parts moved by hand to further scheduler runs as ``synthesis.rst`` describes) all fourteen parts finished (3.47 million cells, the last, ``ntv_itq``, after 78 minutes and ``ntv_refc`` after 65), but the joined netlist, the floorplan of the whole design and its unit table were not run, so the whole design has no cross-unit path or hold figure. The floorplan would not fit the 10 GB that a run may take on the shared machine: OpenROAD held 2.6 GB for the 512,274 cells of ``ntv_dbf``, which puts the whole design near 17 GB. Timing the top with a timing model per part is the step to try next. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` keys every part by its sources and flow settings, takes a part with a matching key from ``SYN_REUSE``, and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined floorplan, which needs about 17 GB. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. In the run on commit ``6a90150`` (``SYN_QUICK=1``, 9 GB) @@DONE@@ The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
      - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first coded_block_flag, and the residual blocks (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), mb_qp_delta into a first block that is a luma 8x8 block, end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock. The coded_block_flag of a coded block is still its own request, because taking it into the RESIDUAL request needs a change of ``ntv_cabac``.
 

@@ -60,7 +60,7 @@ Variable                 Default    Meaning
 ``SYN_MODEL_JOBS``       2          part timing runs side by side
 ``SYN_MODEL_MEMORY_MB``  4500       address space limit of each part timing run
 ``SYN_TOP_MEMORY_MB``    4500       address space limit of the top-level timing
-``SYN_PATH_COUNT``       400        endpoints listed by the top-level timing, for
+``SYN_PATH_COUNT``       5000       endpoints listed by the top-level timing, for
                                     setup and for hold
 ``SYN_CORES``            ``JOBS``   threads of the OpenROAD steps of one unit
 ``SYN_QUICK``            0          1 stops the floorplan stage of
@@ -441,8 +441,37 @@ the list.
 Results
 -------
 
-Whole design
-~~~~~~~~~~~~
+Whole design with part models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run on the RTL of commit ``6a90150`` with ``SYN_QUICK=1``,
+``SYN_MEMORY_MB=9000`` and ``SYN_FREE_MB=3000``, from a copy of the tree at
+that commit with the longest-first order of ``syn/parts.py``, on the shared
+machine (load average about 50 on 8 cores, at times less than 300 MB of
+memory available). The netlists were keyed after synthesis with
+``syn/part_key.sh`` from the same sources, and ``make synth-models`` and
+``make synth-top-report`` were run on the branch. The macro models in
+``rtl/lib/sim`` changed after ``6a90150`` but are not in the key, so the keys
+of these parts match the branch.
+
+The elaboration took 5 minutes and the split under a minute. The part
+synthesis times and peaks were:
+
+@@PARTS@@
+
+``ntv_dpb`` was killed by the kernel after 62 minutes, in ABC on
+``ntv_dpb_list``, when the whole machine ran out of memory (the part held
+2.7 GB, the other 20 GB were held by other jobs). Its ABC child process kept
+running without its parent until it was stopped by hand 20 minutes later, and
+``syn/parts.py`` took the end for a failure instead of a kill, because the
+flow reports the kill as ``Command terminated by signal 9``, which it now
+recognizes. The parts that had not finished at the time of writing are
+listed below the table.
+
+@@TABLE@@
+
+Whole design, joined floorplan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run on the RTL of commit ``c672dd6``, with
 ``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on a machine shared with other

@@ -81,8 +81,8 @@ puts $rpt "reg_path [path_fields [worst_path -path_delay max -scenes WC \
 puts $rpt "all_path [path_fields [worst_path -path_delay max -scenes WC]]"
 puts $rpt "hold_path [path_fields [worst_path -path_delay min -scenes BC]]"
 
-# Measure the sync pulse copies and the other sync ports
-foreach port [get_ports -quiet {sync.*}] {
+# Measure the sync pulse copies and the other one-bit sync ports
+foreach port [get_ports -quiet {sync.*_pulse sync.*_ready sync.flush sync.pic_start}] {
   set name [get_full_name $port]
   if { [get_property $port direction] eq "input" } {
     set loads 0

@@ -138,7 +138,8 @@ def main():
             return False
         with open(path, errors="replace") as handle:
             text = handle.read()[-20000:]
-        return "Killed" in text or "Error 137" in text
+        # The flow's time wrapper reports a kill of Yosys as a signal, and make as a plain error
+        return "Killed" in text or "Error 137" in text or "terminated by signal 9" in text
 
     def netlist(part):
         return os.path.join(args.parts_dir, part, "results/asap7", part, "base")

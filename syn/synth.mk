@@ -133,7 +133,7 @@ synth-models:
 	@syn/models.sh $(SYN_PARTS) $(SYN_MODEL_JOBS) $(SYN_MODEL_MEMORY_MB) $(addprefix ntv_,$(SYN_UNITS))
 
 # The top-level wiring with every unit as its model, and the table of the whole design
-SYN_PATH_COUNT ?= 400
+SYN_PATH_COUNT ?= 5000
 synth-top-report:
 	@set -eo pipefail; \
 	mkdir -p $(SYN_TOP); \
