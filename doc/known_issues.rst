@@ -19,7 +19,7 @@ Features not built
    * - Four 1080p contexts (``make perf-contexts``)
      - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
-     - ``make synth`` keys every part by its sources and flow settings, takes a part with a matching key from ``SYN_REUSE``, and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined floorplan, which needs about 17 GB. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. In the run on commit ``6a90150`` (``SYN_QUICK=1``, 9 GB) @@DONE@@ The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` keys every part by its sources and flow settings, takes a part with a matching key from ``SYN_REUSE``, and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined floorplan, which needs about 17 GB. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. In the run on commit ``6a90150`` (``SYN_QUICK=1``, 9 GB) six of the thirteen units finished synthesis and their models by the time of writing (``ntv_host``, ``ntv_mem``, ``ntv_mbsyn``, ``ntv_bectl``, ``ntv_mvp``, and ``ntv_cabac`` without its model), ``ntv_dpb`` was killed by the kernel when the machine ran out of memory, and ``ntv_itq``, ``ntv_refc``, ``ntv_nal``, ``ntv_intra``, ``ntv_dbf`` and ``ntv_inter`` were still in synthesis or waiting for memory. So the whole-design table (``make synth-top-report``) covers six units: the worst cross-unit path is ``sync.step_ctrl[521]`` from ``ntv_bectl`` into ``ntv_mvp`` at +0.1 ps, the worst top-level hold slack +4.7 ps (``ntv_mem`` into ``ntv_bectl``), and the ``ntv_mvp`` pulse copy reaches 2,305 registers. The other pulse copies, ``ntv_dpb`` and the back end data path have no top-level figure yet. The run goes on in ``/work/syn/top``, and ``make synth-top-report`` gives the whole table once its parts have models. The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
      - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first coded_block_flag, and the residual blocks (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), mb_qp_delta into a first block that is a luma 8x8 block, end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock. The coded_block_flag of a coded block is still its own request, because taking it into the RESIDUAL request needs a change of ``ntv_cabac``.
 
@@ -51,7 +51,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. 16 streams differ from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differ from the model; these differences are in damaged areas and have not been examined. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 

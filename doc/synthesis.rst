@@ -457,7 +457,29 @@ of these parts match the branch.
 The elaboration took 5 minutes and the split under a minute. The part
 synthesis times and peaks were:
 
-@@PARTS@@
+==============  =========  =========  ==================================
+Part            Time       Peak (MB)  State at the time of writing
+==============  =========  =========  ==================================
+``ntv_top``     1 min                 finished (wiring only, no cells)
+``ntv_bectl``   4.1 min    231        finished
+``ntv_mem``     6.3 min    234        finished
+``ntv_host``    8.6 min    333        finished
+``ntv_mbsyn``   24.7 min   795        finished
+``ntv_cabac``   31.9 min   455        finished, model not written yet
+``ntv_mvp``     41.5 min   511        finished
+``ntv_dpb``     62 min     2,683      killed by the kernel (see below)
+``ntv_itq``                           in synthesis, started first
+``ntv_refc``                          in synthesis
+``ntv_nal``                           in synthesis
+``ntv_intra``                         in synthesis
+``ntv_dbf``                           waiting for memory
+``ntv_inter``                         waiting for memory
+==============  =========  =========  ==================================
+
+``make synth-models`` took 2 to 15 minutes per part on the loaded machine
+(``ntv_mvp`` 924 s with a peak of 1,149 MB, ``ntv_mbsyn`` 1,040 s with
+924 MB), most of it in the feedthrough search and the second whole-part
+search. ``make synth-top-report`` took 37 s with 423 MB.
 
 ``ntv_dpb`` was killed by the kernel after 62 minutes, in ABC on
 ``ntv_dpb_list``, when the whole machine ran out of memory (the part held
@@ -468,7 +490,63 @@ flow reports the kill as ``Command terminated by signal 9``, which it now
 recognizes. The parts that had not finished at the time of writing are
 listed below the table.
 
-@@TABLE@@
+The table of ``make synth-top-report`` at that time has the six units with a
+model (``ntv_cabac`` has its part report but no model yet, so its ports were
+a black box at the top). Slacks are in ps, setup at ``WC`` and hold at
+``BC``, before placement with ideal clocks. "Alone" is the worst path of the
+unit with the 30 % port budgets of the SDC.
+
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+Unit        Cells    Flops   Macros  Area (um2)  Register  Alone    Hold    Worst path alone
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+ntv_host    69,294   11,546  0       9,329       +1,907    +1,001   +50.2   ``s_axil_arvalid`` to ``s_axil_arready``
+ntv_mem     51,168   7,197   0       6,549       +1,657    +707     +47.1   ``memstat.hold`` to ``bectl_rd.req_ready``
+ntv_cabac   117,050  3,128   1       12,623      +303      -116     +18.5   ``cabac.req_block_cat`` to the context RAM write data
+ntv_mbsyn   123,036  11,190  4       23,383      +839      +173     +1.4    ``cabac.rsp_bins`` to ``u_bitrd.window``
+ntv_bectl   34,561   4,910   4       5,399       +1,357    +932     +7.7    ``ctxrst.ctx`` to ``sync.flush``
+ntv_mvp     176,091  16,610  6       36,295      +721      -828     +2.2    ``sync.step_ctrl[521]`` to ``u_direct/spatial_ref``
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+
+The worst path of each pair of units at the top (setup, ``WC``):
+
+==========  ==========  ===========  ================================================================
+From        To          Slack (ps)   Path
+==========  ==========  ===========  ================================================================
+ntv_bectl   ntv_mvp     +0.1         ``sync.step_ctrl[521]``, the control register of ``ntv_bectl``
+                                     into the spatial direct reference of ``ntv_mvp``
+ntv_mbsyn   ntv_mem     +974         ``rec_wr.req_valid``
+ntv_bectl   ntv_host    +1,596       ``picq.ready`` through ``ntv_mbsyn`` to ``ctxrst.mbsyn_done``
+ntv_host    ntv_mem     +1,628       ``dma_rd.req_valid``
+ntv_mvp     ntv_mem     +1,653       ``col_rd.req_valid``
+ntv_bectl   ntv_mbsyn   +1,723       ``picq.ready``
+ntv_host    ntv_mvp     +1,897       ``ctxtab.entry``
+ntv_mbsyn   ntv_bectl   +1,937       ``ring.wr_ptr``
+ntv_bectl   ntv_mem     +1,953       ``sync.step_ctrl`` through ``ntv_mvp`` to ``mvp_wr.req_addr``
+ntv_mem     ntv_host    +1,967       ``host_dma_rd.rsp_valid``
+ntv_host    ntv_bectl   +2,056       ``memstat.hold`` through ``ntv_mem`` to ``rec_rd.req_ready``
+ntv_mem     ntv_mbsyn   +2,176       ``mbsyn_wr.rsp_valid``
+ntv_mem     ntv_bectl   +2,365       ``bectl_rd.rsp_valid``
+ntv_mvp     ntv_bectl   +2,442       ``sync.mvp_ready``
+==========  ==========  ===========  ================================================================
+
+``ntv_mvp`` misses by 828 ps alone, on the path that enters at the
+``sync.step_ctrl`` input. At the top, where that input comes from the control
+registers of ``ntv_bectl`` and not from the 30 % input budget, the same path
+meets 3.125 ns with 0.1 ps to spare, which is no margin for the wires of
+placement. The worst top-level port path is the AXI-Lite feedthrough of
+``ntv_host`` (``s_axil_arvalid`` to ``s_axil_arready``, +998 ps with both
+port budgets).
+
+The ``ntv_mvp`` copy of the sync pulse (``u_bectl/sync.mvp_pulse``) has
++2,714 ps of setup and +83.8 ps of hold slack at the top and reaches 2,305
+registers through 4 direct loads in ``ntv_mvp``. The other four copies go to
+units without a model, so they were untimed. The worst hold path of the top
+is +4.7 ps, from the read data of ``ntv_mem`` into ``ntv_bectl``
+(``bectl_rd.rsp_data``), and the worst hold slack of the whole table is
++1.4 ps inside ``ntv_mbsyn``. The whole-design setup slack over these six
+units is +0.1 ps. Every figure of this section is from
+``make synth-top-report`` on commit ``6a90150`` (RTL) with the scripts of
+this branch, and it covers six of the thirteen units.
 
 Whole design, joined floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

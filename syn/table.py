@@ -76,6 +76,10 @@ def main():
             problems.append(f"{unit} has no part report")
             continue
         part = read_part(path)
+        if "cells" not in part or "hold_path" not in part:
+            print(f"{unit:<10} part report at {path} is not complete")
+            problems.append(f"{unit} has an incomplete part report")
+            continue
         parts[unit] = part
         reg_slack, _ = path_text(part.get("reg_path"))
         all_slack, all_text = path_text(part.get("all_path"))
