@@ -19,14 +19,19 @@ The flow writes several gigabytes, so it runs in ``$SYN_WORK`` (default
 ==================================  ==========================================
 Command                             Result
 ==================================  ==========================================
-``make synth``                      synthesis, floorplan and timing of
-                                    ``ntv_top`` at full size, with the unit
-                                    table
-``make synth-top-report``           the timing report and the unit table of
-                                    the last ``make synth``, read again from
-                                    its floorplan database
+``make synth``                      synthesis of every unit and of the
+                                    top-level wiring as parts, timing of each
+                                    part with its timing models, and timing of
+                                    ``ntv_top`` with the models, with the
+                                    whole-design table
+``make synth-top-report``           the top-level timing and the table again,
+                                    from the part models in ``$SYN_WORK``
+``make synth-models``               timing and timing models of every
+                                    synthesized part whose models are older
+                                    than its netlist
 ``make synth-parts-report``         timing of every synthesized part of the
-                                    last ``make synth`` on its own netlist
+                                    last ``make synth`` through the flow's
+                                    own timing script
 ``make macros``                     memory macros per unit, from elaboration
                                     only
 ``make synth-<unit>``               synthesis, floorplan and timing of one
@@ -39,76 +44,79 @@ Command                             Result
                                     from the reports in ``$SYN_WORK``
 ==================================  ==========================================
 
-=====================  =========  ================================================
-Variable               Default    Meaning
-=====================  =========  ================================================
-``SYN_WORK``           see above  work folder of the flow
-``SYN_MEMORY_MB``      10000      memory that the parts of ``make synth`` may
-                                  hold together
-``SYN_FREE_MB``        2048       memory that must stay available on the machine
-                                  before another part starts
-``SYN_JOBS``           0          most parts side by side, 0 for no limit other
-                                  than memory
-``SYN_TOP_MEMORY_MB``  10000      address space limit of the OpenROAD steps of
-                                  the whole design
-``SYN_CORES``          ``JOBS``   threads of the OpenROAD steps
-``SYN_QUICK``          0          1 stops the floorplan stage before macro
-                                  placement and reports there
-``SYN_MOCK``           0          1 replaces large memories by the flow's stand-in
-=====================  =========  ================================================
+=======================  =========  ================================================
+Variable                 Default    Meaning
+=======================  =========  ================================================
+``SYN_WORK``             see above  work folder of the flow
+``SYN_REUSE``            empty      other work folders, separated by colons, whose
+                                    netlists ``make synth`` takes when their key
+                                    matches
+``SYN_MEMORY_MB``        9000       memory that the parts of ``make synth`` may
+                                    hold together
+``SYN_FREE_MB``          2048       memory that must stay available on the machine
+                                    before another part starts
+``SYN_JOBS``             0          most parts side by side, 0 for no limit other
+                                    than memory
+``SYN_MODEL_JOBS``       2          part timing runs side by side
+``SYN_MODEL_MEMORY_MB``  4500       address space limit of each part timing run
+``SYN_TOP_MEMORY_MB``    4500       address space limit of the top-level timing
+``SYN_PATH_COUNT``       5000       endpoints listed by the top-level timing, for
+                                    setup and for hold
+``SYN_CORES``            ``JOBS``   threads of the OpenROAD steps of one unit
+``SYN_QUICK``            0          1 stops the floorplan stage of
+                                    ``make synth-<unit>`` before macro placement
+                                    and reports there
+``SYN_MOCK``             0          1 replaces large memories by the flow's stand-in
+=======================  =========  ================================================
 
 Macro placement moves macros only, so ``SYN_QUICK=1`` changes neither the
 netlist nor the timing before placement, and the ``stage`` line of each
 report says where it was taken (``2_1_floorplan`` or ``2_floorplan``).
+``make synth`` stops at the synthesized netlists and does not use it.
 
 The whole design
 ~~~~~~~~~~~~~~~~
 
 ``make synth`` takes ``ntv_top`` through these steps:
 
-1. The flow elaborates the whole design once (``1_1_yosys_canonicalize``).
-   This step is skipped when no file in ``rtl/`` and not ``syn/config.mk``
-   changed since the last run.
-2. ``syn/split.tcl`` cuts the elaborated design into 14 parts, one per
+1. ``syn/part_key.sh`` gives every part a key (``keys.tsv`` in the parts
+   folder). A part whose netlist has that key in this work folder, or in a
+   folder of ``SYN_REUSE``, is not synthesized again (see Reusing parts).
+2. When a part is left to synthesize, the flow elaborates the whole design
+   once (``1_1_yosys_canonicalize``). The elaboration is skipped when no file
+   in ``rtl/`` and not ``syn/config.mk`` changed since the last run.
+3. ``syn/split.tcl`` cuts the elaborated design into 14 parts, one per
    unit and one for the top-level wiring, in which every unit is a black box.
-   A part whose design did not change keeps its old file, so make does not
-   synthesize it again.
-3. The parts are synthesized side by side by ``syn/parts.py``, each with
+4. The parts are synthesized side by side by ``syn/parts.py``, each with
    the flow's synthesis script and the top-level settings
    (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
-   module above about 20,000 gate equivalents is mapped on its own).
-4. The part netlists are joined into one ``ntv_top`` netlist, which the flow
-   reads and flattens for the floorplan stage.
-5. ``syn/timing.tcl`` writes the headline figures and the worst paths
-   (``ntv_timing.rpt``), and ``syn/units.tcl`` writes the unit table
-   (``ntv_units.rpt``), both under ``reports/asap7/ntv_top/base`` in
-   ``$SYN_WORK/ntv_top``. ``syn/stages.sh`` prints the time and peak memory
-   of every step.
+   module above about 20,000 gate equivalents is mapped on its own). The key
+   is written beside the netlist once the part has finished.
+5. ``syn/part_timing.tcl`` times every unit on its own netlist in OpenSTA
+   and ``syn/port_model.py`` writes its timing models (``make synth-models``).
+6. ``syn/top_timing.tcl`` times the top-level wiring with the unit models in
+   place of the units, and ``syn/table.py`` prints the whole-design table
+   (``make synth-top-report``). ``syn/stages.sh`` then prints the time and
+   peak memory of every step.
 
 The parts are scheduled by memory, not by core count, because memory is
-what stopped the first run. ``syn/parts.py`` starts the largest part that
-fits while the parts already running hold less than ``SYN_MEMORY_MB``
-together and the machine still has ``SYN_FREE_MB`` available after it. The
-first part always starts, so a part larger than the budget runs alone. Each
-part is charged 1.15 times its peak from ``syn/part_memory.tsv`` or from an
-earlier run in this checkout, whichever is larger, and 1.2 GB when neither
-has measured it. While a part runs, the proportional memory (PSS, so that
-pages shared between the flow's processes count once) of its whole process
-group is sampled every 2 s, and a part that has grown past its charge is
-charged what it holds. When the parts together hold more than the budget,
-the youngest of them is stopped (``SIGSTOP``) and no part starts. The oldest
-stopped part goes on when its charge fits again. Only a part that finished,
-or that was killed for memory, leaves its peak for the next run. The peaks of every run are kept in
-``$SYN_WORK/ntv_top_parts/memory.tsv``. A part that the kernel kills for
-memory runs once more, alone.
-
-A stopped run resumes where it was. A part whose netlist is newer than its
-design is not run again. The elaboration runs again only when a file of
-``rtl/ntv_top.f``, a file list or ``syn/config.mk`` changed, and the split
-only after a new elaboration (``split.done`` in the parts folder). The split
-rewrites only the parts whose design changed.
-
-Results gives what one run took on this machine before it was stopped.
+what stopped the first run. ``syn/parts.py`` starts the parts that took
+longest in an earlier run first (the ``minutes`` column of
+``syn/part_memory.tsv``), and then the largest part that fits, while the
+parts already running hold less than ``SYN_MEMORY_MB`` together and the
+machine still has ``SYN_FREE_MB`` available after it. The first part always
+starts, so a part larger than the budget runs alone. Each part is charged
+1.15 times its peak from ``syn/part_memory.tsv`` or from an earlier run in
+this work folder, whichever is larger, and 1.2 GB when neither has measured
+it. While a part runs, the proportional memory (PSS, so that pages shared
+between the flow's processes count once) of its whole process group is
+sampled every 2 s, and a part that has grown past its charge is charged what
+it holds. When the parts together hold more than the budget, the youngest of
+them is stopped (``SIGSTOP``) and no part starts. The oldest stopped part
+goes on when its charge fits again. Only a part that finished, or that was
+killed for memory, leaves its peak for the next run, and a part that finished
+also leaves its time. Both are kept in ``$SYN_WORK/ntv_top_parts/memory.tsv``.
+A part that the kernel kills for memory runs once more, alone.
 
 A single Yosys run of the whole design is not used. Run flattened, it did
 not leave the first ``check`` pass in 40 minutes. Run with
@@ -123,42 +131,122 @@ steps as Yosys ``synth`` without its ``check`` passes. Those passes build a
 bit-level loop graph of the wide coarse cells. In the first run they took 5
 to 6 minutes each in ``ntv_inter`` and more than 8 minutes in ``ntv_dbf``,
 three times per part. The netlist does not change (``ntv_bectl`` was
-synthesized both ways and the two netlists are identical). Loops, latches and conflicting drivers are found by ``make elab``,
-and the flow still checks the mapped netlist with ``check -assert -mapped``.
+synthesized both ways and the two netlists are identical). Loops, latches and
+conflicting drivers are found by ``make elab``, and the flow still checks the
+mapped netlist with ``check -assert -mapped``.
 
-The unit table
-~~~~~~~~~~~~~~
+Reusing parts
+~~~~~~~~~~~~~
 
-``syn/units.tcl`` groups the instances and the timing endpoints of the
-floorplan database by the first level of the instance name (``u_host``,
-``u_mem`` and so on). ``top`` holds the few cells of the top-level wiring
-and ``port`` the output ports.
+The key of a part is a SHA-256 over the names and contents of its source
+files, ``syn/config.mk``, ``syn/constraint.sdc``, ``SYN_MOCK`` and the Yosys
+version. The sources of a unit are those that ``make synth-<unit>`` reads
+(the shared lists, the unit's own list and its ``SYN_EXTRA_<unit>`` files),
+and the sources of the top-level wiring are the whole design. The macro
+models in ``rtl/lib/sim`` are left out, because synthesis replaces them by
+black boxes. ``make synth-<unit>`` writes the same key beside its netlist
+(``1_2_yosys.key`` in the results folder), so a unit synthesized on its own
+in another work folder can stand in for the part:
 
-================  ============================================================
-Column            Meaning
-================  ============================================================
-``cells``         standard cells, without well taps
-``area_um2``      cell area with the macros
-``macros``        memory macros
-``endpoints``     register data pins and macro inputs in the unit
-``wns_ps``        worst setup slack of the paths that end in the unit, at the
-                  slow corner, with ideal clocks and without wire parasitics
-``from``          the unit in which that worst path starts
-``depth``         combinational cells on that path
-================  ============================================================
+.. code-block:: sh
 
-Below the table it lists, for each net of ``SYN_TRACE_NETS`` (the sync
-pulse, every ``sync`` signal, the picture queue and the record broadcast),
-the registers each unit has in the net's fan-out and the worst slack through
-the net into that unit. Then come the failing paths, one per endpoint and
-worst first, and the worst path for each pair of units that a path crosses.
+   make synth SYN_QUICK=1 SYN_REUSE=/work/syn/dpb:/work/syn/inter
 
-``make synth-parts-report`` times each part on its own synthesized netlist,
-with the unit ports constrained by the SDC as in ``make synth-<unit>``, and
-writes ``ntv_timing.rpt`` in the part's folder under
-``$SYN_WORK/ntv_top_parts``. It needs no floorplan, so it gives figures per
-unit while the whole design is not finished, but it cannot see the paths that
-cross units.
+``syn/parts.py`` looks for ``<folder>/ntv_<unit>/results/asap7/ntv_<unit>/base``
+(the layout of ``make synth-<unit>``) and for the same path under
+``<folder>/ntv_top_parts`` (the layout of ``make synth``). It copies the
+netlist and its key into the parts folder. The key is written only after a
+synthesis has finished, and it is copied last, so a part stopped half way is
+never taken.
+
+Note that the key leaves out how the netlist was mapped. A unit from
+``make synth-<unit>`` is flattened and has been through the flow's ``check``
+passes, and a part of ``make synth`` keeps the hierarchy above 20,000 gate
+equivalents. Both have the same logic and the same ports, but the mapping and
+so the slack differ by the usual run-to-run amount. A netlist without a key
+(from a checkout that did not write keys) is never taken.
+
+Timing with part models
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The joined netlist of all parts would need about 17 GB in OpenROAD (see
+Results), so the top is timed in OpenSTA with a timing model of each unit.
+``syn/part_timing.tcl`` reads one part netlist with the slow (``WC``) and
+fast (``BC``) libraries and applies ``syn/constraint.sdc``. It first writes
+``ntv_part.rpt`` with the unit's own figures: cells, flops, macros and area,
+the worst register-to-register path and the worst path of all at ``WC``, the
+worst hold path at ``BC``, and for every ``sync`` port its direct loads, the
+registers it reaches and its worst path. Then it writes one line per port
+bit (``ports.txt``) from two searches over the whole part:
+
+* For an input, the setup margin at ``WC`` and the hold margin at ``BC``
+  from the port to the registers and macro pins it reaches.
+* For an output, the latest clock-to-output time at ``WC`` and the earliest
+  at ``BC``, from the registers and macros that drive it.
+* For an output with a combinational path from an input, the worst input to
+  output delay at each corner and the inputs that have such a path.
+
+The margins come from the port slacks with the feedthroughs cut
+(``set_false_path`` from the inputs to the outputs), so that an input margin
+ends at registers and an output time starts there. The feedthroughs are taken
+before that cut, from one search per corner from every input to every output.
+``syn/port_model.py`` writes the figures as two Liberty models
+(``ntv_<unit>_WC.lib`` and ``ntv_<unit>_BC.lib`` in the part's ``model``
+folder), each one cell with the unit's ports and a scalar setup and hold
+check, clock-to-output arc and feedthrough arc per bit.
+
+OpenSTA ``write_timing_model`` gives the same kind of model, with load
+tables on the output arcs. It was tried first and is not used, because it
+runs one search per input bit and corner over every endpoint of the part: on
+``ntv_mbsyn`` (123,036 cells) it had not finished the slow corner after 5
+minutes, and the large parts have ten times the ports. A boundary netlist
+(the cells between the ports and their first registers) was tried as well.
+It kept 77,713 of the 123,036 cells of ``ntv_mbsyn``, because the macroblock
+control and record inputs reach most of the unit, so the whole design would
+still not fit.
+
+The scalar model has these limits, which you must keep in mind when you read
+the top-level figures:
+
+* An output time is measured with the 2 fF load of the SDC, and an input
+  margin with the ``BUFx2`` drive of the SDC, so a port net with a large
+  fanout is timed as if the receiving unit had a buffer at its input.
+* A feedthrough carries the worst delay from any of its inputs, so a path
+  through it can only be pessimistic.
+* A port whose paths are all cut (the reset, an unused input) has no check.
+
+``syn/top_timing.tcl`` reads the top-level wiring part (the ``ntv_top`` part of
+the split, which holds the flat ports, the interfaces between the units and
+the sync pulse copies between ``ntv_bectl`` and the stages) with every unit as
+its model, applies the same SDC and cuts ``rst_n``. Its report lists every
+setup endpoint at ``WC`` and every hold endpoint at ``BC`` up to
+``SYN_PATH_COUNT``, worst first, with the unit where the path starts, the unit
+where it ends, the units it passes through and the top-level cells on it, and
+for every sync pulse copy its slack and the unit pins that take it.
+
+``syn/table.py`` joins the part reports and the top-level report into one
+table:
+
+* one row per unit: cells, flops, macros, area, register-to-register slack,
+  slack of all paths with the port delays of the SDC, hold slack and the
+  worst path,
+* the worst cross-unit paths and the worst path of every pair of units,
+* the sync pulse copies, each with its slack at the top and the loads and
+  registers it reaches in its unit,
+* the worst hold paths of the top at ``BC``,
+* the worst setup slack and hold slack of the whole design, which take the
+  register paths of every unit and the top-level paths (a port path of a
+  unit alone is replaced by the real path through the top).
+
+All figures are before placement, with ideal clocks and without wire
+parasitics. A cross-unit path is the driving unit's clock-to-output time, the
+top-level wiring and the receiving unit's setup margin, without the 30 % port
+budgets of the SDC.
+
+``make synth-top-report`` times the top and prints the table also when a
+unit has no model yet. That unit is then a black box without timing, so no
+path through it is seen, and the target fails at the end with the list of
+units that the table lacks.
 
 Constraints
 -----------
@@ -353,8 +441,115 @@ the list.
 Results
 -------
 
-Whole design
-~~~~~~~~~~~~
+Whole design with part models
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run on the RTL of commit ``6a90150`` with ``SYN_QUICK=1``,
+``SYN_MEMORY_MB=9000`` and ``SYN_FREE_MB=3000``, from a copy of the tree at
+that commit with the longest-first order of ``syn/parts.py``, on the shared
+machine (load average about 50 on 8 cores, at times less than 300 MB of
+memory available). The netlists were keyed after synthesis with
+``syn/part_key.sh`` from the same sources, and ``make synth-models`` and
+``make synth-top-report`` were run on the branch. The macro models in
+``rtl/lib/sim`` changed after ``6a90150`` but are not in the key, so the keys
+of these parts match the branch.
+
+The elaboration took 5 minutes and the split under a minute. The part
+synthesis times and peaks were:
+
+==============  =========  =========  ==================================
+Part            Time       Peak (MB)  State at the time of writing
+==============  =========  =========  ==================================
+``ntv_top``     1 min                 finished (wiring only, no cells)
+``ntv_bectl``   4.1 min    231        finished
+``ntv_mem``     6.3 min    234        finished
+``ntv_host``    8.6 min    333        finished
+``ntv_mbsyn``   24.7 min   795        finished
+``ntv_cabac``   31.9 min   455        finished, model not written yet
+``ntv_mvp``     41.5 min   511        finished
+``ntv_dpb``     62 min     2,683      killed by the kernel (see below)
+``ntv_itq``                           in synthesis, started first
+``ntv_refc``                          in synthesis
+``ntv_nal``                           in synthesis
+``ntv_intra``                         in synthesis
+``ntv_dbf``                           waiting for memory
+``ntv_inter``                         waiting for memory
+==============  =========  =========  ==================================
+
+``make synth-models`` took 2 to 15 minutes per part on the loaded machine
+(``ntv_mvp`` 924 s with a peak of 1,149 MB, ``ntv_mbsyn`` 1,040 s with
+924 MB), most of it in the feedthrough search and the second whole-part
+search. ``make synth-top-report`` took 37 s with 423 MB.
+
+``ntv_dpb`` was killed by the kernel after 62 minutes, in ABC on
+``ntv_dpb_list``, when the whole machine ran out of memory (the part held
+2.7 GB, the other 20 GB were held by other jobs). Its ABC child process kept
+running without its parent until it was stopped by hand 20 minutes later, and
+``syn/parts.py`` took the end for a failure instead of a kill, because the
+flow reports the kill as ``Command terminated by signal 9``, which it now
+recognizes. The parts that had not finished at the time of writing are
+listed below the table.
+
+The table of ``make synth-top-report`` at that time has the six units with a
+model (``ntv_cabac`` has its part report but no model yet, so its ports were
+a black box at the top). Slacks are in ps, setup at ``WC`` and hold at
+``BC``, before placement with ideal clocks. "Alone" is the worst path of the
+unit with the 30 % port budgets of the SDC.
+
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+Unit        Cells    Flops   Macros  Area (um2)  Register  Alone    Hold    Worst path alone
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+ntv_host    69,294   11,546  0       9,329       +1,907    +1,001   +50.2   ``s_axil_arvalid`` to ``s_axil_arready``
+ntv_mem     51,168   7,197   0       6,549       +1,657    +707     +47.1   ``memstat.hold`` to ``bectl_rd.req_ready``
+ntv_cabac   117,050  3,128   1       12,623      +303      -116     +18.5   ``cabac.req_block_cat`` to the context RAM write data
+ntv_mbsyn   123,036  11,190  4       23,383      +839      +173     +1.4    ``cabac.rsp_bins`` to ``u_bitrd.window``
+ntv_bectl   34,561   4,910   4       5,399       +1,357    +932     +7.7    ``ctxrst.ctx`` to ``sync.flush``
+ntv_mvp     176,091  16,610  6       36,295      +721      -828     +2.2    ``sync.step_ctrl[521]`` to ``u_direct/spatial_ref``
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+
+The worst path of each pair of units at the top (setup, ``WC``):
+
+==========  ==========  ===========  ================================================================
+From        To          Slack (ps)   Path
+==========  ==========  ===========  ================================================================
+ntv_bectl   ntv_mvp     +0.1         ``sync.step_ctrl[521]``, the control register of ``ntv_bectl``
+                                     into the spatial direct reference of ``ntv_mvp``
+ntv_mbsyn   ntv_mem     +974         ``rec_wr.req_valid``
+ntv_bectl   ntv_host    +1,596       ``picq.ready`` through ``ntv_mbsyn`` to ``ctxrst.mbsyn_done``
+ntv_host    ntv_mem     +1,628       ``dma_rd.req_valid``
+ntv_mvp     ntv_mem     +1,653       ``col_rd.req_valid``
+ntv_bectl   ntv_mbsyn   +1,723       ``picq.ready``
+ntv_host    ntv_mvp     +1,897       ``ctxtab.entry``
+ntv_mbsyn   ntv_bectl   +1,937       ``ring.wr_ptr``
+ntv_bectl   ntv_mem     +1,953       ``sync.step_ctrl`` through ``ntv_mvp`` to ``mvp_wr.req_addr``
+ntv_mem     ntv_host    +1,967       ``host_dma_rd.rsp_valid``
+ntv_host    ntv_bectl   +2,056       ``memstat.hold`` through ``ntv_mem`` to ``rec_rd.req_ready``
+ntv_mem     ntv_mbsyn   +2,176       ``mbsyn_wr.rsp_valid``
+ntv_mem     ntv_bectl   +2,365       ``bectl_rd.rsp_valid``
+ntv_mvp     ntv_bectl   +2,442       ``sync.mvp_ready``
+==========  ==========  ===========  ================================================================
+
+``ntv_mvp`` misses by 828 ps alone, on the path that enters at the
+``sync.step_ctrl`` input. At the top, where that input comes from the control
+registers of ``ntv_bectl`` and not from the 30 % input budget, the same path
+meets 3.125 ns with 0.1 ps to spare, which is no margin for the wires of
+placement. The worst top-level port path is the AXI-Lite feedthrough of
+``ntv_host`` (``s_axil_arvalid`` to ``s_axil_arready``, +998 ps with both
+port budgets).
+
+The ``ntv_mvp`` copy of the sync pulse (``u_bectl/sync.mvp_pulse``) has
++2,714 ps of setup and +83.8 ps of hold slack at the top and reaches 2,305
+registers through 4 direct loads in ``ntv_mvp``. The other four copies go to
+units without a model, so they were untimed. The worst hold path of the top
+is +4.7 ps, from the read data of ``ntv_mem`` into ``ntv_bectl``
+(``bectl_rd.rsp_data``), and the worst hold slack of the whole table is
++1.4 ps inside ``ntv_mbsyn``. The whole-design setup slack over these six
+units is +0.1 ps. Every figure of this section is from
+``make synth-top-report`` on commit ``6a90150`` (RTL) with the scripts of
+this branch, and it covers six of the thirteen units.
+
+Whole design, joined floorplan
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``make synth`` was run on the RTL of commit ``c672dd6``, with
 ``SYN_QUICK=1`` and ``SYN_MEMORY_MB=8000``, on a machine shared with other
@@ -472,19 +667,9 @@ The floorplan of the whole design is not likely to fit in 10 GB either.
 OpenROAD held 2.6 GB to time the 512,274 cells of ``ntv_dbf`` alone, about
 5 kB per cell, and the parts have 3.47 million cells, so the joined
 design needs about 17 GB before the floorplan's buffer
-removal and timing repair start. The next step is to time the top with a
-timing model of each part (OpenSTA ``write_timing_model``) in place of its
-netlist, which keeps the top database to the wiring and the port arcs, or
-to run the floorplan on a machine with the memory to spare.
-
-The later steps were tried by hand on a reduced top: the wiring part joined
-with the finished ``ntv_bectl`` and ``ntv_mem`` netlists and port-only stubs
-for the other units. The flow read and linked it (``1_synth``, 61 s, 545 MB)
-and ``syn/units.tcl`` ran on that database in about 3 minutes. Its table
-matched the part figures (32,945 cells and 4 macros in ``u_bectl``, 51,168
-cells in ``u_mem``), so the join and the grouping by unit work. Note that
-the list of crossing paths is taken from the 2,000 worst endpoints only, so a
-pair of units whose paths all have more slack than those does not appear.
+removal and timing repair start. That run used the joined floorplan and
+``syn/units.tcl``, which the part models have since replaced (see Timing
+with part models).
 
 Units alone
 ~~~~~~~~~~~
@@ -567,17 +752,67 @@ the filter threshold (1,538 ps of logic after the port).
 Area against the job
 --------------------
 
-Three back end units are far larger than their job needs, and in each the
-cause is in the RTL. In the run above ``ntv_itq`` has 490,024 cells
-(62,535 um2), ``ntv_inter`` 349,488 (42,814 um2) and ``ntv_intra`` 191,714
-(32,766 um2), while ``ntv_cabac``,
-which holds 1,024 contexts and the two-bin engine, has 115,555.
-``ntv_dpb`` (754,345 cells) is the largest part of all, but its RTL is
-being reworked for timing and is not covered here. The storage and multiplier figures below were read
-from Yosys after the coarse steps of the flow (``read_slang`` of the unit
-with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
-``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
-counts of the units are in the results above.
+The table gives the cells of each unit in the ``make synth`` run on commit
+``c672dd6`` (Results) and in the run on commit ``6a90150`` where that run
+finished the unit, and says whether the count fits the job of the unit. A
+unit fits when its cells go to the storage and arithmetic that its job and
+its throughput target need. Where it does not, the cause named is in the RTL.
+The storage and multiplier figures were read from Yosys after the coarse
+steps of the flow (``read_slang`` of the unit with ``--keep-hierarchy``, then
+``proc``, ``opt``, ``wreduce``, ``alumacc``, ``memory -nomap`` and
+``stat -width``), run by hand on commit ``c672dd6``.
+
+==========  ==========  ==========  ====  ===================================================
+Unit        Cells       Cells       Fits  Where the cells go
+            c672dd6     6a90150
+==========  ==========  ==========  ====  ===================================================
+ntv_bectl   32,949      34,565      yes   ring reader, record broadcast and the macroblock
+                                          control registers of every stage
+ntv_host    68,946      69,294      yes   registers and job state of 16 contexts, command
+                                          fetch, retire and the stream DMA
+ntv_mem     51,168      51,168      yes   six read and six write clients with their
+                                          outstanding tables and the write guard
+ntv_cabac   115,555     see below   yes   the context initialization ROM as logic (16 tables
+                                          of 4,096 bits) and the two-bin engine
+ntv_mbsyn   120,060     123,040     yes   CAVLC and CABAC syntax with the neighbour line
+                                          buffers in macros
+ntv_nal     240,075     see below   no    not analyzed; about twice ``ntv_mbsyn`` for header
+                                          parsing, which is more than the job suggests
+ntv_mvp     174,915     see below   yes   neighbour prediction, spatial and temporal direct
+                                          for two lists, the motion store
+ntv_intra   191,714     see below   no    8,157 flop bits of reconstruction samples in the
+                                          top module, and residual and prediction banks as
+                                          flop arrays behind the RAM wrappers
+ntv_refc    370,194     see below   no    the tag store (10,240 flop bits) compared by eight
+                                          window rows against four ways in one cycle
+ntv_inter   349,488     see below   no    the window double buffer, prediction and list 0
+                                          copy in flops, read and written at any position
+ntv_itq     490,024     see below   no    the coefficients of a macroblock in flops with a
+                                          write multiplexer per coefficient, and 91
+                                          multipliers
+ntv_dbf     512,274     see below   no    the deblocking window in flops, read at any row or
+                                          column, and an eight-entry motion queue in flops
+ntv_dpb     754,345     see below   no    list initialization that forms and compares the
+                                          sort key of all 32 entries in the cycle of every
+                                          pick, and the table and both lists in flops
+==========  ==========  ==========  ====  ===================================================
+
+"See below" marks a unit that the run on ``6a90150`` had not finished when
+these figures were taken (see Results). The units that do not fit are
+described below. ``ntv_dpb``, ``ntv_itq`` and ``ntv_inter`` are being
+reworked for area and timing at the time of writing, so the causes are
+described here and not changed.
+
+``ntv_dpb`` keeps a working copy of the context's DPB table (32 entries of
+171 bits, 5,472 flop bits) and both reference lists (32 entries of 128 bits,
+8,192 flop bits) in flops, because marking, list initialization and slot
+choice compare every entry in the same cycle. The list initialization picks
+the next picture by POC or frame number with a balanced search tree over the
+32 entries, but the sort key of every entry is formed and compared in the
+cycle of each pick. Mapped alone, ``ntv_dpb_list`` has 364,160 of the
+unit's gates, and the same path misses 3.125 ns by 8,948 ps. The keys could
+be formed once per list and registered, which takes that logic out of every
+pick.
 
 ``ntv_itq`` keeps the coefficients of a whole macroblock in flops: 28 blocks
 of 16 coefficients of 16 bits (``coef_luma`` and ``coef_other``, 7,168 bits),
@@ -594,6 +829,15 @@ scaling lists and QP, so they could be formed once per slice and kept in
 the scaling store. The coefficients could sit in a one-port RAM of 28 words
 of 256 bits, filled in the load cycles that already exist.
 
+``ntv_dbf`` holds a 40 by 20 luma window (6,400 bits) and a 24 by 12 chroma
+window (4,608 bits) in flops, and ``ntv_dbf_gather`` picks four rows of
+eight samples from any row or column of it in a cycle, so every gathered
+sample has a multiplexer over the whole window. The window is written back
+at any position after the filter, which adds a write multiplexer in front of
+every sample. The motion queue (eight entries of 1,253 bits, 10,024 bits) is
+read as a whole entry at its head. A window that shifts by a fixed step and
+is read at a few fixed taps would remove most of the multiplexers.
+
 ``ntv_inter`` keeps its window double buffer (two windows of 21 by 24
 samples, 8,064 bits), the macroblock prediction (``mirror``, 3,072 bits) and
 the list 0 copy for averaging (``list0``, 3,072 bits) in flops, 15,729 flop
@@ -603,15 +847,21 @@ and ``list0`` at any position, so the flops come with wide multiplexers on
 both sides. The 6-tap filters themselves are 163 constant multiplications,
 which map to adders.
 
+``ntv_refc`` looks up eight window rows per cycle, each against the four ways
+of its set, in a tag store of 10,240 flop bits, and steers each window byte
+from the 32 bytes of its row's line. Its 19 macros hold the data. The tag
+compare and the byte steering are what the one-cycle window read costs.
+
 ``ntv_intra`` holds 8,157 flop bits in its top module, nearly all of them
 8-bit and 9-bit sample registers of the reconstruction (464 words of 9 bits
 and 448 of 8 bits). Its residual and prediction banks are flop arrays behind
 the RAM wrappers on top of that (see flops in place of macros in the known
 issues).
 
-None of these was changed, because each change moves the per-macroblock
-cycle count of its unit or needs its unit tests rerun on a machine that had
-no time for them. They are listed in the known issues.
+``ntv_nal`` has not been broken down by module. Its 240,075 cells are twice
+those of ``ntv_mbsyn`` for the parsing of parameter sets and slice headers,
+which run at most once per slice, so the count is suspicious and should be
+read per module from the hierarchical part netlist before it is changed.
 
 Sync pulse
 ----------
@@ -646,9 +896,9 @@ copy nets across the floorplan are timed only by ``make synth``, which has
 not been run on this design. The register costs one cycle per macroblock
 when a stage limits the step (see the back end figures of ``make test-top``).
 
-At the top level ``syn/units.tcl`` traces ``sync.*_pulse`` from the drivers to
-every register they reach and reports, per unit, the count and the worst
-slack through the nets.
+At the top level ``make synth-top-report`` lists every ``sync.*_pulse`` copy
+with its slack at the top and, from the part netlist of the unit that takes
+it, its direct loads and the registers it reaches.
 
 The parts of the latest ``make synth`` run give the pulse as it is on this
 tree, one combinational net from ``ntv_bectl`` (the per-stage register copy
@@ -717,10 +967,10 @@ after every table write. ``make synth-dpb SYN_QUICK=1`` was stopped after 38
 minutes in Yosys on the loaded machine. Its part of the latest ``make synth``
 finished and misses by 8,948 ps in the list initialization (see Results).
 
-The failing paths of the whole design come from the ``failing paths`` and
-``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not
-produced yet. The finished parts of that run were timed on their own
-netlists with ``make synth-parts-report`` and none has a failing path:
+The failing cross-unit paths of the whole design are listed by
+``make synth-top-report`` (see Results). The parts of the ``c672dd6`` run
+that are listed below were timed on their own netlists with
+``make synth-parts-report``, and none has a failing path:
 
 ===========  ===========  =========  ===========================================
 Part         Setup (ps)   Hold (ps)  Worst setup path
