@@ -29,7 +29,8 @@ help:
 	@echo "make test     unit and top-level tests"
 	@echo "make elab     Yosys elaboration check of every unit and of the top wiring"
 	@echo "make long     long cases, proofs and the whole-design loop check"
-	@echo "make mutants  planted-fault runs from dv/mutants/mutants.tsv"
+	@echo "make mutants  the CI sample of the planted faults in dv/mutants/mutants.tsv"
+	@echo "make mutants-all  every planted fault (part of make long)"
 	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 	@echo "make synth-units, make synth-report  every unit in turn, and their table"
 	@echo "make synth-top-report, make synth-parts-report  tables of the last make synth"
@@ -104,9 +105,6 @@ test: $(foreach first,$(TEST_FIRST),$(filter $(first),$(TESTS))) $(filter-out $(
 test-host test-mem: export SEEDS ?= 1
 
 long: $(LONG_TESTS)
-
-mutants:
-	@BUILD=$(BUILD) JOBS=$(JOBS) scripts/run_mutants.sh
 
 clean:
 	rm -rf $(BUILD)

@@ -1,13 +1,14 @@
 #!/bin/bash
-# Run the planted-fault table against each row's catching test
+# Run the planted-fault table against each row's unit test, then the top-level tests
 #
-# A mutant counts as killed when its test fails, the testbench's cycle
-# watchdog included. A build error, a wall-clock limit of the runner or of a
-# test script, or a test that writes nothing is not a kill. A row whose line
-# moved is found again by its old text in the same unit. Only units listed in
-# dv/mutants/units.txt (units whose own tests pass) run. A survivor must be
-# waived (at most two, each proved equivalent) or listed in
-# known_survivors.txt until a test kills it; any other survivor fails the run.
+# A mutant counts as killed when a test fails, the testbench's cycle watchdog
+# included. A build error, a wall-clock limit of the runner or of a test
+# script, or a test that writes nothing is not a kill. A row whose line moved
+# is found again by its old text. Only units listed in dv/mutants/units.txt
+# (units whose own tests pass) run, and MUTANT_SAMPLE names a file of ids to
+# run instead of the whole table. A survivor must be waived (at most two, each
+# proved equivalent) or listed in known_survivors.txt until a test kills it;
+# any other survivor fails the run.
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 units_file=dv/mutants/units.txt
@@ -17,6 +18,8 @@ work="${BUILD:-build}/mutants"
 jobs="${JOBS:-2}"
 timeout_s="${MUTANT_TIMEOUT:-1200}"
 only="${MUTANTS:-}"
+sample="${MUTANT_SAMPLE:-}"
+top_test="${MUTANT_TOP_TEST:-test-top}"
 # Failure lines of the project's test scripts
 fail_pattern='^FAIL |FAILED$|^[a-z-]+: [^ ]+ failed$|^\[[0-9]+\] %Error: .*Assertion failed'
 build_pattern='^[a-z-]+: ([a-z ]+ )?build failed$'
@@ -24,6 +27,13 @@ build_pattern='^[a-z-]+: ([a-z ]+ )?build failed$'
 if [ ! -f "$table" ] || [ ! -f "$units_file" ]; then
   echo "mutants: missing $table or $units_file" >&2
   exit 1
+fi
+if [ -n "$sample" ]; then
+  if [ ! -f "$sample" ]; then
+    echo "mutants: missing sample file $sample" >&2
+    exit 1
+  fi
+  only="$only $(grep -v '^#' "$sample" | cut -f1 | tr '\n' ' ')"
 fi
 for tool in verilator slang python3 timeout setsid; do
   if ! command -v "$tool" >/dev/null; then
@@ -53,7 +63,9 @@ exit \$status
 EOF
 chmod +x "$work/bin/timeout"
 
-# Find the drawn text: at its line, else nearest in its file, else in its unit
+# Find the drawn text: at its line, else the one line of its file within NEAR lines that holds
+# it, else the one line of its file or of its unit folder that holds it. Print GONE when no
+# line holds it, and AMBIGUOUS with the lines when several do.
 locate() {
   local copy="$1" file="$2" line="$3" old="$4"
   python3 - "$copy" "$file" "$line" "$old" <<'PY'
@@ -62,6 +74,7 @@ import os
 import sys
 
 copy, file, line, old = sys.argv[1], sys.argv[2], int(sys.argv[3]), sys.argv[4]
+NEAR = 150
 
 
 def hits(path):
@@ -69,23 +82,81 @@ def hits(path):
         lines = open(os.path.join(copy, path)).read().split("\n")
     except OSError:
         return []
-    return [n + 1 for n, text in enumerate(lines) if text.strip() == old]
+    return [n + 1 for n, text in enumerate(lines) if text.strip() == old.strip()]
+
+
+def answer(path, found):
+    if len(found) == 1:
+        print(path, found[0])
+    else:
+        print("AMBIGUOUS", " ".join(f"{path}:{n}" for n in found[:6]))
+    sys.exit(0)
 
 
 found = hits(file)
+near = [n for n in found if abs(n - line) <= NEAR]
 if line in found:
     print(file, line)
-elif found:
-    print(file, min(found, key=lambda n: abs(n - line)))
+    sys.exit(0)
+if near:
+    answer(file, near)
+if found:
+    answer(file, found)
+unit_dir = os.path.dirname(file)
+others = []
+for path in sorted(glob.glob(os.path.join(copy, unit_dir, "*.sv"))):
+    relative = os.path.relpath(path, copy)
+    others += [(relative, n) for n in hits(relative)]
+if len(others) == 1:
+    print(*others[0])
+elif others:
+    print("AMBIGUOUS", " ".join(f"{p}:{n}" for p, n in others[:6]))
 else:
-    unit_dir = os.path.dirname(file)
-    for path in sorted(glob.glob(os.path.join(copy, unit_dir, "*.sv"))):
-        relative = os.path.relpath(path, copy)
-        found = hits(relative)
-        if found:
-            print(relative, found[0])
-            break
+    print("GONE")
 PY
+}
+
+# Run one make target in the copy; stop it at its first failing case. Print its status.
+run_test() {
+  local copy="$1" target="$2" log="$3" mark="$4"
+  (cd "$copy" && PATH="$work/bin:$PATH" NTV_WALL_MARK="$mark" \
+    exec setsid timeout "$timeout_s" make "$target" BUILD=build JOBS=1 >"$log" 2>&1) &
+  local runner=$!
+  local status=
+  while kill -0 "$runner" 2>/dev/null; do
+    if grep -Eq "$fail_pattern" "$log" 2>/dev/null && ! grep -Eq "$build_pattern" "$log"; then
+      sleep 1
+      kill -TERM -- "-$runner" 2>/dev/null
+      wait "$runner" 2>/dev/null
+      status=1
+      break
+    fi
+    sleep 2
+  done
+  if [ -z "$status" ]; then
+    wait "$runner"
+    status=$?
+  fi
+  kill -KILL -- "-$runner" 2>/dev/null
+  echo "$status"
+}
+
+# Name the outcome of one test run
+verdict_of() {
+  local status="$1" log="$2" mark="$3" target="$4"
+  if [ ! -s "$log" ]; then
+    echo "NORUN ($target wrote nothing)"
+  elif [ "$status" -eq 124 ]; then
+    echo "TIMEOUT ($target passed the runner's ${timeout_s} s limit)"
+  elif [ -s "$mark" ]; then
+    echo "TIMEOUT ($target hit its own wall-clock limit: $(head -n 1 "$mark"))"
+  elif grep -Eq "$build_pattern" "$log"; then
+    echo "NOBUILD ($target did not build)"
+  elif [ "$status" -ne 0 ]; then
+    echo "KILLED ($target)"
+  else
+    echo "SURVIVED"
+  fi
 }
 
 run_one() {
@@ -98,10 +169,15 @@ run_one() {
   tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
 
   # Apply the fault where the drawn text is now
-  local place where at
+  local place where at started=$SECONDS
   place=$(locate "$copy" "$file" "$line" "$old")
-  if [ -z "$place" ]; then
-    echo "$id GONE $file:$line (the drawn text is no longer in rtl/$unit)"
+  if [ "$place" = GONE ]; then
+    echo "$id GONE $file:$line (line gone: the drawn text is no longer in rtl/$unit)"
+    rm -rf "$copy"
+    return
+  fi
+  if [[ "$place" == AMBIGUOUS* ]]; then
+    echo "$id AMBIGUOUS $file:$line (the drawn text is on several lines: ${place#AMBIGUOUS })"
     rm -rf "$copy"
     return
   fi
@@ -123,53 +199,30 @@ PY
     return
   fi
 
-  # Run the test; stop at its first failing case
-  (cd "$copy" && PATH="$work/bin:$PATH" NTV_WALL_MARK="$mark" \
-    exec setsid timeout "$timeout_s" make "$test" BUILD=build JOBS=1 >"$log" 2>&1) &
-  local runner=$!
-  local status=
-  while kill -0 "$runner" 2>/dev/null; do
-    if grep -Eq "$fail_pattern" "$log" 2>/dev/null && ! grep -Eq "$build_pattern" "$log"; then
-      sleep 1
-      kill -TERM -- "-$runner" 2>/dev/null
-      wait "$runner" 2>/dev/null
-      status=1
-      break
-    fi
-    sleep 2
-  done
-  if [ -z "$status" ]; then
-    wait "$runner"
-    status=$?
+  # Run the unit's test, then the top-level tests when the unit's test passes
+  local status verdict
+  status=$(run_test "$copy" "$test" "$log" "$mark")
+  verdict=$(verdict_of "$status" "$log" "$mark" "$test")
+  if [ "$verdict" = SURVIVED ]; then
+    status=$(run_test "$copy" "$top_test" "$log.top" "$mark")
+    verdict=$(verdict_of "$status" "$log.top" "$mark" "$top_test")
+    [ "$verdict" = SURVIVED ] && verdict="SURVIVED ($test and $top_test)"
   fi
-  if [ ! -s "$log" ]; then
-    echo "$id NORUN $where:$at ($test wrote nothing)"
-  elif [ $status -eq 124 ]; then
-    echo "$id TIMEOUT $where:$at ($test passed the runner's ${timeout_s} s limit)"
-  elif [ -s "$mark" ]; then
-    echo "$id TIMEOUT $where:$at ($test hit its own wall-clock limit: $(head -n 1 "$mark"))"
-  elif grep -Eq "$build_pattern" "$log"; then
-    echo "$id NOBUILD $where:$at ($test did not build)"
-  elif [ $status -ne 0 ]; then
-    echo "$id KILLED $where:$at ($test)"
-  else
-    echo "$id SURVIVED $where:$at ($test)"
-  fi
+  echo "$id ${verdict%% *} $where:$at ${verdict#* } $((SECONDS - started)) s"
 
   # Remove the copy once the last process of the stopped test has exited
-  kill -KILL -- "-$runner" 2>/dev/null
   rm -rf "$copy" 2>/dev/null || {
     sleep 2
     rm -rf "$copy"
   }
 }
-export -f run_one locate
-export work root timeout_s fail_pattern build_pattern
+export -f run_one locate run_test verdict_of
+export work root timeout_s fail_pattern build_pattern top_test
 
 echo "mutants: units $(tr '\n' ' ' <"$units_file")"
 echo "mutants: $jobs in parallel, ${timeout_s} s limit each"
 results="$work/results.txt"
-tail -n +2 "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
+grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id unit file line kind old new test; do
   if [ -n "$only" ] && ! grep -qw "$id" <<<"$only"; then
     continue
   fi
