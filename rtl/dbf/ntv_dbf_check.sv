@@ -21,6 +21,9 @@ module ntv_dbf_check
     input logic picdone,
     input logic line_rd_en,
     input logic line_wr_en,
+    input logic bank,
+    input logic recon_wr_en,
+    input logic recon_wr_bank,
     input logic [1:0] recon_wr,
     input logic [1:0] recon_rd,
     input logic loading,
@@ -86,6 +89,10 @@ module ntv_dbf_check
   // The line buffer has one port
   a_line_one_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(line_rd_en && line_wr_en));
+
+  // Rows arrive in the bank of the current step; the proof oneport_dbf_recon assumes this
+  a_recon_write_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) recon_wr_en |-> recon_wr_bank == bank);
 
   // Each reconstruction bank has one port
   a_recon_one_port :
@@ -157,6 +164,9 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .picdone(picdone.valid),
     .line_rd_en(line_rd_en),
     .line_wr_en(line_wr_en),
+    .bank(bank),
+    .recon_wr_en(recon.wr_en),
+    .recon_wr_bank(recon.wr_bank),
     .recon_wr(recon_wr),
     .recon_rd({row_rd_en && !bank, row_rd_en && bank}),
     .loading(loading),

@@ -9,6 +9,7 @@ module ntv_intra_check
     input logic ready,
     input logic recon_wr_en,
     input logic [4:0] recon_wr_addr,
+    input logic recon_wr_bank,
     input logic resid_wr_en,
     input logic resid_wr_bank,
     input logic [4:0] resid_wr_addr,
@@ -101,6 +102,10 @@ module ntv_intra_check
   a_line_port :
   assert property (@(posedge clk) disable iff (!rst_n) finish |-> !(read_above || read_right));
 
+  // Reconstruction rows go to the bank of the current step, which ntv_dbf does not read
+  a_recon_bank :
+  assert property (@(posedge clk) disable iff (!rst_n) recon_wr_en |-> recon_wr_bank == bank);
+
 endmodule
 
 bind ntv_intra ntv_intra_check u_intra_check (
@@ -111,6 +116,7 @@ bind ntv_intra ntv_intra_check u_intra_check (
     .ready(sync.intra_ready),
     .recon_wr_en(recon.wr_en),
     .recon_wr_addr(recon.wr_addr),
+    .recon_wr_bank(recon.wr_bank),
     .resid_wr_en(resid.wr_en),
     .resid_wr_bank(resid.wr_bank),
     .resid_wr_addr(resid.wr_addr),

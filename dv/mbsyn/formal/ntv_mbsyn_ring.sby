@@ -1,23 +1,19 @@
 [tasks]
-bounded
-inside
+prove
 cover
 
 [options]
-bounded: mode bmc
-bounded: depth 12
-inside: mode prove
+prove: mode prove
+prove: depth 3
 cover: mode cover
 cover: depth 12
 
 [engines]
-bounded: smtbmc bitwuzla
-inside: abc pdr
+prove: smtbmc yices
 cover: smtbmc bitwuzla
 
 [script]
-~inside: read_slang ntv_pkg.sv ntv_fifo.sv ntv_mbsyn_ringwr.sv ntv_mbsyn_ring_formal.sv --top ntv_mbsyn_ring_formal
-inside: read_slang ntv_pkg.sv ntv_fifo.sv ntv_mbsyn_ringwr.sv ntv_mbsyn_ring_formal.sv --top ntv_mbsyn_ring_formal -D NTV_RING_INSIDE_ONLY
+read_slang ntv_pkg.sv ntv_fifo.sv ntv_mbsyn_ringwr.sv ntv_mbsyn_ring_formal.sv --top ntv_mbsyn_ring_formal
 prep -top ntv_mbsyn_ring_formal
 
 [files]

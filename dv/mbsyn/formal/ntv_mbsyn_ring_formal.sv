@@ -151,14 +151,202 @@ module ntv_mbsyn_ring_formal
   assign offset = 32'(req_addr - ctx_entry[req_ctx].ibuf_base - addr_t'(IBUF_RING_OFFSET)) +
       (req_last ? 32'd32 : 32'd0);
 
-  // The unbounded proof takes the second property alone, because abc pdr does not decide the
-  // first within an hour; the bounded proof takes both
+  // Every beat with data lands inside the ring and outside its unread part
   always_comb begin
     if (rst_n && !first_cycle && req_valid && (req_strb != '0)) begin
-`ifndef NTV_RING_INSIDE_ONLY
       assert (!unread(offset, rd_ptr[req_ctx], wr_ptr[req_ctx]));
-`endif
       assert (offset < size);
+    end
+  end
+
+  // Induction invariants: the writer's words of each context form one run of ring offsets,
+  // from the write pointer through the bursts awaiting responses, the held word and the word
+  // FIFO, to the next offset handed out. The run and the unread words never fill the ring.
+  localparam int unsigned WORD_FIFO_DEPTH = 4;
+  localparam int unsigned WORD_OFFSET_LSB = 0;
+  localparam int unsigned WORD_CTX_LSB = 32 + JOB_W;
+
+  typedef struct packed {
+    logic valid;
+    ctx_t ctx;
+    logic [31:0] offset;
+  } fifo_word_t;
+
+  // Read the word FIFO in order, the head first
+  fifo_word_t fifo_words[WORD_FIFO_DEPTH];
+  logic [2:0] word_count;
+  logic [1:0] word_head;
+
+  assign word_count = u_ringwr.word_count;
+  assign word_head = u_ringwr.u_word_fifo.rd_ptr;
+
+  always_comb begin
+    for (int i = 0; i < WORD_FIFO_DEPTH; i++) begin
+      logic [1:0] slot;
+      slot = word_head + 2'(i);
+      fifo_words[i].valid = 3'(i) < word_count;
+      fifo_words[i].ctx = u_ringwr.u_word_fifo.store[slot][WORD_CTX_LSB+:CTX_W];
+      fifo_words[i].offset = u_ringwr.u_word_fifo.store[slot][WORD_OFFSET_LSB+:32];
+    end
+  end
+
+  // Read the bursts awaiting responses, the oldest first
+  localparam int unsigned BURST_DEPTH = MAX_WRITES;
+  localparam int unsigned BURST_PTR_W = $clog2(MAX_WRITES);
+
+  logic [BURST_PTR_W:0] burst_count;
+  logic [BURST_PTR_W-1:0] burst_head;
+  logic [BURST_PTR_W-1:0] burst_tail;
+  logic [NUM_CTX-1:0][7:0] in_flight;
+
+  assign burst_count = u_ringwr.pending_count;
+  assign burst_head = u_ringwr.u_pending_fifo.rd_ptr;
+  assign burst_tail = u_ringwr.u_pending_fifo.wr_ptr;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      in_flight[ctx] = '0;
+      for (int i = 0; i < BURST_DEPTH; i++) begin
+        logic [BURST_PTR_W-1:0] slot;
+        logic [4:0] burst;
+        slot = burst_head + BURST_PTR_W'(i);
+        burst = u_ringwr.u_pending_fifo.store[slot];
+        if ((BURST_PTR_W + 1)'(i) < burst_count && burst[4:1] == ctx_t'(ctx)) begin
+          in_flight[ctx] = in_flight[ctx] + (burst[0] ? 8'd2 : 8'd1);
+        end
+      end
+    end
+  end
+
+  // Step an offset by a number of words around a ring
+  function automatic logic [31:0] ahead(input logic [31:0] offset, input logic [7:0] words,
+                                        input logic [31:0] size);
+    logic [31:0] step;
+    step = offset;
+    for (int i = 0; i < 8; i++) begin
+      if (8'(i) < words) begin
+        step = (step + 32'd32 >= size) ? '0 : step + 32'd32;
+      end
+    end
+    return step;
+  endfunction
+
+  // Distance from one offset forward to another
+  function automatic logic [31:0] distance(input logic [31:0] from, input logic [31:0] to,
+                                           input logic [31:0] size);
+    return (to >= from) ? (to - from) : (to + size - from);
+  endfunction
+
+  logic held_valid;
+  logic held_issued;
+  logic held_waiting;
+  logic pair_latched;
+  logic [31:0] held_offset;
+  ctx_t held_ctx;
+
+  assign held_valid = u_ringwr.held_valid;
+  assign held_issued = u_ringwr.beat;
+  assign held_waiting = held_valid && !held_issued;
+  assign pair_latched = u_ringwr.pair_latched;
+  assign held_offset = u_ringwr.held.offset;
+  assign held_ctx = u_ringwr.held.ctx;
+
+  // Unread words, words in flight, and the offsets the next words of each context must have
+  logic [NUM_CTX-1:0][31:0] ring_size;
+  logic [NUM_CTX-1:0][31:0] used;
+  logic [NUM_CTX-1:0][31:0] issue_at;
+  logic [NUM_CTX-1:0][31:0] run_end;
+  logic [NUM_CTX-1:0][7:0] words_held;
+  logic [NUM_CTX-1:0] run_ok;
+  logic [NUM_CTX-1:0] fenced;
+
+  always_comb begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      ring_size[ctx] = ibuf_bytes[ctx] - IBUF_RING_OFFSET;
+      fenced[ctx] = fence && (fence_ctx == ctx_t'(ctx));
+      used[ctx] = distance(rd_ptr[ctx], wr_ptr[ctx], ring_size[ctx]) + {in_flight[ctx], 5'd0};
+      issue_at[ctx] = ahead(wr_ptr[ctx], in_flight[ctx], ring_size[ctx]);
+      run_end[ctx] = issue_at[ctx];
+      run_ok[ctx] = 1'b1;
+      words_held[ctx] = in_flight[ctx];
+      if (held_waiting && (held_ctx == ctx_t'(ctx))) begin
+        run_ok[ctx] = run_ok[ctx] && (held_offset == run_end[ctx]);
+        run_end[ctx] = ahead(run_end[ctx], 8'd1, ring_size[ctx]);
+        words_held[ctx] = words_held[ctx] + 8'd1;
+      end
+      for (int i = 0; i < WORD_FIFO_DEPTH; i++) begin
+        if (fifo_words[i].valid && (fifo_words[i].ctx == ctx_t'(ctx)) &&
+            !(i == 0 && held_issued && pair_latched)) begin
+          run_ok[ctx] = run_ok[ctx] && (fifo_words[i].offset == run_end[ctx]);
+          run_end[ctx] = ahead(run_end[ctx], 8'd1, ring_size[ctx]);
+          words_held[ctx] = words_held[ctx] + 8'd1;
+        end
+      end
+      run_ok[ctx] = run_ok[ctx] && (run_end[ctx] == u_ringwr.enq_ptr[ctx]);
+    end
+  end
+
+  always_comb begin
+    if (rst_n && !first_cycle) begin
+      // Harness and memory
+      assert (outstanding == 6'(burst_count) - 6'(held_issued));
+      assert (!fence || (fence_ctx <= 4'd1));
+      assert (word_count <= 3'(WORD_FIFO_DEPTH));
+      assert (burst_count <= 6'd6);
+      assert (u_ringwr.u_word_fifo.wr_ptr == word_head + 2'(word_count));
+      assert (burst_tail == burst_head + BURST_PTR_W'(burst_count));
+
+      // Writer flags
+      assert (!held_issued || held_valid);
+      assert (!pair_latched || held_issued);
+      assert (!u_ringwr.offered || held_waiting);
+      assert (!held_valid || (held_ctx <= 4'd1));
+      if (held_issued) begin
+        assert (burst_count != '0);
+        assert (u_ringwr.u_pending_fifo.store[burst_tail-1'b1] == {held_ctx, pair_latched});
+      end
+      if (held_issued && pair_latched) begin
+        assert (fifo_words[0].valid && (fifo_words[0].ctx == held_ctx));
+        assert (!held_offset[5] && (fifo_words[0].offset == held_offset + 32'd32));
+      end
+      for (int i = 0; i < WORD_FIFO_DEPTH; i++) begin
+        assert (!fifo_words[i].valid || (fifo_words[i].ctx <= 4'd1));
+      end
+
+      // Every context: offsets inside the ring, the words counted, the ring never full
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        if (ctx > 1) begin
+          assert (rd_ptr[ctx] == '0 && wr_ptr[ctx] == '0 && u_ringwr.enq_ptr[ctx] == '0);
+          assert (u_ringwr.pending[ctx] == '0 && in_flight[ctx] == '0);
+        end else begin
+          assert (rd_ptr[ctx] < ring_size[ctx] && rd_ptr[ctx][4:0] == '0);
+          assert (wr_ptr[ctx] < ring_size[ctx] && wr_ptr[ctx][4:0] == '0);
+          assert (u_ringwr.enq_ptr[ctx] < ring_size[ctx] && u_ringwr.enq_ptr[ctx][4:0] == '0);
+          assert (u_ringwr.pending[ctx] == words_held[ctx]);
+          assert (used[ctx] + 32'd32 <= ring_size[ctx]);
+          assert (fenced[ctx] || run_ok[ctx]);
+        end
+      end
+      for (int i = 0; i < WORD_FIFO_DEPTH; i++) begin
+        if (fifo_words[i].valid) begin
+          assert (fifo_words[i].offset < ring_size[fifo_words[i].ctx]);
+          assert (fifo_words[i].offset[4:0] == '0);
+        end
+      end
+
+      // The held word sits where the next write of its context goes, and a burst already
+      // offered has the room it was offered with
+      if (held_valid) begin
+        assert (held_offset < ring_size[held_ctx] && held_offset[4:0] == '0);
+      end
+      if (u_ringwr.offered || (held_issued)) begin
+        assert (held_offset == (held_issued ? ahead(
+            wr_ptr[held_ctx], in_flight[held_ctx] - (pair_latched ? 8'd2 : 8'd1), ring_size[held_ctx]
+        ) : issue_at[held_ctx]));
+      end
+      if (u_ringwr.offered) begin
+        assert (used[held_ctx] + 32'd64 <= ring_size[held_ctx]);
+      end
     end
   end
 

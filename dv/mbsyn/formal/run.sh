@@ -12,7 +12,7 @@ cp dv/mbsyn/formal/ntv_mbsyn_ring_formal.sv dv/mbsyn/formal/ntv_mbsyn_ring.sby "
 sed -i "s#\.\./\.\./\.\./#$PWD/#" "$build/ntv_mbsyn_ring.sby"
 
 # Check that the harness reaches a write after the reader wraps, then run the proof
-for task in cover bounded inside; do
+for task in cover prove; do
   echo "formal-mbsyn: ntv_mbsyn_ring $task"
   log="$build/ntv_mbsyn_ring_$task.log"
   if (cd "$build" && timeout 3600 sby -f ntv_mbsyn_ring.sby "$task" >"ntv_mbsyn_ring_$task.log" 2>&1) &&
