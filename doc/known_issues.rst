@@ -136,8 +136,8 @@ Weaknesses
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
    * - Fenced slice records in ``ntv_mbsyn``
      - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen with the two-entry picture queue, in ``damage.buserr_ring_write_slverr`` of ``make damage-bus``. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
-   * - One-port RAMs not proved
-     - ``make formal`` proves the one-port rule of the line buffers of ``ntv_mbsyn``, ``ntv_intra``, ``ntv_mvp`` and ``ntv_dbf``, the list table and co-located buffer of ``ntv_mvp``, the PCM ring of ``ntv_intra`` and the scaling store and coefficient ring of ``ntv_itq``, each on its whole unit with free inputs. The staging banks of ``ntv_mbsyn`` are proved on ``ntv_mbsyn_stage`` alone, with the writer's rules assumed, which are checked in simulation only. The reconstruction banks of ``ntv_dbf`` are not proved, because the rule joins ``ntv_intra``, ``ntv_dbf`` and the sync pulse of ``ntv_bectl``, and ``ntv_dbf`` alone fails with a free write bank. The POC offsets of ``ntv_nal`` are not proved. ``ntv_nal_store`` alone fails with free inputs (a slice activation in the middle of an SPS build moves the current SPS onto the entry being built), so the rule rests on the order in which ``ntv_nal`` parses, and on when ``ntv_dpb`` asks for offsets, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes. Each rule also has a concurrent assertion that runs in the unit and top-level tests.
+   * - One-port rules proved with an assumed neighbour rule
+     - ``make formal`` proves the one-port rule of every RAM named in the verification guide. Three proofs assume a rule of the logic that drives the RAM's other side: ``oneport_dbf_recon`` assumes that ``ntv_intra`` writes each reconstruction row to the bank of the current step, ``oneport_nal`` that the ``ntv_nal`` parsers build a parameter set only after its start and never while a slice activates, and ``oneport_mbsyn_stage`` the writer rules of the staging banks. These rules are concurrent assertions (``a_recon_bank``, ``a_recon_write_bank``, ``a_build_order`` and the staging assertions of ``ntv_mbsyn_stage_check``), so they are checked in simulation only, on the cases that run, and not proved. ``ntv_nal_store`` alone with free inputs fails the rule when a slice activation meets an SPS build, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes.
    * - Flops in place of macros
      - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
    * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
@@ -158,8 +158,6 @@ Weaknesses
      - The model decides constrained-intra availability per macroblock. Its handling of the 8x8 block 2 corner beside a field pair has not been compared with ``ntv_intra`` at unit level. ``ntv_intra`` now takes that corner from the macroblock that supplies it.
    * - Coverage per unit
      - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
-   * - Bounded ring proof
-     - The ring writer's rule that it never writes a word the reader has not read is proved only to 12 cycles (``mbsyn_ring`` in ``make formal``). ``abc pdr`` did not decide it in 30 minutes on the harness, nor in about 23 minutes with a copy of ``ntv_pkg`` cut to two contexts and four outstanding writes, nor in about 15 minutes with the memory limited to two outstanding bursts (runs by hand on the loaded machine, not kept). k-induction needs invariants over the word and burst FIFOs of ``ntv_mbsyn_ringwr``, which were not written. The rule that it never writes outside the ring is proved unbounded (``mbsyn_ring_inside``).
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - Source lists of the one-port proofs

@@ -1248,13 +1248,9 @@ The depth column is read from the configuration that sby ran.
      - The ``ntv_mbsyn`` ring writer never writes a word that the reader has
        not read, and never writes outside the ring, on two contexts with
        rings of three and four words, with fences (``doc/mbsyn.rst``)
-     - Bounded, 12 cycles from reset. The cover run reaches a write after the
-       reader has wrapped.
-   * - ``mbsyn_ring_inside``
-     - The same harness never writes outside the ring
-     - Unbounded (``abc pdr``). The first property of ``mbsyn_ring`` is not
-       in this proof, because ``abc pdr`` did not decide it (see the known
-       issues).
+     - Unbounded, by k-induction of depth 3 (``smtbmc yices``), with the
+       invariants below. The cover run reaches a write after the reader has
+       wrapped, within 12 cycles of reset.
    * - ``fifo_depth1`` to ``fifo_depth5``, ``fifo_cover``
      - ``ntv_fifo`` of depth 1 to 5 and width 4: ``count`` equals the items
        held and never exceeds the depth, ``out_valid`` is high exactly when an
@@ -1278,6 +1274,19 @@ The depth column is read from the configuration that sby ran.
        (``a_commit_free_bank``, ``a_commit_words`` and ``a_write_free_bank``)
        are assumed. They are checked in simulation only.
      - Unbounded (``abc pdr``)
+   * - ``oneport_dbf_recon``
+     - Each reconstruction bank of ``ntv_dbf`` is never read and written in
+       the same cycle. The whole unit is read from reset, and one rule of
+       ``ntv_intra`` is assumed: a row is written to the bank of the current
+       step (``recon.wr_bank`` equals the bank of ``ntv_dbf``).
+     - Unbounded (``abc pdr``)
+   * - ``oneport_nal``
+     - The two POC offset entries of ``ntv_nal_store`` are never read and
+       written in the same cycle. The store is read alone from reset, and
+       one rule of the ``ntv_nal`` parsers is assumed: offsets and commits
+       arrive only between a ``build_start`` and its commit, and neither a
+       build start, an offset nor a commit arrives while a slice activates.
+     - Unbounded (``abc pdr``)
    * - ``cabac_step_sva``, ``fifo_sva``
      - The properties of ``cabac_step`` and of the FIFO proofs as concurrent
        SVA in Verilator, 200,000 random legal states and 20,000 cycles of
@@ -1293,13 +1302,62 @@ in place of the RAM wrappers, so that every read returns free data and no
 RAM contents enter the proof. The unit's outputs are dropped, so that only
 the logic that reaches the RAM controls is kept. Each property is also a
 concurrent assertion in the unit's checker, which runs in the unit and
-top-level tests. The reconstruction banks of ``ntv_dbf`` are not proved. Their
-rule joins the write bank of ``ntv_intra`` and the read bank of
-``ntv_dbf``, both toggled by the sync pulse of ``ntv_bectl``, and ``ntv_dbf``
-alone with a free write bank fails in two cycles. A proof needs the three
-units together. The POC offsets of ``ntv_nal`` are not proved either: the
-store alone fails when a slice activation meets an SPS build, and ``abc pdr``
-did not decide the whole unit in 30 minutes.
+top-level tests.
+
+Two proofs need a rule of the logic on the other side of the RAM, and each
+assumes it. An assumption is allowed only when the same rule is a concurrent
+assertion that runs in simulation where the other side is real:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Proof
+     - Assumed rule
+     - Same rule asserted in
+   * - ``oneport_dbf_recon``
+     - A reconstruction row is written to the bank of the current step. Both
+       units toggle their bank on their copy of the sync pulse, which are
+       equal, and ``ntv_intra`` writes its last row two cycles before it
+       reports ready.
+     - ``a_recon_bank`` in ``ntv_intra_check`` and ``a_recon_write_bank`` in
+       ``ntv_dbf_check`` (``make test-intra``, ``make test-dbf``, ``make
+       test-top``)
+   * - ``oneport_nal``
+     - ``ntv_nal_ps`` builds a parameter set between ``build_start`` and
+       ``commit``, and ``ntv_nal_slice`` activates only outside a build. A
+       slice activation in the middle of a build would move the current SPS
+       onto the entry being built, which the store alone with free inputs
+       reaches.
+     - ``a_build_order`` in ``ntv_nal_store_check`` (``make test-nal``,
+       ``make test-top``)
+   * - ``oneport_mbsyn_stage``
+     - The writer rules of the staging banks
+     - ``a_commit_free_bank``, ``a_commit_words`` and ``a_write_free_bank``
+       in ``ntv_mbsyn_stage_check`` (``make test-mbsyn``)
+
+The ring proof (``dv/mbsyn/formal/ntv_mbsyn_ring_formal.sv``) reads the word
+FIFO, the burst FIFO and the pointers of ``ntv_mbsyn_ringwr`` by hierarchical
+names and asserts, besides the two properties, the invariants that make the
+induction step pass:
+
+- the words of each context, from its write pointer through the bursts
+  awaiting responses, the held word and the word FIFO, carry consecutive
+  ring offsets that end at the next offset handed out, except while a fence
+  of that context drops words,
+- the per-context word count of the writer equals the words it holds,
+- the unread words and the words in flight leave at least one word of the
+  ring free, and two when a burst is already offered,
+- the newest entry of the burst FIFO is the burst being sent, a paired
+  burst has its second word at the head of the word FIFO, and the memory
+  has one response owed per burst whose last beat was sent,
+- the pointers of both FIFOs agree with their counts, and contexts other
+  than 0 and 1 hold nothing.
+
+Without them, k-induction from an unconstrained state writes a word of
+arbitrary offset after a long stall, and ``abc pdr`` did not decide the
+harness in 30 minutes. The proof was checked against a fault in a copy of
+``ntv_mbsyn_ringwr``: with its space test relaxed from more than one free
+word to at least one, the base case fails at step 7, where the ring fills.
 
 The FIFO harness was checked against faults: every line of
 ``rtl/lib/ntv_fifo.sv`` that the fixed operator list of
@@ -1591,22 +1649,64 @@ about 11 GB if they all run at once.
 Planted faults
 ~~~~~~~~~~~~~~
 
-``dv/mutants/mutants.tsv`` lists one-line faults: an id, the unit, the file
-and line where the fault was drawn, the kind (control or data), the old text,
-the new text and the make target that must catch it. ``scripts/draw_mutants.sh``
-draws lines with ``shuf`` from a seeded stream and takes each fault from the
-fixed operator list in ``scripts/mutate_line.py``. The table is committed
-before a run, and a later draw only appends rows.
+``dv/mutants/mutants.tsv`` lists one-line faults. They are deliberate test
+bugs, each applied to a copy of the tree and never to the product, and the
+first line of the table says so. Each row holds an id, the unit, the file and
+line where the fault was drawn, the kind, the old text, the new text and the
+unit's make target. The table is committed before a run, and a later draw
+only appends rows.
 
-``make mutants`` (``scripts/run_mutants.sh``) runs every row of a unit in
-``dv/mutants/units.txt`` in its own copy of the tree, several at a time
-(``JOBS``). For each row it:
+``scripts/draw_mutants.sh`` draws lines with ``shuf`` from a stream seeded by
+``dv/mutants/draw_seed`` and takes each fault from a fixed operator list in
+``scripts/mutate_line.py``. The first 30 rows (M1 to M33) were drawn half on
+control lines and half on datapath lines with one general list.
+``draw_mutants.sh --kinds UNIT...`` then gave every unit one row of each kind
+it lacked, and rows of the first three kinds until it held five:
 
-#. finds the old text at its line, or else at the nearest line of the same
-   file that holds it, or else in another file of the unit folder, because
-   files are split and edited after a draw,
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Lines drawn from
+     - Operators, first match on the line
+   * - control
+     - Conditions and handshakes (``if``, ``case``, ``state``, ``valid``,
+       ``ready`` and similar)
+     - ``==`` and ``!=`` swapped, ``&&`` and ``||`` swapped, ``!`` removed
+   * - arithmetic
+     - Lines with ``+``, ``-``, ``*``, ``<<`` or ``>>``
+     - ``+`` and ``-`` swapped, ``*`` to ``+``, shifts reversed
+   * - boundary
+     - Comparisons with a limit, loop bounds left out
+     - ``>=`` to ``>``, ``<=`` to ``<``, ``<`` to ``<=``, ``>`` to ``>=``
+   * - error
+     - Lines that name an error, a bad value, concealment or a timeout
+     - ``1'b1`` to ``1'b0``, ``||`` to ``&&``, ``==`` and ``!=`` swapped,
+       ``!`` removed
+   * - parity
+     - Lines that name a field, parity, bottom or MBAFF choice
+     - ``!`` removed, ``==`` and ``!=`` swapped, ``1'b1`` and ``1'b0``
+       swapped, ``&&`` and ``||`` swapped
+
+The kind of an existing row is read from its text
+(``mutate_line.py --classify``). ``ntv_host``, ``ntv_mem``, ``ntv_cabac``
+and ``ntv_itq`` have no field or parity choice, and ``ntv_itq`` has no
+error path, so they hold other kinds instead. Every unit holds at least five
+rows, 75 in all.
+
+``scripts/run_mutants.sh`` runs rows in their own copies of the tree, at
+most ``JOBS`` at a time, for the units in ``dv/mutants/units.txt``. For each
+row it:
+
+#. finds the old text at the row's line, or else on the only line of the
+   same file within 150 lines that holds it, or else on the only line of the
+   file or of the unit folder that holds it, because other work moves lines
+   after a draw,
 #. applies the new text and checks that the copy still compiles with slang,
-#. runs the row's make target and stops it at its first failing case.
+#. runs the row's make target (the unit's own tests) and stops it at its
+   first failing case,
+#. runs ``make test-top`` (``MUTANT_TOP_TEST``), the top-level cases of
+   ``make test``, when the unit's tests pass.
 
 .. list-table::
    :header-rows: 1
@@ -1615,21 +1715,32 @@ before a run, and a later draw only appends rows.
      - Meaning
      - Effect on the run
    * - ``KILLED``
-     - A case failed, the testbench's cycle watchdog included
+     - A case failed, the testbench's cycle watchdog included, in the unit's
+       tests or in the top-level cases
      - Pass
    * - ``SURVIVED``
-     - Every case passed
+     - Every case of both targets passed
      - Fails, unless the id is in ``waived.txt`` or ``known_survivors.txt``
    * - ``TIMEOUT``
-     - The run passed the runner's limit (``MUTANT_TIMEOUT``, 1,200 s), or a
+     - A target passed the runner's limit (``MUTANT_TIMEOUT``, 1,200 s), or a
        test script's own ``timeout`` expired
      - Fails, because a wall-clock limit is not a kill
    * - ``NORUN``
      - The make target wrote nothing
      - Fails
-   * - ``GONE``, ``NOBUILD``
-     - The old text is no longer in the unit, or the fault does not compile
+   * - ``AMBIGUOUS``
+     - The old text is on several lines and none is the row's line
+     - Fails, until the row's line is found by hand
+   * - ``GONE``
+     - Line gone: no line of the unit holds the old text
      - The row leaves the table, and the run says so
+   * - ``NOBUILD``
+     - The fault does not compile
+     - The row leaves the table, and the run says so
+
+``make mutants`` is the CI stage and runs the fixed sample of
+``dv/mutants/ci_sample.txt`` (``MUTANT_SAMPLE``). ``make mutants-all``, part
+of ``make long``, runs the whole table.
 
 The runner puts a ``timeout`` command in front of the copy's ``PATH`` that
 records each expiry, so a test script's wall-clock limit is told apart from a

@@ -3,12 +3,15 @@
 #
 # Usage: scripts/draw_mutants.sh COUNT UNIT...
 #        scripts/draw_mutants.sh --kinds UNIT...
+#        scripts/draw_mutants.sh --sample COUNT RESULTS
 # The first form appends COUNT rows, half on control lines and half on datapath lines, drawn
 # from the named units' RTL with the first operator list. The second form gives each unit one
 # row of every fault kind it lacks (control, arithmetic, boundary, error, parity), then control,
 # arithmetic and boundary rows until it holds five, with the kind's own operator list of
 # scripts/mutate_line.py. Lines are drawn with shuf from a stream seeded by dv/mutants/draw_seed.
-# Existing rows are kept.
+# Existing rows are kept. The third form writes the CI sample: rows that a results file of
+# make mutants-all shows killed by their unit's own tests, two per unit, then others until COUNT,
+# each in shuf order.
 set -euo pipefail
 table=dv/mutants/mutants.tsv
 seed_file=dv/mutants/draw_seed
@@ -64,6 +67,28 @@ draw_kind() {
   echo "draw: $unit has no line of kind $kind"
   return 1
 }
+
+if [ "${1:-}" = "--sample" ]; then
+  count=$2
+  results=$3
+  sample=dv/mutants/ci_sample.txt
+  killed=$(mktemp)
+  # Rows killed by the unit's own target, with their unit
+  while read -r id verdict _ how _; do
+    [ "$verdict" = KILLED ] || continue
+    unit=$(awk -F'\t' -v id="$id" '$1 == id { print $2 }' "$table")
+    [ "$how" = "(test-$unit)" ] && printf '%s\t%s\n' "$id" "$unit"
+  done <"$results" | shuf --random-source=<(random_bytes "-sample") >"$killed"
+  {
+    echo "# CI sample of mutants.tsv: rows killed by their unit's own tests, two per unit and then others, drawn by scripts/draw_mutants.sh --sample"
+    awk -F'\t' '++taken[$2] <= 2 { print $1 "\t" $2 }' "$killed" >"$killed.first"
+    cat "$killed.first"
+    grep -v -x -F -f "$killed.first" "$killed" | head -n $((count - $(wc -l <"$killed.first")))
+  } >"$sample"
+  rm -f "$killed" "$killed.first"
+  echo "draw: $(grep -vc '^#' "$sample") rows in $sample"
+  exit 0
+fi
 
 if [ "${1:-}" = "--kinds" ]; then
   shift

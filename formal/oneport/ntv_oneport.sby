@@ -5,6 +5,8 @@ mvp
 mbsyn
 mbsyn_stage
 dbf
+dbf_recon
+nal
 
 [options]
 mode prove
@@ -19,12 +21,16 @@ mvp: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv nt
 mbsyn: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_bins_pkg.sv ntv_mbsyn_vlc_rom.sv ntv_mbsyn_bitrd.sv ntv_mbsyn_resid.sv ntv_mbsyn_coef.sv ntv_mbsyn_rsdctl.sv ntv_mbsyn_edges.sv ntv_mbsyn_nbr.sv ntv_mbsyn_mbinfo.sv ntv_mbsyn_field.sv ntv_mbsyn_cabac.sv ntv_mbsyn_follow.sv ntv_mbsyn_mvdctx.sv ntv_mbsyn_mbfields.sv ntv_mbsyn_mbfsm.sv ntv_mbsyn_mbctl.sv ntv_mbsyn_stagectl.sv ntv_mbsyn_stage.sv ntv_mbsyn_ringwr.sv ntv_mbsyn.sv  ntv_mbsyn_oneport.sv --top ntv_mbsyn --allow-toplevel-iface-ports -D SYNTHESIS
 mbsyn_stage: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_mbsyn_pkg.sv ntv_mbsyn_stage.sv ntv_mbsyn_stage_oneport.sv --top ntv_mbsyn_stage -D SYNTHESIS
 dbf: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_itq_pkg.sv ntv_dbf_pkg.sv ntv_dbf_filter.sv ntv_dbf_bs.sv ntv_dbf_burst.sv ntv_dbf_gather.sv ntv_dbf_motion.sv ntv_dbf_window.sv ntv_dbf_edges.sv ntv_dbf_write.sv ntv_dbf.sv  ntv_dbf_oneport.sv --top ntv_dbf --allow-toplevel-iface-ports -D SYNTHESIS
+dbf_recon: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_memstat_if.sv ntv_stream_if.sv ntv_bits_if.sv ntv_fe_evt_if.sv ntv_recw_if.sv ntv_slice_res_if.sv ntv_cabac_if.sv ntv_picq_if.sv ntv_ring_if.sv ntv_cmpl_if.sv ntv_ctxrst_if.sv ntv_picdone_if.sv ntv_sync_if.sv ntv_recbc_if.sv ntv_motion_if.sv ntv_refwin_if.sv ntv_mbbuf_if.sv ntv_fifo.sv ntv_ram_free.sv ntv_itq_pkg.sv ntv_dbf_pkg.sv ntv_dbf_filter.sv ntv_dbf_bs.sv ntv_dbf_burst.sv ntv_dbf_gather.sv ntv_dbf_motion.sv ntv_dbf_window.sv ntv_dbf_edges.sv ntv_dbf_write.sv ntv_dbf.sv  ntv_dbf_oneport.sv --top ntv_dbf --allow-toplevel-iface-ports -D SYNTHESIS -D NTV_ONEPORT_RECON
+nal: read_slang ntv_pkg.sv ntv_mem_rd_if.sv ntv_mem_wr_if.sv ntv_ctxtab_if.sv ntv_ram_free.sv ntv_nal_pkg.sv ntv_nal_store_wr.sv ntv_nal_store.sv ntv_nal_oneport.sv --top ntv_nal_store --allow-toplevel-iface-ports -D SYNTHESIS
 itq: hierarchy -check -top ntv_itq
 intra: hierarchy -check -top ntv_intra
 mvp: hierarchy -check -top ntv_mvp
 mbsyn: hierarchy -check -top ntv_mbsyn
 mbsyn_stage: hierarchy -check -top ntv_mbsyn_stage
 dbf: hierarchy -check -top ntv_dbf
+dbf_recon: hierarchy -check -top ntv_dbf
+nal: hierarchy -check -top ntv_nal_store
 proc
 flatten
 delete -output
@@ -120,3 +126,7 @@ rtl/dbf/ntv_dbf_edges.sv
 rtl/dbf/ntv_dbf_write.sv
 rtl/dbf/ntv_dbf.sv
 formal/oneport/ntv_dbf_oneport.sv
+rtl/nal/ntv_nal_pkg.sv
+rtl/nal/ntv_nal_store_wr.sv
+rtl/nal/ntv_nal_store.sv
+formal/oneport/ntv_nal_oneport.sv

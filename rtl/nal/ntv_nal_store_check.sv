@@ -4,7 +4,12 @@ module ntv_nal_store_check (
     input logic rst_n,
     input logic [1:0] bank_wr,
     input logic ram_rd_en,
-    input logic rd_addr_bank
+    input logic rd_addr_bank,
+    input logic build_start,
+    input logic build_pps,
+    input logic offset_wr,
+    input logic commit,
+    input logic act_busy
 );
 
   // Each entry has one port, so a read never meets a write of the same entry
@@ -14,6 +19,29 @@ module ntv_nal_store_check (
       bank_wr[index] |-> !(ram_rd_en && (rd_addr_bank == 1'(index))));
   end
 
+  // Track an open build: from build_start to its commit or to the next slice activation
+  logic build_live;
+  logic build_sps;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      build_live <= 1'b0;
+      build_sps  <= 1'b0;
+    end else if (build_start) begin
+      build_live <= 1'b1;
+      build_sps  <= !build_pps;
+    end else if (commit || act_busy) begin
+      build_live <= 1'b0;
+    end
+  end
+
+  // Parameter sets are built after build_start and up to commit, never while a slice activates,
+  // and only an SPS has offsets. The proof oneport_nal assumes this.
+  a_build_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (build_start |-> !act_busy && !offset_wr && !commit) and
+      ((offset_wr || commit) |-> build_live && !act_busy) and (offset_wr |-> build_sps));
+
 endmodule
 
 bind ntv_nal_store ntv_nal_store_check u_store_check (
@@ -21,5 +49,10 @@ bind ntv_nal_store ntv_nal_store_check u_store_check (
     .rst_n(rst_n),
     .bank_wr(bank_wr),
     .ram_rd_en(ram_rd_en),
-    .rd_addr_bank(ram_rd_addr[5])
+    .rd_addr_bank(ram_rd_addr[5]),
+    .build_start(build_start),
+    .build_pps(build_pps),
+    .offset_wr(offset_wr),
+    .commit(commit),
+    .act_busy(act_req || (act_state != ACT_IDLE))
 );

@@ -178,7 +178,7 @@ module ntv_mbsyn_ring_formal
   logic [1:0] word_head;
 
   assign word_count = u_ringwr.word_count;
-  assign word_head = u_ringwr.u_word_fifo.rd_ptr;
+  assign word_head  = u_ringwr.u_word_fifo.rd_ptr;
 
   always_comb begin
     for (int i = 0; i < WORD_FIFO_DEPTH; i++) begin
@@ -200,8 +200,8 @@ module ntv_mbsyn_ring_formal
   logic [NUM_CTX-1:0][7:0] in_flight;
 
   assign burst_count = u_ringwr.pending_count;
-  assign burst_head = u_ringwr.u_pending_fifo.rd_ptr;
-  assign burst_tail = u_ringwr.u_pending_fifo.wr_ptr;
+  assign burst_head  = u_ringwr.u_pending_fifo.rd_ptr;
+  assign burst_tail  = u_ringwr.u_pending_fifo.wr_ptr;
 
   always_comb begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -209,7 +209,7 @@ module ntv_mbsyn_ring_formal
       for (int i = 0; i < BURST_DEPTH; i++) begin
         logic [BURST_PTR_W-1:0] slot;
         logic [4:0] burst;
-        slot = burst_head + BURST_PTR_W'(i);
+        slot  = burst_head + BURST_PTR_W'(i);
         burst = u_ringwr.u_pending_fifo.store[slot];
         if ((BURST_PTR_W + 1)'(i) < burst_count && burst[4:1] == ctx_t'(ctx)) begin
           in_flight[ctx] = in_flight[ctx] + (burst[0] ? 8'd2 : 8'd1);
@@ -339,9 +339,11 @@ module ntv_mbsyn_ring_formal
       if (held_valid) begin
         assert (held_offset < ring_size[held_ctx] && held_offset[4:0] == '0);
       end
-      if (u_ringwr.offered || (held_issued)) begin
+      if (u_ringwr.offered || held_issued) begin
         assert (held_offset == (held_issued ? ahead(
-            wr_ptr[held_ctx], in_flight[held_ctx] - (pair_latched ? 8'd2 : 8'd1), ring_size[held_ctx]
+            wr_ptr[held_ctx],
+            in_flight[held_ctx] - (pair_latched ? 8'd2 : 8'd1),
+            ring_size[held_ctx]
         ) : issue_at[held_ctx]));
       end
       if (u_ringwr.offered) begin
