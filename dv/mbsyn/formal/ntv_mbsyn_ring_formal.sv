@@ -190,8 +190,9 @@ module ntv_mbsyn_ring_formal
     end
   end
 
-  // Read the bursts awaiting responses, the oldest first
-  localparam int unsigned BURST_DEPTH = MAX_WRITES;
+  // Read the bursts awaiting responses, the oldest first. Two rings of three and four words
+  // never hold more than six bursts (asserted below), so only the first eight entries are read.
+  localparam int unsigned BURST_DEPTH = 8;
   localparam int unsigned BURST_PTR_W = $clog2(MAX_WRITES);
 
   logic [BURST_PTR_W:0] burst_count;
