@@ -1372,37 +1372,55 @@ elaborate at depth 1 and leaves the logic unchanged at the other depths.
    * - Proof
      - Result
      - Wall time
+     - Processor time
    * - ``cabac_step``
      - pass
-     - 49 s
+     - 346 s
+     - 41 s
    * - ``mbsyn_ring_cover``
      - pass
-     - 12 s
+     - 363 s
+     - 44 s
    * - ``mbsyn_ring``
      - pass
-     - 156 s
-   * - ``mbsyn_ring_inside``
-     - pass
-     - 172 s
+     - 1,165 s
+     - 100 s
    * - ``fifo_depth1`` to ``fifo_depth5``
      - pass
-     - 2 s, 2 s, 2 s, 2 s, 7 s
+     - 21 s, 18 s, 31 s, 44 s, 95 s
+     - 4 s or less each
    * - ``fifo_cover``
      - pass
-     - 1 s
+     - 20 s
+     - under 1 s
    * - ``oneport_itq``, ``oneport_intra``, ``oneport_mvp``
      - pass
-     - 33 s, 30 s, 12 s
+     - 723 s, 195 s, 61 s
+     - 60 s, 19 s, 6 s
    * - ``oneport_mbsyn``, ``oneport_mbsyn_stage``, ``oneport_dbf``
      - pass
-     - 98 s, 1 s, 60 s
+     - 533 s, 11 s, 308 s
+     - 102 s, under 1 s, 49 s
+   * - ``oneport_dbf_recon``, ``oneport_nal``
+     - pass
+     - 396 s, 304 s
+     - 52 s, 48 s
    * - ``cabac_step_sva``, ``fifo_sva``, builds included
      - pass
-     - 12 s, 3 s
+     - 489 s, 11 s, the first held 441 s for a free simulation slot
+     - Not measured
    * - ``make formal`` with ``JOBS=2``
-     - 18 of 18 pass
-     - about 7 minutes, while the 8-core machine ran at a load average of
-       about 30
+     - 19 of 19 pass
+     - 2,854 s, of which 441 s held
+     - Not measured
+
+The figures are of one ``make formal`` run on commit ``50dd3c1`` while the
+8-core machine ran at a load average of about 45, so the wall times are
+about ten times the processor times. The processor time is that of the
+proof tools as sby reports it. The ring harness of that commit read all 32
+entries of the burst FIFO. It now reads the first eight, which the proof
+shows to be enough, and that proof alone took 431 s of wall time and 50 s of
+processor time at the same load.
 
 Continuous integration
 ----------------------
@@ -1433,7 +1451,7 @@ finish with status 0, and a stage that leaves no status fails the run.
      - The Yosys elaboration checks below
      - N Yosys jobs
    * - ``make mutants``
-     - The planted-fault table below
+     - The fixed CI sample of the planted-fault table below
      - N - N/2 - 1, at least 1
    * - ``make formal``
      - Every proof of ``formal/proofs.tsv`` and the same properties in
@@ -1546,6 +1564,14 @@ six cores.
 An earlier tree took 1,457 s on 8 cores of a machine loaded by other jobs
 (load average 9 to 20), so the load of the machine decides most of the wall
 time. ``make test`` is the longest stage on both.
+
+These runs are of the tree in which ``make mutants`` ran the whole table of
+30 rows and ``make formal`` had 18 rows (16 proofs and two simulations). The table now has 75 rows, and the
+CI sample keeps 30 rows killed by their unit's own tests, the kind of row
+that the 220 s above was measured on. ``make formal`` now has 19 rows (17
+proofs). The unbounded ring proof replaced the bounded one and the one that
+covered only the inside of the ring, and the proofs of the reconstruction
+banks and the POC offsets were added. Neither stage has been timed by ``.ci/run`` since.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
