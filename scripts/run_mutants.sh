@@ -161,6 +161,7 @@ verdict_of() {
 
 run_one() {
   local id="$1" unit="$2" file="$3" line="$4" old="$5" new="$6" test="$7"
+  [ -n "$id" ] || return
   local copy="$work/$id"
   local log="$work/$id.log"
   local mark="$work/$id.wall"
@@ -229,7 +230,7 @@ grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id unit file line kind old new
   if grep -qx "$unit" "$units_file"; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$unit" "$file" "$line" "$old" "$new" "$test"
   fi
-done | xargs -0 -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
+done | xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
 killed=$(grep -c ' KILLED ' "$results" || true)
 total=$(grep -c . "$results" || true)
