@@ -137,7 +137,7 @@ Weaknesses
    * - Fenced slice records in ``ntv_mbsyn``
      - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen with the two-entry picture queue, in ``damage.buserr_ring_write_slverr`` of ``make damage-bus``. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
    * - One-port rules proved with an assumed neighbour rule
-     - ``make formal`` proves the one-port rule of every RAM named in the verification guide. Three proofs assume a rule of the logic that drives the RAM's other side: ``oneport_dbf_recon`` assumes that ``ntv_intra`` writes each reconstruction row to the bank of the current step, ``oneport_nal`` that the ``ntv_nal`` parsers build a parameter set only after its start and never while a slice activates, and ``oneport_mbsyn_stage`` the writer rules of the staging banks. These rules are concurrent assertions (``a_recon_bank``, ``a_recon_write_bank``, ``a_build_order`` and the staging assertions of ``ntv_mbsyn_stage_check``), so they are checked in simulation only, on the cases that run, and not proved. ``ntv_nal_store`` alone with free inputs fails the rule when a slice activation meets an SPS build, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes.
+     - ``make formal`` proves the one-port rule of every RAM named in the verification guide. Three proofs assume a rule of the logic that drives the RAM's other side: ``oneport_dbf_recon`` assumes that ``ntv_intra`` writes each reconstruction row to the bank of the current step, ``oneport_nal`` that the ``ntv_nal`` parsers build a parameter set only after its start and never while a slice activates, and ``oneport_mbsyn_stage`` the writer rules of the staging banks. These rules are concurrent assertions (``a_recon_bank``, ``a_recon_write_bank``, ``a_build_order`` and the staging assertions of ``ntv_mbsyn_stage_check``), so they are checked in simulation only, on the cases that run, and not proved. ``a_build_order`` passed 65 cases of ``make test-nal`` (the run was stopped for time before its end), and the three new assertions passed the 22 top-level cases that a mutant copy of ``ntv_mem`` ran. ``make test-dbf``, ``make test-intra`` and the whole of ``make test`` have not been run with them. ``ntv_nal_store`` alone with free inputs fails the rule when a slice activation meets an SPS build, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes.
    * - Flops in place of macros
      - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
    * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
@@ -158,6 +158,8 @@ Weaknesses
      - The model decides constrained-intra availability per macroblock. Its handling of the 8x8 block 2 corner beside a field pair has not been compared with ``ntv_intra`` at unit level. ``ntv_intra`` now takes that corner from the macroblock that supplies it.
    * - Coverage per unit
      - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
+   * - Planted faults not all run
+     - ``make mutants-all`` was stopped for time after 42 of the 75 rows of ``dv/mutants/mutants.tsv``. 41 were killed by their unit's own tests. M39 (``ntv_mem_stat`` keeps the wrong jobs busy while an error report waits) survived ``make test-mem`` and timed out in ``make test-top`` after 22 passing cases, because no case of either target has a bus error on a job whose report waits (``known_survivors.txt``). M42, M44, M47 and M49 to M78 have not run, so the new rows of ``ntv_dpb``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf``, and every row of ``ntv_inter``, have no result. The CI sample (``ci_sample.txt``) holds only rows that were killed, and its time in CI has not been measured.
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - Source lists of the one-port proofs
