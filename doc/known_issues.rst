@@ -159,7 +159,7 @@ Weaknesses
    * - Coverage per unit
      - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
    * - Planted faults not all run
-     - ``make mutants-all`` was stopped for time after 42 of the 75 rows of ``dv/mutants/mutants.tsv``. 41 were killed by their unit's own tests. M39 (``ntv_mem_stat`` keeps the wrong jobs busy while an error report waits) survived ``make test-mem`` and timed out in ``make test-top`` after 22 passing cases, because no case of either target has a bus error on a job whose report waits (``known_survivors.txt``). M42, M44, M47 and M49 to M78 have not run, so the new rows of ``ntv_dpb``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf``, and every row of ``ntv_inter``, have no result. The CI sample (``ci_sample.txt``) holds only rows that were killed, and its time in CI has not been measured.
+     - ``make mutants-all`` was stopped for time after 44 of the 75 rows of ``dv/mutants/mutants.tsv``. 42 were killed by their unit's own tests. M39 (``ntv_mem_stat`` keeps the wrong jobs busy while an error report waits) survived ``make test-mem`` and timed out in ``make test-top`` after 22 passing cases, because no case of either target has a bus error on a job whose report waits. M50 (``ntv_dpb_table`` gives a DPB size of 0 to a context with two slots) survived ``make test-dpb``, which has no two-slot context, and its top-level run was stopped. Both are in ``known_survivors.txt``. M44, M47, M49 and M51 to M78 have not run, so the new rows of ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf``, and every row of ``ntv_inter``, have no result. The CI sample (``ci_sample.txt``) holds only rows that were killed, and its time in CI has not been measured.
    * - Mutant copies and the reference model
      - Mutant copies recompile the reference model, because the absolute path of the CABAC init table defeats ``ccache``.
    * - Source lists of the one-port proofs

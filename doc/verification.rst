@@ -1774,7 +1774,7 @@ took 220 s in CI, so the stage should stay near that figure. The sample has
 not been timed in CI.
 
 ``make mutants-all`` was run on this tree, two rows at a time, on an 8-core
-machine at a load average of about 45, and stopped for time after 42 of
+machine at a load average of about 45, and stopped for time after 44 of
 the 75 rows:
 
 .. list-table::
@@ -1782,16 +1782,20 @@ the 75 rows:
 
    * - Rows
      - Result
-   * - M1 to M38, M40, M41, M43, M45, M46, M48
+   * - M1 to M38, M40 to M43, M45, M46, M48
      - Killed by the unit's own tests, 44 to 439 s a row
    * - M39 (``ntv_mem_stat``, error kind)
      - Survived ``make test-mem``. ``make test-top`` passed 22 cases and then
        passed the runner's 1,800 s limit, so the row counts as a timeout,
        not a kill. It is in ``known_survivors.txt``.
-   * - M42, M44, M47, M49 to M78
-     - Not run. Among them are every new row of ``ntv_dpb``, ``ntv_bectl``,
-       ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra``
-       and ``ntv_dbf``, and every row of ``ntv_inter``.
+   * - M50 (``ntv_dpb_table``, boundary kind)
+     - Survived ``make test-dpb`` (76 cases). The run was stopped during its
+       ``make test-top``, so it has no verdict. It is in
+       ``known_survivors.txt``.
+   * - M44, M47, M49, M51 to M78
+     - Not run. Among them are every new row of ``ntv_bectl``, ``ntv_mvp``,
+       ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and
+       ``ntv_dbf``, and every row of ``ntv_inter``.
 
 The runner puts a ``timeout`` command in front of the copy's ``PATH`` that
 records each expiry, so a test script's wall-clock limit is told apart from a
