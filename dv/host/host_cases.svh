@@ -575,6 +575,57 @@ initial begin
       check_common("reset_mid");
     end
 
+    "regs_locked": begin
+      $display("  ring placement writes while enabled, illegal sizes and indices");
+      u_axil.axil_write(REG_CMD_BASE_LO, 32'h0010_0000);
+      u_axil.axil_write(REG_CMD_BASE_HI, 32'h0);
+      u_axil.axil_write(REG_CMD_SIZE, 32'd16);
+      u_axil.axil_write(REG_CPL_BASE_LO, 32'h0020_0000);
+      u_axil.axil_write(REG_CPL_BASE_HI, 32'h0);
+      u_axil.axil_write(REG_CPL_SIZE, 32'd16);
+
+      // Size writes that are not powers of two from 2 to 65536 are ignored
+      u_axil.axil_write(REG_CPL_SIZE, 32'd3);
+      read_reg(REG_CPL_SIZE, value);
+      check(value == 16, "regs_locked: CPL_SIZE 3 ignored");
+      u_axil.axil_write(REG_CPL_SIZE, 32'd1);
+      read_reg(REG_CPL_SIZE, value);
+      check(value == 16, "regs_locked: CPL_SIZE 1 ignored");
+
+      // Indices at or beyond the ring size are ignored
+      u_axil.axil_write(REG_CMD_TAIL, 32'd16);
+      read_reg(REG_CMD_TAIL, value);
+      check(value == 0, "regs_locked: CMD_TAIL 16 on a 16-entry ring ignored");
+      u_axil.axil_write(REG_CPL_HEAD, 32'd16);
+      read_reg(REG_CPL_HEAD, value);
+      check(value == 0, "regs_locked: CPL_HEAD 16 on a 16-entry ring ignored");
+
+      // Placement writes while enabled are ignored
+      u_axil.axil_write(REG_CTRL, 32'h1);
+      u_axil.axil_write(REG_CMD_BASE_LO, 32'h0030_0000);
+      read_reg(REG_CMD_BASE_LO, value);
+      check(value == 32'h0010_0000, "regs_locked: CMD_BASE_LO ignored while enabled");
+      u_axil.axil_write(REG_CMD_BASE_HI, 32'h5);
+      read_reg(REG_CMD_BASE_HI, value);
+      check(value == 0, "regs_locked: CMD_BASE_HI ignored while enabled");
+      u_axil.axil_write(REG_CPL_BASE_LO, 32'h0040_0000);
+      read_reg(REG_CPL_BASE_LO, value);
+      check(value == 32'h0020_0000, "regs_locked: CPL_BASE_LO ignored while enabled");
+      u_axil.axil_write(REG_CPL_BASE_HI, 32'h6);
+      read_reg(REG_CPL_BASE_HI, value);
+      check(value == 0, "regs_locked: CPL_BASE_HI ignored while enabled");
+      u_axil.axil_write(REG_CPL_SIZE, 32'd8);
+      read_reg(REG_CPL_SIZE, value);
+      check(value == 16, "regs_locked: CPL_SIZE ignored while enabled");
+      read_reg(REG_CTRL, value);
+      check(value == 1, "regs_locked: CTRL reads back the enable");
+
+      u_axil.axil_write(REG_CTRL, 32'h0);
+      repeat (20) @(posedge clk);
+      read_reg(REG_STATUS, value);
+      check(value == 32'h1, "regs_locked: idle and no fatal after the enable is cleared");
+    end
+
     default: begin
       $display("  unknown case %s", test_case);
       failures++;
