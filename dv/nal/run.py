@@ -19,10 +19,17 @@ STREAMS = {
     "high10": ["-profile:v", "high10", "-pix_fmt", "yuv420p10le", "-x264-params", "keyint=4"],
     "high_cqm": ["-profile:v", "high", "-x264-params",
                  "slices=3:8x8dct=1:cqm=jvt:bframes=3:b-adapt=0:ref=3:b-pyramid=normal:keyint=8:direct=temporal:weightb=1"],
+    "vui_full": ["-profile:v", "main", "-x264-params",
+                 "sar=7:5:videoformat=pal:fullrange=on:colorprim=bt709:transfer=bt709:colormatrix=bt709:"
+                 "chromaloc=1:nal-hrd=vbr:vbv-maxrate=500:vbv-bufsize=1000:pic-struct=1:slices=2:"
+                 "bframes=2:b-adapt=0:ref=3:keyint=4"],
+    "errors_base": ["-profile:v", "main", "-x264-params",
+                    "slices=2:ref=3:bframes=2:b-adapt=0:weightp=2:b-pyramid=none:keyint=6:direct=spatial"],
 }
 
 
-def make_stream(build, name, frames=8):
+def make_stream(build, name, frames=None):
+    frames = frames or FRAMES.get(name, 8)
     if name in DERIVED:
         return DERIVED[name](build)
     path = os.path.join(build, f"{name}.264")
@@ -35,6 +42,10 @@ def make_stream(build, name, frames=8):
         # A later -pix_fmt in the stream options overrides the default one
         subprocess.run(cmd, check=True)
     return path
+
+
+# The header error case needs more slices than the default eight frames give
+FRAMES = {"errors_base": 40}
 
 
 def make_poc1(build, path):
@@ -218,6 +229,204 @@ def case_reset(build):
     return jobs, {0: nc.expectations(nc.load_stream(b))}
 
 
+def rewrite_fields(nal, changes):
+    """Replace several traced fields of a NAL unit at once, last field first, so that the bit
+    positions of the earlier fields stay valid."""
+    text = nc.bits_of(nc.to_rbsp(nal.raw))
+    found = {fname: (pos, bits) for pos, fname, bits, _ in nal.fields}
+    for name in sorted(changes, key=lambda field: -found[field][0]):
+        pos, bits = found[name]
+        text = text[:pos] + changes[name] + text[pos + len(bits):]
+    return nc.add_ep(nc.from_bits(text))
+
+
+def has(nal, name, value=None):
+    return any(fname == name and (value is None or fvalue == value)
+               for _, fname, _, fvalue in nal.fields)
+
+
+def copy_bits(nal, first, last):
+    """The bits of a NAL unit from the start of field first up to the start of field last."""
+    text = nc.bits_of(nc.to_rbsp(nal.raw))
+    return text[field_pos(nal, first)[0]:field_pos(nal, last)[0]]
+
+
+def vui_more(nal):
+    """The vui_full SPS with an extended SAR, overscan information, and its HRD parameters moved
+    from NAL to VCL, so that the buffering period and timing SEI still parse."""
+    if nal.type != 7:
+        return nal.raw
+    hrd = copy_bits(nal, "cpb_cnt_minus1", "vcl_hrd_parameters_present_flag")
+    text = nc.bits_of(nc.to_rbsp(nal.raw))
+    start = field_pos(nal, "nal_hrd_parameters_present_flag")[0]
+    end = field_pos(nal, "vcl_hrd_parameters_present_flag")[0] + 1
+    text = text[:start] + "0" + "1" + hrd + text[end:]
+    moved = nc.Nal(nc.add_ep(nc.from_bits(text)), [f for f in nal.fields if f[0] < start])
+    return rewrite_fields(moved, {
+        "aspect_ratio_idc": "11111111" + f"{7:016b}" + f"{5:016b}",
+        "overscan_info_present_flag": "11",
+    })
+
+
+DERIVED["vui_more"] = lambda b: derived_stream(b, "vui_more", "vui_full", vui_more)
+
+ue, se = nc.ue_code, nc.se_code
+
+
+def is_p(nal):
+    return nal.get("slice_type") % 5 == 0
+
+
+def is_b(nal):
+    return nal.get("slice_type") % 5 == 1
+
+
+# Slice header rewrites, each applied to the next slice that can carry it. Every one must make
+# the slice bad, from the range rules of doc/nal.rst.
+SLICE_ERRORS = [
+    (lambda n: True, {"slice_type": ue(3)}),
+    (lambda n: True, {"slice_type": ue(10)}),
+    (lambda n: True, {"pic_parameter_set_id": ue(256)}),
+    (lambda n: True, {"pic_parameter_set_id": ue(5)}),
+    (lambda n: True, {"pic_parameter_set_id": ue(9)}),
+    (lambda n: True, {"pic_parameter_set_id": ue(10)}),
+    (lambda n: True, {"first_mb_in_slice": ue(40000)}),
+    (lambda n: n.get("first_mb_in_slice") > 0, {"first_mb_in_slice": ue(5000)}),
+    (lambda n: n.type == 5, {"idr_pic_id": ue(70000)}),
+    (lambda n: n.type == 5, {"frame_num": "0001"}),
+    (lambda n: has(n, "num_ref_idx_l0_active_minus1"), {"num_ref_idx_l0_active_minus1": ue(16)}),
+    (lambda n: has(n, "num_ref_idx_l1_active_minus1"), {"num_ref_idx_l1_active_minus1": ue(16)}),
+    (lambda n: has(n, "ref_pic_list_modification_flag_l0"),
+     {"ref_pic_list_modification_flag_l0": "1" + ue(4)}),
+    (lambda n: has(n, "ref_pic_list_modification_flag_l0"),
+     {"ref_pic_list_modification_flag_l0": "1" + ue(0) + ue(1000)}),
+    (lambda n: has(n, "ref_pic_list_modification_flag_l0"),
+     {"ref_pic_list_modification_flag_l0": "1" + (ue(0) + ue(0)) * 3 + ue(3)}),
+    (lambda n: has(n, "ref_pic_list_modification_flag_l1"),
+     {"ref_pic_list_modification_flag_l1": "1" + ue(2) + ue(40)}),
+    (lambda n: has(n, "adaptive_ref_pic_marking_mode_flag"),
+     {"adaptive_ref_pic_marking_mode_flag": "1" + ue(7)}),
+    (lambda n: has(n, "adaptive_ref_pic_marking_mode_flag"),
+     {"adaptive_ref_pic_marking_mode_flag": "1" + ue(1) + ue(1000)}),
+    (lambda n: has(n, "adaptive_ref_pic_marking_mode_flag"),
+     {"adaptive_ref_pic_marking_mode_flag": "1" + ue(2) + ue(40)}),
+    (lambda n: has(n, "adaptive_ref_pic_marking_mode_flag"),
+     {"adaptive_ref_pic_marking_mode_flag": "1" + ue(6) + ue(20)}),
+    (lambda n: has(n, "adaptive_ref_pic_marking_mode_flag"),
+     {"adaptive_ref_pic_marking_mode_flag": "1" + ue(4) + ue(20)}),
+    (lambda n: has(n, "adaptive_ref_pic_marking_mode_flag"),
+     {"adaptive_ref_pic_marking_mode_flag": "1" + (ue(1) + ue(0)) * 33 + ue(0)}),
+    (lambda n: has(n, "cabac_init_idc"), {"cabac_init_idc": ue(3)}),
+    (lambda n: True, {"disable_deblocking_filter_idc": ue(3)}),
+    (lambda n: True, {"slice_alpha_c0_offset_div2": se(7)}),
+    (lambda n: True, {"slice_beta_offset_div2": se(-7)}),
+    (lambda n: has(n, "luma_log2_weight_denom"), {"luma_log2_weight_denom": ue(8)}),
+    (lambda n: has(n, "chroma_log2_weight_denom"), {"chroma_log2_weight_denom": ue(8)}),
+    (lambda n: has(n, "luma_weight_l0_flag[0]", 0),
+     {"luma_weight_l0_flag[0]": "1" + se(200) + se(0)}),
+    (lambda n: has(n, "luma_weight_l0_flag[0]", 0),
+     {"luma_weight_l0_flag[0]": "1" + se(1) + se(200)}),
+    (lambda n: has(n, "chroma_weight_l0_flag[0]", 0),
+     {"chroma_weight_l0_flag[0]": "1" + se(200) + se(0)}),
+    (lambda n: has(n, "chroma_weight_l0_flag[0]", 0),
+     {"chroma_weight_l0_flag[0]": "1" + se(1) + se(200)}),
+]
+
+
+def ps_errors(sps, pps):
+    """Parameter set NAL units that must be dropped, or stored as unusable, with the flag that
+    tells the expectations to skip them. They keep the traced fields of the clean set."""
+    out = []
+
+    def add(nal, raw, damaged):
+        copy = nc.Nal(raw, nal.fields)
+        copy.damaged = damaged
+        out.append(copy)
+
+    # SPS 0 repeats with a field out of range, dropped
+    for changes in (
+        {"log2_max_pic_order_cnt_lsb_minus4": ue(13)},
+        {"max_num_ref_frames": ue(17)},
+        {"pic_width_in_mbs_minus1": ue(256)},
+        {"pic_height_in_map_units_minus1": ue(144)},
+        {"frame_cropping_flag": "1" + ue(5000) + ue(0) * 3},
+        {"frame_cropping_flag": "1" + ue(0) + ue(5000) + ue(0) * 2},
+        {"frame_cropping_flag": "1" + ue(0) * 2 + ue(5000) + ue(0)},
+        {"frame_cropping_flag": "1" + ue(0) * 3 + ue(5000)},
+        {"chroma_loc_info_present_flag": "1" + ue(6) + ue(0)},
+        {"chroma_loc_info_present_flag": "1" + ue(0) + ue(6)},
+        {"nal_hrd_parameters_present_flag": "1" + ue(32)},
+        {"max_bytes_per_pic_denom": ue(17)},
+        {"max_bits_per_mb_denom": ue(17)},
+        {"log2_max_mv_length_horizontal": ue(17)},
+        {"log2_max_mv_length_vertical": ue(17)},
+        {"max_num_reorder_frames": ue(17)},
+        {"max_dec_frame_buffering": ue(17)},
+        {"max_dec_frame_buffering": ue(0)},
+    ):
+        add(sps, rewrite_fields(sps, changes), True)
+
+    # SPS 7 and 32 out of range in fields that the slice lookahead reads, dropped
+    for changes in (
+        {"seq_parameter_set_id": ue(32)},
+        {"seq_parameter_set_id": ue(7), "log2_max_frame_num_minus4": ue(13)},
+        {"seq_parameter_set_id": ue(7), "pic_order_cnt_type": ue(3)},
+        {"seq_parameter_set_id": ue(7), "pic_order_cnt_type": ue(1) + "0" + se(0) + se(0) + ue(256),
+         "log2_max_pic_order_cnt_lsb_minus4": ""},
+    ):
+        add(sps, rewrite_fields(sps, changes), True)
+
+    # SPS 5 of the Extended profile, stored as unusable
+    add(sps, rewrite_fields(sps, {"profile_idc": f"{88:08b}", "seq_parameter_set_id": ue(5)}), True)
+
+    # PPS 0 repeats with a field out of range, dropped
+    for changes in (
+        {"pic_parameter_set_id": ue(256)},
+        {"num_slice_groups_minus1": ue(8)},
+        {"num_ref_idx_l0_default_active_minus1": ue(32)},
+        {"num_ref_idx_l1_default_active_minus1": ue(32)},
+        {"weighted_bipred_idc": "11"},
+        {"pic_init_qp_minus26": se(26)},
+        {"pic_init_qs_minus26": se(-27)},
+        {"chroma_qp_index_offset": se(13)},
+        {"pic_parameter_set_id": ue(6), "seq_parameter_set_id": ue(32)},
+    ):
+        add(pps, rewrite_fields(pps, changes), False)
+
+    # PPS 9 with slice groups and PPS 10 on the Extended profile SPS, both unusable
+    add(pps, rewrite_fields(pps, {"pic_parameter_set_id": ue(9), "num_slice_groups_minus1": ue(1) + ue(0) + ue(0) + ue(0)}), False)
+    add(pps, rewrite_fields(pps, {"pic_parameter_set_id": ue(10), "seq_parameter_set_id": ue(5)}), False)
+    return out
+
+
+def case_header_errors(build):
+    """Slices whose headers break one range rule each, and parameter sets out of range."""
+    traced = nc.load_stream(make_stream(build, "errors_base"))
+    sps = next(n for n in traced if n.type == 7)
+    pps = next(n for n in traced if n.type == 8)
+    out = []
+    bad = set()
+    pending = list(SLICE_ERRORS)
+    vcl_seen = 0
+    for n in traced:
+        if n.type in nc.VCL_TYPES:
+            vcl_seen += 1
+            rule = next((r for r in pending if vcl_seen > 2 and r[0](n) and all(has(n, f) for f in r[1])), None)
+            if rule is not None:
+                pending.remove(rule)
+                bad.add(len(out))
+                out.append(nc.Nal(rewrite_fields(n, rule[1]), n.fields))
+                continue
+        out.append(n)
+        if n.type in nc.VCL_TYPES and vcl_seen == 2:
+            out += ps_errors(sps, pps)
+    if pending:
+        raise RuntimeError(f"{len(pending)} slice header errors found no slice to carry them")
+    stream = [n.raw for n in out]
+    jobs = [open_job(0, 0)] + au_jobs(stream, 0, 1, 800)
+    return jobs, {0: nc.expectations(out, bad, nc.au_groups(stream))}
+
+
 CASES = [
     ("baseline", lambda b: case_clean(b, "baseline")),
     ("poc1", lambda b: case_clean(b, "poc1")),
@@ -230,6 +439,9 @@ CASES = [
     ("l1_default_31", lambda b: case_clean(b, "l1_default_31")),
     ("reset", case_reset),
     ("header_gap", lambda b: case_clean(b, "main_b")),
+    ("vui_full", lambda b: case_clean(b, "vui_full")),
+    ("vui_more", lambda b: case_clean(b, "vui_more")),
+    ("header_errors", case_header_errors),
 ]
 
 OWN_CASES = [name for name, _ in CASES]
