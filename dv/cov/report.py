@@ -20,6 +20,8 @@ def parse_args():
     parser.add_argument("data", help="merged coverage data file")
     parser.add_argument("--root", default=".", help="repository root")
     parser.add_argument("--exclusions", default="dv/cov/exclusions.tsv")
+    parser.add_argument("--reasons", default="dv/cov/bin_reasons.tsv",
+                        help="covergroup bins that stay empty, each with its reason")
     parser.add_argument("--json", required=True, help="machine-readable summary to write")
     return parser.parse_args()
 
@@ -73,6 +75,27 @@ def read_exclusions(path):
     return rules
 
 
+def read_reasons(path):
+    """Patterns of covergroup bins (group.cross.bin) and why those bins stay empty."""
+    reasons = []
+    with open(path, encoding="utf-8") as table:
+        for number, line in enumerate(table, 1):
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 2 or not fields[1].strip():
+                sys.exit(f"coverage: {path}:{number}: expected a bin pattern and a reason")
+            reasons.append((fields[0], fields[1]))
+    return reasons
+
+
+def reason_for(reasons, name):
+    for pattern, reason in reasons:
+        if fnmatch.fnmatchcase(name, pattern):
+            return reason
+    return None
+
+
 def excluded(rules, path, line):
     for pattern, span in rules:
         if fnmatch.fnmatch(path, pattern) and (span is None or span[0] <= line <= span[1]):
@@ -104,15 +127,26 @@ def percent(hit, total):
 def main():
     args = parse_args()
     rules = read_exclusions(os.path.join(args.root, args.exclusions))
+    reasons = read_reasons(os.path.join(args.root, args.reasons))
 
     # Merge instances: a line or branch counts once, hit when any instance hit it
     line_hits = defaultdict(bool)
     branch_hits = defaultdict(bool)
     cover_hits = defaultdict(int)
+    group_bins = defaultdict(int)
+    crossed = set()
     skipped = 0
     for fields, count in read_points(args.data, args.root):
         path = fields["f"]
         kind = fields.get("t", "")
+        if kind == "covergroup":
+            if fields.get("bin_type") in ("ignore", "illegal"):
+                continue
+            name = fields.get("h", "")
+            group_bins[(name, fields.get("cross") == "1")] += count
+            if fields.get("cross") == "1":
+                crossed.add(name.split(".")[0])
+            continue
         if path in POINT_FILES and kind == "user":
             hier = fields.get("h", "")
             name = hier.split(".u_cov_points.")[-1].split(".u_cov_bs.")[-1]
@@ -193,6 +227,44 @@ def main():
         if not cover_hits[name]:
             missed_points.append(name)
 
+    # Covergroup bins of the test plan: the crosses, and the coverpoints of groups without a cross
+    summary["covergroups"] = {}
+    empty_bins = []
+    groups = defaultdict(lambda: [0, 0, 0])
+    for (name, is_cross), count in sorted(group_bins.items()):
+        group = name.split(".")[0]
+        if group in crossed and not is_cross:
+            continue
+        reason = reason_for(reasons, name)
+        groups[group][1] += 1
+        if count:
+            groups[group][0] += 1
+        elif reason:
+            groups[group][2] += 1
+        else:
+            empty_bins.append(name)
+        summary["covergroups"][name] = {"count": count, "reason": None if count else reason}
+    print(f"coverage: {'covergroup':16} {'bins hit':>9} {'total':>6} {'empty, with reason':>19}")
+    for group in sorted(groups):
+        hit, total, waived = groups[group]
+        print(f"coverage: {group:16} {hit:>9} {total:>6} {waived:>19}")
+    by_reason = defaultdict(list)
+    for name, entry in summary["covergroups"].items():
+        if entry["reason"]:
+            by_reason[entry["reason"]].append(name)
+    for reason in sorted(by_reason, key=lambda text: -len(by_reason[text])):
+        print(f"coverage: {len(by_reason[reason])} bins empty because: {reason}")
+        for name in by_reason[reason]:
+            print(f"coverage:   {name}")
+    for name in empty_bins:
+        print(f"coverage: covergroup bin {name}: NOT HIT, no reason given")
+    for pattern, _ in reasons:
+        hit = [name for name, entry in summary["covergroups"].items()
+               if entry["count"] and fnmatch.fnmatchcase(name, pattern)]
+        if hit:
+            print(f"coverage: note: reason pattern {pattern} also matches {len(hit)} hit bins,"
+                  f" for example {hit[0]}")
+
     with open(args.json, "w", encoding="utf-8") as out:
         json.dump(summary, out, indent=2, sort_keys=True)
         out.write("\n")
@@ -208,6 +280,10 @@ def main():
         failures.append(f"branches at {percent(*total_branches):.1f}% against {TARGET:.0f}%")
     if missed_points:
         failures.append(f"{len(missed_points)} cover points not hit")
+    if not groups:
+        failures.append("no covergroup bins in the data")
+    if empty_bins:
+        failures.append(f"{len(empty_bins)} covergroup bins not hit and without a reason")
     for failure in failures:
         print(f"coverage: FAILED: {failure}")
     if not failures:

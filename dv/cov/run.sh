@@ -9,8 +9,14 @@ units=${COV_UNITS:-host mem nal cabac dpb bectl mvp refc inter itq intra dbf}
 # The ntv_mbsyn two-context, fence and end_mb cases need the first six streams
 mbsyn_streams=${COV_MBSYN_STREAMS:-qcif_cbp_ip gray_crop_high qcif_main_refs_b qcif_high_cabac_b_wp \
   qcif_main_slices qcif_high_cabac_slices written_cabac_pcm mbaff_cabac_ip}
-top_cases=${COV_TOP_CASES:-top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap}
+top_cases=${COV_TOP_CASES:-top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap \
+  top.mbaff_cavlc_temporal top.mbaff_cabac_temporal top.b_fields top.unpaired_field}
 damage_count=${COV_DAMAGE_COUNT:-8}
+damage_interlaced=${COV_DAMAGE_INTERLACED:-2}
+# The streams of dv/tests/cases that reach ntv_nal lines and branches that its own cases miss
+nal_streams=${COV_NAL_STREAMS:-concat_cqm_chroma written_field_marking gray_crop_high written_cabac_escape \
+  mbaff_cabac_b_pyramid written_marking qcif_cabac_weight_p qcif_high_cavlc_qp6 written_gap_poc1 \
+  written_unpaired_field written_scaling written_weight_b}
 
 for tool in verilator verilator_coverage python3; do
   if ! command -v "$tool" >/dev/null; then
@@ -43,7 +49,11 @@ run() {
 }
 
 for unit in $units; do
-  run "test-$unit"
+  if [ "$unit" = nal ]; then
+    run test-nal NAL_STREAMS="$nal_streams"
+  else
+    run "test-$unit"
+  fi
 done
 streams=""
 for stream in $mbsyn_streams; do
@@ -51,9 +61,10 @@ for stream in $mbsyn_streams; do
 done
 [ -n "$streams" ] && run test-mbsyn-long MBSYN_STREAMS="$streams"
 [ -n "$top_cases" ] && run test-top-all CASES="$top_cases"
-if [ "$damage_count" -gt 0 ]; then
-  run damage DAMAGE_JOBS="$jobs" DAMAGE_COUNT="$damage_count" DAMAGE_INTERLACED=0
+if [ "$damage_count" -gt 0 ] || [ "$damage_interlaced" -gt 0 ]; then
+  run damage DAMAGE_JOBS="$jobs" DAMAGE_COUNT="$damage_count" DAMAGE_INTERLACED="$damage_interlaced"
 fi
+echo "coverage: tests took $SECONDS s"
 
 # Merge the runs
 shopt -s nullglob

@@ -446,9 +446,13 @@ CASES = [
 
 OWN_CASES = [name for name, _ in CASES]
 CASE_DIR = os.path.join(os.path.dirname(os.path.abspath(__file__)), "..", "tests", "cases")
+# NAL_STREAMS="name ..." runs only the named streams of the test cases after the own cases
+STREAM_NAMES = os.environ.get("NAL_STREAMS", "").split()
 if os.path.isdir(CASE_DIR):
     # The 1080p performance streams run through the whole decoder in make perf instead
     for stream_name in sorted(os.listdir(CASE_DIR)):
+        if STREAM_NAMES and stream_name[:-4] not in STREAM_NAMES:
+            continue
         if stream_name.endswith(".264") and not stream_name.startswith("perf_"):
             CASES.append((stream_name[:-4], lambda b, p=os.path.join(CASE_DIR, stream_name): case_file(p)))
 

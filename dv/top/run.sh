@@ -81,6 +81,10 @@ else
     "top.weight_b_explicit written_weight_b 20 +test=stream"
     "top.ring_wrap qcif_cbp_ip 21 +test=stream +ibuf_bytes=327680"
     "top.ring_wrap_direct qcif_cavlc_direct_spatial 22 +test=stream +ibuf_bytes=327680"
+    "top.mbaff_cavlc_temporal mbaff_cavlc_b_temporal 23 +test=stream"
+    "top.mbaff_cabac_temporal mbaff_high_cabac_b_temporal 24 +test=stream"
+    "top.b_fields written_b_fields 25 +test=stream"
+    "top.unpaired_field written_unpaired_field 26 +test=stream +concealed"
   )
 fi
 
