@@ -13,7 +13,7 @@ Features not built
    * - Item
      - Reason and effect
    * - ``make coverage`` in CI, ``make pnr``
-     - ``make formal`` runs in CI. ``make coverage`` exists and passed once, but took 2,011 s on a loaded machine (about 15 minutes is the aim for it), so it runs outside CI. ``make pnr`` is not set up.
+     - ``make formal`` runs in CI. ``make coverage`` exists and passed once on an older tree, in 2,011 s with a warm ``ccache`` on a loaded machine, so it runs outside CI. On this tree it has not finished (see Coverage per unit). The aim is half an hour on two cores. ``make pnr`` is not set up.
    * - Top-level case for the bin ceiling
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog is reached at the top level only through a testbench hold on the CABAC request ready (``top.fe_watchdog``), because no legal or damaged stream holds the front end in one macroblock for 65,536 counted cycles (see the verification guide).
    * - Four 1080p contexts (``make perf-contexts``)
@@ -157,7 +157,9 @@ Weaknesses
    * - MBAFF corner in the model
      - The model decides constrained-intra availability per macroblock. Its handling of the 8x8 block 2 corner beside a field pair has not been compared with ``ntv_intra`` at unit level. ``ntv_intra`` now takes that corner from the macroblock that supplies it.
    * - Coverage per unit
-     - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
+     - On this tree ``make coverage`` finished only ``test-host``, ``test-mem`` and ``test-nal`` before the results were due, because the shared machine ran at a load average near 50 with a cold ``ccache`` (see Coverage results in the verification guide). Unit tests alone give ``ntv_host`` 94.8% of lines and 91.5% of branches, ``ntv_nal`` 94.7% and 92.7%, and ``ntv_mem`` 98.8% and 94.9%. ``ntv_itq`` gives 95.6% and 88.8% in its own test with the coverage Verilator, and cannot pass 89.2% of branches while ``chroma_qp``, ``scale_4x4`` and ``scale_8x8`` in ``ntv_itq_pkg`` return from inside a case item or an ``if``, because Verilator 5.052 never counts those points. ``ntv_refc`` and the other units, the top-level cases and the damaged streams have no coverage figure on this tree, and the last complete run (96.6% of lines and 93.4% of branches, on an older tree) had ``ntv_refc`` at 89.2% of branches. Only the whole-RTL figure gates the run. Defaults of full case statements count as misses.
+   * - Covergroups of the test plan
+     - The covergroups in ``dv/cov/ntv_cov_groups.sv``, ``ntv_cov_mb_errors.sv`` and ``ntv_cov_slice_errors.sv`` have not been filled by a decoder run: the whole-decoder coverage testbench (80 MB of C++) did not finish compiling on the loaded machine. Which bins the coverage set reaches, and the reasons for the empty ones beyond the three in ``dv/cov/bin_reasons.tsv``, are not known. No stream codes field pictures with CABAC, so those bins stay empty.
    * - Bounded ring proof
      - The ring writer's rule that it never writes a word the reader has not read is proved only to 12 cycles (``mbsyn_ring`` in ``make formal``). ``abc pdr`` did not decide it in 30 minutes on the harness, nor in about 23 minutes with a copy of ``ntv_pkg`` cut to two contexts and four outstanding writes, nor in about 15 minutes with the memory limited to two outstanding bursts (runs by hand on the loaded machine, not kept). k-induction needs invariants over the word and burst FIFOs of ``ntv_mbsyn_ringwr``, which were not written. The rule that it never writes outside the ring is proved unbounded (``mbsyn_ring_inside``).
    * - Mutant copies and the reference model

@@ -280,7 +280,22 @@ reset          ``rst_n`` asserted in the middle of main_b (reads outstanding), t
                OPEN and baseline offered in the first cycle out of reset
 header_gap     main_b with every stream beat ended after a NAL header byte and the
                next beat held back 40 cycles, so header fields wait for their bits
+vui_full       Main with every VUI part that x264 writes: video signal type, colour
+               description, chroma location, timing, NAL HRD parameters and
+               bitstream restriction
+vui_more       vui_full with an extended SAR, overscan information, and its HRD
+               parameters moved from NAL to VCL
+header_errors  40 Main CABAC pictures in which 32 slices break one range rule of
+               their header each (slice type, PPS id missing, unusable or out of
+               range, first_mb_in_slice, idr_pic_id, frame_num of an IDR, active
+               reference counts, list modification, MMCO, cabac_init_idc,
+               deblocking fields, weight tables), and 34 SPS and PPS repeats that
+               break one range rule each and must be dropped, or are stored as
+               unusable (Extended profile, slice groups) and refused at activation
 =============  ===================================================================
+
+``NAL_STREAMS="name ..."`` limits the stream files to the ones named, as
+``make coverage`` does.
 
 All runs pass. The context reset fence is run by the ``ntv_dpb`` test (case
 fence). Field pictures and MBAFF streams have not been run.

@@ -253,6 +253,14 @@ Tests
        must wait for ring space. In the second stream the back end is slow
        on B pictures, so the front end runs into a full ring. The ring
        checker's ``a_no_overwrite`` must stay silent.
+   * - ``top.mbaff_cavlc_temporal``, ``top.mbaff_cabac_temporal``,
+       ``top.b_fields``, ``top.unpaired_field``
+     - The MBAFF streams ``mbaff_cavlc_b_temporal`` and
+       ``mbaff_high_cabac_b_temporal``, the B field pairs of
+       ``written_b_fields``, and ``written_unpaired_field``, which must end
+       CONCEALED and is compared with the model alone (``+concealed``). They
+       are the same as their ``top.long_`` cases and give ``make coverage``
+       its field and MBAFF macroblocks.
    * - ``top.long_<stream>``
      - Every stream of ``dv/tests/cases`` through the real path, with the
        same checks (``make test-top-long``, not in CI). The 1080p streams
@@ -1053,6 +1061,17 @@ the bound checker modules (``*_check.sv``), which hold only assertions, and the
 simulation models of the ASAP7 RAM macros. Nothing inside a unit's logic is
 excluded, so the default items of full case statements still count as misses.
 
+Verilator 5.052 never counts a case item or an ``if`` branch whose body is a
+``return`` statement inside a function. A small test of a function with a case
+statement called from a continuous assignment, an ``always_comb`` and an
+``always_ff`` counted the items that assign a variable and left every item
+that returns at zero. Such points are missed in every run, although the code
+runs. The largest are ``chroma_qp`` (23 items) and the two ``if`` branches of
+``scale_4x4`` and ``scale_8x8`` in ``ntv_itq_pkg``, and ``register_value`` and
+``is_mapped`` (20 items) in ``ntv_host_regs``. They stay counted as misses,
+because they are not unreachable. Writing the value to a variable and returning
+it once would make them count.
+
 The run fails when a test fails, when no data is found, when a cover point is
 not hit, or when the lines or the branches of the whole RTL are below 90%. A
 unit below 90% is marked in the table but does not fail the run alone.
@@ -1065,6 +1084,13 @@ unit below 90% is marked in the table but does not fail the run alone.
    * - ``COV_UNITS``
      - every unit test except ``test-mbsyn``: ``host mem nal cabac dpb bectl
        mvp refc inter itq intra dbf``
+   * - ``COV_NAL_STREAMS``
+     - ``concat_cqm_chroma written_field_marking gray_crop_high
+       written_cabac_escape mbaff_cabac_b_pyramid written_marking
+       qcif_cabac_weight_p qcif_high_cavlc_qp6 written_gap_poc1
+       written_unpaired_field written_scaling written_weight_b``, the streams
+       of ``dv/tests/cases`` that ``test-nal`` runs after its own cases
+       (``NAL_STREAMS``). Plain ``make test-nal`` runs every stream.
    * - ``COV_MBSYN_STREAMS``
      - ``qcif_cbp_ip gray_crop_high qcif_main_refs_b qcif_high_cabac_b_wp
        qcif_main_slices qcif_high_cabac_slices written_cabac_pcm
@@ -1072,24 +1098,36 @@ unit below 90% is marked in the table but does not fail the run alone.
        fence and ``end_mb`` cases of that test need the first six.
    * - ``COV_TOP_CASES``
      - ``top.qcif_ip top.bdelay top.few_slots top.cabac_direct_temporal
-       top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap``, run through
-       ``test-top-all``
+       top.cavlc_weight_p top.cabac_pcm_edges top.ring_wrap
+       top.mbaff_cavlc_temporal top.mbaff_cabac_temporal top.b_fields
+       top.unpaired_field``, run through ``test-top-all``
    * - ``COV_DAMAGE_COUNT``
      - 8, the first eight noise-damaged streams of ``make damage``, one per
        clean stream
+   * - ``COV_DAMAGE_INTERLACED``
+     - 2, the noise-damaged copies of ``mbaff_cavlc_ip`` and
+       ``mbaff_cabac_ip``
 
 Coverage results
 ~~~~~~~~~~~~~~~~
 
-The figures below were measured by ``make coverage`` with ``JOBS=2`` on the
-RTL as it stood before the itq, mvp and intra changes that followed. Every
-test passed, all 26 cover points were hit, and the run passed. It took
-2,011 s of wall time with most C++ compiles found in the ``ccache`` of an
-earlier run, while the 8-core machine ran at a load average of 20 to 37, and
-1,587 s of processor time. The aim of about 15 minutes on two cores was not
-met on that machine. The largest parts were ``test-nal`` (447 s),
-``test-top-all`` (425 s), ``test-mbsyn-long`` (385 s) and ``damage``
-(310 s).
+``make coverage BUILD=build JOBS=2`` was started on commit ``cf9f301`` of
+this tree, on the shared 8-core machine at a load average of 45 to 52, with an
+empty ``ccache``. It did not finish before the results below had to be
+written: it ran ``test-host`` (543 s), ``test-mem`` (31 s) and ``test-nal``
+(788 s), all passing, and was still building the ``test-cabac`` testbench.
+The rows of those three units come from its data files, merged with
+``verilator_coverage`` and read by ``dv/cov/report.py``, so they hold the unit
+tests alone, without the top-level cases. The ``itq`` row comes from
+``make test-itq`` run by hand with ``dv/cov/bin/verilator`` ahead of the real
+Verilator, as ``make coverage`` runs it, on the same RTL and testbench. No
+other unit, no top-level case and no damaged stream has coverage data on this
+tree, so there is no total and no covergroup or cover point figure. The
+whole-decoder coverage testbench with the covergroups passed Verilator
+without error, but its C++ compile was stopped unfinished, and
+``ntv_cov_groups`` was run alone in a small
+testbench outside the repository, which filled the expected bins of a few
+hand-made macroblocks and showed that ``dv/cov/report.py`` reads them.
 
 .. list-table::
    :header-rows: 1
@@ -1099,87 +1137,83 @@ met on that machine. The largest parts were ``test-nal`` (447 s),
      - Lines %
      - Branches hit
      - Branches %
-   * - ``bectl``
-     - 339 / 343
-     - 98.8
-     - 164 / 170
-     - 96.5
-   * - ``cabac``
-     - 1,356 / 1,385
-     - 97.9
-     - 789 / 830
-     - 95.1
-   * - ``dbf``
-     - 541 / 548
-     - 98.7
-     - 252 / 258
-     - 97.7
-   * - ``dpb``
-     - 1,196 / 1,228
-     - 97.4
-     - 533 / 567
-     - 94.0
+     - Measured by
    * - ``host``
-     - 410 / 433
-     - 94.7
-     - 216 / 243
-     - 88.9
-   * - ``inter``
-     - 470 / 479
-     - 98.1
-     - 159 / 169
-     - 94.1
-   * - ``intra``
-     - 747 / 760
-     - 98.3
-     - 312 / 322
-     - 96.9
-   * - ``itq``
-     - 548 / 575
-     - 95.3
-     - 205 / 233
-     - 88.0
-   * - ``lib``
-     - 26 / 26
-     - 100.0
-     - 20 / 20
-     - 100.0
-   * - ``mbsyn``
-     - 3,801 / 3,854
-     - 98.6
-     - 1,555 / 1,612
-     - 96.5
+     - 417 / 440
+     - 94.8
+     - 226 / 247
+     - 91.5
+     - ``make coverage`` (``test-host``)
    * - ``mem``
      - 256 / 259
      - 98.8
-     - 95 / 99
-     - 96.0
-   * - ``mvp``
-     - 1,028 / 1,034
-     - 99.4
-     - 485 / 490
-     - 99.0
+     - 94 / 99
+     - 94.9
+     - ``make coverage`` (``test-mem``)
    * - ``nal``
-     - 1,627 / 1,836
-     - 88.6
-     - 856 / 1,015
-     - 84.3
-   * - ``refc``
-     - 651 / 687
-     - 94.8
-     - 240 / 269
-     - 89.2
-   * - total
-     - 12,996 / 13,447
-     - 96.6
-     - 5,881 / 6,297
-     - 93.4
+     - 1,743 / 1,841
+     - 94.7
+     - 944 / 1,018
+     - 92.7
+     - ``make coverage`` (``test-nal``)
+   * - ``itq``
+     - 592 / 619
+     - 95.6
+     - 221 / 249
+     - 88.8
+     - ``make test-itq`` with the coverage Verilator
+   * - ``lib``
+     - 17 / 17
+     - 100.0
+     - 14 / 14
+     - 100.0
+     - ``make coverage`` (the three tests above)
 
-``ntv_host``, ``ntv_itq``, ``ntv_nal`` and ``ntv_refc`` are below 90% in
-branches, and ``ntv_nal`` also in lines. Some of the largest uncovered areas
-are in functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may be used
-only during elaboration. They stay counted until they are shown to be
-unreachable.
+``ntv_itq`` stays below 90% in branches. Of its 28 missed branches, 25 are
+points that Verilator cannot count (the items of ``chroma_qp`` and the
+``return`` branches of ``scale_4x4`` and ``scale_8x8``, see above), two are
+the default items of full case statements, and one is the implicit ``else``
+of the block id decode in ``ntv_itq``, which only a coefficient pair with a
+block id above 27 reaches. Even with every other point hit, the unit cannot
+pass 89.2% until those functions return through a variable. The host unit
+has 21 uncountable points of the same kind, and passes without them.
+
+The last complete run, on an older tree before the itq, mvp and intra
+changes, gave 96.6% of lines and 93.4% of branches over the RTL, with
+``ntv_nal`` (88.6% and 84.3%), and the branches of ``ntv_itq`` (88.0%),
+``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) below 90%. ``ntv_refc`` has no
+figure on this tree: its coverage testbench is built at ``-O2`` and had
+compiled 7 of its 44 files after 30 minutes on the loaded machine.
+
+Time of the run
+~~~~~~~~~~~~~~~
+
+The whole-decoder testbench dominates the run when the ``ccache`` is cold.
+With the coverage points and the covergroups its Verilator output is 200
+files and 80 MB of C++, of which 51 MB are compiled at ``-O1`` and 29 MB
+without optimization. On the loaded machine each of the two compile jobs got
+about a sixth of a core, and two files took over five minutes each, so a
+cold build of it would take hours there. A unit testbench took about 8
+minutes to build under the same load, while the simulations of all 13 host
+cases took under a minute. The earlier figure of 2,011 s was reached with
+most compiles found in the ``ccache``.
+
+The run was cut in three ways without losing unit figures:
+
+* ``test-nal`` runs 12 of the 66 streams of ``dv/tests/cases`` after its own
+  cases (``COV_NAL_STREAMS``). In an earlier run of this tree that had
+  reached 59 of the streams, these streams (the first nine of the list) gave
+  every ``ntv_nal`` line and branch that the 59 gave and the own cases did
+  not. The last three were kept without that check. ``test-nal`` took 788 s
+  with them, against more than 30 minutes for the earlier run, which had not
+  finished its streams when it was stopped.
+* ``damage`` and ``test-top-all`` share one whole-decoder testbench through
+  ``NTV_TB_TOP``, which the Makefile exports. The simulator script that
+  ``dv/cov/bin/verilator`` writes now follows its own link, so that a linked
+  testbench runs under coverage as well.
+* The cases that are added for field and MBAFF bins (four top-level cases and
+  two interlaced damaged streams) use that same testbench and add only
+  simulation time.
 
 Cover points
 ~~~~~~~~~~~~
@@ -1217,6 +1251,88 @@ Verilator merges the points of a generate loop into one.
      - The write response of a completion entry of kind PIC (ID 0) arrives
        after a shorter delay than the latest pixel write response (ID 4). The
        delays are measured from each write address at the top ports.
+
+Covergroups
+~~~~~~~~~~~
+
+The test plan's functional coverage is kept in covergroups, which every
+build of the whole decoder under ``make coverage`` contains. Each group
+crosses the picture structure (frame, field picture or MBAFF frame) and the
+entropy coder (CAVLC or CABAC) with the feature below, so a bin such as
+``cg_mb_b.x_type.mbaff_x_cavlc_x_b_l1_bi_16x8`` counts B_L1_Bi_16x8
+macroblocks of CAVLC MBAFF frames. ``ntv_cov_groups`` is bound into
+``ntv_top`` and samples each macroblock at step 5 on the sync pulse, with the
+slice parameters that it keeps per slice slot from word 0 of each slice
+record on the ``recbc`` interface. ``ntv_cov_mb_errors`` is bound into
+``ntv_mbsyn_mbfsm`` and ``ntv_cov_slice_errors`` into ``ntv_nal_slice``.
+Verilator's ``get_coverage()`` returns 0, so ``dv/cov/report.py`` reads the
+bins from the merged coverage data file.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Group
+     - Sampled
+     - Bins crossed with structure and coder
+   * - ``cg_mb_i``, ``cg_mb_p``, ``cg_mb_b``
+     - Every macroblock that is not concealed, by the slice type of its
+       slice
+     - The mb_type of I, P and B slices: I_NxN split into 4x4 and 8x8,
+       I_16x16 and I_PCM in I slices; P_Skip, the four P partitionings
+       (P_8x8ref0 is recorded as P_8x8, because the syntax record does not
+       keep it apart) and the intra classes in P slices; B_Skip,
+       B_Direct_16x16, the 21 B partitionings with their prediction per
+       partition, B_8x8 and the intra classes in B slices
+   * - ``cg_sub``
+     - Each 8x8 block of a P_8x8 or B_8x8 macroblock
+     - The four P sub-macroblock types, B_Direct_8x8 and the twelve other B
+       sub-macroblock types
+   * - ``cg_transform``
+     - Intra NxN macroblocks, and inter macroblocks with a coded luma block
+       (the ones that carry transform_size_8x8_flag)
+     - 4x4 or 8x8 transform, for intra and inter macroblocks
+   * - ``cg_intra``
+     - Each 4x4 block of an I_4x4 macroblock, each entry of an I_8x8
+       macroblock, each I_16x16 macroblock and the chroma mode of every intra
+       macroblock of a 4:2:0 picture
+     - The nine 4x4 modes, the nine 8x8 modes, the four 16x16 modes and the
+       four chroma modes
+   * - ``cg_ref``
+     - Each list that an 8x8 block of an inter macroblock uses, when its
+       reference index is sent in the stream
+     - List 0 or 1, times the reference index 0, 1, 2 to 3, 4 to 15 or 16
+       to 31
+   * - ``cg_direct``
+     - B_Skip and B_Direct_16x16 macroblocks and direct 8x8 blocks
+     - Spatial or temporal direct, for each of the three kinds
+   * - ``cg_weight``
+     - Inter macroblocks of P and B slices
+     - Default or explicit weighted prediction in P slices, and default,
+       explicit or implicit in B slices
+   * - ``cg_conceal``
+     - Every concealed macroblock, with the coder of the picture's latest
+       slice
+     - Temporal or spatial concealment
+   * - ``cg_mb_error``
+     - Each entry of the ``ntv_mbsyn`` macroblock state machine into its
+       error state, with the cause seen in the cycle before
+     - The FE watchdog, a residual block error, a CABAC engine error (the
+       bin ceiling or a read past the end of the NAL unit), a CAVLC code
+       past the end or out of range, a slice that runs into the next one, a
+       value out of range, an intra mode that names an unavailable
+       neighbor, and a first or next macroblock outside the picture
+   * - ``cg_slice_error``
+     - Each slice header that ``ntv_nal`` refuses. The structure and the
+       coder are not known there, so this group has no cross.
+     - A missing parameter set, an unusable one, a read past the end of the
+       NAL unit, a weight table out of range, and any other value out of
+       range
+
+The run fails when a bin is empty and ``dv/cov/bin_reasons.tsv`` gives no
+reason for it. That file holds one pattern per line, matched against the
+bin's name, with the reason why no test of ``make coverage`` reaches those
+bins. The report prints every empty bin under its reason, and notes a
+pattern that also matches bins that were hit.
 
 Formal proofs
 -------------
