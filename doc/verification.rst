@@ -1066,9 +1066,10 @@ Verilator 5.052 never counts a case item or an ``if`` branch whose body is a
 statement called from a continuous assignment, an ``always_comb`` and an
 ``always_ff`` counted the items that assign a variable and left every item
 that returns at zero. Such points are missed in every run, although the code
-runs. The largest are ``chroma_qp`` (23 items) and the two ``if`` branches of
-``scale_4x4`` and ``scale_8x8`` in ``ntv_itq_pkg``, and ``register_value`` and
-``is_mapped`` (20 items) in ``ntv_host_regs``. They stay counted as misses,
+runs. The ones seen in the data of this tree are ``chroma_qp`` (23 items)
+and the two ``if`` branches of ``scale_4x4`` and ``scale_8x8`` in
+``ntv_itq_pkg``, and ``register_value`` and ``is_mapped`` (20 items) in
+``ntv_host_regs``. They stay counted as misses,
 because they are not unreachable. Writing the value to a variable and returning
 it once would make them count.
 
@@ -1176,7 +1177,10 @@ the default items of full case statements, and one is the implicit ``else``
 of the block id decode in ``ntv_itq``, which only a coefficient pair with a
 block id above 27 reaches. Even with every other point hit, the unit cannot
 pass 89.2% until those functions return through a variable. The host unit
-has 21 uncountable points of the same kind, and passes without them.
+has 20 uncountable points of the same kind, and passes without them.
+``partition_start`` and ``partition_size`` in ``ntv_refc`` return from 20
+case items. By reading, not by a run on this tree, that can account for up to 20 of the
+29 branches that ``ntv_refc`` missed in the last complete run.
 
 The last complete run, on an older tree before the itq, mvp and intra
 changes, gave 96.6% of lines and 93.4% of branches over the RTL, with
