@@ -26,9 +26,9 @@ bind ntv_dbf_bs ntv_cov_bs u_cov_bs (
 );
 
 bind ntv_top ntv_cov_groups u_cov_groups (
-    .clk(clk),
+    .clk  (clk),
     .rst_n(rst_n),
-    .sync(sync),
+    .sync (sync),
     .recbc(recbc)
 );
 

@@ -47,10 +47,7 @@ module ntv_cov_groups
     cp_structure: coverpoint structure {bins frame = {0}; bins field = {1}; bins mbaff = {2};}
     cp_coder: coverpoint cabac {bins cavlc = {0}; bins cabac = {1};}
     cp_type: coverpoint kind {
-      bins i_4x4 = {0};
-      bins i_8x8 = {1};
-      bins i_16x16 = {2};
-      bins i_pcm = {3};
+      bins i_4x4 = {0}; bins i_8x8 = {1}; bins i_16x16 = {2}; bins i_pcm = {3};
     }
     x_type: cross cp_structure, cp_coder, cp_type;
   endgroup
@@ -135,8 +132,9 @@ module ntv_cov_groups
   endgroup
 
   // Transform size of macroblocks that carry transform_size_8x8_flag or imply it
-  covergroup cg_transform with function sample (int unsigned structure, bit cabac, bit intra,
-                                                bit transform_8x8);
+  covergroup cg_transform with function sample (
+      int unsigned structure, bit cabac, bit intra, bit transform_8x8
+  );
     cp_structure: coverpoint structure {bins frame = {0}; bins field = {1}; bins mbaff = {2};}
     cp_coder: coverpoint cabac {bins cavlc = {0}; bins cabac = {1};}
     cp_pred: coverpoint intra {bins inter = {0}; bins intra = {1};}
@@ -180,8 +178,9 @@ module ntv_cov_groups
   endgroup
 
   // Reference indices sent in the stream, per list and 8x8 block
-  covergroup cg_ref with function sample (int unsigned structure, bit cabac, bit list,
-                                          int unsigned ref_idx);
+  covergroup cg_ref with function sample (
+      int unsigned structure, bit cabac, bit list, int unsigned ref_idx
+  );
     cp_structure: coverpoint structure {bins frame = {0}; bins field = {1}; bins mbaff = {2};}
     cp_coder: coverpoint cabac {bins cavlc = {0}; bins cabac = {1};}
     cp_list: coverpoint list {bins l0 = {0}; bins l1 = {1};}
@@ -196,11 +195,14 @@ module ntv_cov_groups
   endgroup
 
   // Direct prediction per kind of direct macroblock or sub-macroblock
-  covergroup cg_direct with function sample (int unsigned structure, bit cabac, int unsigned kind,
-                                             bit spatial);
+  covergroup cg_direct with function sample (
+      int unsigned structure, bit cabac, int unsigned kind, bit spatial
+  );
     cp_structure: coverpoint structure {bins frame = {0}; bins field = {1}; bins mbaff = {2};}
     cp_coder: coverpoint cabac {bins cavlc = {0}; bins cabac = {1};}
-    cp_kind: coverpoint kind {bins b_skip = {0}; bins b_direct_16x16 = {1}; bins b_direct_8x8 = {2};}
+    cp_kind: coverpoint kind {
+      bins b_skip = {0}; bins b_direct_16x16 = {1}; bins b_direct_8x8 = {2};
+    }
     cp_mode: coverpoint spatial {bins temporal = {0}; bins spatial = {1};}
     x_mode: cross cp_structure, cp_coder, cp_kind, cp_mode;
   endgroup
@@ -287,11 +289,11 @@ module ntv_cov_groups
       case (slice.slice_type)
         SLICE_I: begin
           case (mb.mb_class)
-            MB_I4X4: mb_i.sample(pic_structure, slice_cabac, 0);
-            MB_I8X8: mb_i.sample(pic_structure, slice_cabac, 1);
+            MB_I4X4:   mb_i.sample(pic_structure, slice_cabac, 0);
+            MB_I8X8:   mb_i.sample(pic_structure, slice_cabac, 1);
             MB_I16X16: mb_i.sample(pic_structure, slice_cabac, 2);
-            MB_IPCM: mb_i.sample(pic_structure, slice_cabac, 3);
-            default: ;
+            MB_IPCM:   mb_i.sample(pic_structure, slice_cabac, 3);
+            default:   ;
           endcase
         end
         SLICE_P: begin
@@ -312,11 +314,11 @@ module ntv_cov_groups
               case (mb.part)
                 PART_16X16: mb_b.sample(pic_structure, slice_cabac, 2 + pred_code(mb.part_pred[0]));
                 PART_16X8:
-                mb_b.sample(pic_structure, slice_cabac,
-                            5 + 3 * pred_code(mb.part_pred[0]) + pred_code(mb.part_pred[1]));
+                mb_b.sample(pic_structure, slice_cabac, 5 + 3 * pred_code(mb.part_pred[0]
+                            ) + pred_code(mb.part_pred[1]));
                 PART_8X16:
-                mb_b.sample(pic_structure, slice_cabac,
-                            14 + 3 * pred_code(mb.part_pred[0]) + pred_code(mb.part_pred[1]));
+                mb_b.sample(pic_structure, slice_cabac, 14 + 3 * pred_code(mb.part_pred[0]
+                            ) + pred_code(mb.part_pred[1]));
                 default: mb_b.sample(pic_structure, slice_cabac, 23);
               endcase
             end
@@ -343,18 +345,22 @@ module ntv_cov_groups
               sub.sample(pic_structure, slice_cabac, 4);
               direct.sample(pic_structure, slice_cabac, 2, slice.direct_spatial);
             end else begin
-              sub.sample(pic_structure, slice_cabac, 5 + 4 * pred_code(pred) + shape_code(mb.sub_part[block]));
+              sub.sample(pic_structure, slice_cabac, 5 + 4 * pred_code(pred) + shape_code(
+                         mb.sub_part[block]));
             end
           end
           for (int list = 0; list < 2; list++) begin
-            if (lists[list]) refs.sample(pic_structure, slice_cabac, list[0], 32'(mb.ref_idx[list][block]));
+            if (lists[list])
+              refs.sample(pic_structure, slice_cabac, list[0], 32'(mb.ref_idx[list][block]));
           end
         end
       end
 
       // Direct macroblocks
-      if (mb.mb_class == MB_B_SKIP) direct.sample(pic_structure, slice_cabac, 0, slice.direct_spatial);
-      if (mb.mb_class == MB_B_DIRECT) direct.sample(pic_structure, slice_cabac, 1, slice.direct_spatial);
+      if (mb.mb_class == MB_B_SKIP)
+        direct.sample(pic_structure, slice_cabac, 0, slice.direct_spatial);
+      if (mb.mb_class == MB_B_DIRECT)
+        direct.sample(pic_structure, slice_cabac, 1, slice.direct_spatial);
 
       // Weighted prediction
       if (!intra_class) begin
@@ -385,7 +391,8 @@ module ntv_cov_groups
           intra.sample(pic_structure, slice_cabac, 16 + 32'(mb.intra_modes[block]));
         end
       end
-      if (mb.mb_class == MB_I16X16) intra.sample(pic_structure, slice_cabac, 32 + 32'(mb.intra16_mode));
+      if (mb.mb_class == MB_I16X16)
+        intra.sample(pic_structure, slice_cabac, 32 + 32'(mb.intra16_mode));
       if ((mb.mb_class != MB_IPCM) && intra_class && (sync.pic.chroma_format != 2'd0)) begin
         intra.sample(pic_structure, slice_cabac, 48 + 32'(mb.intra_chroma_mode));
       end

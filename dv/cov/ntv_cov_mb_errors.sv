@@ -25,8 +25,9 @@ module ntv_cov_mb_errors
   localparam int unsigned CAUSE_INTRA = 6;
   localparam int unsigned CAUSE_POSITION = 7;
 
-  covergroup cg_mb_error with function sample (int unsigned structure, bit cabac,
-                                               int unsigned cause);
+  covergroup cg_mb_error with function sample (
+      int unsigned structure, bit cabac, int unsigned cause
+  );
     cp_structure: coverpoint structure {bins frame = {0}; bins field = {1}; bins mbaff = {2};}
     cp_coder: coverpoint cabac {bins cavlc = {0}; bins cabac = {1};}
     cp_cause: coverpoint cause {
@@ -42,7 +43,7 @@ module ntv_cov_mb_errors
     x_cause: cross cp_structure, cp_coder, cp_cause;
   endgroup
 
-  cg_mb_error mb_error = new;
+  cg_mb_error  mb_error = new;
 
   // Name the cause of this cycle; it shows one cycle before the machine enters M_ERROR
   int unsigned cycle_cause;
@@ -81,7 +82,8 @@ module ntv_cov_mb_errors
     end else begin
       state_q <= state;
       cause_q <= cycle_cause;
-      if ((state == M_ERROR) && (state_q != M_ERROR)) mb_error.sample(pic_structure, cabac_mode, cause_q);
+      if ((state == M_ERROR) && (state_q != M_ERROR))
+        mb_error.sample(pic_structure, cabac_mode, cause_q);
     end
   end
 
