@@ -1302,8 +1302,9 @@ bins from the merged coverage data file.
      - The nine 4x4 modes, the nine 8x8 modes, the four 16x16 modes and the
        four chroma modes
    * - ``cg_ref``
-     - Each list that an 8x8 block of an inter macroblock uses, when its
-       reference index is sent in the stream
+     - Each list that an 8x8 block of a P or B macroblock with partitions
+       uses (not skipped, not direct), with the index that the record
+       carries
      - List 0 or 1, times the reference index 0, 1, 2 to 3, 4 to 15 or 16
        to 31
    * - ``cg_direct``
