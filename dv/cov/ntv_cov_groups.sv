@@ -177,7 +177,7 @@ module ntv_cov_groups
     x_mode: cross cp_structure, cp_coder, cp_mode;
   endgroup
 
-  // Reference indices sent in the stream, per list and 8x8 block
+  // Reference indices of partitioned macroblocks, per list and 8x8 block
   covergroup cg_ref with function sample (
       int unsigned structure, bit cabac, bit list, int unsigned ref_idx
   );
