@@ -1113,16 +1113,19 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage BUILD=build JOBS=2`` was started on commit ``cf9f301`` of
-this tree, on the shared 8-core machine at a load average of 45 to 52, with an
-empty ``ccache``. It did not finish before the results below had to be
-written: it ran ``test-host`` (543 s), ``test-mem`` (31 s) and ``test-nal``
-(788 s), all passing, and was still building the ``test-cabac`` testbench.
-The rows of those three units come from its data files, merged with
-``verilator_coverage`` and read by ``dv/cov/report.py``, so they hold the unit
-tests alone, without the top-level cases. The ``itq`` row comes from
+this tree, on the shared 8-core machine at a load average of 35 to 52, with an
+empty ``ccache``. It had not finished when the results below had to be
+written. It had run ``test-host`` (543 s), ``test-mem`` (31 s), ``test-nal``
+(788 s), ``test-cabac`` (1,058 s), ``test-dpb`` (609 s), ``test-bectl``
+(46 s) and ``test-mvp`` (211 s), all passing, and was building the
+``test-refc`` testbench. The rows below come from the data files of those
+tests, merged with ``verilator_coverage`` and read by ``dv/cov/report.py``, so
+they hold unit tests alone, without the top-level cases. A unit's row counts
+every unit test that compiles its files. The ``itq`` row comes from
 ``make test-itq`` run by hand with ``dv/cov/bin/verilator`` ahead of the real
-Verilator, as ``make coverage`` runs it, on the same RTL and testbench. No
-other unit, no top-level case and no damaged stream has coverage data on this
+Verilator, as ``make coverage`` runs it, on the same RTL and testbench.
+``ntv_refc``, ``ntv_inter``, ``ntv_intra``, ``ntv_dbf`` and ``ntv_mbsyn``,
+the top-level cases and the damaged streams have no coverage data on this
 tree, so there is no total and no covergroup or cover point figure. The
 whole-decoder coverage testbench with the covergroups passed Verilator
 without error, but its C++ compile was stopped unfinished, and
@@ -1139,24 +1142,48 @@ hand-made macroblocks and showed that ``dv/cov/report.py`` reads them.
      - Branches hit
      - Branches %
      - Measured by
+   * - ``bectl``
+     - 380 / 387
+     - 98.2
+     - 173 / 181
+     - 95.6
+     - ``make coverage``, stopped in ``test-refc``
+   * - ``cabac``
+     - 1,401 / 1,430
+     - 98.0
+     - 791 / 834
+     - 94.8
+     - ``make coverage``, stopped in ``test-refc``
+   * - ``dpb``
+     - 1,307 / 1,341
+     - 97.5
+     - 645 / 675
+     - 95.6
+     - ``make coverage``, stopped in ``test-refc``
    * - ``host``
      - 417 / 440
      - 94.8
      - 226 / 247
      - 91.5
-     - ``make coverage`` (``test-host``)
+     - ``make coverage``, stopped in ``test-refc``
    * - ``mem``
      - 256 / 259
      - 98.8
      - 94 / 99
      - 94.9
-     - ``make coverage`` (``test-mem``)
+     - ``make coverage``, stopped in ``test-refc``
+   * - ``mvp``
+     - 1,040 / 1,046
+     - 99.4
+     - 493 / 499
+     - 98.8
+     - ``make coverage``, stopped in ``test-refc``
    * - ``nal``
-     - 1,743 / 1,841
-     - 94.7
-     - 944 / 1,018
-     - 92.7
-     - ``make coverage`` (``test-nal``)
+     - 1,749 / 1,841
+     - 95.0
+     - 948 / 1,018
+     - 93.1
+     - ``make coverage``, stopped in ``test-refc``
    * - ``itq``
      - 592 / 619
      - 95.6
@@ -1164,11 +1191,11 @@ hand-made macroblocks and showed that ``dv/cov/report.py`` reads them.
      - 88.8
      - ``make test-itq`` with the coverage Verilator
    * - ``lib``
-     - 17 / 17
+     - 26 / 26
      - 100.0
-     - 14 / 14
+     - 20 / 20
      - 100.0
-     - ``make coverage`` (the three tests above)
+     - ``make coverage``, stopped in ``test-refc``
 
 ``ntv_itq`` stays below 90% in branches. Of its 28 missed branches, 25 are
 points that Verilator cannot count (the items of ``chroma_qp`` and the
