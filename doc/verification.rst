@@ -1068,8 +1068,9 @@ statement called from a continuous assignment, an ``always_comb`` and an
 that returns at zero. Such points are missed in every run, although the code
 runs. The ones seen in the data of this tree are ``chroma_qp`` (23 items)
 and the two ``if`` branches of ``scale_4x4`` and ``scale_8x8`` in
-``ntv_itq_pkg``, and ``register_value`` and ``is_mapped`` (20 items) in
-``ntv_host_regs``. They stay counted as misses,
+``ntv_itq_pkg``, ``register_value`` and ``is_mapped`` (20 items) in
+``ntv_host_regs``, and ``partition_start``, ``partition_size``, ``clamp`` and
+``page_row_of`` (31 points) in ``ntv_refc``. They stay counted as misses,
 because they are not unreachable. Writing the value to a variable and returning
 it once would make them count.
 
@@ -1113,20 +1114,18 @@ Coverage results
 ~~~~~~~~~~~~~~~~
 
 ``make coverage BUILD=build JOBS=2`` was started on commit ``cf9f301`` of
-this tree, on the shared 8-core machine at a load average of 35 to 52, with an
+this tree, on the shared 8-core machine at a load average of 33 to 52, with an
 empty ``ccache``. It had not finished when the results below had to be
 written. It had run ``test-host`` (543 s), ``test-mem`` (31 s), ``test-nal``
 (788 s), ``test-cabac`` (1,058 s), ``test-dpb`` (609 s), ``test-bectl``
-(46 s) and ``test-mvp`` (211 s), all passing, and was building the
-``test-refc`` testbench. The rows below come from the data files of those
-tests, merged with ``verilator_coverage`` and read by ``dv/cov/report.py``, so
-they hold unit tests alone, without the top-level cases. A unit's row counts
-every unit test that compiles its files. The ``itq`` row comes from
-``make test-itq`` run by hand with ``dv/cov/bin/verilator`` ahead of the real
-Verilator, as ``make coverage`` runs it, on the same RTL and testbench.
-``ntv_refc``, ``ntv_inter``, ``ntv_intra``, ``ntv_dbf`` and ``ntv_mbsyn``,
-the top-level cases and the damaged streams have no coverage data on this
-tree, so there is no total and no covergroup or cover point figure. The
+(46 s), ``test-mvp`` (211 s), ``test-refc`` (964 s), ``test-inter`` (124 s)
+and ``test-itq`` (121 s), all passing, and was running ``test-intra``. The
+rows below come from the data files of those tests, merged with
+``verilator_coverage`` and read by ``dv/cov/report.py``, so they hold unit
+tests alone, without the top-level cases. A unit's row counts every unit test
+that compiles its files. ``ntv_intra``, ``ntv_dbf`` and ``ntv_mbsyn``, the
+top-level cases and the damaged streams have no coverage data on this tree,
+so there is no total and no covergroup or cover point figure. The
 whole-decoder coverage testbench with the covergroups passed Verilator
 without error, but its C++ compile was stopped unfinished, and
 ``ntv_cov_groups`` was run alone in a small
@@ -1141,80 +1140,80 @@ hand-made macroblocks and showed that ``dv/cov/report.py`` reads them.
      - Lines %
      - Branches hit
      - Branches %
-     - Measured by
    * - ``bectl``
      - 380 / 387
      - 98.2
      - 173 / 181
      - 95.6
-     - ``make coverage``, stopped in ``test-refc``
    * - ``cabac``
      - 1,401 / 1,430
      - 98.0
      - 791 / 834
      - 94.8
-     - ``make coverage``, stopped in ``test-refc``
    * - ``dpb``
      - 1,307 / 1,341
      - 97.5
      - 645 / 675
      - 95.6
-     - ``make coverage``, stopped in ``test-refc``
    * - ``host``
      - 417 / 440
      - 94.8
      - 226 / 247
      - 91.5
-     - ``make coverage``, stopped in ``test-refc``
-   * - ``mem``
-     - 256 / 259
-     - 98.8
-     - 94 / 99
-     - 94.9
-     - ``make coverage``, stopped in ``test-refc``
-   * - ``mvp``
-     - 1,040 / 1,046
-     - 99.4
-     - 493 / 499
-     - 98.8
-     - ``make coverage``, stopped in ``test-refc``
-   * - ``nal``
-     - 1,749 / 1,841
-     - 95.0
-     - 948 / 1,018
-     - 93.1
-     - ``make coverage``, stopped in ``test-refc``
+   * - ``inter``
+     - 495 / 504
+     - 98.2
+     - 161 / 171
+     - 94.2
    * - ``itq``
      - 592 / 619
      - 95.6
      - 221 / 249
      - 88.8
-     - ``make test-itq`` with the coverage Verilator
+   * - ``mem``
+     - 256 / 259
+     - 98.8
+     - 94 / 99
+     - 94.9
+   * - ``mvp``
+     - 1,040 / 1,046
+     - 99.4
+     - 493 / 499
+     - 98.8
+   * - ``nal``
+     - 1,749 / 1,841
+     - 95.0
+     - 948 / 1,018
+     - 93.1
+   * - ``refc``
+     - 702 / 738
+     - 95.1
+     - 261 / 293
+     - 89.1
    * - ``lib``
-     - 26 / 26
+     - 32 / 32
      - 100.0
-     - 20 / 20
+     - 24 / 24
      - 100.0
-     - ``make coverage``, stopped in ``test-refc``
 
-``ntv_itq`` stays below 90% in branches. Of its 28 missed branches, 25 are
-points that Verilator cannot count (the items of ``chroma_qp`` and the
-``return`` branches of ``scale_4x4`` and ``scale_8x8``, see above), two are
-the default items of full case statements, and one is the implicit ``else``
-of the block id decode in ``ntv_itq``, which only a coefficient pair with a
-block id above 27 reaches. Even with every other point hit, the unit cannot
-pass 89.2% until those functions return through a variable. The host unit
-has 20 uncountable points of the same kind, and passes without them.
-``partition_start`` and ``partition_size`` in ``ntv_refc`` return from 20
-case items. By reading, not by a run on this tree, that can account for up to 20 of the
-29 branches that ``ntv_refc`` missed in the last complete run.
+``ntv_itq`` and ``ntv_refc`` stay below 90% in branches, because of points
+that Verilator cannot count (see above). Of the 28 branches that ``ntv_itq``
+missed, 25 are the items of ``chroma_qp`` and the ``return`` branches of
+``scale_4x4`` and ``scale_8x8``, two are the default items of full case
+statements, and one is the implicit ``else`` of the block id decode, which
+only a coefficient pair with a block id above 27 reaches. Of the 32 that
+``ntv_refc`` missed, 31 return from a function (the 26 case items and ``if``
+branches of ``partition_start`` and ``partition_size``, the two ``clamp``
+functions and ``page_row_of``), and one is the ``busy && !found`` branch of
+the window walk. Even with every countable point hit, ``ntv_itq`` cannot pass
+89.2% and ``ntv_refc`` 89.4% until those functions return through a variable.
+The host unit has 20 uncountable points of the same kind, and passes without
+them.
 
 The last complete run, on an older tree before the itq, mvp and intra
 changes, gave 96.6% of lines and 93.4% of branches over the RTL, with
 ``ntv_nal`` (88.6% and 84.3%), and the branches of ``ntv_itq`` (88.0%),
-``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) below 90%. ``ntv_refc`` has no
-figure on this tree: its coverage testbench is built at ``-O2`` and had
-compiled 7 of its 44 files after 30 minutes on the loaded machine.
+``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) below 90%.
 
 Time of the run
 ~~~~~~~~~~~~~~~
