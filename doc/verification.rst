@@ -1228,7 +1228,7 @@ minutes to build under the same load, while the simulations of all 13 host
 cases took under a minute. The earlier figure of 2,011 s was reached with
 most compiles found in the ``ccache``.
 
-The run was cut in three ways without losing unit figures:
+The run was shortened in two ways without losing unit figures:
 
 * ``test-nal`` runs 12 of the 66 streams of ``dv/tests/cases`` after its own
   cases (``COV_NAL_STREAMS``). In an earlier run of this tree that had
@@ -1241,9 +1241,10 @@ The run was cut in three ways without losing unit figures:
   ``NTV_TB_TOP``, which the Makefile exports. The simulator script that
   ``dv/cov/bin/verilator`` writes now follows its own link, so that a linked
   testbench runs under coverage as well.
-* The cases that are added for field and MBAFF bins (four top-level cases and
-  two interlaced damaged streams) use that same testbench and add only
-  simulation time.
+
+The cases that were added for the field and MBAFF bins (four top-level cases
+and two interlaced damaged streams) use that same testbench and add only
+simulation time, which has not been measured.
 
 Cover points
 ~~~~~~~~~~~~
