@@ -157,7 +157,7 @@ Weaknesses
    * - MBAFF corner in the model
      - The model decides constrained-intra availability per macroblock. Its handling of the 8x8 block 2 corner beside a field pair has not been compared with ``ntv_intra`` at unit level. ``ntv_intra`` now takes that corner from the macroblock that supplies it.
    * - Coverage per unit
-     - On this tree ``make coverage`` had run the unit tests of ``ntv_host``, ``ntv_mem``, ``ntv_nal``, ``ntv_cabac``, ``ntv_dpb``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter`` and ``ntv_itq`` when the results were due, because the shared machine ran at a load average of 33 to 52 with a cold ``ccache`` (see Coverage results in the verification guide). From unit tests alone all of them but two are at 90% or more of lines and branches (``ntv_host`` 94.8% and 91.5%, ``ntv_nal`` 95.0% and 93.1%). ``ntv_itq`` (88.8% of branches) and ``ntv_refc`` (89.1%) cannot pass 89.2% and 89.4%, because functions in ``ntv_itq_pkg`` (``chroma_qp``, ``scale_4x4``, ``scale_8x8``) and ``ntv_refc`` (``partition_start``, ``partition_size``, ``clamp``, ``page_row_of``) return from inside a case item or an ``if``, and Verilator 5.052 never counts those points (25 of the 28 misses of ``ntv_itq``, 31 of the 32 of ``ntv_refc``). Returning through a variable in those RTL functions would make them count. ``ntv_intra``, ``ntv_dbf`` and ``ntv_mbsyn``, the top-level cases and the damaged streams have no coverage figure on this tree. The last complete run (96.6% of lines and 93.4% of branches) was on an older tree. Only the whole-RTL figure gates the run. Defaults of full case statements count as misses.
+     - On this tree ``make coverage`` had run the unit tests of ``ntv_host``, ``ntv_mem``, ``ntv_nal``, ``ntv_cabac``, ``ntv_dpb``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` when the results were due, because the shared machine ran at a load average of 33 to 52 with a cold ``ccache`` (see Coverage results in the verification guide). From unit tests alone all of them but two are at 90% or more of lines and branches (``ntv_host`` 94.8% and 91.5%, ``ntv_nal`` 95.0% and 93.1%). ``ntv_itq`` (88.8% of branches) and ``ntv_refc`` (89.1%) cannot pass 89.2% and 89.4%, because functions in ``ntv_itq_pkg`` (``chroma_qp``, ``scale_4x4``, ``scale_8x8``) and ``ntv_refc`` (``partition_start``, ``partition_size``, ``clamp``, ``page_row_of``) return from inside a case item or an ``if``, and Verilator 5.052 never counts those points (25 of the 28 misses of ``ntv_itq``, 31 of the 32 of ``ntv_refc``). Returning through a variable in those RTL functions would make them count. ``ntv_mbsyn`` (its ``test-mbsyn-long`` had not finished), the top-level cases and the damaged streams have no coverage figure on this tree. The last complete run (96.6% of lines and 93.4% of branches) was on an older tree. Only the whole-RTL figure gates the run. Defaults of full case statements count as misses.
    * - Covergroups of the test plan
      - The covergroups in ``dv/cov/ntv_cov_groups.sv``, ``ntv_cov_mb_errors.sv`` and ``ntv_cov_slice_errors.sv`` have not been filled by a decoder run: the whole-decoder coverage testbench (80 MB of C++) did not finish compiling on the loaded machine. Which bins the coverage set reaches, and the reasons for the empty ones beyond the three in ``dv/cov/bin_reasons.tsv``, are not known. No stream codes field pictures with CABAC, so those bins stay empty. The four top-level cases added for the field and MBAFF bins (``top.mbaff_cavlc_temporal``, ``top.mbaff_cabac_temporal``, ``top.b_fields``, ``top.unpaired_field``) have not been run. They run the same streams with the same arguments as their ``top.long_`` cases.
    * - Bounded ring proof

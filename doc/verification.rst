@@ -1118,14 +1118,15 @@ this tree, on the shared 8-core machine at a load average of 33 to 52, with an
 empty ``ccache``. It had not finished when the results below had to be
 written. It had run ``test-host`` (543 s), ``test-mem`` (31 s), ``test-nal``
 (788 s), ``test-cabac`` (1,058 s), ``test-dpb`` (609 s), ``test-bectl``
-(46 s), ``test-mvp`` (211 s), ``test-refc`` (964 s), ``test-inter`` (124 s)
-and ``test-itq`` (121 s), all passing, and was running ``test-intra``. The
-rows below come from the data files of those tests, merged with
-``verilator_coverage`` and read by ``dv/cov/report.py``, so they hold unit
-tests alone, without the top-level cases. A unit's row counts every unit test
-that compiles its files. ``ntv_intra``, ``ntv_dbf`` and ``ntv_mbsyn``, the
-top-level cases and the damaged streams have no coverage data on this tree,
-so there is no total and no covergroup or cover point figure. The
+(46 s), ``test-mvp`` (211 s), ``test-refc`` (964 s), ``test-inter`` (124 s),
+``test-itq`` (121 s), ``test-intra`` (194 s) and ``test-dbf`` (208 s), all
+passing, and was running ``test-mbsyn-long``. The rows below come from the
+data files of those tests, merged with ``verilator_coverage`` and read by
+``dv/cov/report.py``, so they hold unit tests alone, without the top-level
+cases. A unit's row counts every unit test that compiles its files.
+``ntv_mbsyn`` (whose ``test-mbsyn-long`` had not finished), the top-level
+cases and the damaged streams have no figure on this tree, so there is no
+total and no covergroup or cover point figure. The
 whole-decoder coverage testbench with the covergroups passed Verilator
 without error, but its C++ compile was stopped unfinished, and
 ``ntv_cov_groups`` was run alone in a small
@@ -1150,6 +1151,11 @@ hand-made macroblocks and showed that ``dv/cov/report.py`` reads them.
      - 98.0
      - 791 / 834
      - 94.8
+   * - ``dbf``
+     - 546 / 553
+     - 98.7
+     - 255 / 261
+     - 97.7
    * - ``dpb``
      - 1,307 / 1,341
      - 97.5
@@ -1165,6 +1171,11 @@ hand-made macroblocks and showed that ``dv/cov/report.py`` reads them.
      - 98.2
      - 161 / 171
      - 94.2
+   * - ``intra``
+     - 769 / 782
+     - 98.3
+     - 318 / 328
+     - 97.0
    * - ``itq``
      - 592 / 619
      - 95.6
