@@ -1120,7 +1120,7 @@ written. It had run ``test-host`` (543 s), ``test-mem`` (31 s), ``test-nal``
 (788 s), ``test-cabac`` (1,058 s), ``test-dpb`` (609 s), ``test-bectl``
 (46 s), ``test-mvp`` (211 s), ``test-refc`` (964 s), ``test-inter`` (124 s),
 ``test-itq`` (121 s), ``test-intra`` (194 s) and ``test-dbf`` (208 s), all
-passing, and was running ``test-mbsyn-long``. The rows below come from the
+passing, and was stopped in ``test-mbsyn-long``. The rows below come from the
 data files of those tests, merged with ``verilator_coverage`` and read by
 ``dv/cov/report.py``, so they hold unit tests alone, without the top-level
 cases. A unit's row counts every unit test that compiles its files.
