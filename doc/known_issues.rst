@@ -13,7 +13,7 @@ Features not built
    * - Item
      - Reason and effect
    * - ``make coverage`` in CI, ``make pnr``
-     - ``make formal`` runs in CI. ``make coverage`` exists and passed once, but took 2,011 s on a loaded machine (about 15 minutes is the aim for it), so it runs outside CI. ``make pnr`` is not set up.
+     - ``make formal`` runs in CI. ``make coverage`` exists and passed once on an older tree, in 2,011 s with a warm ``ccache`` on a loaded machine, so it runs outside CI. On this tree it has not finished (see Coverage per unit). The aim is half an hour on two cores. ``make pnr`` is not set up.
    * - Top-level case for the bin ceiling
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog is reached at the top level only through a testbench hold on the CABAC request ready (``top.fe_watchdog``), because no legal or damaged stream holds the front end in one macroblock for 65,536 counted cycles (see the verification guide).
    * - Four 1080p contexts (``make perf-contexts``)
@@ -159,7 +159,9 @@ Weaknesses
    * - MBAFF corner in the model
      - The model decides constrained-intra availability per macroblock. Its handling of the 8x8 block 2 corner beside a field pair has not been compared with ``ntv_intra`` at unit level. ``ntv_intra`` now takes that corner from the macroblock that supplies it.
    * - Coverage per unit
-     - ``make coverage`` gives 96.6% of lines and 93.4% of branches over the RTL, and every cover point is hit, on a subset of ``make test`` and ``make long`` run on the tree before the one-port RAM changes. ``ntv_nal`` (88.6% of lines, 84.3% of branches), and the branches of ``ntv_itq`` (88.0%), ``ntv_host`` (88.9%) and ``ntv_refc`` (89.2%) are under 90%. Only the whole-RTL figure gates the run. Functions of ``ntv_itq_pkg`` and ``ntv_intra_pkg`` that may run only during elaboration, and defaults of full case statements, count as misses. The macroblock-class cover points count P and B pictures alike.
+     - On this tree ``make coverage`` had run the unit tests of ``ntv_host``, ``ntv_mem``, ``ntv_nal``, ``ntv_cabac``, ``ntv_dpb``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` when the results were due, because the shared machine ran at a load average of 33 to 52 with a cold ``ccache`` (see Coverage results in the verification guide). From unit tests alone all of them but two are at 90% or more of lines and branches (``ntv_host`` 94.8% and 91.5%, ``ntv_nal`` 95.0% and 93.1%). ``ntv_itq`` (88.8% of branches) and ``ntv_refc`` (89.1%) cannot pass 89.2% and 89.4%, because functions in ``ntv_itq_pkg`` (``chroma_qp``, ``scale_4x4``, ``scale_8x8``) and ``ntv_refc`` (``partition_start``, ``partition_size``, ``clamp``, ``page_row_of``) return from inside a case item or an ``if``, and Verilator 5.052 never counts those points (25 of the 28 misses of ``ntv_itq``, 31 of the 32 of ``ntv_refc``). Returning through a variable in those RTL functions would make them count. ``ntv_mbsyn`` (its ``test-mbsyn-long`` had not finished), the top-level cases and the damaged streams have no coverage figure on this tree. The last complete run (96.6% of lines and 93.4% of branches) was on an older tree. Only the whole-RTL figure gates the run. Defaults of full case statements count as misses.
+   * - Covergroups of the test plan
+     - The covergroups in ``dv/cov/ntv_cov_groups.sv``, ``ntv_cov_mb_errors.sv`` and ``ntv_cov_slice_errors.sv`` have not been filled by a decoder run: the whole-decoder coverage testbench (80 MB of C++) did not finish compiling on the loaded machine. Which bins the coverage set reaches, and the reasons for the empty ones beyond the three in ``dv/cov/bin_reasons.tsv``, are not known. No stream codes field pictures with CABAC, so those bins stay empty. The four top-level cases added for the field and MBAFF bins (``top.mbaff_cavlc_temporal``, ``top.mbaff_cabac_temporal``, ``top.b_fields``, ``top.unpaired_field``) have not been run. They run the same streams with the same arguments as their ``top.long_`` cases.
    * - Planted faults not all run
      - ``make mutants-all`` was stopped for time after 44 of the 75 rows of ``dv/mutants/mutants.tsv``. 42 were killed by their unit's own tests. M39 (``ntv_mem_stat`` keeps the wrong jobs busy while an error report waits) survived ``make test-mem`` and timed out in ``make test-top`` after 22 passing cases, because no case of either target has a bus error on a job whose report waits. M50 (``ntv_dpb_table`` gives a DPB size of 0 to a context with two slots) survived ``make test-dpb``, which has no two-slot context, and its top-level run was stopped. Both are in ``known_survivors.txt``. M44, M47, M49 and M51 to M78 have not run, so the new rows of ``ntv_bectl``, ``ntv_mvp``, ``ntv_refc``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf``, and every row of ``ntv_inter``, have no result. The CI sample (``ci_sample.txt``) holds only rows that were killed, and its time in CI has not been measured.
    * - Mutant copies and the reference model
