@@ -132,7 +132,8 @@ def model_slice_mbs(expected, jobs, bad_from_end=False):
 
 
 def parse(log):
-    out = {"recw": [], "pics": [], "dones": [], "descs": [], "fences": 0, "timeout": False, "orphans": 0}
+    out = {"recw": [], "pics": [], "dones": [], "descs": [], "fences": 0, "timeout": False, "orphans": 0,
+           "early": []}
     for line in open(log):
         parts = line.split()
         if not parts:
@@ -152,6 +153,8 @@ def parse(log):
             out["timeout"] = True
         elif parts[0] == "ORPHAN":
             out["orphans"] += 1
+        elif parts[0] == "EARLY_PIC":
+            out["early"].append(kv)
     return out
 
 
@@ -300,6 +303,8 @@ def compare(jobs, expected, got, contexts):
             errors.append(f"ctx {c}: PIC (tag, slot, poc, errmb) {[h[1:] for h in have]}, "
                           f"expected {[w[1:] for w in want]}")
     errors += check_descriptors(got)
+    for e in got["early"]:
+        errors.append(f"PIC ctx={e['ctx']} slot={e['slot']} before the response of {e['open']} descriptor writes")
 
     # Job results, matched to the jobs by job number in issue order
     pending = list(jobs)
@@ -562,6 +567,12 @@ def field_conceal_nals():
 # Cases whose slices the reference model finds bad in their data
 DATA_ERROR_CASES = ("field_conceal",)
 
+# Cases that run a stream of tests/cases under other testbench settings
+CASE_STREAM = {"fields_desc_slow": "written_fields"}
+# The first field's descriptor response comes after the second field's descriptor write, and the
+# second field's response comes long after, so that the pair is output in between
+CASE_EXTRA = {"fields_desc_slow": ("+desc_rsp_delay=2000", "+desc_pair_delay=30000")}
+
 # Slots given at OPEN where a case needs other than 16
 CASE_SLOTS = {"few_slots": 4, "written_gap_one_ref": 3, "written_gap_nonref": 3}
 
@@ -603,7 +614,7 @@ def case_jobs(build, name):
     elif name == "field_mmco5_second":
         jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(field_mmco5_second_nals(), 0, 1, 100)
     else:
-        path = os.path.join(HERE, "..", "tests", "cases", name + ".264")
+        path = os.path.join(HERE, "..", "tests", "cases", CASE_STREAM.get(name, name) + ".264")
         if not os.path.exists(path):
             path = nal_run.make_stream(build, name)
         jobs = [nal_run.open_job(0, 0)] + nal_run.au_jobs(nal_run.all_nals(path), 0, 1, 100)
@@ -657,7 +668,7 @@ def run_case(build, sim, name, seed):
     slots = CASE_SLOTS.get(name, 16)
     expected = run_model(build, name, jobs, slots)
     got = simulate(build, sim, name, seed, jobs, model_slice_mbs(expected, jobs, bad_from_end=name in DATA_ERROR_CASES),
-                   slots=slots)
+                   slots=slots, extra=CASE_EXTRA.get(name, ()))
     errors = compare(jobs, expected, got, contexts)
     if name == "few_slots" and not all(int(d["status"]) == STATUS["UNSUPPORTED"] for d in got["dones"]
                                        if int(d["slices"]) > 0):
@@ -679,7 +690,7 @@ CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "tw
          "written_gap_mmco12", "written_gap_nonref",
          "written_fields", "written_b_fields", "written_field_marking", "written_field_mmco5", "written_paff_mixed",
          "unpaired_fields", "unpaired_two_ctx", "field_mmco5_second", "field_mixed_marking", "mmco2_missing",
-         "field_mmco3_index", "field_mmco6_index", "field_conceal")
+         "field_mmco3_index", "field_mmco6_index", "field_conceal", "fields_desc_slow")
 
 
 def main():

@@ -115,6 +115,16 @@ module tb_dpb;
   assign desc_wr.req_ready = rst_n && lucky_c;
   int desc_writes;
 
+  // Descriptor responses, held desc_rsp_delay cycles in order, and the writes of each slot in flight
+  int desc_rsp_delay;
+  int desc_pair_delay;
+  pic_struct_e desc_structure;
+  longint cycle;
+  longint desc_due[$];
+  int desc_due_slot[$];
+  int desc_open[int];
+  int early_pics;
+
   always @(posedge clk) begin
     ps_rd.rsp_valid <= 1'b0;
     ps_rd.rsp_last <= 1'b0;
@@ -149,14 +159,33 @@ module tb_dpb;
         offset = desc_wr.req_addr - addr_t'(40'h20_0000_0000);
         $fdisplay(log_fd, "DESC ctx=%0d slot=%0d serial=%0d poc=%0d errmb=%0d", offset >> 26,
                   (offset >> 20) & 40'h3f, d.serial, int'(d.poc), d.errmb);
+        desc_structure = pic_struct_e'(d.structure);
       end
       if (desc_wr.req_valid && desc_wr.req_ready && desc_wr.req_last) begin
-        desc_wr.rsp_valid <= 1'b1;
+        addr_t offset;
+        int key;
+        offset = desc_wr.req_addr - addr_t'(40'h20_0000_0000);
+        key = int'(((offset >> 26) << 8) | ((offset >> 20) & 40'h3f));
+        desc_open[key] = desc_open.exists(key) ? desc_open[key] + 1 : 1;
+        // The descriptor of a whole pair, written after its second field, may be held longer
+        if (desc_structure == PS_PAIR) begin
+          desc_due.push_back(cycle + longint'(desc_pair_delay));
+        end else begin
+          desc_due.push_back(cycle + longint'(desc_rsp_delay));
+        end
+        desc_due_slot.push_back(key);
         desc_writes++;
+      end
+      if (desc_due.size() != 0 && desc_due[0] <= cycle) begin
+        desc_wr.rsp_valid <= 1'b1;
+        desc_open[desc_due_slot[0]]--;
+        void'(desc_due.pop_front());
+        void'(desc_due_slot.pop_front());
       end
     end else begin
       rd_beat = 0;
     end
+    cycle++;
   end
 
   // Stimulus
@@ -411,6 +440,13 @@ module tb_dpb;
       if (cmpl.pic_valid && cmpl.pic_ready) begin
         $fdisplay(log_fd, "PIC ctx=%0d tag=%0d slot=%0d poc=%0d errmb=%0d", cmpl.pic.ctx,
                   cmpl.pic.tag, cmpl.pic.slot, int'(cmpl.pic.word2), cmpl.pic.word3);
+        // Report a PIC entry whose slot still has a descriptor write without its response
+        if (desc_open.exists((int'(cmpl.pic.ctx) << 8) | int'(cmpl.pic.slot)) &&
+            desc_open[(int'(cmpl.pic.ctx) << 8) | int'(cmpl.pic.slot)] != 0) begin
+          $fdisplay(log_fd, "EARLY_PIC ctx=%0d slot=%0d open=%0d", cmpl.pic.ctx, cmpl.pic.slot,
+                    desc_open[(int'(cmpl.pic.ctx) << 8) | int'(cmpl.pic.slot)]);
+          early_pics++;
+        end
         pic_busy <= 1'b1;
         pic_timer = $urandom_range(2, 30);
       end else if (pic_busy) begin
@@ -441,6 +477,10 @@ module tb_dpb;
     if (!$value$plusargs("fence_ctx=%d", fence_ctx)) fence_ctx = 0;
     if (!$value$plusargs("be_delay_min=%d", be_delay_min)) be_delay_min = 20;
     if (!$value$plusargs("be_delay_max=%d", be_delay_max)) be_delay_max = 400;
+    if (!$value$plusargs("desc_rsp_delay=%d", desc_rsp_delay)) desc_rsp_delay = 0;
+    if (!$value$plusargs("desc_pair_delay=%d", desc_pair_delay)) desc_pair_delay = desc_rsp_delay;
+    cycle = 0;
+    early_pics = 0;
     fence_alloc = $test$plusargs("fence_alloc");
     void'($urandom(seed));
     log_fd = $fopen(log_name, "w");

@@ -36,6 +36,10 @@ module ntv_dpb_check
     input logic alloc_out_wait,
     input logic alloc_desc_wait,
     input logic alloc_released,
+    input logic desc_sent,
+    input logic [1:0] desc_sent_count,
+    input logic desc_done,
+    input logic [1:0] desc_done_count,
     input logic alloc_in_range,
     input logic pair,
     input logic pair_used,
@@ -128,6 +132,13 @@ module ntv_dpb_check
     alloc |-> !alloc_used && alloc_recon && !alloc_out_wait && !alloc_desc_wait && !alloc_released &&
     alloc_in_range);
 
+  // A slot has at most one descriptor write in flight per field, and every response has its write
+  a_desc_count_room :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_sent |-> (desc_sent_count < 2'd2));
+
+  a_desc_count_write :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_done |-> (desc_done_count != '0));
+
   // A second field, decoded or concealed, joins a stored first field that has not been output
   a_pair_first :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -199,6 +210,10 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .alloc_out_wait(out_wait[ctx][free_slot]),
     .alloc_desc_wait(desc_wait[ctx][free_slot]),
     .alloc_released(released[ctx][free_slot]),
+    .desc_sent(desc_sent),
+    .desc_sent_count(u_table.desc_count[ctx][pic_slot]),
+    .desc_done(desc_done),
+    .desc_done_count(u_table.desc_count[desc_done_ctx][desc_done_slot]),
     .alloc_in_range(6'(free_slot) < slot_count),
     .pair((state == M_PAIR) || (state == M_FILL)),
     .pair_used(table_q[cs.field_entry].used),

@@ -77,6 +77,19 @@ module ntv_dpb_table
   localparam int unsigned ENTRY_W = $bits(dpb_entry_t);
 
   ctx_state_t [NUM_CTX-1:0] cstate;
+
+  // Descriptor writes in flight per slot, one per field at most
+  logic [NUM_CTX-1:0][MAX_SLOTS-1:0][1:0] desc_count;
+  logic desc_same_slot;
+  assign desc_same_slot = (desc_done_ctx == ctx) && (desc_done_slot == pic_slot);
+
+  always_comb begin
+    for (int c = 0; c < NUM_CTX; c++) begin
+      for (int s = 0; s < MAX_SLOTS; s++) begin
+        desc_wait[c][s] = (desc_count[c][s] != '0);
+      end
+    end
+  end
   logic [NUM_CTX-1:0][MAX_SLOTS-1:0][SLOT_W-1:0] out_order;
   logic mark_current_long;
   assign cs = cstate[ctx];
@@ -511,7 +524,7 @@ module ntv_dpb_table
       recon <= '1;
       out_wait <= '0;
       released <= '0;
-      desc_wait <= '0;
+      desc_count <= '0;
       pair_wait <= '0;
       mark_current_long <= 1'b0;
       gap_frame_num <= '0;
@@ -677,9 +690,6 @@ module ntv_dpb_table
       if (out_push) begin
         out_wait[ctx][out_entry.slot] <= 1'b1;
       end
-      if (desc_sent) begin
-        desc_wait[ctx][pic_slot] <= 1'b1;
-      end
 
       // Pictures reconstructed by the back end
       // A first field whose second field has started completes nothing, because both share a serial
@@ -690,9 +700,13 @@ module ntv_dpb_table
         cstate[picdone_info.ctx].done_serial <= picdone_info.serial;
       end
 
-      // Descriptor write responses
-      if (desc_done) begin
-        desc_wait[desc_done_ctx][desc_done_slot] <= 1'b0;
+      // Count descriptor writes sent and answered, so that the response of a first field leaves its
+      // slot waiting while the write of the second field is still out
+      if (desc_sent && !(desc_done && desc_same_slot)) begin
+        desc_count[ctx][pic_slot] <= desc_count[ctx][pic_slot] + 1'b1;
+      end
+      if (desc_done && !(desc_sent && desc_same_slot)) begin
+        desc_count[desc_done_ctx][desc_done_slot] <= desc_count[desc_done_ctx][desc_done_slot] - 1'b1;
       end
 
       // PIC entries written
