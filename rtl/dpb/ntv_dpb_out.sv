@@ -27,8 +27,9 @@ module ntv_dpb_out
 );
 
   // Output queue
-  logic head_valid;
-  out_entry_t head;
+  logic queue_valid;
+  logic queue_ready;
+  out_entry_t queue_head;
   logic [$clog2(OUT_DEPTH+1)-1:0] count;
   logic sent;
 
@@ -41,11 +42,31 @@ module ntv_dpb_out
       .in_valid(push),
       .in_ready(push_ready),
       .in_data(push_entry),
-      .out_valid(head_valid),
-      .out_ready(popped),
-      .out_data(head),
+      .out_valid(queue_valid),
+      .out_ready(queue_ready),
+      .out_data(queue_head),
       .count(count)
   );
+
+  // Hold the head in a register, so that the slot flag lookup does not start behind the queue's
+  // read multiplexer
+  logic head_valid;
+  out_entry_t head;
+  assign queue_ready = !head_valid || popped;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_valid <= 1'b0;
+    end else if (queue_ready) begin
+      head_valid <= queue_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (queue_ready) begin
+      head <= queue_head;
+    end
+  end
 
   // Drop the head of a fenced or timed-out context without a PIC entry. An entry already
   // offered to the host stays offered, because a valid is never withdrawn.
