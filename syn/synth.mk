@@ -169,6 +169,13 @@ synth-report:
 $(addprefix synth-,$(SYN_UNITS)): synth-%:
 	@set -eo pipefail; $(call syn_run,ntv_$*,$(call syn_sources,$*))
 
+# One module mapped alone with Yosys and ABC on the slow-corner libraries and timed without
+# wires, for example synth-map-ntv_dpb_list. Its unit's sources come from the module name.
+SYN_MAP_WORK ?= $(SYN_WORK)/map
+.PHONY: synth-map-%
+synth-map-%:
+	@syn/map_alone.sh $* $(SYN_MAP_WORK)/$* $(call syn_sources,$(word 2,$(subst _, ,$*)))
+
 ifneq ($(UNIT),)
 synth-unit: synth-$(patsubst ntv_%,%,$(UNIT))
 else
