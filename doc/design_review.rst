@@ -229,6 +229,14 @@ These faults were found by tests and by reading after the review. Each had a fai
      - high
      - The list searches are balanced trees, and the table scan registers the middle level of its trees as well.
      - ``test-dpb`` (the same entries as before). The flow has not been run on the fix. Mapped alone, the scan has 1,807 ps of logic, but ``ntv_dpb_list`` still has 4,364 ps, so the list fix is not complete (listed in the known issues).
+   * - The descriptor write of a first field is still waiting for its response when the descriptor write of the second field goes out. ``desc_wait`` was one flag per slot, so the first response cleared it and the PIC entry of the pair could be written before the second descriptor had its response (found by reading).
+     - high
+     - Each slot counts its descriptor writes in flight, at most one per field, and waits while the count is not zero. A write and a response of the same slot in one cycle leave the count as it is.
+     - ``test-dpb`` case ``fields_desc_slow``, whose memory model holds every descriptor response 2,000 cycles and that of a whole pair 30,000 cycles and reports a PIC entry written while its slot has a descriptor write without a response, and the assertions ``a_desc_count_room`` and ``a_desc_count_write``. The case fails on the RTL before the fix, with PIC entries of two pairs written early.
+   * - A field list in which the short-term frames hold fewer fields than the position of a long-term frame in the frame list, for example one short-term frame with one short-term field followed by a long-term frame. The parity split took long-term frames only below the count of fields it had already placed, so those long-term fields were left out of the list (found by reading).
+     - medium
+     - The long-term part of the split takes every frame of the long-term pass.
+     - ``test-dpb`` runs the change on its field cases, which give the same lists as before. No case has that mix of marking yet.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

@@ -43,9 +43,12 @@ searches all entries at once. When a job of another context starts, the
 the new context are read back, which takes 66 cycles. Per context, flops keep
 the picture order and frame number state of the previous picture, the serial
 counter, the first field that waits for its second field, and the output order
-of the slots. Per context and slot, flops keep four
-flags: reconstructed, waiting for its PIC entry, waiting for its descriptor
-write response, and released by a picture that is still in the back end.
+of the slots. Per context and slot, flops keep three
+flags (reconstructed, waiting for its PIC entry, and released by a picture that
+is still in the back end) and the count of its descriptor writes that wait for
+their response. The count goes up to two, because the descriptor is written
+after each field of a pair, and the first field's response can come after the
+second field's write.
 
 The table search (``ntv_dpb_scan``) is a set of balanced trees over the 32
 entries. The middle level of every tree (8 nodes) and the results are
@@ -275,20 +278,61 @@ keeps the other field of its frame long-term only if it holds the same index.
 A second field runs no sliding window. Without MMCO it takes the marking of its
 first field, short-term or long-term.
 
-Lists follow H.264 8.2.4. ``ntv_dpb_list`` picks one entry per cycle with
-the smallest sort key: P lists by descending PicNum then ascending
-LongTermPicNum, B lists by POC before and after the current picture then
-long-term, and list 1 has its first two entries swapped when it equals list 0.
-A frame list takes only frames whose two fields are both short-term or both
-long-term. For a field picture the same sort runs on every frame with a marked
-field, with a POC equal to the current one counted as before it in list 0.
-The frame list is then split by parity, one field per cycle, alternating from
-the current parity, first the short-term frames and then the long-term frames
-(H.264 8.2.4.2.5). When one parity runs out, the remaining fields of the other
-follow in order. The short-term frames are sorted in one pass and the frames
-with a long-term field in a second pass, so a frame with one short-term and one
-long-term field takes part in both, each field with its own marking.
-Each modification (``modification_of_pic_nums_idc`` 0 to 2) takes one cycle.
+Lists follow H.264 8.2.4. P lists are ordered by descending PicNum then
+ascending LongTermPicNum, B lists by POC before and after the current picture
+then long-term, and list 1 has its first two entries swapped when it equals
+list 0. A frame list takes only frames whose two fields are both short-term or
+both long-term. For a field picture the same sort runs on every frame with a
+marked field, with a POC equal to the current one counted as before it in list
+0. The frame list is then split by parity, one field per cycle, alternating
+from the current parity, first the short-term frames and then the long-term
+frames (H.264 8.2.4.2.5). When one parity runs out, the remaining fields of the
+other follow in order. The short-term frames are sorted in one pass and the
+frames with a long-term field in a second pass, so a frame with one short-term
+and one long-term field takes part in both, each field with its own marking.
+
+``ntv_dpb_list`` sorts by rank, not by repeated minimum search. A pass first
+forms the sort key of every table entry (a class of two bits and a value of
+32 bits) and registers all 32 keys in one cycle. The candidates are then taken
+one per cycle through a three-stage pipeline that shares one set of 32
+comparators:
+
+=====  ==================================================================
+Stage  Work
+=====  ==================================================================
+1      take the lowest candidate not yet ranked and read its key
+2      compare its key with every registered key, ties going to the lower
+       entry
+3      count the candidates ahead of it and write it at the pass's first
+       list position plus that count
+=====  ==================================================================
+
+The order equals that of a repeated minimum search with ties to the lower
+entry. The most recent decoded picture, which replaces a missing entry, comes
+from a tree registered after its third level and is ready two cycles after the
+start. Modifications (``modification_of_pic_nums_idc`` 0 to 2) go through a
+four-stage pipeline at one per cycle: the picture number prediction, the
+picture number, the match against the table and the insertion into the list.
+Only the first stage feeds back on itself, and the insertion is the only stage
+that reads the list, so consecutive modifications do not wait on each other.
+The finished lists leave through the table lookup two entries per cycle, one
+of each list.
+
+==========================  ===================================================
+Step                        Cycles
+==========================  ===================================================
+sort pass                   4 + candidates, or 2 without candidates
+field split                 1 + fields placed + 2
+modifications of a list     4 + operations, or 1 without operations
+output                      32
+intra slice                 2 before the output
+==========================  ===================================================
+
+A P frame slice with 16 reference frames and no modification takes 56 cycles,
+and a B field slice with 16 reference frames, both fields short-term, and 8
+modifications per list takes about 175. Lists are built once per slice, so this is small next to
+the 163-cycle budget of each macroblock of the slice.
+
 In a field picture a modification counts field picture numbers as MMCO does,
 with CurrPicNum = 2 * frame_num + 1, and the entry it inserts carries its
 parity.
@@ -304,7 +348,7 @@ Slots and output
 ----------------
 
 A slot is free when no used table entry points at it, its picture is reconstructed
-(``ntv_picdone_if``) and its descriptor write has its response, its PIC entry
+(``ntv_picdone_if``) and every descriptor write of it has its response, its PIC entry
 is not waiting, and it was not released by a picture that the back end has
 not finished. Among free slots the one output longest ago is taken, so the
 display has the most time to read it. Each context keeps its slots in the order
@@ -321,8 +365,9 @@ is output first. The same rule holds for FLUSH and for the output at an IDR
 picture, and a current picture is never output ahead of a stored picture with
 the same POC. A non-reference current picture with a smaller POC
 than every picture waiting is output at once without being stored
-(C.4.5.2). Output pictures join a 16-entry queue. The head is sent as a PIC
-entry once its picture is reconstructed and its descriptor written, and it
+(C.4.5.2). Output pictures join a 16-entry queue, whose head is held in a
+register of its own. The head is sent as a PIC entry once its picture is
+reconstructed and every descriptor write of its slot has its response, and it
 counts as output when ``pic_done`` returns.
 
 A slice whose SPS needs more than ``slots - 2`` reference frames, or more
@@ -464,6 +509,10 @@ expected values:
 * the descriptor written to a slot before its PIC entry, whose POC must equal
   the entry's.
 
+Descriptor writes are answered in order, one cycle after their last beat unless
+a case holds them longer. A PIC entry written while a descriptor write of its
+slot still waits for its response fails the case (``EARLY_PIC`` in the log).
+
 The stand-in macroblock decoder also checks that slice data never arrives
 without a slice record in front of it. Every case runs on two seeds.
 ``dv/dpb/run.sh BUILD CASE...`` runs only the named cases. The cases that
@@ -542,4 +591,9 @@ field_conceal           written_paff_mixed with first_mb_in_slice 7 in a top
                         first field, its bottom second field and a bottom first
                         field, so each starts with a conceal run and its slice
                         ends early on a data error
+fields_desc_slow        written_fields with every descriptor response held 2,000
+                        cycles and that of a whole pair 30,000 cycles, so the
+                        first field's response comes after the second field's
+                        write and the pair is output while the second response
+                        is due
 ======================  ==========================================================
