@@ -37,6 +37,8 @@ Command                             Result
                                     ``synth-report``
 ``make synth-report``               one line of figures per unit and the top,
                                     from the reports in ``$SYN_WORK``
+``make synth-map-<module>``         one module mapped alone with Yosys and
+                                    ABC and timed with OpenROAD (see below)
 ==================================  ==========================================
 
 =====================  =========  ================================================
@@ -159,6 +161,49 @@ writes ``ntv_timing.rpt`` in the part's folder under
 ``$SYN_WORK/ntv_top_parts``. It needs no floorplan, so it gives figures per
 unit while the whole design is not finished, but it cannot see the paths that
 cross units.
+
+Modules mapped alone
+~~~~~~~~~~~~~~~~~~~~
+
+``make synth-map-<module>`` (for example ``make synth-map-ntv_dpb_list``)
+gives a quick figure for one module without the flow. ``syn/map_alone.sh``
+reads the module's unit as the flow does (``read_slang`` with ``-D
+SYNTHESIS``, the memory macros as black boxes), flattens it, runs the coarse
+steps of ``synth`` without the check passes, and maps flops and logic onto the
+slow-corner RVT libraries with ABC at 3,125 ps, leaving out the cells that the
+flow does not use. OpenROAD then buffers the high-fanout nets
+(``repair_design`` without placement) and times the netlist with ideal clocks,
+no wires, no port delays and no setup margin. The results are written to
+``$SYN_WORK/map/<module>``, and the command prints the cell count, the area,
+the longest register-to-register arrival and the longest arrival of all
+paths, each with its start and end. An input of the module arrives at time 0,
+so a path that starts at an input of an internal module is longer in the unit
+by the logic in front of that input. The figures leave out wires and
+placement, so keep the register paths at about 2.6 ns.
+
+The modules of ``ntv_dpb`` gave these figures on commit ``372be89``. A module
+without registers has no register path. A row marked stopped did not finish on
+the loaded machine before the figures were taken.
+
+================  ======  ========  ===========  ==========  ===============================================
+Module            Cells   Area um2  Register ps  All ps      Worst path
+================  ======  ========  ===========  ==========  ===============================================
+ntv_dpb_list      72,587  9,337     not timed    not timed   buffered timing still running
+ntv_dpb_out       8,534   1,337     776          776         ``head`` to ``ctx_count``
+ntv_dpb_jobs      7,715   1,130     962          1,109       ``result_valid`` to a register
+ntv_dpb_desc      8,881   1,421     377          2,102       the ``ctx`` input to a register
+ntv_dpb_poc       6,465   833       2,439        2,545       the ``sl`` input to ``poc_bottom``
+ntv_dpb_scan      34,268  3,734     2,285        2,632       the ``table_q`` input to a register
+ntv_dpb_mark      11,326  1,217     none         5,105       the ``mmco_index`` input to ``table_next``
+ntv_dpb_rec       12,281  1,221     none         13,071      the ``word_count`` input to ``recw.data``
+ntv_dpb_table     stopped
+================  ======  ========  ===========  ==========  ===============================================
+
+Only the row of ``ntv_dpb_out`` comes from the buffered timing described above (``repair_design -pre_placement``). The other rows were
+timed before that step was added, without buffering, so a control register
+that drives hundreds of loads counts as one very slow gate there. The
+``ntv_dpb_mark`` and ``ntv_dpb_rec`` figures are of that kind, and they are not
+yet known with buffering.
 
 Constraints
 -----------
@@ -708,14 +753,13 @@ the 40-bit address add to ``look_addr``. That is the likeliest path of the
 unit to fail after placement, and registering the page and block row a stage
 earlier is the fix to try first.
 
-``ntv_dpb`` is expected to fail. Its table scan searched the 32 entries one
-after another (14,640 ps of logic when mapped alone) and is now a set of
-balanced trees that keep the lower entry on ties (3,097 ps mapped alone), which
-with the state machine behind it is still longer than the period. The next
-step is to register the scan outputs and let the state machine wait one cycle
-after every table write. ``make synth-dpb SYN_QUICK=1`` was stopped after 38
-minutes in Yosys on the loaded machine. Its part of the latest ``make synth``
-finished and misses by 8,948 ps in the list initialization (see Results).
+``ntv_dpb`` missed in its part of the latest ``make synth`` by 8,948 ps in
+the list initialization (see Results), and in ``make synth-dpb SYN_QUICK=1``
+on commit ``0a58263`` by 8,401 ps at the end of the same search. The table
+scan is a set of balanced trees with two register stages, and
+``ntv_dpb_list`` now ranks its candidates from registered sort keys (see the
+list pipeline in ``dpb.rst``). The modules mapped alone are listed under
+Modules mapped alone. ``make synth-dpb SYN_QUICK=1`` on commit ``372be89`` did not finish in time to give figures (see the known issues).
 
 The failing paths of the whole design come from the ``failing paths`` and
 ``crossing paths`` lists of ``ntv_units.rpt``, which ``make synth`` has not

@@ -48,6 +48,10 @@ done
 # Map the module flattened, with the flow's cell exclusions. The coarse steps are those of synth
 # without its check passes, which take minutes on wide logic (see syn/synth_part.tcl).
 sources=$("$root"/syn/flist.sh "$root" "$@" | tr '\n' ' ')
+# MAP_TIMING_ONLY=1 times the netlist of an earlier run again
+if [ "${MAP_TIMING_ONLY:-0}" = 1 ] && [ -s "$work/$module.v" ]; then
+  echo "map: $module netlist of the earlier run"
+else
 echo "map: $module synthesis in $work"
 read_macros=""
 for lib in $macro_libs; do
@@ -68,6 +72,7 @@ yosys -q -l "$work/$module.yosys.log" -p "\
   hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L; \
   tee -o $work/$module.stat.rpt stat $abc_libs; \
   write_verilog -noattr -noexpr $work/$module.v"
+fi
 
 # Buffer the high-fanout nets and time it, with ideal clocks, no wires and no port delays
 echo "map: $module timing"
@@ -89,7 +94,7 @@ if { [llength \$clock_port] } {
   set_input_delay 0 -clock clk [all_inputs]
 }
 set_output_delay 0 -clock clk [all_outputs]
-repair_design
+repair_design -pre_placement
 
 # Name a path end by the net its register drives, or by its port
 proc point_name { point } {
