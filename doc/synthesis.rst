@@ -192,18 +192,19 @@ ntv_dpb_list      72,587  9,337     not timed    not timed   buffered timing sti
 ntv_dpb_out       8,534   1,337     776          776         ``head`` to ``ctx_count``
 ntv_dpb_jobs      7,715   1,130     962          1,109       ``result_valid`` to a register
 ntv_dpb_desc      8,881   1,421     377          2,102       the ``ctx`` input to a register
-ntv_dpb_poc       6,465   833       2,439        2,545       the ``sl`` input to ``poc_bottom``
+ntv_dpb_poc       6,465   833       2,446        2,446       ``offset_sum_all`` to ``poc_bottom``
 ntv_dpb_scan      34,268  3,734     2,285        2,632       the ``table_q`` input to a register
 ntv_dpb_mark      11,326  1,217     none         5,105       the ``mmco_index`` input to ``table_next``
-ntv_dpb_rec       12,281  1,221     none         13,071      the ``word_count`` input to ``recw.data``
+ntv_dpb_rec       12,281  1,221     none         627         the ``expected_mb`` input to ``recw.data``
 ntv_dpb_table     stopped
 ================  ======  ========  ===========  ==========  ===============================================
 
-Only the row of ``ntv_dpb_out`` comes from the buffered timing described above (``repair_design -pre_placement``). The other rows were
-timed before that step was added, without buffering, so a control register
-that drives hundreds of loads counts as one very slow gate there. The
-``ntv_dpb_mark`` and ``ntv_dpb_rec`` figures are of that kind, and they are not
-yet known with buffering.
+The rows of ``ntv_dpb_out``, ``ntv_dpb_rec`` and ``ntv_dpb_poc`` come from the
+buffered timing described above (``repair_design -pre_placement``). The other
+rows were timed before that step was added, without buffering, so a control
+signal that drives hundreds of loads counts as one very slow gate there.
+``ntv_dpb_rec`` had 13,071 ps that way and 627 ps with buffering, so the
+unbuffered 5,105 ps of ``ntv_dpb_mark`` says little until it is timed again.
 
 Constraints
 -----------
