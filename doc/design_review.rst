@@ -228,7 +228,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - ``ntv_dpb_list`` compared its 32 list candidates one after another in one cycle, and ``make synth-dpb SYN_QUICK=1`` entered floorplan repair with -8,401 ps at the end of that search. The table scan, with registered outputs only, had 3,634 ps of logic mapped alone.
      - high
      - The list searches are balanced trees, and the table scan registers the middle level of its trees as well. ``ntv_dpb_list`` then registers the sort key of every entry before a pass and ranks one candidate per cycle through a three-stage pipeline that shares one set of comparators, and its modifications run through a four-stage pipeline.
-     - ``test-dpb`` (the same lists as before). Mapped alone, ``ntv_dpb_list`` has 72,587 cells (``make synth-map-ntv_dpb_list``), but its buffered timing and ``make synth-dpb SYN_QUICK=1`` on the new RTL have not finished, so the fix is not yet shown to meet 3,125 ps (listed in the known issues).
+     - ``test-dpb`` (the same lists as before). Mapped alone (``make synth-map-ntv_dpb_list``), ``ntv_dpb_list`` has 72,587 cells and 2,420 ps on its longest path, but ``make synth-dpb SYN_QUICK=1`` on the new RTL has not finished, so the unit is not yet shown to meet 3,125 ps (listed in the known issues).
    * - The descriptor write of a first field is still waiting for its response when the descriptor write of the second field goes out. ``desc_wait`` was one flag per slot, so the first response cleared it and the PIC entry of the pair could be written before the second descriptor had its response (found by reading).
      - high
      - Each slot counts its descriptor writes in flight, at most one per field, and waits while the count is not zero. A write and a response of the same slot in one cycle leave the count as it is.

@@ -188,7 +188,7 @@ the loaded machine before the figures were taken.
 ================  ======  ========  ===========  ==========  ===============================================
 Module            Cells   Area um2  Register ps  All ps      Worst path
 ================  ======  ========  ===========  ==========  ===============================================
-ntv_dpb_list      72,587  9,337     not timed    not timed   buffered timing still running
+ntv_dpb_list      72,587  9,337     2,420        2,420       ``ref_index`` to ``parity`` (modification insert)
 ntv_dpb_out       8,534   1,337     776          776         ``head`` to ``ctx_count``
 ntv_dpb_jobs      7,715   1,130     870          870         ``slices`` to ``slices``
 ntv_dpb_desc      8,881   1,421     411          1,844       the ``pic_slot`` input to ``desc_wr.req_addr``
@@ -199,8 +199,8 @@ ntv_dpb_rec       12,281  1,221     none         627         the ``expected_mb``
 ntv_dpb_table     stopped
 ================  ======  ========  ===========  ==========  ===============================================
 
-The rows of ``ntv_dpb_out``, ``ntv_dpb_rec``, ``ntv_dpb_poc``, ``ntv_dpb_jobs``
-and ``ntv_dpb_desc`` come from the buffered timing described above (``repair_design -pre_placement``). The other
+The rows of ``ntv_dpb_list``, ``ntv_dpb_out``, ``ntv_dpb_rec``, ``ntv_dpb_poc``,
+``ntv_dpb_jobs`` and ``ntv_dpb_desc`` come from the buffered timing described above (``repair_design -pre_placement``). The other
 rows were timed before that step was added, without buffering, so a control
 signal that drives hundreds of loads counts as one very slow gate there.
 ``ntv_dpb_rec`` had 13,071 ps that way and 627 ps with buffering, so the
