@@ -193,14 +193,14 @@ ntv_dpb_out       8,534   1,337     776          776         ``head`` to ``ctx_c
 ntv_dpb_jobs      7,715   1,130     870          870         ``slices`` to ``slices``
 ntv_dpb_desc      8,881   1,421     411          1,844       the ``pic_slot`` input to ``desc_wr.req_addr``
 ntv_dpb_poc       6,465   833       2,446        2,446       ``offset_sum_all`` to ``poc_bottom``
-ntv_dpb_scan      34,268  3,734     2,285        2,632       the ``table_q`` input to a register
+ntv_dpb_scan      34,268  3,734     1,767        1,767       ``bump_mid`` to ``bump_poc``
 ntv_dpb_mark      11,326  1,217     none         5,105       the ``mmco_index`` input to ``table_next``
 ntv_dpb_rec       12,281  1,221     none         627         the ``expected_mb`` input to ``recw.data``
 ntv_dpb_table     stopped
 ================  ======  ========  ===========  ==========  ===============================================
 
 The rows of ``ntv_dpb_list``, ``ntv_dpb_out``, ``ntv_dpb_rec``, ``ntv_dpb_poc``,
-``ntv_dpb_jobs`` and ``ntv_dpb_desc`` come from the buffered timing described above (``repair_design -pre_placement``). The other
+``ntv_dpb_jobs``, ``ntv_dpb_desc`` and ``ntv_dpb_scan`` come from the buffered timing described above (``repair_design -pre_placement``). The other
 rows were timed before that step was added, without buffering, so a control
 signal that drives hundreds of loads counts as one very slow gate there.
 ``ntv_dpb_rec`` had 13,071 ps that way and 627 ps with buffering, so the
