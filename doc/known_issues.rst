@@ -51,7 +51,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. 16 streams differ from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differ from the model; these differences are in damaged areas and have not been examined. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was still in the coarse synthesis of Yosys after 70 minutes on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was stopped after 83 minutes, still in the coarse synthesis of Yosys on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -124,6 +124,8 @@ Weaknesses
      - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). The fanout of each copy inside ``ntv_mvp``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because ``make synth`` has not been run on it.
    * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
      - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. All eight pass in the later ``make damage`` run on the landed RTL.
+   * - Top-level cases on the reworked ``ntv_dpb``
+     - ``make test-top`` has not been run on the ranked list initialization, the descriptor count per slot and the registered head of the output queue, because its testbench build did not finish on the loaded machine. ``make test-dpb`` (80 of 80 with the new case), ``make elab-dpb`` and ``make lint`` pass on them.
    * - CABAC cost outside residual blocks
      - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
    * - Streams of the performance figures
