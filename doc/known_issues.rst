@@ -125,7 +125,7 @@ Weaknesses
    * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
      - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. All eight pass in the later ``make damage`` run on the landed RTL.
    * - Top-level cases on the reworked ``ntv_dpb``
-     - ``make test-top`` has not been run on the ranked list initialization, the descriptor count per slot and the registered head of the output queue, because its testbench build did not finish on the loaded machine. ``make test-dpb`` (80 of 80 with the new case), ``make elab-dpb`` and ``make lint`` pass on them.
+     - ``make test-top`` has not been run on the ranked list initialization, the descriptor count per slot and the registered head of the output queue, because its testbench build did not finish on the loaded machine. ``make test-dpb`` passes on them (78 of 78, with ``fields_desc_slow`` held 2,000 cycles only, and the final form of that case run on its own, 2 of 2), as do ``make elab-dpb`` and ``make lint``.
    * - CABAC cost outside residual blocks
      - Requests are chained only within a syntax element, so a one-bin element costs 4 cycles. Intra 4x4 prediction modes take about 81 cycles per macroblock at QP 16, and a coded residual block has about 5 cycles of overhead.
    * - Streams of the performance figures
