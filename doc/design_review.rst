@@ -227,8 +227,16 @@ These faults were found by tests and by reading after the review. Each had a fai
      - ``test-dpb`` case ``field_conceal`` and ``test-damage`` case ``damage.field_conceal_bottom``, against the model, which follows the same rule.
    * - ``ntv_dpb_list`` compared its 32 list candidates one after another in one cycle, and ``make synth-dpb SYN_QUICK=1`` entered floorplan repair with -8,401 ps at the end of that search. The table scan, with registered outputs only, had 3,634 ps of logic mapped alone.
      - high
-     - The list searches are balanced trees, and the table scan registers the middle level of its trees as well.
-     - ``test-dpb`` (the same entries as before). The flow has not been run on the fix. Mapped alone, the scan has 1,807 ps of logic, but ``ntv_dpb_list`` still has 4,364 ps, so the list fix is not complete (listed in the known issues).
+     - The list searches are balanced trees, and the table scan registers the middle level of its trees as well. ``ntv_dpb_list`` then registers the sort key of every entry before a pass and ranks one candidate per cycle through a three-stage pipeline that shares one set of comparators, and its modifications run through a four-stage pipeline.
+     - ``test-dpb`` (the same lists as before). Mapped alone (``make synth-map-ntv_dpb_list``), ``ntv_dpb_list`` has 72,587 cells and 2,420 ps on its longest path, but ``make synth-dpb SYN_QUICK=1`` on the new RTL has not finished, so the unit is not yet shown to meet 3,125 ps (listed in the known issues).
+   * - The descriptor write of a first field is still waiting for its response when the descriptor write of the second field goes out. ``desc_wait`` was one flag per slot, so the first response cleared it and the PIC entry of the pair could be written before the second descriptor had its response (found by reading).
+     - high
+     - Each slot counts its descriptor writes in flight, at most one per field, and waits while the count is not zero. A write and a response of the same slot in one cycle leave the count as it is.
+     - ``test-dpb`` case ``fields_desc_slow``, whose memory model holds every descriptor response 2,000 cycles and that of a whole pair 30,000 cycles and reports a PIC entry written while its slot has a descriptor write without a response, and the assertions ``a_desc_count_room`` and ``a_desc_count_write``. The case fails on the RTL before the fix, with PIC entries of two pairs written early.
+   * - A field list in which the short-term frames hold fewer fields than the position of a long-term frame in the frame list, for example one short-term frame with one short-term field followed by a long-term frame. The parity split took long-term frames only below the count of fields it had already placed, so those long-term fields were left out of the list (found by reading).
+     - medium
+     - The long-term part of the split takes every frame of the long-term pass.
+     - ``test-dpb`` runs the change on its field cases, which give the same lists as before. No case has that mix of marking yet.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

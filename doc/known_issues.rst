@@ -49,7 +49,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. In that run 16 streams differed from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differed from the model. Their list was not kept. The interlaced streams 1 to 58 (rounds 1 to 3 of 10 and part of round 4), the first progressive round and 15 streams of rounds 12 and 23 were run again on a later tree with at most two workers (``dv/damage/run.sh`` with ``--interlaced 170`` and with ``--count 2000 --every 11 --start 12``, both stopped for time, and ``make test-damage``). They showed four causes, each listed here: the CABAC mvd range (failing test cases), bumping at a frame_num gap and a nonzero pcm_alignment_zero_bit (both in the RTL), and the transform arithmetic on damaged levels (the model, now fixed). The other 112 interlaced streams and the rest of the progressive part were not run again. The run now keeps its differences from the model in ``differences.txt`` of its build folder. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was stopped after 83 minutes, still in the coarse synthesis of Yosys on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -126,8 +126,8 @@ Weaknesses
      - In ``damage.written_paff_mixed.mixed2`` of the interlaced damage run an I_PCM macroblock (19 of the picture with POC 12) has a pcm_alignment_zero_bit of 1. The model ends the slice there, as H.264 7.4.5 and the requirement on values out of range ask, and the macroblock syntax notes now list it among the errors. ``ntv_mbsyn`` commits the macroblock and the slice runs on, so the ring, the DONE entry and three pictures differ from the model. Not fixed in the RTL.
    * - Transform arithmetic on damaged levels
      - The pixel path notes gave 20-bit transform values and a 16-bit residual, but not where values wrap, and the model computed in 32 bits. A damaged CAVLC level of 6,179 at QP 32 (``damage.mbaff_cavlc_slices.noise1`` of the interlaced damage run, macroblock 77 of the second picture) wraps in the hardware and gave a 4x4 block of opposite sign. The notes now say where every value wraps (``ntv_itq``), the model follows them, and that stream equals the model. Whether ``test-itq`` reaches levels that wrap was not checked.
-   * - Descriptor responses of a field pair
-     - ``desc_wait`` is one flag per slot, and the descriptor response of a first field clears it even when the descriptor write of the second field is already outstanding, so the PIC entry of the pair could be written before that write has its response. It needs a first-field response slower than the whole second field (found by reading, not run).
+   * - Top-level cases on the reworked ``ntv_dpb``
+     - ``make test-top`` has not been run on the ranked list initialization, the descriptor count per slot and the registered head of the output queue, because its testbench build did not finish on the loaded machine. ``make test-dpb`` passes on them (78 of 78, with ``fields_desc_slow`` held 2,000 cycles only, and the final form of that case run on its own, 2 of 2), as do ``make elab-dpb`` and ``make lint``.
    * - CABAC cost outside residual blocks
      - On ``intra_qp16`` (``make perf-mbsyn``) the syntax outside residual blocks takes 48.3 cycles per macroblock: about 17.8 for the intra modes, 8.5 for mb_type, 5.7 waiting for the packer before the commit and about 5 for end_of_slice_flag and the start of the next macroblock. A DECISION request takes two cycles from request to response, so an element decodes at most one two-bin request every two cycles, chained or not.
    * - Streams of the performance figures
