@@ -75,7 +75,14 @@ module ntv_mvp
   logic [3:0] quad_direct;
   logic direct_mb;
 
-  assign ctrl = sync.step_ctrl[MVP_STEP];
+  // Copy the step control on the pulse from the step before. It holds what step 1 holds from the
+  // next cycle on, so the deep logic starts from a local register and not from the port.
+  always_ff @(posedge clk) begin
+    if (sync.mvp_pulse) begin
+      ctrl <= sync.step_ctrl[MVP_STEP-1];
+    end
+  end
+
   assign rec = ctrl.rec;
   assign cur_slice_id = slot_id[ctrl.slice_slot];
   assign param = slice_param[ctrl.slice_slot];

@@ -7,6 +7,9 @@ module ntv_mvp_check
     input logic mvp_ready,
     input logic pulse,
     input logic entering_valid,
+    input logic step_valid,
+    input mb_ctrl_t step_ctrl,
+    input mb_ctrl_t ctrl_copy,
     input logic refc_valid,
     input logic refc_ready,
     input logic dbf_valid,
@@ -173,6 +176,10 @@ module ntv_mvp_check
   a_ready_drops :
   assert property (@(posedge clk) disable iff (!rst_n) pulse && entering_valid |=> !mvp_ready);
 
+  // The local copy of the step control equals the control of step 1 while it holds a macroblock
+  a_ctrl_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ctrl_copy == step_ctrl);
+
   // Nothing is offered in reset
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -204,6 +211,9 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .mvp_ready(sync.mvp_ready),
     .pulse(sync.mvp_pulse),
     .entering_valid(sync.step_valid[0]),
+    .step_valid(sync.step_valid[1]),
+    .step_ctrl(sync.step_ctrl[1]),
+    .ctrl_copy(ctrl),
     .refc_valid(to_refc.valid),
     .refc_ready(to_refc.ready),
     .dbf_valid(to_dbf.valid),
