@@ -142,7 +142,15 @@ module ntv_dbf
   logic [5:0] outstanding;
 
   assign sync.dbf_ready = ready_q && rst_n;
-  assign ctrl = sync.step_ctrl[DBF_STEP];
+
+  // Copy the step control on the pulse from the step before. It holds what step 6 holds from the
+  // next cycle on, so the deep logic starts from a local register and not from the port.
+  always_ff @(posedge clk) begin
+    if (sync.dbf_pulse) begin
+      ctrl <= sync.step_ctrl[DBF_STEP-1];
+    end
+  end
+
   assign rec = ctrl.rec;
   assign mb_x = rec.mb_x;
   assign width_mbs = pic.width_mbs;

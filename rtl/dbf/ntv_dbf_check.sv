@@ -7,6 +7,9 @@ module ntv_dbf_check
     input logic rst_n,
     input logic pulse,
     input logic ready,
+    input logic step_valid,
+    input mb_ctrl_t step_ctrl,
+    input mb_ctrl_t ctrl_copy,
     input logic motion_valid,
     input logic motion_ready,
     input mb_motion_t motion,
@@ -44,6 +47,10 @@ module ntv_dbf_check
   // Pulses only come while the stage is ready
   a_pulse_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pulse |-> ready);
+
+  // The local copy of the step control equals the control of step 6 while it holds a macroblock
+  a_ctrl_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ctrl_copy == step_ctrl);
 
   // Nothing is accepted during reset
   a_ready_reset :
@@ -143,6 +150,9 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .rst_n(rst_n),
     .pulse(sync.dbf_pulse),
     .ready(sync.dbf_ready),
+    .step_valid(sync.step_valid[6]),
+    .step_ctrl(sync.step_ctrl[6]),
+    .ctrl_copy(ctrl),
     .motion_valid(motion.valid),
     .motion_ready(motion.ready),
     .motion(motion.motion),
