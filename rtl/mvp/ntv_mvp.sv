@@ -64,6 +64,7 @@ module ntv_mvp
   // Macroblock in step 1
   // ------------------------------------------------------------------
   state_e state;
+  pic_rec_t pic;
   mb_ctrl_t ctrl;
   mb_rec_t rec;
   logic [15:0] cur_slice_id;
@@ -84,6 +85,13 @@ module ntv_mvp
   end
 
   assign rec = ctrl.rec;
+
+  // Keep the picture record from pic_start on. No pulse falls in that cycle or the next.
+  always_ff @(posedge clk) begin
+    if (sync.pic_start) begin
+      pic <= sync.pic;
+    end
+  end
   assign cur_slice_id = slot_id[ctrl.slice_slot];
   assign param = slice_param[ctrl.slice_slot];
   assign whole_direct = (rec.mb_class == MB_B_SKIP) || (rec.mb_class == MB_B_DIRECT);
@@ -170,7 +178,7 @@ module ntv_mvp
   blk_t [NB_QUERIES-1:0] query_blk;
   logic signed [5:0] part_top;
 
-  assign field_mb = sync.pic.mbaff && rec.field && (ctrl.conceal == CONCEAL_NONE);
+  assign field_mb = pic.mbaff && rec.field && (ctrl.conceal == CONCEAL_NONE);
   assign part_top = $signed({1'b0, part_y4, 2'b00});
 
   always_comb begin
@@ -198,8 +206,8 @@ module ntv_mvp
       .clk(clk),
       .rst_n(rst_n),
       .clear(sync.pic_start || sync.flush),
-      .mbaff(sync.pic.mbaff),
-      .width_mbs(sync.pic.width_mbs),
+      .mbaff(pic.mbaff),
+      .width_mbs(pic.width_mbs),
       .mb_x(rec.mb_x),
       .mb_y(rec.mb_y),
       .field_mb(field_mb),
@@ -317,16 +325,16 @@ module ntv_mvp
   logic field_pic;
   poc_t poc_current;
 
-  assign field_pic = (sync.pic.structure != FIELD_FRAME);
+  assign field_pic = (pic.structure != FIELD_FRAME);
   assign col_take  = (state == ST_COL) && !col_taken;
 
   ntv_mvp_col u_col (
       .clk(clk),
       .rst_n(rst_n),
       .clear(sync.pic_start || sync.flush),
-      .pic(sync.pic),
-      .dpb_base(ctxtab.entry[sync.pic.ctx].dpb_base),
-      .slot_bytes(ctxtab.entry[sync.pic.ctx].slot_bytes),
+      .pic(pic),
+      .dpb_base(ctxtab.entry[pic.ctx].dpb_base),
+      .slot_bytes(ctxtab.entry[pic.ctx].slot_bytes),
       .recbc(recbc),
       .slice_param(slice_param),
       .col_rd(col_rd),
@@ -349,7 +357,7 @@ module ntv_mvp
   logic table_current;
   logic table_busy;
 
-  assign poc_current = picture_order(sync.pic.structure, sync.pic.poc_top, sync.pic.poc_bottom);
+  assign poc_current = picture_order(pic.structure, pic.poc_top, pic.poc_bottom);
 
   always_ff @(posedge clk) begin
     load_valid <= load_req && ref_rd_ready;
@@ -376,8 +384,8 @@ module ntv_mvp
       .num_ref_l0(param.num_ref_l0),
       .poc_current(poc_current),
       .poc_col(picture_order(param.col.parity, param.col.poc_top, param.col.poc_bottom)),
-      .poc_current_top(sync.pic.poc_top),
-      .poc_current_bottom(sync.pic.poc_bottom),
+      .poc_current_top(pic.poc_top),
+      .poc_current_bottom(pic.poc_bottom),
       .poc_col_top(param.col.poc_top),
       .poc_col_bottom(param.col.poc_bottom),
       .field_mb(field_mb),
@@ -408,8 +416,8 @@ module ntv_mvp
 
   ntv_mvp_store u_store (
       .clk(clk),
-      .pic(sync.pic),
-      .ctx_entry(ctxtab.entry[sync.pic.ctx]),
+      .pic(pic),
+      .ctx_entry(ctxtab.entry[pic.ctx]),
       .rec(rec),
       .intra(is_intra_class),
       .field_mb(field_mb),
@@ -438,8 +446,8 @@ module ntv_mvp
   assign write_take = motion_wr.req_valid && motion_wr.req_ready;
   assign motion_wr.req_valid = rst_n && (state == ST_WRITE);
   assign motion_wr.req_addr = store_addr;
-  assign motion_wr.req_ctx = sync.pic.ctx;
-  assign motion_wr.req_job = sync.pic.job;
+  assign motion_wr.req_ctx = pic.ctx;
+  assign motion_wr.req_job = pic.job;
   assign motion_wr.req_data = store_data;
   assign motion_wr.req_strb = '1;
   assign motion_wr.req_last = beat_index[0];

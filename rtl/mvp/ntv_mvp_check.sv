@@ -10,6 +10,8 @@ module ntv_mvp_check
     input logic step_valid,
     input mb_ctrl_t step_ctrl,
     input mb_ctrl_t ctrl_copy,
+    input pic_rec_t pic,
+    input pic_rec_t pic_copy,
     input logic refc_valid,
     input logic refc_ready,
     input logic dbf_valid,
@@ -180,6 +182,10 @@ module ntv_mvp_check
   a_ctrl_copy :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ctrl_copy == step_ctrl);
 
+  // So does the local copy of the picture record
+  a_pic_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> pic_copy == pic);
+
   // Nothing is offered in reset
   a_reset_quiet :
   assert property (@(posedge clk)
@@ -214,6 +220,8 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .step_valid(sync.step_valid[1]),
     .step_ctrl(sync.step_ctrl[1]),
     .ctrl_copy(ctrl),
+    .pic(sync.pic),
+    .pic_copy(pic),
     .refc_valid(to_refc.valid),
     .refc_ready(to_refc.ready),
     .dbf_valid(to_dbf.valid),
