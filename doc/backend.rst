@@ -61,7 +61,7 @@ Sync rules
 
 * The pulse is high for one cycle. It is raised in the cycle after one in which every ready was high. A stage must therefore keep its ready high from the cycle it raises it until its pulse, and it may lower it only on the pulse edge or on ``flush``.
 * Readies are not sampled in the pulse cycle, because a stage lowers its ready only on the edge at the end of it. Two pulses are therefore at least two cycles apart, and a pulse costs one cycle more per macroblock than the readies alone.
-* ``step_valid[s]`` and ``step_ctrl[s]`` change on the clock edge at the end of the pulse cycle. From the next cycle on they name the macroblock that step ``s`` holds, until the next pulse. A stage that sees the pulse at an edge reads its new control in the following cycle.
+* ``step_valid[s]`` and ``step_ctrl[s]`` change on the clock edge at the end of the pulse cycle. From the next cycle on they name the macroblock that step ``s`` holds, until the next pulse. A stage that sees the pulse at an edge reads its new control in the following cycle. Because ``step_ctrl[s]`` takes the value of ``step_ctrl[s-1]`` on that edge, a stage can keep its own copy of its step's control by loading ``step_ctrl[s-1]`` on its pulse. ``ntv_mvp`` and ``ntv_dbf`` do so, so that no path runs from the ``step_ctrl`` port into their deep logic.
 * A stage lowers its ready on the pulse edge if its step received a valid macroblock, and raises it again when it has finished that macroblock and has room for its output. A stage whose step holds a bubble may keep its ready high.
 * Ready is low during reset.
 * A pulse is decided when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
@@ -193,6 +193,8 @@ A macroblock goes through these steps:
 #. Write the bottom row to the line buffer and keep the right column as the next macroblock's left neighbour. In an MBAFF frame the top macroblock also keeps its bottom row for the bottom macroblock, and the right columns of both macroblocks become the left neighbour of the next pair when the bottom macroblock is done.
 #. Look up the reference facts of the four 8x8 blocks.
 #. Offer the motion on both ports and write the two 64-byte bursts of the motion store.
+
+``ntv_mvp`` keeps its own copy of the control of step 1, loaded from ``step_ctrl[0]`` on its pulse, and of the picture record, loaded on ``pic_start``. The neighbour, direct and store logic therefore starts from registers of the unit and not from the ``step_ctrl`` and ``pic`` ports. The assertions ``a_ctrl_copy`` and ``a_pic_copy`` of ``ntv_mvp_check`` hold both copies equal to the ports while step 1 holds a macroblock.
 
 Neighbour availability follows the slice of each macroblock. Slice slots are reused, so ``ntv_mvp`` numbers the slice records of a picture from 1 and compares these numbers. Concealed macroblocks before the first slice record of a picture have number 0.
 

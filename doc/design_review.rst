@@ -173,6 +173,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - Each copy is gated with its own output, so no two copies have the same logic.
      - ``make synth-bectl SYN_QUICK=1`` reports a separate flop behind each ``sync.*_pulse`` port, and the assertion ``a_pulse_copies`` holds the copies equal in ``test-bectl`` and the top-level tests.
+   * - The step control at the ports of ``ntv_mvp`` and ``ntv_dbf``. Both units read the control of their step from the ``step_ctrl`` port straight into their deep logic (the neighbour and spatial direct logic of ``ntv_mvp``, the gather and filter threshold of ``ntv_dbf``), so a path ran from a register of ``ntv_bectl`` across the unit boundary and through the whole neighbour or filter cone in one cycle. ``ntv_mvp`` missed 3.125 ns by 734 ps and ``ntv_dbf`` by 124 ps with the 30 % port delay.
+     - medium
+     - Each unit loads its own copy of its step's control from ``step_ctrl`` of the step before on its pulse, which holds the same value from the next cycle on, and ``ntv_mvp`` keeps its own copy of the picture record from ``pic_start``. No cycle is added.
+     - The assertions ``a_ctrl_copy`` (both units) and ``a_pic_copy`` (``ntv_mvp``) in ``test-mvp``, ``test-dbf`` and the top-level tests, and ``make synth-mvp`` and ``make synth-dbf`` with ``SYN_QUICK=1`` (``synthesis.rst``).
    * - A job whose bad slice left no macroblock concealed ended OK, where the interface gives CONCEALED.
      - low
      - A bad slice makes the job CONCEALED.

@@ -315,6 +315,8 @@ A chroma line is filtered exactly when the luma line whose strength it takes is 
 Timing
 ~~~~~~
 
+``ntv_dbf`` keeps its own copy of the control of step 6, loaded from ``step_ctrl[5]`` on its pulse, and its own copy of the picture record, loaded on ``pic_start``, so the gather, strength and write-back logic starts from registers of the unit and not from the ``step_ctrl`` and ``pic`` ports. The assertion ``a_ctrl_copy`` of ``ntv_dbf_check`` holds the control copy equal to ``step_ctrl[6]`` while step 6 holds a macroblock.
+
 A macroblock loads its 24 reconstructed rows, one per cycle. At the first macroblock of a unit the line buffer entry of its column is read as well. Filtering starts 15 cycles after the pulse, while the chroma rows are still loading, because a segment is only gathered two cycles after the last of its rows is read. An assertion in ``ntv_dbf_check`` holds this order. A macroblock takes 48 segments, or 56 when a frame macroblock filters its top edge once per parity. Write-back follows the last macroblock of a unit.
 
 The storage of ``ntv_dbf`` is:

@@ -564,6 +564,65 @@ input to ``sync.flush`` (941 ps of slack with the port delays). The worst path o
 at the macroblock control that ``ntv_bectl`` holds in registers and ends in
 the filter threshold (1,538 ps of logic after the port).
 
+Step control of ntv_mvp and ntv_dbf
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the parts of ``make synth`` on commit ``c672dd6`` the worst paths of
+``ntv_mvp`` and ``ntv_dbf`` started at the ``sync.step_ctrl`` input, which
+``ntv_bectl`` drives from its step registers. Each unit now loads its own
+copy of its step's control from the step before on its pulse
+(``step_ctrl[0]`` for ``ntv_mvp``, ``step_ctrl[5]`` for ``ntv_dbf``), which
+holds the same value from the next cycle on (see the sync rules of the back
+end). ``ntv_mvp`` also keeps its own copy of the picture record from
+``pic_start``, as ``ntv_dbf`` already did. No path runs from these ports into
+the logic of either unit, and no cycle is added.
+
+==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
+Unit        RTL        Cells    Macros  Area (um2)  Register   All paths  Hold (ps)  Target
+                                                    path (ps)  (ps)
+==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
+ntv_mvp     before     138,773  6       33,017      +1,252.9   +0.3       +1.4       ``make synth-mvp``
+                                                                                     ``SYN_QUICK=1``
+ntv_mvp     after      not finished
+ntv_dbf     before     not run
+ntv_dbf     after      not run
+==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
+
+"Before" is the RTL of commit ``6a90150``, and "after" the RTL with the
+local copies. The worst path of all paths of ``ntv_mvp`` before the change is
+a feedthrough from the picture structure bit of ``sync.pic`` through the
+place bits of the motion store address and its 40-bit adder to the
+``motion_wr.req_addr`` output. The floorplan repair of the flow resized three
+gates on it and took it from -18.5 ps to +0.3 ps. With the local picture
+record that path starts at a register. The step control reaches the same
+output through the macroblock position bits of the place. In this flattened
+run the path from ``sync.step_ctrl`` to ``u_direct/spatial_ref`` of the parts
+run was not the worst. Every endpoint other than ``motion_wr.req_addr`` has
+at least +58.5 ps, because none is among the five worst endpoints of the
+report. The 734 ps miss of the parts run is therefore likely due to its
+kept hierarchy and buffer chain, which was not separated. Before the change the worst register path ran from the
+list table macro to the temporal direct scale stage ``u_direct.u_scale``.
+
+The cycle counts of ``make test-mvp`` and ``make test-dbf`` are the same
+before and after the change, case by case, and ``top.qcif_ip`` of
+``make test-top`` still gives 87.1 cycles between pulses.
+
+The ``sync.mvp_pulse`` input reached 2,087 endpoints with 293 ps of logic
+and 1,894.5 ps of slack before the change, so the pulse fanout is not among
+the worst paths of ``ntv_mvp`` and its copy is not duplicated inside the
+unit.
+
+The run of ``make synth-mvp SYN_QUICK=1`` after the change was stopped in
+ABC after 57 minutes, with less than a tenth of a core on the shared machine,
+so the change has no flow figure yet. Run it again before relying on it.
+
+``make synth-dbf SYN_QUICK=1`` was not run on this change, neither before
+nor after it, because the machine was shared by long runs and one
+``ntv_dbf`` synthesis takes about an hour there. The path of ``ntv_dbf``
+that missed by 124 ps entered at ``sync.step_ctrl`` and is gone with the
+local copy. Which path of ``ntv_dbf`` is now the worst, and the fanout of
+``sync.dbf_pulse`` on this tree, have not been measured.
+
 Area against the job
 --------------------
 
