@@ -64,6 +64,8 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Step control copies of ``ntv_mvp`` and ``ntv_dbf`` not timed
+     - The local copies of the step control (both units) and of the picture record (``ntv_mvp``) have been through lint, ``make elab-mvp``, the unit tests and part of ``make test-top``, but not through the flow. ``make synth-mvp SYN_QUICK=1`` on them was stopped in ABC for lack of machine time, and ``make synth-dbf`` was not run on the change at all.
    * - CABAC request chaining not synthesized
      - The candidate requests of the elements that can follow the one in flight, and the select of the next block's request in the cycle of a block's last coefficient, have not been through synthesis. The +234 ps of ``ntv_mbsyn`` predates them. The second adds a select, driven by the coefficient outputs of ``ntv_cabac``, in front of its request ports, so the 30 % input delay assumed in the ``ntv_cabac`` timing run holds for that path only once the top level is timed.
    * - CABAC chains not reached by ``test-mbsyn``
