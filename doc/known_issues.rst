@@ -66,6 +66,8 @@ Weaknesses
      - Reason
    * - Step control copies of ``ntv_mvp`` and ``ntv_dbf`` not timed
      - The local copies of the step control (both units) and of the picture record (``ntv_mvp``) have been through lint, ``make elab-mvp``, the unit tests and part of ``make test-top``, but not through the flow. ``make synth-mvp SYN_QUICK=1`` on them was stopped in ABC for lack of machine time, and ``make synth-dbf`` was not run on the change at all.
+   * - Abandoned motion store burst over a picture start
+     - After a flush ``ntv_mvp`` finishes a motion store burst whose first beat was taken, and ``ntv_bectl`` starts the next picture after the ``ntv_picdone_if`` report of ``ntv_dbf`` without waiting for ``mvp_ready``. If the second beat is still held when ``pic_start`` comes, its address and context follow the new picture. Found by reading, not reached by a test and not confirmed.
    * - CABAC request chaining not synthesized
      - The candidate requests of the elements that can follow the one in flight, and the select of the next block's request in the cycle of a block's last coefficient, have not been through synthesis. The +234 ps of ``ntv_mbsyn`` predates them. The second adds a select, driven by the coefficient outputs of ``ntv_cabac``, in front of its request ports, so the 30 % input delay assumed in the ``ntv_cabac`` timing run holds for that path only once the top level is timed.
    * - CABAC chains not reached by ``test-mbsyn``
