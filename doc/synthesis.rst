@@ -594,13 +594,15 @@ a feedthrough from the picture structure bit of ``sync.pic`` through the
 place bits of the motion store address and its 40-bit adder to the
 ``motion_wr.req_addr`` output. The floorplan repair of the flow resized three
 gates on it and took it from -18.5 ps to +0.3 ps. With the local picture
-record that path starts at a register. The step control reaches the same
-output through the macroblock position bits of the place. In this flattened
-run the path from ``sync.step_ctrl`` to ``u_direct/spatial_ref`` of the parts
-run was not the worst. Every endpoint other than ``motion_wr.req_addr`` has
-at least +58.5 ps, because none is among the five worst endpoints of the
-report. The 734 ps miss of the parts run is therefore likely due to its
-kept hierarchy and buffer chain, which was not separated. Before the change the worst register path ran from the
+record that path starts at a register. Timed by hand with
+``find_timing_paths`` from each group of inputs on the same database, the worst path from ``sync.step_ctrl`` has +0.8 ps and ends at the
+same output through the macroblock position bits of the place, from
+``sync.pic`` +0.3 ps, from ``ctxtab.entry`` +695.6 ps (into
+``u_col.a2_slot_offset``) and from ``recbc`` +1,626.4 ps. The path from
+``sync.step_ctrl`` to ``u_direct/spatial_ref`` that missed by 734 ps in the
+parts run was not the worst in this flattened run, which suggests that the
+miss came from the kept hierarchy and buffer chain of the parts run. This
+was not separated. Before the change the worst register path ran from the
 list table macro to the temporal direct scale stage ``u_direct.u_scale``.
 
 The cycle counts of ``make test-mvp`` and ``make test-dbf`` are the same
