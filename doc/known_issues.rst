@@ -65,7 +65,7 @@ Weaknesses
    * - Item
      - Reason
    * - Step control copies of ``ntv_mvp`` and ``ntv_dbf`` not timed
-     - The local copies of the step control (both units) and of the picture record (``ntv_mvp``) have been through lint, ``make elab-mvp``, ``make elab-dbf``, the unit tests and part of ``make test-top``, but not through the flow. ``make synth-mvp SYN_QUICK=1`` on them was stopped in ABC for lack of machine time, and ``make synth-dbf`` was not run on the change at all.
+     - The local copies of the step control (both units) and of the picture record (``ntv_mvp``) have been through lint, ``make elab-mvp``, ``make elab-dbf``, the unit tests and ``make test-top``, but not through the flow. ``make synth-mvp SYN_QUICK=1`` on them was stopped in ABC for lack of machine time, and ``make synth-dbf`` was not run on the change at all.
    * - Abandoned motion store burst over a picture start
      - After a flush ``ntv_mvp`` finishes a motion store burst whose first beat was taken, and ``ntv_bectl`` starts the next picture after the ``ntv_picdone_if`` report of ``ntv_dbf`` without waiting for ``mvp_ready``. If the second beat is still held when ``pic_start`` comes, its address and context follow the new picture. Found by reading, not reached by a test and not confirmed.
    * - CABAC request chaining not synthesized
