@@ -49,7 +49,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. In that run 16 streams differed from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differed from the model. Their list was not kept. The interlaced streams 1 to 58 (rounds 1 to 3 of 10 and part of round 4), the first progressive round and 15 streams of rounds 12 and 23 were run again on a later tree with at most two workers (``dv/damage/run.sh`` with ``--interlaced 170`` and with ``--count 2000 --every 11 --start 12``, both stopped for time, and ``make test-damage``). They showed four causes, each listed here: the CABAC mvd range (failing test cases), bumping at a frame_num gap and a nonzero pcm_alignment_zero_bit (both in the RTL), and the transform arithmetic on damaged levels (the model, now fixed). The other 112 interlaced streams and the rest of the progressive part were not run again. The run now keeps its differences from the model in ``differences.txt`` of its build folder. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was stopped after 83 minutes, still in the coarse synthesis of Yosys on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
+     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. ``ntv_mvp`` and ``ntv_dbf`` now load their own copy of their step's control on the pulse, and ``ntv_mvp`` its own copy of the picture record on ``pic_start``, so no path runs from those ports into their logic (see the step control of ``ntv_mvp`` and ``ntv_dbf`` in ``synthesis.rst``). ``make synth-mvp SYN_QUICK=1`` before that change gave +0.3 ps on all paths (a feedthrough from ``sync.pic`` to ``motion_wr.req_addr``, which the change cuts) and +1,252.9 ps on register paths. Its run after the change was stopped in ABC for lack of machine time, so the change has no flow figure. ``make synth-dbf`` was not run on the change, before or after, for lack of machine time. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was stopped after 83 minutes, still in the coarse synthesis of Yosys on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
 
@@ -62,6 +62,10 @@ Weaknesses
 
    * - Item
      - Reason
+   * - Step control copies of ``ntv_mvp`` and ``ntv_dbf`` not timed
+     - The local copies of the step control (both units) and of the picture record (``ntv_mvp``) have been through lint, ``make elab-mvp``, ``make elab-dbf``, the unit tests and ``make test-top``, but not through the flow. ``make synth-mvp SYN_QUICK=1`` on them was stopped in ABC for lack of machine time, and ``make synth-dbf`` was not run on the change at all.
+   * - Abandoned motion store burst over a picture start
+     - After a flush ``ntv_mvp`` finishes a motion store burst whose first beat was taken, and ``ntv_bectl`` starts the next picture after the ``ntv_picdone_if`` report of ``ntv_dbf`` without waiting for ``mvp_ready``. If the second beat is still held when ``pic_start`` comes, its address and context follow the new picture. Found by reading, not reached by a test and not confirmed.
    * - CABAC request chaining not synthesized
      - The candidate requests of the elements that can follow the one in flight, and the select of the next block's request in the cycle of a block's last coefficient, have not been through synthesis. The +234 ps of ``ntv_mbsyn`` predates them. The second adds a select, driven by the coefficient outputs of ``ntv_cabac``, in front of its request ports, so the 30 % input delay assumed in the ``ntv_cabac`` timing run holds for that path only once the top level is timed.
    * - CABAC chains not reached by ``test-mbsyn``
@@ -117,7 +121,7 @@ Weaknesses
    * - MBAFF worst case in ``ntv_dbf``
      - The bottom macroblock of the last field pair in a row writes its own pair, the left pair and the pair above, and takes up to 133 cycles at 70% memory readiness (``make test-dbf``). At 40% readiness one macroblock of ``dbf_mbaff_conceal_s15`` took 166 cycles, above the 163-cycle budget, with a mean of 90 over the case (``make test-dbf``).
    * - Sync pulse
-     - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). The fanout of each copy inside ``ntv_mvp``, ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because ``make synth`` has not been run on it.
+     - The pulse is registered in ``ntv_bectl``, one flop copy per stage, which costs one cycle per macroblock when a stage limits the step (``make test-top``). Before placement the readies have 455 to 462 ps of logic into ``ntv_bectl`` and the own copy reaches 3,533 endpoints there with 1,948 ps of slack (``make synth-bectl SYN_QUICK=1``). Inside ``ntv_mvp`` the copy reaches 2,087 endpoints with 293 ps of logic and 1,894.5 ps of slack (``make synth-mvp SYN_QUICK=1``, before the local step control copy), so it is not among the unit's worst paths and is not duplicated. The fanout of each copy inside ``ntv_inter``, ``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` and the copy nets at the top are not timed on this design, because neither ``make synth`` nor the unit runs of those stages have been run on it.
    * - CABAC request hold in ``ntv_mbsyn`` on damaged streams
      - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. All eight pass in the later ``make damage`` run on the landed RTL.
    * - Bumping at a frame_num gap
