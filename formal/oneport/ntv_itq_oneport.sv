@@ -5,7 +5,9 @@ module ntv_itq_oneport (
     input logic scaling_wr_en,
     input logic scaling_rd_en,
     input logic ring_rd_en,
-    input logic write_pending
+    input logic write_pending,
+    input logic block_wr,
+    input logic block_rd
 );
 
   logic first_cycle = 1'b1;
@@ -21,11 +23,12 @@ module ntv_itq_oneport (
     end
   end
 
-  // Scaling store and coefficient ring
+  // Scaling store, coefficient ring and block store
   always_comb begin
     if (rst_n && !first_cycle) begin
       assert (!(scaling_wr_en && scaling_rd_en));
       assert (!(ring_rd_en && write_pending));
+      assert (!(block_wr && block_rd));
     end
   end
 
@@ -37,5 +40,7 @@ bind ntv_itq ntv_itq_oneport u_oneport (
     .scaling_wr_en(scaling_wr_en),
     .scaling_rd_en(scaling_rd_en),
     .ring_rd_en(ring_rd_en),
-    .write_pending(write_pending)
+    .write_pending(write_pending),
+    .block_wr(block_wr),
+    .block_rd(block_rd)
 );

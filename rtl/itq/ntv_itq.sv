@@ -21,6 +21,14 @@ module ntv_itq
   localparam int unsigned ITQ_STEP = 3;
   localparam int unsigned RESID_ROWS = 24;
   localparam int unsigned TAG_W = 6;
+  localparam int unsigned LANES = 2 * COEF_PAIRS_PER_WORD;
+  localparam int unsigned BLOCK_IDS = 28;
+  localparam int unsigned BLOCK_DEPTH = 32;
+  localparam int unsigned BLOCK_ADDR_W = $clog2(BLOCK_DEPTH);
+  localparam int unsigned FETCHES = 24;
+  localparam logic [5:0] LUMA_DC_ID = 6'd16;
+  localparam logic [5:0] CB_DC_ID = 6'd17;
+  localparam logic [5:0] CR_DC_ID = 6'd18;
 
   typedef enum logic [1:0] {
     S_IDLE,
@@ -32,6 +40,7 @@ module ntv_itq
   typedef logic [MB_WORDS_W-1:0] mb_words_t;
   typedef logic signed [OFFSET_W-1:0] offset_t;
   typedef logic [QUAD_W-1:0] quad_t;
+  typedef logic [BLOCK_ADDR_W-1:0] block_addr_t;
 
   state_e state;
   logic ready_q;
@@ -65,14 +74,28 @@ module ntv_itq
   logic rd_quad_lap;
   quad_t rd_quad;
   offset_t issue_offset;
-  logic deliver_first;
-  logic deliver_second;
+  logic deliver;
   logic first_from_stage;
-  logic second_from_stage;
   offset_t first_offset;
-  offset_t second_offset;
+
+  // Quad being unpacked
+  logic quad_held;
+  logic [QUAD_WORDS-1:0][AXI_DATA_W-1:0] held_words;
+  offset_t held_offset;
+  logic [QUAD_WORDS-1:0][AXI_DATA_W-1:0] source_words;
+  offset_t source_offset;
+  logic source_valid;
+  logic half;
   offset_t half_offset;
   logic [1:0] word_valid;
+  logic [LANES-1:0] lane_done;
+  logic [LANES-1:0] lane_live;
+  logic [LANES-1:0] lane_take;
+  logic head_found;
+  logic [5:0] head_block;
+  logic half_finish;
+  logic quad_finish;
+  logic words_consumed;
 
   // Scaling store
   logic scaling_wr_en;
@@ -104,11 +127,40 @@ module ntv_itq
   logic [2:0] scaling_index_q;
   logic load_done;
 
-  coef_pair_t [2*COEF_PAIRS_PER_WORD-1:0] pairs;
+  coef_pair_t [LANES-1:0] pairs;
 
-  // Coefficients by block id: luma 0 to 15, then ids 16 to 27
-  coef_t [15:0][15:0] coef_luma;
-  coef_t [11:0][15:0] coef_other;
+  // Block being gathered: one 4x4 entry, or the four entries of an 8x8 block
+  logic gather_valid;
+  logic gather_wide;
+  logic [5:0] gather_block;
+  coef_t [3:0][15:0] gather;
+  coef_t [3:0][15:0] gather_next;
+  logic run_wide;
+  logic run_new;
+  logic flush_now;
+  logic [1:0] flush_entry;
+  logic narrow_write;
+
+  // Coefficient blocks by id: luma 0 to 15, luma DC 16, chroma DC 17 and 18, chroma AC 20 to 27
+  logic block_wr;
+  logic block_rd;
+  block_addr_t block_addr;
+  block_addr_t block_wr_addr;
+  block_addr_t block_rd_addr;
+  logic [15:0][COEF_W-1:0] block_wr_data;
+  logic [15:0][COEF_W-1:0] block_rd_data;
+  logic [BLOCK_DEPTH-1:0] block_written;
+  logic fetch_written;
+  coef_t [15:0] fetch_coef;
+  coef_t [15:0] dc_luma;
+  coef_t [3:0] dc_cb;
+  coef_t [3:0] dc_cr;
+
+  // Transform fetch: one block or 8x8 row pair per cycle
+  logic [4:0] fetch;
+  logic fetch_en;
+  logic fetch_valid;
+  logic [4:0] fetch_index;
 
   // DC results
   logic dc_start;
@@ -119,7 +171,6 @@ module ntv_itq
 
   // 4x4 path
   logic [4:0] issue4;
-  logic [4:0] issue4_count;
   logic issue4_valid;
   logic issue4_chroma;
   logic [2:0] chroma_item;
@@ -137,7 +188,7 @@ module ntv_itq
   logic [3:0] chroma_retired;
 
   // 8x8 path
-  logic [4:0] issue8;
+  logic [3:0] issue8;
   logic issue8_valid;
   logic [1:0] issue8_block;
   logic [1:0] issue8_pair;
@@ -263,8 +314,9 @@ module ntv_itq
   end
 
   // Sequence one macroblock
-  assign load_done = issue_offset >= offset_t'(load_count) && !ring_rd_en && !deliver_first &&
-      !deliver_second && load_issue >= mb_words_t'(SCALING_WORDS) && !scaling_pending;
+  assign words_consumed = issue_offset >= offset_t'(load_count) && !source_valid;
+  assign load_done = words_consumed && !(gather_valid && gather_wide) &&
+      load_issue >= mb_words_t'(SCALING_WORDS) && !scaling_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush) begin
@@ -278,15 +330,13 @@ module ntv_itq
       issue_offset <= '0;
       rd_quad <= '0;
       read_gap <= 1'b0;
-      deliver_first <= 1'b0;
-      deliver_second <= 1'b0;
+      deliver <= 1'b0;
       scaling_pending <= 1'b0;
       dc_start <= 1'b0;
     end else begin
       dc_start <= 1'b0;
       read_gap <= ring_rd_en;
-      deliver_first <= ring_rd_en;
-      deliver_second <= deliver_first;
+      deliver <= ring_rd_en;
       scaling_pending <= scaling_rd_en;
       if (ring_rd_en) begin
         {rd_quad_lap, rd_quad} <= {rd_quad_lap, rd_quad} + 1'b1;
@@ -341,8 +391,10 @@ module ntv_itq
   end
 
   // Issue ring and scaling reads
-  // Read one quad every other cycle, so that a pending quad write always finds the port free
-  assign ring_rd_en = state == S_LOAD && issue_offset < offset_t'(load_count) && !read_gap;
+  // Read the next quad in the last unpack cycle of the one before. A quad takes at least two
+  // cycles, so a pending quad write always finds the port free.
+  assign ring_rd_en = state == S_LOAD && issue_offset < offset_t'(load_count) && !read_gap &&
+      (!source_valid || quad_finish);
   assign scaling_rd_en = state == S_LOAD && load_issue < mb_words_t'(SCALING_WORDS) && !scaling_wr_en;
   assign scaling_index = load_issue[2:0];
   assign scaling_rd_addr = {ctrl.slice_slot, scaling_index + 3'd1};
@@ -382,22 +434,28 @@ module ntv_itq
       first_from_stage <= {rd_quad_lap, rd_quad} == {wr_lap, wr_ptr[RING_PTR_W-1:2]};
       first_offset <= issue_offset;
     end
-    if (deliver_first) begin
-      second_from_stage <= first_from_stage;
-      second_offset <= first_offset + offset_t'(2);
+  end
+
+  // Hold the quad after its first cycle, because the stage moves on
+  assign quad_words = first_from_stage ? stage : quad_rd_data;
+  assign source_valid = deliver || quad_held;
+  assign source_words = deliver ? quad_words : held_words;
+  assign source_offset = deliver ? first_offset : held_offset;
+
+  always_ff @(posedge clk) begin
+    if (deliver) begin
+      held_words  <= quad_words;
+      held_offset <= first_offset;
     end
   end
 
-  // Hand over lanes 0 and 1 in the cycle after the read and lanes 2 and 3 in the next
+  // Present one half of the quad, eight pairs per word
   always_comb begin
-    logic from_stage;
-    from_stage  = deliver_second ? second_from_stage : first_from_stage;
-    quad_words  = from_stage ? stage : quad_rd_data;
-    half_offset = deliver_second ? second_offset : first_offset;
-    if (deliver_second) begin
-      half_words = {quad_words[3], quad_words[2]};
+    half_offset = source_offset + (half ? offset_t'(2) : offset_t'(0));
+    if (half) begin
+      half_words = {source_words[3], source_words[2]};
     end else begin
-      half_words = {quad_words[1], quad_words[0]};
+      half_words = {source_words[1], source_words[0]};
     end
     for (int w = 0; w < 2; w++) begin
       offset_t offset;
@@ -406,38 +464,204 @@ module ntv_itq
     end
   end
 
-  // Clear, then scatter eight pairs per word, two words per cycle
   assign pairs = half_words;
 
-  always_ff @(posedge clk) begin
-    if (sync.itq_pulse) begin
-      coef_luma  <= '0;
-      coef_other <= '0;
-    end else if (deliver_first || deliver_second) begin
-      for (int p = 0; p < 2 * COEF_PAIRS_PER_WORD; p++) begin
-        logic [5:0] id;
-        logic [OFFSET_W+2:0] pair_index;
-        id = pairs[p].block + {4'd0, pairs[p].position[5:4]};
-        pair_index = {half_offset, 3'b000} + (OFFSET_W + 3)'(p);
-        if (word_valid[p/COEF_PAIRS_PER_WORD] && pair_index < (OFFSET_W + 3)'(ctrl.rec.coef_count)) begin
-          if (id < 6'd16) begin
-            coef_luma[id[3:0]][pairs[p].position[3:0]] <= pairs[p].level;
-          end else if (id < 6'd28) begin
-            coef_other[id-6'd16][pairs[p].position[3:0]] <= pairs[p].level;
-          end
+  // Find the block of the first pair not yet taken; pairs past coef_count are padding
+  always_comb begin
+    head_found = 1'b0;
+    head_block = '0;
+    for (int p = 0; p < LANES; p++) begin
+      logic [OFFSET_W+2:0] pair_index;
+      pair_index = {half_offset, 3'b000} + (OFFSET_W + 3)'(p);
+      lane_live[p] = source_valid && word_valid[p/COEF_PAIRS_PER_WORD] && !lane_done[p] &&
+          pair_index < (OFFSET_W + 3)'(ctrl.rec.coef_count);
+    end
+    for (int p = LANES - 1; p >= 0; p--) begin
+      if (lane_live[p]) begin
+        head_found = 1'b1;
+        head_block = pairs[p].block;
+      end
+    end
+  end
+
+  // Write a finished 8x8 block out one entry per cycle before the next block starts
+  assign run_wide = ctrl.rec.transform_8x8 && head_block < 6'd16;
+  assign run_new = !gather_valid || head_block != gather_block;
+  assign flush_now = gather_valid && gather_wide && ((head_found && run_new) || words_consumed);
+
+  // Take the pairs of the head block up to the first pair of another block
+  always_comb begin
+    logic open;
+    open = !flush_now;
+    lane_take = '0;
+    for (int p = 0; p < LANES; p++) begin
+      if (lane_live[p]) begin
+        if (pairs[p].block != head_block) begin
+          open = 1'b0;
+        end
+        lane_take[p] = open;
+      end
+    end
+    half_finish = source_valid && !flush_now && (lane_live & ~lane_take) == '0;
+    quad_finish = half_finish && half;
+  end
+
+  // Merge the taken pairs into the block being gathered
+  always_comb begin
+    gather_next = run_new ? '0 : gather;
+    for (int p = 0; p < LANES; p++) begin
+      if (lane_take[p]) begin
+        if (run_wide) begin
+          gather_next[pairs[p].position[5:4]][pairs[p].position[3:0]] = pairs[p].level;
+        end else if (pairs[p].position[5:4] == 2'd0) begin
+          gather_next[0][pairs[p].position[3:0]] = pairs[p].level;
         end
       end
     end
   end
+
+  // A 4x4 block is written through on every cycle that takes its pairs
+  assign narrow_write = |lane_take && !run_wide && head_block < 6'(BLOCK_IDS);
+
+  always_comb begin
+    if (flush_now) begin
+      block_wr_addr = BLOCK_ADDR_W'(gather_block + 6'(flush_entry));
+      block_wr_data = gather[flush_entry];
+    end else begin
+      block_wr_addr = BLOCK_ADDR_W'(head_block);
+      block_wr_data = gather_next[0];
+    end
+  end
+
+  // Step through halves, quads and the gathered block
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || state != S_LOAD) begin
+      quad_held <= 1'b0;
+      half <= 1'b0;
+      lane_done <= '0;
+      gather_valid <= 1'b0;
+      gather_wide <= 1'b0;
+      flush_entry <= '0;
+    end else begin
+      if (deliver) begin
+        quad_held <= 1'b1;
+      end
+      if (half_finish) begin
+        lane_done <= '0;
+        half <= !half;
+        if (half) begin
+          quad_held <= 1'b0;
+        end
+      end else begin
+        lane_done <= lane_done | lane_take;
+      end
+      if (|lane_take) begin
+        gather_valid <= 1'b1;
+        gather_wide  <= run_wide;
+      end
+      if (flush_now) begin
+        flush_entry <= flush_entry + 2'd1;
+        if (flush_entry == 2'd3) begin
+          gather_valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (|lane_take) begin
+      gather <= gather_next;
+      gather_block <= head_block;
+    end
+  end
+
+  // Keep the DC blocks for the DC stage and mark every block written
+  always_ff @(posedge clk) begin
+    if (!rst_n || state == S_IDLE) begin
+      block_written <= '0;
+      dc_luma <= '0;
+      dc_cb <= '0;
+      dc_cr <= '0;
+    end else begin
+      if (block_wr) begin
+        block_written[block_wr_addr] <= 1'b1;
+      end
+      if (narrow_write && head_block == LUMA_DC_ID) begin
+        dc_luma <= gather_next[0];
+      end
+      if (narrow_write && head_block == CB_DC_ID) begin
+        dc_cb <= gather_next[0][3:0];
+      end
+      if (narrow_write && head_block == CR_DC_ID) begin
+        dc_cr <= gather_next[0][3:0];
+      end
+    end
+  end
+
+  // One port: blocks are written during the load and read during the transform
+  assign block_wr = narrow_write || flush_now;
+  assign block_rd = fetch_en;
+  assign block_addr = block_wr ? block_wr_addr : block_rd_addr;
+
+  ntv_ram_sp #(
+      .WIDTH(16 * COEF_W),
+      .DEPTH(BLOCK_DEPTH)
+  ) u_block_ram (
+      .clk(clk),
+      .en(block_wr || block_rd),
+      .wr(block_wr),
+      .addr(block_addr),
+      .wr_data(block_wr_data),
+      .rd_data(block_rd_data)
+  );
+
+  // Fetch luma in raster stripes, or the 8x8 row pairs, then chroma Cb, Cb, Cr, Cr per stripe
+  assign fetch_en = state == S_XFORM && fetch < 5'(FETCHES);
+
+  always_comb begin
+    logic [4:0] item;
+    item = fetch - 5'd16;
+    if (fetch < 5'd16) begin
+      if (transform_8x8) begin
+        block_rd_addr = BLOCK_ADDR_W'(fetch[3:0]);
+      end else begin
+        block_rd_addr = BLOCK_ADDR_W'({fetch[3], fetch[1], fetch[2], fetch[0]});
+      end
+    end else begin
+      block_rd_addr = BLOCK_ADDR_W'(6'd16 + {2'b00, item[1], !item[1], item[2], item[0]});
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || state != S_XFORM) begin
+      fetch <= '0;
+      fetch_valid <= 1'b0;
+    end else begin
+      fetch_valid <= fetch_en;
+      if (fetch_en) begin
+        fetch <= fetch + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fetch_en) begin
+      fetch_index   <= fetch;
+      fetch_written <= block_written[block_rd_addr];
+    end
+  end
+
+  // Blocks without a written word are zero
+  assign fetch_coef = fetch_written ? block_rd_data : '0;
 
   // DC blocks
   ntv_itq_dc u_dc (
       .clk(clk),
       .rst_n(rst_n),
       .start(dc_start),
-      .luma_coef(coef_other[0]),
-      .cb_coef(coef_other[1][3:0]),
-      .cr_coef(coef_other[2][3:0]),
+      .luma_coef(dc_luma),
+      .cb_coef(dc_cb),
+      .cr_coef(dc_cr),
       .luma_div(luma_div),
       .luma_mod(luma_mod),
       .cb_div(cb_div),
@@ -454,21 +678,19 @@ module ntv_itq
   );
 
   // Issue 4x4 blocks: luma in raster stripes, then chroma Cb, Cb, Cr, Cr per stripe
-  assign issue4_count  = transform_8x8 ? 5'd8 : 5'd24;
-  assign issue4_valid  = state == S_XFORM && issue4 < issue4_count;
+  assign issue4_valid  = fetch_valid && (!transform_8x8 || fetch_index >= 5'd16);
+  assign issue4 = transform_8x8 ? fetch_index - 5'd16 : fetch_index;
   assign issue4_chroma = transform_8x8 || issue4 >= 5'd16;
   assign chroma_item   = transform_8x8 ? issue4[2:0] : 3'(issue4 - 5'd16);
 
   always_comb begin
-    logic [3:0] luma_block;
     logic [1:0] chroma_block;
     logic chroma_cr;
-    luma_block = {issue4[3], issue4[1], issue4[2], issue4[0]};
     chroma_block = {chroma_item[2], chroma_item[0]};
     chroma_cr = chroma_item[1];
+    issue4_coef = fetch_coef;
     if (!issue4_chroma) begin
       issue4_tag  = {2'b00, issue4[3:0]};
-      issue4_coef = coef_luma[luma_block];
       for (int k = 0; k < 16; k++) begin
         issue4_weight[k] = weight_4x4(scaling, intra ? LIST_INTRA_Y : LIST_INTER_Y, 4'(k));
       end
@@ -478,7 +700,6 @@ module ntv_itq
       issue4_dc = luma_dc[issue4[3:0]];
     end else begin
       issue4_tag  = {1'b1, chroma_cr, 2'b00, chroma_block};
-      issue4_coef = coef_other[{chroma_cr, !chroma_cr, chroma_block}];
       for (int k = 0; k < 16; k++) begin
         issue4_weight[k] = weight_4x4(scaling, (intra ? 1 : 4) + (chroma_cr ? 1 : 0), 4'(k));
       end
@@ -509,7 +730,8 @@ module ntv_itq
   );
 
   // Issue 8x8 rows
-  assign issue8_valid = state == S_XFORM && transform_8x8 && issue8 < 5'd16;
+  assign issue8_valid = fetch_valid && transform_8x8 && fetch_index < 5'd16;
+  assign issue8 = fetch_index[3:0];
   assign issue8_block = issue8[3:2];
   assign issue8_pair  = issue8[1:0];
 
@@ -517,7 +739,7 @@ module ntv_itq
   always_comb begin
     for (int h = 0; h < 2; h++) begin
       for (int k = 0; k < 8; k++) begin
-        issue8_coef[h][k]   = coef_luma[{issue8_block, issue8_pair}][{1'(h), 3'(k)}];
+        issue8_coef[h][k]   = fetch_coef[{1'(h), 3'(k)}];
         issue8_weight[h][k] = weight_8x8(scaling, !intra, {issue8_pair, 1'(h), 3'(k)});
       end
     end
@@ -543,18 +765,10 @@ module ntv_itq
   // Count issued and retired blocks
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush || state != S_XFORM) begin
-      issue4 <= '0;
-      issue8 <= '0;
       luma4_retired <= '0;
       chroma_retired <= '0;
       col8_retired <= '0;
     end else begin
-      if (issue4_valid) begin
-        issue4 <= issue4 + 1'b1;
-      end
-      if (issue8_valid) begin
-        issue8 <= issue8 + 1'b1;
-      end
       if (core4_valid && !core4_tag[5]) begin
         luma4_retired <= luma4_retired + 1'b1;
       end

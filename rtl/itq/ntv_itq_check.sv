@@ -16,7 +16,9 @@ module ntv_itq_check
     input logic scaling_wr_en,
     input logic scaling_rd_en,
     input logic ring_rd_en,
-    input logic write_pending
+    input logic write_pending,
+    input logic block_wr,
+    input logic block_rd
 );
 
   // Pulses only come while the stage is ready
@@ -47,6 +49,10 @@ module ntv_itq_check
   a_quad_port :
   assert property (@(posedge clk) disable iff (!rst_n) !(ring_rd_en && write_pending));
 
+  // Blocks are written during the load and read during the transform only
+  a_block_port :
+  assert property (@(posedge clk) disable iff (!rst_n) !(block_wr && block_rd));
+
   a_read_gap :
   assert property (@(posedge clk) disable iff (!rst_n || flush) ring_rd_en |=> !ring_rd_en);
 
@@ -72,5 +78,7 @@ bind ntv_itq ntv_itq_check u_itq_check (
     .scaling_wr_en(scaling_wr_en),
     .scaling_rd_en(scaling_rd_en),
     .ring_rd_en(ring_rd_en),
-    .write_pending(write_pending)
+    .write_pending(write_pending),
+    .block_wr(block_wr),
+    .block_rd(block_rd)
 );
