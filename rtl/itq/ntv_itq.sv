@@ -33,7 +33,6 @@ module ntv_itq
   typedef enum logic [1:0] {
     S_IDLE,
     S_LOAD,
-    S_DC,
     S_XFORM
   } state_e;
 
@@ -162,9 +161,20 @@ module ntv_itq
   logic fetch_valid;
   logic [4:0] fetch_index;
 
-  // DC results
-  logic dc_start;
-  logic dc_done;
+  // DC transforms, then their scaled values from the 4x4 pipeline
+  dq_t [15:0] luma_f;
+  dq_t [3:0] cb_f;
+  dq_t [3:0] cr_f;
+  logic [1:0] pass;
+  logic dc_issue;
+  dq_t [15:0] dc_lanes;
+  weight_t dc_weight;
+  logic [TAG_W-1:0] dc_tag;
+  dq_t dc_value;
+  logic scaled_valid;
+  logic [TAG_W-1:0] scaled_tag;
+  core4_kind_e scaled_kind;
+  dq_t [15:0] scaled;
   dq_t [15:0] luma_dc;
   dq_t [3:0] cb_dc;
   dq_t [3:0] cr_dc;
@@ -180,7 +190,13 @@ module ntv_itq
   qp_div_t issue4_div;
   qp_mod_t issue4_mod;
   logic issue4_has_dc;
-  dq_t issue4_dc;
+  logic core4_in_valid;
+  core4_kind_e core4_in_kind;
+  logic [TAG_W-1:0] core4_in_tag;
+  dq_t [15:0] core4_in_coef;
+  weight_t [15:0] core4_in_weight;
+  qp_div_t core4_in_div;
+  qp_mod_t core4_in_mod;
   logic core4_valid;
   logic [TAG_W-1:0] core4_tag;
   res_t [15:0] core4_res;
@@ -332,9 +348,7 @@ module ntv_itq
       read_gap <= 1'b0;
       deliver <= 1'b0;
       scaling_pending <= 1'b0;
-      dc_start <= 1'b0;
     end else begin
-      dc_start <= 1'b0;
       read_gap <= ring_rd_en;
       deliver <= ring_rd_en;
       scaling_pending <= scaling_rd_en;
@@ -360,14 +374,8 @@ module ntv_itq
             load_issue <= load_issue + 1'b1;
           end
           if (load_done) begin
-            state <= S_DC;
-            dc_start <= 1'b1;
-            {rd_lap, rd_ptr} <= {rd_lap, rd_ptr} + (RING_PTR_W + 1)'(load_count);
-          end
-        end
-        S_DC: begin
-          if (dc_done) begin
             state <= S_XFORM;
+            {rd_lap, rd_ptr} <= {rd_lap, rd_ptr} + (RING_PTR_W + 1)'(load_count);
           end
         end
         S_XFORM: begin
@@ -485,8 +493,8 @@ module ntv_itq
   end
 
   // Write a finished 8x8 block out one entry per cycle before the next block starts
-  assign run_wide = ctrl.rec.transform_8x8 && head_block < 6'd16;
-  assign run_new = !gather_valid || head_block != gather_block;
+  assign run_wide  = ctrl.rec.transform_8x8 && head_block < 6'd16;
+  assign run_new   = !gather_valid || head_block != gather_block;
   assign flush_now = gather_valid && gather_wide && ((head_found && run_new) || words_consumed);
 
   // Take the pairs of the head block up to the first pair of another block
@@ -599,8 +607,8 @@ module ntv_itq
   end
 
   // One port: blocks are written during the load and read during the transform
-  assign block_wr = narrow_write || flush_now;
-  assign block_rd = fetch_en;
+  assign block_wr   = narrow_write || flush_now;
+  assign block_rd   = fetch_en;
   assign block_addr = block_wr ? block_wr_addr : block_rd_addr;
 
   ntv_ram_sp #(
@@ -616,11 +624,11 @@ module ntv_itq
   );
 
   // Fetch luma in raster stripes, or the 8x8 row pairs, then chroma Cb, Cb, Cr, Cr per stripe
-  assign fetch_en = state == S_XFORM && fetch < 5'(FETCHES);
+  assign fetch_en = state == S_XFORM && pass >= 2'd2 && fetch < 5'(FETCHES);
 
   always_comb begin
-    logic [4:0] item;
-    item = fetch - 5'd16;
+    logic [2:0] item;
+    item = 3'(fetch - 5'd16);
     if (fetch < 5'd16) begin
       if (transform_8x8) begin
         block_rd_addr = BLOCK_ADDR_W'(fetch[3:0]);
@@ -654,34 +662,75 @@ module ntv_itq
   // Blocks without a written word are zero
   assign fetch_coef = fetch_written ? block_rd_data : '0;
 
-  // DC blocks
+  // Transform the DC blocks once the load is done
   ntv_itq_dc u_dc (
       .clk(clk),
-      .rst_n(rst_n),
-      .start(dc_start),
+      .start(load_done),
       .luma_coef(dc_luma),
       .cb_coef(dc_cb),
       .cr_coef(dc_cr),
-      .luma_div(luma_div),
-      .luma_mod(luma_mod),
-      .cb_div(cb_div),
-      .cb_mod(cb_mod),
-      .cr_div(cr_div),
-      .cr_mod(cr_mod),
-      .luma_weight(weight_4x4(scaling, LIST_INTRA_Y, 4'd0)),
-      .cb_weight(weight_4x4(scaling, intra ? 1 : 4, 4'd0)),
-      .cr_weight(weight_4x4(scaling, intra ? 2 : 5, 4'd0)),
-      .done(dc_done),
-      .luma_dc(luma_dc),
-      .cb_dc(cb_dc),
-      .cr_dc(cr_dc)
+      .luma_f(luma_f),
+      .cb_f(cb_f),
+      .cr_f(cr_f)
   );
 
+  // Scale the luma, Cb and Cr DC blocks in the 4x4 pipeline in the first three cycles
+  always_ff @(posedge clk) begin
+    if (!rst_n || sync.flush || state != S_XFORM) begin
+      pass <= '0;
+    end else if (pass != 2'd3) begin
+      pass <= pass + 2'd1;
+    end
+  end
+
+  assign dc_issue = state == S_XFORM && pass != 2'd3;
+
+  always_comb begin
+    dc_lanes = '0;
+    case (pass)
+      2'd0: begin
+        dc_lanes  = luma_f;
+        dc_weight = weight_4x4(scaling, LIST_INTRA_Y, 4'd0);
+      end
+      2'd1: begin
+        dc_lanes[3:0] = cb_f;
+        dc_weight = weight_4x4(scaling, intra ? 1 : 4, 4'd0);
+      end
+      default: begin
+        dc_lanes[3:0] = cr_f;
+        dc_weight = weight_4x4(scaling, intra ? 2 : 5, 4'd0);
+      end
+    endcase
+  end
+
+  always_ff @(posedge clk) begin
+    if (scaled_valid) begin
+      if (scaled_kind == KIND_LUMA_DC) begin
+        luma_dc <= scaled;
+      end else if (scaled_tag[4]) begin
+        cr_dc <= scaled[3:0];
+      end else begin
+        cb_dc <= scaled[3:0];
+      end
+    end
+  end
+
+  // Supply the DC of a block when it reaches the rounding stage
+  always_comb begin
+    if (!dc_tag[5]) begin
+      dc_value = luma_dc[dc_tag[3:0]];
+    end else if (dc_tag[4]) begin
+      dc_value = cr_dc[dc_tag[1:0]];
+    end else begin
+      dc_value = cb_dc[dc_tag[1:0]];
+    end
+  end
+
   // Issue 4x4 blocks: luma in raster stripes, then chroma Cb, Cb, Cr, Cr per stripe
-  assign issue4_valid  = fetch_valid && (!transform_8x8 || fetch_index >= 5'd16);
+  assign issue4_valid = fetch_valid && (!transform_8x8 || fetch_index >= 5'd16);
   assign issue4 = transform_8x8 ? fetch_index - 5'd16 : fetch_index;
   assign issue4_chroma = transform_8x8 || issue4 >= 5'd16;
-  assign chroma_item   = transform_8x8 ? issue4[2:0] : 3'(issue4 - 5'd16);
+  assign chroma_item = transform_8x8 ? issue4[2:0] : 3'(issue4 - 5'd16);
 
   always_comb begin
     logic [1:0] chroma_block;
@@ -690,23 +739,43 @@ module ntv_itq
     chroma_cr = chroma_item[1];
     issue4_coef = fetch_coef;
     if (!issue4_chroma) begin
-      issue4_tag  = {2'b00, issue4[3:0]};
+      issue4_tag = {2'b00, issue4[3:0]};
       for (int k = 0; k < 16; k++) begin
         issue4_weight[k] = weight_4x4(scaling, intra ? LIST_INTRA_Y : LIST_INTER_Y, 4'(k));
       end
       issue4_div = luma_div;
       issue4_mod = luma_mod;
       issue4_has_dc = intra16;
-      issue4_dc = luma_dc[issue4[3:0]];
     end else begin
-      issue4_tag  = {1'b1, chroma_cr, 2'b00, chroma_block};
+      issue4_tag = {1'b1, chroma_cr, 2'b00, chroma_block};
       for (int k = 0; k < 16; k++) begin
         issue4_weight[k] = weight_4x4(scaling, (intra ? 1 : 4) + (chroma_cr ? 1 : 0), 4'(k));
       end
       issue4_div = chroma_cr ? cr_div : cb_div;
       issue4_mod = chroma_cr ? cr_mod : cb_mod;
       issue4_has_dc = 1'b1;
-      issue4_dc = chroma_cr ? cr_dc[chroma_block] : cb_dc[chroma_block];
+    end
+  end
+
+  // Share the 4x4 pipeline between the DC blocks and the coefficient blocks
+  always_comb begin
+    core4_in_valid = dc_issue || issue4_valid;
+    if (dc_issue) begin
+      core4_in_kind = pass == 2'd0 ? KIND_LUMA_DC : KIND_CHROMA_DC;
+      core4_in_tag = {1'b0, pass == 2'd2, 4'd0};
+      core4_in_coef = dc_lanes;
+      core4_in_weight = {16{dc_weight}};
+      core4_in_div = pass == 2'd0 ? luma_div : (pass == 2'd1 ? cb_div : cr_div);
+      core4_in_mod = pass == 2'd0 ? luma_mod : (pass == 2'd1 ? cb_mod : cr_mod);
+    end else begin
+      core4_in_kind = KIND_BLOCK;
+      core4_in_tag  = issue4_tag;
+      for (int k = 0; k < 16; k++) begin
+        core4_in_coef[k] = dq_t'(issue4_coef[k]);
+      end
+      core4_in_weight = issue4_weight;
+      core4_in_div = issue4_div;
+      core4_in_mod = issue4_mod;
     end
   end
 
@@ -716,14 +785,20 @@ module ntv_itq
       .clk(clk),
       .rst_n(rst_n),
       .flush(sync.flush),
-      .in_valid(issue4_valid),
-      .in_tag(issue4_tag),
-      .in_coef(issue4_coef),
-      .in_weight(issue4_weight),
-      .in_div(issue4_div),
-      .in_mod(issue4_mod),
-      .in_has_dc(issue4_has_dc),
-      .in_dc(issue4_dc),
+      .in_valid(core4_in_valid),
+      .in_tag(core4_in_tag),
+      .in_kind(core4_in_kind),
+      .in_coef(core4_in_coef),
+      .in_weight(core4_in_weight),
+      .in_div(core4_in_div),
+      .in_mod(core4_in_mod),
+      .in_has_dc(!dc_issue && issue4_has_dc),
+      .dc_tag(dc_tag),
+      .dc_value(dc_value),
+      .scaled_valid(scaled_valid),
+      .scaled_tag(scaled_tag),
+      .scaled_kind(scaled_kind),
+      .scaled(scaled),
       .out_valid(core4_valid),
       .out_tag(core4_tag),
       .out_res(core4_res)
@@ -733,7 +808,7 @@ module ntv_itq
   assign issue8_valid = fetch_valid && transform_8x8 && fetch_index < 5'd16;
   assign issue8 = fetch_index[3:0];
   assign issue8_block = issue8[3:2];
-  assign issue8_pair  = issue8[1:0];
+  assign issue8_pair = issue8[1:0];
 
   // Rows 2p and 2p+1 of an 8x8 block are one 4x4 coefficient entry
   always_comb begin
@@ -765,9 +840,9 @@ module ntv_itq
   // Count issued and retired blocks
   always_ff @(posedge clk) begin
     if (!rst_n || sync.flush || state != S_XFORM) begin
-      luma4_retired <= '0;
+      luma4_retired  <= '0;
       chroma_retired <= '0;
-      col8_retired <= '0;
+      col8_retired   <= '0;
     end else begin
       if (core4_valid && !core4_tag[5]) begin
         luma4_retired <= luma4_retired + 1'b1;
@@ -848,6 +923,6 @@ module ntv_itq
 
   // Fields the residual path does not use
   logic unused;
-  assign unused = ^{ctrl.conceal, ctrl.last_in_pic, slice_word, pairs};
+  assign unused = ^{ctrl.conceal, ctrl.last_in_pic, slice_word, pairs, scaled_tag[5], scaled_tag[3:0]};
 
 endmodule

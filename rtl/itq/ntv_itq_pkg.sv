@@ -19,6 +19,14 @@ package ntv_itq_pkg;
   typedef logic [2:0] qp_mod_t;
   typedef logic [7:0] weight_t;
 
+  // Blocks through the 4x4 pipeline: coefficient blocks, and the luma and chroma DC blocks,
+  // which are scaled there and skip the transform
+  typedef enum logic [1:0] {
+    KIND_BLOCK,
+    KIND_LUMA_DC,
+    KIND_CHROMA_DC
+  } core4_kind_e;
+
   // Scaling list words of the slice record, words 1 to 7
   localparam int unsigned SCALING_WORDS = 7;
   typedef logic [SCALING_WORDS-1:0][AXI_DATA_W-1:0] scaling_t;
