@@ -112,11 +112,12 @@ module ntv_inter
   assign beat_take = win.valid && win.ready;
   assign win.ready = rst_n && accepting && !full[fill_sel];
 
+  // A beat starts at row 0, 9 or 18, so each window row has exactly one beat row
   always_ff @(posedge clk) begin
     if (beat_take) begin
-      for (int r = 0; r < BEAT_ROWS; r++) begin
-        if (32'(win.row) + 32'(r) < WIN_ROWS) begin
-          window[fill_sel][32'(win.row)+r] <= win.samples[r];
+      for (int r = 0; r < WIN_ROWS; r++) begin
+        if (win.row == 5'(BEAT_ROWS * (r / BEAT_ROWS))) begin
+          window[fill_sel][r] <= win.samples[r%BEAT_ROWS];
         end
       end
       info[fill_sel].chroma <= win.chroma;
@@ -297,11 +298,28 @@ module ntv_inter
     end
   end
 
-  // Read the list 0 copy, clamped for lanes outside a small chroma block
-  function automatic logic [7:0] list0_at(input logic [MB_ROWS-1:0][15:0][7:0] image, input int row,
-                                          input int column);
-    return image[(row<MB_ROWS)?row : MB_ROWS-1][(column<16)?column : 15];
+  // Chroma blocks sit on the 2x2 grid of their plane
+  function automatic logic chroma_hit(input logic [1:0] pair, input logic [2:0] size,
+                                      input logic [2:0] position);
+    logic [3:0] offset;
+    offset = {1'b0, position} - {1'b0, pair, 1'b0};
+    return offset < {1'b0, size};
   endfunction
+
+  function automatic logic [1:0] chroma_lane(input logic pair_low, input logic [1:0] position);
+    return position - {pair_low, 1'b0};
+  endfunction
+
+  // Rows and columns of the list 0 copy under a chroma block; lanes outside a small block wrap
+  logic [3:0][2:0] done_row;
+  logic [3:0][2:0] done_column;
+
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      done_row[k] = {done_info.y[2:1], 1'b0} + 3'(k);
+      done_column[k] = {done_info.x[2:1], 1'b0} + 3'(k);
+    end
+  end
 
   // Gather the lanes, luma or Cb in 0 to 15 and Cr in 16 to 31, with the list 0 copy for bi-prediction
   logic [LANES-1:0][7:0] own_lane;
@@ -314,13 +332,13 @@ module ntv_inter
         if (!done_info.chroma) begin
           own_lane[4*y+x] = luma_pred[y][x];
           own_lane[16+4*y+x] = luma_pred[y][x];
-          other_lane[4*y+x] = list0_at(list0, 32'(done_info.y) + y, 32'(done_info.x) + x);
+          other_lane[4*y+x] = list0[{done_info.y[3:2], 2'(y)}][{done_info.x[3:2], 2'(x)}];
           other_lane[16+4*y+x] = other_lane[4*y+x];
         end else begin
+          // Lanes outside a small chroma block wrap inside the plane and are never written
           for (int c = 0; c < 2; c++) begin
-            own_lane[16*c+4*y+x] = chroma_pred[c][y][x];
-            other_lane[16*c+4*y+x] =
-                list0_at(list0, 16 + 32'(done_info.y) + y, 8 * c + 32'(done_info.x) + x);
+            own_lane[16*c+4*y+x]   = chroma_pred[c][y][x];
+            other_lane[16*c+4*y+x] = list0[{2'b10, done_row[y]}][{1'(c), done_column[x]}];
           end
         end
         if (!done_info.bi) begin
@@ -339,17 +357,37 @@ module ntv_inter
       .result(weighted)
   );
 
+  // Place a result: a luma block on its 4x4 tile, a chroma block on the 2x2 grid of its plane
+  logic [7:0] done_rows;
+  logic [7:0] done_columns;
+  logic [7:0] write_rows;
+  logic [7:0] write_columns;
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) begin
+      done_rows[k] = chroma_hit(done_info.y[2:1], done_info.height, 3'(k));
+      done_columns[k] = chroma_hit(done_info.x[2:1], done_info.width, 3'(k));
+      write_rows[k] = chroma_hit(write_info.y[2:1], write_info.height, 3'(k));
+      write_columns[k] = chroma_hit(write_info.x[2:1], write_info.width, 3'(k));
+    end
+  end
+
   // Keep the list 0 prediction unweighted for a list 1 block that follows
   always_ff @(posedge clk) begin
     if (done_valid && !done_info.list) begin
-      for (int y = 0; y < 4; y++) begin
-        for (int x = 0; x < 4; x++) begin
-          if (!done_info.chroma) begin
-            list0[32'(done_info.y)+y][32'(done_info.x)+x] <= luma_pred[y][x];
-          end else if (3'(y) < done_info.height && 3'(x) < done_info.width) begin
-            for (int c = 0; c < 2; c++) begin
-              list0[16+32'(done_info.y)+y][8*c+32'(done_info.x)+x] <= chroma_pred[c][y][x];
-            end
+      for (int r = 0; r < 16; r++) begin
+        for (int c = 0; c < 16; c++) begin
+          if (!done_info.chroma && done_info.y[3:2] == 2'(r / 4) &&
+              done_info.x[3:2] == 2'(c / 4)) begin
+            list0[r][c] <= luma_pred[r%4][c%4];
+          end
+        end
+      end
+      for (int r = 0; r < 8; r++) begin
+        for (int c = 0; c < 16; c++) begin
+          if (done_info.chroma && done_rows[r] && done_columns[c%8]) begin
+            list0[16+r][c] <= chroma_pred[c/8][chroma_lane(done_info.y[1], 2'(r))][
+                chroma_lane(done_info.x[1], 2'(c))];
           end
         end
       end
@@ -359,14 +397,20 @@ module ntv_inter
   // Write weighted samples into the macroblock image
   always_ff @(posedge clk) begin
     if (write_valid) begin
-      for (int y = 0; y < 4; y++) begin
-        for (int x = 0; x < 4; x++) begin
-          if (!write_info.chroma) begin
-            mirror[32'(write_info.y)+y][32'(write_info.x)+x] <= weighted[4*y+x];
-          end else if (3'(y) < write_info.height && 3'(x) < write_info.width) begin
-            for (int c = 0; c < 2; c++) begin
-              mirror[16+32'(write_info.y)+y][8*c+32'(write_info.x)+x] <= weighted[16*c+4*y+x];
-            end
+      for (int r = 0; r < 16; r++) begin
+        for (int c = 0; c < 16; c++) begin
+          if (!write_info.chroma && write_info.y[3:2] == 2'(r / 4) &&
+              write_info.x[3:2] == 2'(c / 4)) begin
+            mirror[r][c] <= weighted[4*(r%4)+c%4];
+          end
+        end
+      end
+      for (int r = 0; r < 8; r++) begin
+        for (int c = 0; c < 16; c++) begin
+          if (write_info.chroma && write_rows[r] && write_columns[c%8]) begin
+            mirror[16+r][c] <= weighted[{
+              1'(c/8), chroma_lane(write_info.y[1], 2'(r)), chroma_lane(write_info.x[1], 2'(c))
+            }];
           end
         end
       end
@@ -382,11 +426,14 @@ module ntv_inter
   always_comb begin
     block_rows = '0;
     if (write_valid) begin
-      for (int y = 0; y < 4; y++) begin
-        if (!write_info.chroma) begin
-          block_rows[32'(write_info.y)+y] = 1'b1;
-        end else if (3'(y) < write_info.height) begin
-          block_rows[16+32'(write_info.y)+y] = 1'b1;
+      for (int r = 0; r < 16; r++) begin
+        if (!write_info.chroma && write_info.y[3:2] == 2'(r / 4)) begin
+          block_rows[r] = 1'b1;
+        end
+      end
+      for (int r = 0; r < 8; r++) begin
+        if (write_info.chroma && write_rows[r]) begin
+          block_rows[16+r] = 1'b1;
         end
       end
     end
@@ -471,6 +518,7 @@ module ntv_inter
   // The window's reference indices reach the weights through the table read only
   logic unused;
   assign unused = ^{sync.pic_start, win.row[4:3], write_info.bi, write_info.param_index,
+                    done_info.window_last,
                     write_info.window_last};
 
 endmodule
