@@ -53,7 +53,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 320 MHz in ASAP7
      - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path now from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. ``ntv_refc`` meets 3.125 ns with +666 ps and ``ntv_bectl`` with +941 ps after their changes (``make synth-refc``, ``make synth-bectl``, ``SYN_QUICK=1``). ``ntv_dpb`` misses. ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (scan with registered outputs) took about 100 minutes to synthesize on the loaded machine (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM) and entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst at ``u_list.short_total`` behind the search of ``ntv_dpb_list``, which compared the 32 list candidates one after another. The run was stopped in repair, so there is no timing report. That search and the substitute search are now balanced trees (commit ``e545d0f``), and mapped alone with Yosys and ABC on the slow-corner libraries (no wires, no setup margin, not the flow) the table scan has 1,807 ps of logic with the middle level of its trees registered (3,634 ps with registered outputs only) and ``ntv_dpb_mark`` 2,478 ps. ``ntv_dpb_list`` with its tree searches still has 4,364 ps of logic mapped alone, and 364,160 of the mapped gates, because the sort key of every entry is formed and compared in the cycle of each pick, so the key search still needs a register stage (or registered keys) to meet 3,125 ps. Neither change has been through the flow. After that run it was split and its table scan takes two register stages, and it has not been through the flow since.
    * - About 64 macros
-     - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
+     - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 
 Weaknesses
 ----------
@@ -137,11 +137,11 @@ Weaknesses
    * - Fenced slice records in ``ntv_mbsyn``
      - A fence could drop a slice record while ``ntv_nal`` was already sending that slice's data, and the data was then never taken, so the stream DMA stayed busy and the fence never completed. ``ntv_mbsyn`` now drains the data of a dropped slice record (assertion ``a_slice_data_taken``). The hang was seen with the two-entry picture queue, in ``damage.buserr_ring_write_slverr`` of ``make damage-bus``. A fence that cancels a slice after it starts and before its first data word arrives left that slice's data in the same way, because the flush stopped at the first word. The flush now takes the slice's first word too, and ``test-mbsyn`` reaches that case (``mbsyn-fence-first-qcif_main_slices`` and ``mbsyn-fence-first-qcif_high_cabac_slices``).
    * - One-port RAMs not proved
-     - ``make formal`` proves the one-port rule of the line buffers of ``ntv_mbsyn``, ``ntv_intra``, ``ntv_mvp`` and ``ntv_dbf``, the list table and co-located buffer of ``ntv_mvp``, the PCM ring of ``ntv_intra`` and the scaling store and coefficient ring of ``ntv_itq``, each on its whole unit with free inputs. The staging banks of ``ntv_mbsyn`` are proved on ``ntv_mbsyn_stage`` alone, with the writer's rules assumed, which are checked in simulation only. The reconstruction banks of ``ntv_dbf`` are not proved, because the rule joins ``ntv_intra``, ``ntv_dbf`` and the sync pulse of ``ntv_bectl``, and ``ntv_dbf`` alone fails with a free write bank. The POC offsets of ``ntv_nal`` are not proved. ``ntv_nal_store`` alone fails with free inputs (a slice activation in the middle of an SPS build moves the current SPS onto the entry being built), so the rule rests on the order in which ``ntv_nal`` parses, and on when ``ntv_dpb`` asks for offsets, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes. Each rule also has a concurrent assertion that runs in the unit and top-level tests.
+     - ``make formal`` proves the one-port rule of the line buffers of ``ntv_mbsyn``, ``ntv_intra``, ``ntv_mvp`` and ``ntv_dbf``, the list table and co-located buffer of ``ntv_mvp``, the PCM ring of ``ntv_intra`` and the scaling store, coefficient ring and block store of ``ntv_itq``, each on its whole unit with free inputs. The staging banks of ``ntv_mbsyn`` are proved on ``ntv_mbsyn_stage`` alone, with the writer's rules assumed, which are checked in simulation only. The reconstruction banks of ``ntv_dbf`` are not proved, because the rule joins ``ntv_intra``, ``ntv_dbf`` and the sync pulse of ``ntv_bectl``, and ``ntv_dbf`` alone fails with a free write bank. The POC offsets of ``ntv_nal`` are not proved. ``ntv_nal_store`` alone fails with free inputs (a slice activation in the middle of an SPS build moves the current SPS onto the entry being built), so the rule rests on the order in which ``ntv_nal`` parses, and on when ``ntv_dpb`` asks for offsets, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes. Each rule also has a concurrent assertion that runs in the unit and top-level tests.
    * - Flops in place of macros
-     - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
+     - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the quad stage, the quad in hand and the block being gathered of ``ntv_itq`` (1,024 bits each), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
    * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
-     - The three units are larger than their job needs, for causes in their RTL (see area against the job in ``synthesis.rst``). ``ntv_itq`` keeps a macroblock of coefficients in 7,168 bits of flops, each with its own write multiplexer, and has 91 variable multipliers, of which the 24 DC products could share those of the 4x4 core. ``ntv_inter`` keeps its window double buffer, prediction and list 0 copy in 14,208 bits of flops behind wide multiplexers. ``ntv_intra`` keeps 8,157 bits of sample registers. None was changed, because each change moves the per-macroblock cycle count of its unit or needs its unit tests rerun, for which there was no time.
+     - ``ntv_itq`` keeps its coefficient blocks in a one-port RAM and scales its DC blocks on the multipliers of its 4x4 pipeline, and ``ntv_inter`` places beats and block results without a multiplexer per sample (see area against the job in ``synthesis.rst``). The storage and multipliers counted from the RTL went down (7,168 coefficient flops to 2,432, 91 multipliers to 64), but neither unit has a new cell count from a finished synthesis, because ``make synth-itq SYN_QUICK=1`` and the by-hand Yosys maps did not finish in the time given. ``make synth-inter`` was not run. The load of ``ntv_itq`` now takes one cycle per block boundary as well as per two words, so its worst macroblock in ``make test-itq`` takes 100 cycles (72 before). The weight-times-scale products of ``ntv_itq`` are still formed per block, not once per slice. The window buffers, list 0 copy and macroblock image of ``ntv_inter`` and the sample registers of ``ntv_intra`` stay flops, because none of them is accessed one word per cycle.
    * - I_PCM buffer size
      - The I_PCM ring of ``ntv_intra`` takes one 65,536-bit macro, while 96 words (24,576 bits) would hold the seven macroblocks that can be in flight, because a 128-word one-port buffer comes out as 4 macros under the wrapper rule.
    * - Weight table of ``ntv_inter``

@@ -10,9 +10,11 @@ ntv_itq
 
 Coefficient words arrive while their macroblock is staged for step 0, three pulses before ``ntv_itq`` works on it. The words are kept, as broadcast, in a 256-word ring, and a word count per macroblock moves along with the steps. A word in the cycle of a pulse belongs to the next macroblock. The ring holds five macroblocks (the staged one and steps 0 to 3) of at most 51 words each.
 
-On its pulse ``ntv_itq`` unpacks the words of its macroblock into a coefficient array, two words (sixteen pairs) per cycle, clearing the array first. Pairs past ``coef_count`` are padding and are skipped.
+On its pulse ``ntv_itq`` unpacks the words of its macroblock into a block RAM that holds one 4x4 block of sixteen 16-bit coefficients per word, at its block id (luma 0 to 15, luma DC 16, Cb DC 17, Cr DC 18, Cb AC 20 to 23, Cr AC 24 to 27). An 8x8 block takes the four words of its 4x4 ids, each holding two rows of the 8x8 block. Pairs past ``coef_count`` are padding and are skipped. A flag per block id tells which words this macroblock has written, and a block without one reads as zero, so nothing is cleared.
 
-The ring has one port and stores quads of four words. Broadcast words are gathered in a four-word stage, and a quad is written when its fourth word arrives. The load reads one quad every other cycle and takes lanes 0 and 1 in the cycle after the read and lanes 2 and 3 in the next, skipping the words of other macroblocks. A quad that completes in a read cycle is written from the stage in the following cycle, which never has a read, so broadcast words never wait. A quad that is still being gathered is taken from the stage instead of the RAM. Lane k of the stage takes a word of the next quad no earlier than the end of cycle k + 1 after the quad completes, so both cycles after the read still see the macroblock's words. Each pointer has a lap bit, so an unread quad of the previous lap, which the RAM still holds, is told apart from the quad being gathered at the same address. That needs more than 252 words in the ring, which the five macroblocks of at most 48 words each never reach, so it is a guard for damaged records only. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
+The pairs of one block are contiguous in the record (see the record layout in the macroblock syntax page), so the load gathers one block at a time in a register and writes it into the RAM. Each cycle it takes, from the two words in hand, the pairs of the block of the first pair not yet taken, up to the first pair of another block. A 4x4 block is written through on every cycle that takes its pairs. An 8x8 block is gathered whole, because its pairs come in scan order across its four words, and it is written one word per cycle in the four cycles after its last pair, while the load waits. The luma and chroma DC blocks are also kept in registers for the DC transforms. Note that a block whose pairs came in two separate runs would keep only the second run, and that a pair of a 4x4 block with a position past 15 is dropped. A record written by ``ntv_mbsyn`` has neither.
+
+The ring has one port and stores quads of four words. Broadcast words are gathered in a four-word stage, and a quad is written when its fourth word arrives. The load reads the next quad in the last unpack cycle of the quad before and works on lanes 0 and 1, then on lanes 2 and 3, skipping the words of other macroblocks. Each half takes at least one cycle, so two reads are always at least two cycles apart. A quad that completes in a read cycle is written from the stage in the following cycle, which never has a read, so broadcast words never wait. A quad that is still being gathered is taken from the stage instead of the RAM. The quad is copied into a register in the cycle after its read, while the stage still holds the macroblock's words, because the unpack of one quad can take more cycles than the stage keeps them. Each pointer has a lap bit, so an unread quad of the previous lap, which the RAM still holds, is told apart from the quad being gathered at the same address. That needs more than 252 words in the ring, which the five macroblocks of at most 48 words each never reach, so it is a guard for damaged records only. At the same time the seven scaling words of the macroblock's slice slot are read from a small RAM that keeps them for all eight slots. The chroma QP offsets of each slot are taken from word 0 of the slice record.
 
 The scaling RAM has one port. A slice record word broadcast in the same cycle as a scaling read takes the port, and the read waits a cycle. The slot being written is never the slot being read, because a slice goes to a slot only when no step uses it. A slice record brings seven scaling words, so a load that overlaps its broadcast takes at most seven cycles longer, and only a macroblock with fewer than 28 coefficient words can notice, because a longer load has that much slack behind its scaling reads.
 
@@ -23,19 +25,18 @@ The scaling RAM has one port. A slice record word broadcast in the same cycle as
      - Cycles
      - Work
    * - Load
-     - max(2q, 7 + s) + 2, where q is the number of quads that the macroblock's words touch and s the number of scaling words broadcast during the load
-     - Unpack pairs, read scaling words, derive QP'Y and QP'C (Table 8-15)
-   * - DC
-     - 3
-     - Luma DC Hadamard for Intra 16x16, both 2x2 chroma DC transforms, with their scaling
-   * - Transform
-     - 24 to 30
-     - 4x4 blocks at one per cycle in a 5-stage pipeline, 8x8 blocks at two rows and two columns per cycle
+     - one per half quad, one more for each block that starts behind another block in the same half, four at the end of each 8x8 block, and one for the first read, at least 7 + s + 2, where s is the number of scaling words broadcast during the load
+     - Unpack pairs into the block RAM, read scaling words, derive QP'Y and QP'C (Table 8-15), register the luma DC Hadamard and both 2x2 chroma DC transforms in the last cycle
+   * - DC and transform
+     - 2 + 24 block reads + the pipeline depth
+     - Scale the luma DC block and both chroma DC blocks in the 4x4 pipeline, one per cycle, with the first block read in the third of these cycles. Then one block RAM read per cycle: 4x4 blocks at one per cycle in a 5-stage pipeline, 8x8 blocks at two rows and two columns per cycle
    * - Write
      - overlapped
      - A residual row is written as soon as every block that covers it has left the pipeline
 
-The 4x4 pipeline takes luma blocks in raster stripes and then chroma in the order Cb, Cb, Cr, Cr per stripe, so rows become complete in order. The 8x8 engine runs its row pass into one half of a two-block transpose store while the column pass reads the other half, so the chroma blocks of an 8x8 macroblock go through the 4x4 pipeline at the same time. Every valid macroblock gets all 24 rows, written as zero where it has no coefficients.
+The 4x4 pipeline takes luma blocks in raster stripes and then chroma in the order Cb, Cb, Cr, Cr per stripe, so rows become complete in order. The 8x8 engine runs its row pass into one half of a two-block transpose store while the column pass reads the other half. An 8x8 macroblock reads its sixteen row pairs first and then its eight chroma blocks, because the block RAM has one port. Every valid macroblock gets all 24 rows, written as zero where it has no coefficients.
+
+The DC blocks share the multipliers of the 4x4 pipeline. In the first three cycles of the transform the luma DC block, then the Cb and the Cr DC blocks enter the pipeline as blocks of their own kind, with the DC weight and the normAdjust of position 0 in every lane. They are rounded by their own rule (the luma DC like an 8x8 coefficient, the chroma DC as a product times 2^(QP/6) / 32) and leave the pipeline after rounding, without the transform. A coefficient block with a DC takes its DC from those results by its tag when it reaches the rounding stage, which is at least two cycles after the luma DC result is kept.
 
 Dequantized values and transform intermediates are 20 bits wide and the residual is the low 16 bits of the rounded result. A conforming stream stays inside 16 bits at every point (H.264, 8.5.12.1), so the extra bits only keep damaged content from wrapping early.
 
@@ -52,8 +53,16 @@ The storage of ``ntv_itq`` is:
      - 1,024 x 64
      - ``ntv_ram_sp``
      - 4 ``fakeram7_64x256``
-   * - Quad stage
-     - 1,024
+   * - Coefficient blocks (``u_block_ram``)
+     - 256 x 32
+     - ``ntv_ram_sp``
+     - 1 ``fakeram7_64x256``
+   * - Quad stage, quad in hand, block being gathered
+     - 1,024 each
+     - register
+     - flops
+   * - DC blocks
+     - 384
      - register
      - flops
    * - Scaling words of eight slots (``u_scaling_ram``)
@@ -414,6 +423,8 @@ ntv_inter
 
 Each window is collected in one of two window buffers (21 rows of 24 bytes). While the next window fills the other buffer, the working window is cut into 4x4 blocks, one per cycle. A block then takes five cycles: the cut, two filter stages, the weighting multiply, and the shift, offset and clip. The luma filter computes all sixteen quarter-sample positions of a 4x4 block at once (H.264, 8.4.2.2.1), and the chroma filter computes a 4x4 block of Cb and of Cr together (8.4.2.2.2).
 
+The window buffers, the list 0 copy and the macroblock image are flops. A beat writes nine rows of a window buffer at once and the filters read a 9 x 9 area at any 4x4 offset, and a block writes a 4 x 4 area of the list 0 copy and the image, so none of them is accessed one word per cycle. The writes still have few sources, because a beat starts at row 0, 9 or 18, a luma block sits on the 4x4 grid and a chroma block on the 2x2 grid of its plane. A window row takes exactly one beat row, a luma sample of the image or the list 0 copy one block lane, and a chroma sample one of at most four.
+
 The pred buffer takes whole 16-sample rows, so a row is written again from the macroblock image whenever a block changes it. Rows changed by list 1 blocks are written at once. Rows changed by list 0 blocks are written at the end of the macroblock unless a list 1 block has rewritten them, because in a bi-predicted partition the list 1 block follows. Ready rises when every row has been written.
 
 Weighted prediction
@@ -567,12 +578,12 @@ The unit testbenches count the cycles from the pulse that brings a stage its mac
      - Maximum
    * - ``ntv_itq``
      - Mixed macroblocks
-     - 50
-     - 72
+     - 58
+     - 100
    * - ``ntv_itq``
      - 40 or more coefficient words (up to 48)
-     - 62
-     - 72
+     - 85
+     - 100
    * - ``ntv_intra``
      - Intra 4x4
      - 50

@@ -273,6 +273,10 @@ ntv_dbf     13      9e377c7   11 ``fakeram7_256x256``, 2 ``fakeregfile_128x64``
 total       62
 ==========  ======  ========  ================================================
 
+The block store that ``ntv_itq`` has taken since takes one more
+``fakeram7_64x256`` by the wrapper rule, which makes 6 in ``ntv_itq`` and 63
+in all. ``make macros`` has not been run again.
+
 On commit ``2c3e900``, before the single-port line buffers and staging
 memories, the same count was 145: ``ntv_nal`` 4, ``ntv_mbsyn`` 20,
 ``ntv_mvp`` 36, ``ntv_inter`` 4, ``ntv_itq`` 12, ``ntv_intra`` 28 and
@@ -567,51 +571,107 @@ the filter threshold (1,538 ps of logic after the port).
 Area against the job
 --------------------
 
-Three back end units are far larger than their job needs, and in each the
-cause is in the RTL. In the run above ``ntv_itq`` has 490,024 cells
+Three back end units were far larger than their job needs, and in each the
+cause was in the RTL. In the parts run above ``ntv_itq`` has 490,024 cells
 (62,535 um2), ``ntv_inter`` 349,488 (42,814 um2) and ``ntv_intra`` 191,714
-(32,766 um2), while ``ntv_cabac``,
-which holds 1,024 contexts and the two-bin engine, has 115,555.
-``ntv_dpb`` (754,345 cells) is the largest part of all, but its RTL is
-being reworked for timing and is not covered here. The storage and multiplier figures below were read
-from Yosys after the coarse steps of the flow (``read_slang`` of the unit
-with ``--keep-hierarchy``, then ``proc``, ``opt``, ``wreduce``, ``alumacc``,
-``memory -nomap`` and ``stat -width``), run by hand on this tree. The cell
-counts of the units are in the results above.
+(32,766 um2), while ``ntv_cabac``, which holds 1,024 contexts and the two-bin
+engine, has 115,555. ``ntv_dpb`` (754,345 cells) is the largest part of all,
+but its RTL is being reworked for timing and is not covered here.
 
-``ntv_itq`` keeps the coefficients of a whole macroblock in flops: 28 blocks
-of 16 coefficients of 16 bits (``coef_luma`` and ``coef_other``, 7,168 bits),
-cleared for every macroblock and written from any lane of a coefficient
-word, so that each coefficient has its own write multiplexer and position
-decode. The top module holds 16,503 flop bits in all. The unit has 91
-variable multipliers: 16 scale products (8-bit weight times the 5-bit level
-scale) and 16 coefficient products (16 by 15 bits) in each of the 4x4 and
-8x8 cores, and in ``ntv_itq_dc`` three scale products and 24 DC products
-computed in 40 bits. The 24 DC products are used only in the DC state of a
-macroblock, when the 4x4 core is idle, so they could run on the 4x4 core's
-multipliers. The weight-times-scale products depend only on the slice's
-scaling lists and QP, so they could be formed once per slice and kept in
-the scaling store. The coefficients could sit in a one-port RAM of 28 words
-of 256 bits, filled in the load cycles that already exist.
+``ntv_itq`` and ``ntv_inter`` have been changed since. To compare the RTL
+before and after without the flow, each unit was mapped alone by hand with
+Yosys 0.69 in this order: ``read_slang`` with ``-D SYNTHESIS``,
+``--keep-hierarchy`` and the macros as black boxes, as the flow reads it, then
+the coarse and fine steps of ``synth -flatten`` without its ``check`` passes
+(``proc`` to ``memory -nomap``, ``opt -full``, ``memory_map``, ``techmap``),
+``dfflibmap`` and ``abc`` onto the RVT slow-corner cells of ASAP7 without the
+flow's don't-use cells, and ``stat -liberty``. There are no wires, no timing
+constraint and no resizing, so the figures compare trees with each other and
+not with the flow. The generic gate count is the ``stat`` before
+``dfflibmap``.
+
+The table counts the storage and multipliers of the two changed units as
+read from their RTL, before (commit ``6a90150``) and after.
+
+==========  ==========================================  ==========  ==========
+Unit        Item                                        Before      After
+==========  ==========================================  ==========  ==========
+ntv_itq     flops of the coefficient array, or of the   7,168       2,432
+            gathered block, quad in hand and DC copy
+ntv_itq     variable multipliers                        91          64
+ntv_itq     ``fakeram7_64x256`` macros                  5           6
+ntv_inter   sources of a window row (beat rows)         9           1
+ntv_inter   sources of a luma sample of ``mirror``      16          1
+            and ``list0``
+ntv_inter   sources of a chroma sample of ``mirror``    16          4
+            and ``list0``
+==========  ==========================================  ==========  ==========
+
+The quick maps were started on both trees of both units, but none had
+left Yosys's coarse steps (the SAT-based ``share`` pass took the longest on
+the loaded machine) when this page was last written, so there are no
+before and after cell counts of that method yet.
+
+``ntv_itq`` kept the coefficients of a whole macroblock in flops: 28 blocks of
+16 coefficients of 16 bits (7,168 bits), cleared for every macroblock and
+written from any lane of two coefficient words, so each coefficient had its
+own write multiplexer and position decode. They are now in a one-port block
+store of 32 words of 256 bits (one ``fakeram7_64x256``), written one block per
+cycle during the load and read one block or 8x8 row pair per cycle by the
+transform (see the ``ntv_itq`` section of the pixel path page). The load
+gathers one block at a time in a 1,024-bit register, and the quad in hand is
+copied into another 1,024 bits, so 2,048 flops and a DC copy of 384 flops
+replace the 7,168. The unit had 91 variable multipliers: 16 scale products
+(8-bit weight times the 5-bit level scale) and 16 coefficient products in each
+of the 4x4 and 8x8 cores, and three scale products and 24 DC products in
+``ntv_itq_dc``. The DC blocks now go through the 4x4 pipeline, whose 16
+coefficient products were widened from 16 to 20 bits for them, so 64
+multipliers are left. The weight-times-scale products depend only on the
+slice's scaling lists and QP, so they could still be formed once per slice
+and kept in the scaling store, which was not done.
+
+The change costs cycles. ``make test-itq`` gave a mean of 50 and a maximum of
+72 cycles per macroblock before, and gives 58 and 100 now. Over macroblocks
+of 40 or more coefficient words the mean went from 62 to 85, and the maximum
+from 72 to 100 in both. In ``top.qcif_ip`` (``make test-top``) the ``ntv_itq`` step took
+46.2 cycles per macroblock before, with a pulse spacing of 87.1 set by
+``ntv_dbf``. The case has not finished on the changed RTL yet. Every figure is
+below the 150 cycles of the back end budget.
 
 ``ntv_inter`` keeps its window double buffer (two windows of 21 by 24
 samples, 8,064 bits), the macroblock prediction (``mirror``, 3,072 bits) and
-the list 0 copy for averaging (``list0``, 3,072 bits) in flops, 15,729 flop
-bits in the top module. Each 9 by 9 luma window is selected from the 21 by 24
-window at any 4x4 offset, and each block result is written into ``mirror``
-and ``list0`` at any position, so the flops come with wide multiplexers on
-both sides. The 6-tap filters themselves are 163 constant multiplications,
-which map to adders.
+the list 0 copy for averaging (``list0``, 3,072 bits) in flops. None of them
+is accessed one word per cycle: a beat writes nine rows of a window, the
+filters read a 9 by 9 luma area or 5 by 5 chroma pairs of it at any 4x4
+offset in one cycle, and a block result writes and reads a 4 by 4 area of
+``mirror`` and ``list0``. So they stay flops. Their write and read
+multiplexers were wider than the access needs, because the RTL wrote a beat
+row at any window row and a block at any sample position. A beat starts at
+window row 0, 9 or 18 (``a_win_row``), so each window row now takes one beat
+row, and blocks are placed by their 4x4 tile (luma) or 2x2 grid position
+(chroma), so each sample has an enable and at most four sources. The
+per-macroblock cycles of ``make test-inter`` did not change (83 cycles for
+sixteen bi-predicted weighted 4x4 partitions in case 1). The 6-tap filters
+themselves are 163 constant multiplications, which map to adders.
 
 ``ntv_intra`` holds 8,157 flop bits in its top module, nearly all of them
 8-bit and 9-bit sample registers of the reconstruction (464 words of 9 bits
-and 448 of 8 bits). Its residual and prediction banks are flop arrays behind
-the RAM wrappers on top of that (see flops in place of macros in the known
-issues).
+and 448 of 8 bits). They were not moved into RAMs, because their access is
+not one word per cycle. The residual registers are loaded one row per cycle
+but read as a 4x4 block at any block position or as 8x8 rows. The
+reconstruction registers are written as rows, as 4x4 blocks and as 8x8 rows,
+and the 4x4 and 8x8 predictors read the column left of a block, the row above
+it and its corner at any block position in one cycle. A RAM would need the
+predictors to read their neighbours over several cycles, which changes the
+intra cycle counts of the pixel path page. Its residual and prediction banks
+are flop arrays behind the RAM wrappers on top of that (see flops in place of
+macros in the known issues).
 
-None of these was changed, because each change moves the per-macroblock
-cycle count of its unit or needs its unit tests rerun on a machine that had
-no time for them. They are listed in the known issues.
+``make synth-itq SYN_QUICK=1`` was started on the final ``ntv_itq`` RTL
+(commit ``c0ffae8``) at 09:16 UTC. When this page was last written it was
+still in the flow's Yosys synthesis (in its ``share`` pass), so the unit has
+no new cell, area or slack figure, and the table of units alone still gives
+the older runs. ``make synth-inter`` was not run.
 
 Sync pulse
 ----------

@@ -1266,7 +1266,7 @@ The depth column is read from the configuration that sby ran.
        a full FIFO.
    * - ``oneport_itq``, ``oneport_intra``, ``oneport_mvp``, ``oneport_mbsyn``, ``oneport_dbf``
      - The one-port RAMs of the unit are never read and written in the same
-       cycle: the scaling store and coefficient ring of ``ntv_itq``, the PCM
+       cycle: the scaling store, coefficient ring and block store of ``ntv_itq``, the PCM
        ring and line buffer of ``ntv_intra``, the neighbour line, list table
        and co-located buffer of ``ntv_mvp``, the neighbour lines of
        ``ntv_mbsyn`` and the line buffer of ``ntv_dbf``. The whole unit is
