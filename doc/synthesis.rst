@@ -634,8 +634,8 @@ The change costs cycles. ``make test-itq`` gave a mean of 50 and a maximum of
 72 cycles per macroblock before, and gives 58 and 100 now. Over macroblocks
 of 40 or more coefficient words the mean went from 62 to 85, and the maximum
 from 72 to 100 in both. In ``top.qcif_ip`` (``make test-top``) the ``ntv_itq`` step took
-46.2 cycles per macroblock before, with a pulse spacing of 87.1 set by
-``ntv_dbf``. The case has not finished on the changed RTL yet. Every figure is
+46.2 cycles per macroblock before and takes 47.9 now, and the pulse spacing,
+which ``ntv_dbf`` sets, went from 87.1 to 87.3. Every figure is
 below the 150 cycles of the back end budget.
 
 ``ntv_inter`` keeps its window double buffer (two windows of 21 by 24
