@@ -143,7 +143,7 @@ Weaknesses
    * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
      - ``ntv_itq`` keeps its coefficient blocks in a one-port RAM and scales its DC blocks on the multipliers of its 4x4 pipeline, and ``ntv_inter`` places beats and block results without a multiplexer per sample (see area against the job in ``synthesis.rst``). The storage and multipliers counted from the RTL went down (7,168 coefficient flops to 2,432, 91 multipliers to 64), but neither unit has a new cell count from a finished synthesis, because ``make synth-itq SYN_QUICK=1`` and the by-hand Yosys maps did not finish in the time given. ``make synth-inter`` was not run. The load of ``ntv_itq`` now takes one cycle per block boundary as well as per two words, so its worst macroblock in ``make test-itq`` takes 100 cycles (72 before). The weight-times-scale products of ``ntv_itq`` are still formed per block, not once per slice. The window buffers, list 0 copy and macroblock image of ``ntv_inter`` and the sample registers of ``ntv_intra`` stay flops, because none of them is accessed one word per cycle.
    * - Top-level tests after the area changes
-     - ``make test-top JOBS=2`` was started on the changed ``ntv_itq`` and ``ntv_inter`` RTL, but its testbench took 75 minutes to build on the loaded machine, and its cases had not finished when this list was last written. ``top.selfcheck``, ``top.selfcheck_field`` and ``top.qcif_ip`` of its first group passed, and the rest of the set was still running. ``make test-itq``, ``make test-inter``, ``make lint``, ``make elab-itq``, ``make elab-inter`` and the ``oneport_itq`` proof pass on the changed RTL.
+     - ``make test-top JOBS=2`` was started on the changed ``ntv_itq`` and ``ntv_inter`` RTL, but its testbench took 75 minutes to build on the loaded machine, and the set had not finished when this list was last written. Its first three groups passed (19 cases, ``top.qcif_ip`` among them), and the two groups of multi-context plans were still running. ``make test-itq``, ``make test-inter``, ``make lint``, ``make elab-itq``, ``make elab-inter`` and the ``oneport_itq`` proof pass on the changed RTL.
    * - I_PCM buffer size
      - The I_PCM ring of ``ntv_intra`` takes one 65,536-bit macro, while 96 words (24,576 bits) would hold the seven macroblocks that can be in flight, because a 128-word one-port buffer comes out as 4 macros under the wrapper rule.
    * - Weight table of ``ntv_inter``
