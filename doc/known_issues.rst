@@ -51,7 +51,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 320 MHz in ASAP7
      - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. ``ntv_mvp`` and ``ntv_dbf`` now load their own copy of their step's control on the pulse, and ``ntv_mvp`` its own copy of the picture record on ``pic_start``, so no path runs from those ports into their logic (see the step control of ``ntv_mvp`` and ``ntv_dbf`` in ``synthesis.rst``). ``make synth-mvp SYN_QUICK=1`` before that change gave +0.3 ps on all paths (a feedthrough from ``sync.pic`` to ``motion_wr.req_addr``, which the change cuts) and +1,252.9 ps on register paths. Its run after the change was stopped in ABC for lack of machine time, so the change has no flow figure. ``make synth-dbf`` was not run on the change, before or after, for lack of machine time. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was stopped after 83 minutes, still in the coarse synthesis of Yosys on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
    * - About 64 macros
-     - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops.
+     - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 
 Weaknesses
 ----------
@@ -145,9 +145,11 @@ Weaknesses
    * - One-port rules proved with an assumed neighbour rule
      - ``make formal`` proves the one-port rule of every RAM named in the verification guide. Three proofs assume a rule of the logic that drives the RAM's other side: ``oneport_dbf_recon`` assumes that ``ntv_intra`` writes each reconstruction row to the bank of the current step, ``oneport_nal`` that the ``ntv_nal`` parsers build a parameter set only after its start and never while a slice activates, and ``oneport_mbsyn_stage`` the writer rules of the staging banks. These rules are concurrent assertions (``a_recon_bank``, ``a_recon_write_bank``, ``a_build_order`` and the staging assertions of ``ntv_mbsyn_stage_check``), so they are checked in simulation only, on the cases that run, and not proved. ``a_build_order`` passed 65 cases of ``make test-nal`` (the run was stopped for time before its end), and the three new assertions passed the 22 top-level cases that a mutant copy of ``ntv_mem`` ran. ``make test-dbf``, ``make test-intra`` and the whole of ``make test`` have not been run with them. ``ntv_nal_store`` alone with free inputs fails the rule when a slice activation meets an SPS build, and ``abc pdr`` did not decide ``ntv_nal`` whole in 30 minutes.
    * - Flops in place of macros
-     - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the coefficient stage of ``ntv_itq`` (1,024 bits), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
+     - The residual and prediction banks and line flags of ``ntv_intra`` (13,568 bits), the quad stage, the quad in hand and the block being gathered of ``ntv_itq`` (1,024 bits each), the reconstruction banks of ``ntv_dbf`` (6,144 bits), the weight side table of ``ntv_inter`` (1,024 bits) and the list word queue of ``ntv_mvp`` (16 words) are flops now. Their area has not been measured.
    * - Area of ``ntv_itq``, ``ntv_inter`` and ``ntv_intra``
-     - The three units are larger than their job needs, for causes in their RTL (see area against the job in ``synthesis.rst``). ``ntv_itq`` keeps a macroblock of coefficients in 7,168 bits of flops, each with its own write multiplexer, and has 91 variable multipliers, of which the 24 DC products could share those of the 4x4 core. ``ntv_inter`` keeps its window double buffer, prediction and list 0 copy in 14,208 bits of flops behind wide multiplexers. ``ntv_intra`` keeps 8,157 bits of sample registers. None was changed, because each change moves the per-macroblock cycle count of its unit or needs its unit tests rerun, for which there was no time.
+     - ``ntv_itq`` keeps its coefficient blocks in a one-port RAM and scales its DC blocks on the multipliers of its 4x4 pipeline, and ``ntv_inter`` places beats and block results without a multiplexer per sample (see area against the job in ``synthesis.rst``). The storage and multipliers counted from the RTL went down (7,168 coefficient flops to 2,432, 91 multipliers to 64), but neither unit has a new cell count from a finished synthesis, because ``make synth-itq SYN_QUICK=1`` and the by-hand Yosys maps did not finish in the time given. ``make synth-inter`` was not run. The load of ``ntv_itq`` now takes one cycle per block boundary as well as per two words, so its worst macroblock in ``make test-itq`` takes 100 cycles (72 before). The weight-times-scale products of ``ntv_itq`` are still formed per block, not once per slice. The window buffers, list 0 copy and macroblock image of ``ntv_inter`` and the sample registers of ``ntv_intra`` stay flops, because none of them is accessed one word per cycle.
+   * - Top-level tests after the area changes
+     - ``make test-top JOBS=2`` was started on the changed ``ntv_itq`` and ``ntv_inter`` RTL, but its testbench took 75 minutes to build on the loaded machine, and the set had not finished when this list was last written. Its first three groups passed (19 cases, ``top.qcif_ip`` among them), and the two groups of multi-context plans were still running. ``make test-itq``, ``make test-inter``, ``make lint``, ``make elab-itq``, ``make elab-inter`` and the ``oneport_itq`` proof pass on the changed RTL.
    * - I_PCM buffer size
      - The I_PCM ring of ``ntv_intra`` takes one 65,536-bit macro, while 96 words (24,576 bits) would hold the seven macroblocks that can be in flight, because a 128-word one-port buffer comes out as 4 macros under the wrapper rule.
    * - Weight table of ``ntv_inter``
