@@ -36,6 +36,16 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
      - Reason
    * - ``damage.cabac_mvd_range``
      - In the committed stream ``qcif_cabac_pyramid_wp_noise17`` the damaged slice at macroblock 33 of the picture with POC 14 codes a CABAC mvd_l0 of 30,125 in macroblock 43. The model ends the slice there, as the mvd is outside -8,192 to 8,191, and conceals the rest of it (errmb 25). ``ntv_mbsyn`` commits macroblock 43 with that mvd and the slice runs on (errmb 2), so three pictures differ from the model. The CABAC mvd range check of the design review does not end this slice.
+
+Targets
+-------
+
+Each target of the requirements with its status and the make target that measured it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
@@ -49,7 +59,7 @@ Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. In that run 16 streams differed from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differed from the model. Their list was not kept. The interlaced streams 1 to 58 (rounds 1 to 3 of 10 and part of round 4), the first progressive round and 15 streams of rounds 12 and 23 were run again on a later tree with at most two workers (``dv/damage/run.sh`` with ``--interlaced 170`` and with ``--count 2000 --every 11 --start 12``, both stopped for time, and ``make test-damage``). They showed four causes, each listed here: the CABAC mvd range (failing test cases), bumping at a frame_num gap and a nonzero pcm_alignment_zero_bit (both in the RTL), and the transform arithmetic on damaged levels (the model, now fixed). The other 112 interlaced streams and the rest of the progressive part were not run again. The run now keeps its differences from the model in ``differences.txt`` of its build folder. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7
-     - Missed. Timed on their own synthesized netlists (``make synth-parts-report`` after ``make synth``, slow corner, before placement), ``ntv_cabac`` misses by 430 ps from the ``cabac.window`` input through the two-bin step of ``u_core`` into ``u_store/line_data``, ``ntv_mvp`` by 734 ps from the ``sync.step_ctrl`` input through ``u_nbr`` to ``u_direct/spatial_ref``, and ``ntv_dbf`` by 124 ps from the ``sync.step_ctrl`` input through ``u_gather`` to ``u_filter/tc0``. ``ntv_dpb`` misses by 8,948 ps on a register path, from ``pic_poc_bottom`` through 239 cells of the list initialization in ``u_list`` to ``u_list/picked``. ``ntv_bectl`` (+310 ps), ``ntv_host``, ``ntv_mem``, ``ntv_nal`` (+217 ps), ``ntv_mbsyn`` (+234 ps), ``ntv_intra``, ``ntv_refc`` and ``ntv_inter`` meet setup, and ``ntv_intra`` and ``ntv_refc`` have -1.6 ps and -2.0 ps of hold slack with ideal clocks. ``ntv_itq`` meets setup (+1,280 ps) and has -1.9 ps of hold slack. The cross-unit paths, the sync pulse fanout and the slack of the whole design need the joined floorplan, which has not been run. See ``synthesis.rst``. These figures are of commit ``c672dd6``. ``ntv_mvp`` and ``ntv_dbf`` now load their own copy of their step's control on the pulse, and ``ntv_mvp`` its own copy of the picture record on ``pic_start``, so no path runs from those ports into their logic (see the step control of ``ntv_mvp`` and ``ntv_dbf`` in ``synthesis.rst``). ``make synth-mvp SYN_QUICK=1`` before that change gave +0.3 ps on all paths (a feedthrough from ``sync.pic`` to ``motion_wr.req_addr``, which the change cuts) and +1,252.9 ps on register paths. Its run after the change was stopped in ABC for lack of machine time, so the change has no flow figure. ``make synth-dbf`` was not run on the change, before or after, for lack of machine time. After it, ``ntv_cabac`` decodes from its own bit buffer with every port registered and meets timing before placement with +3.8 ps (``make synth-cabac SYN_QUICK=1``), its worst path then from the request input ``req_max_coef`` through the first step prepared by an idle engine to ``step_q``, too little margin to carry into placement without a check. That first step is now prepared apart from the other steps and takes its bin pattern from compares of ``req_max_coef``, and ``make synth-cabac SYN_QUICK=1`` on that RTL meets timing before placement with +128.8 ps, from ``req_block_cat`` through the cache row checks and the fill write-back to the context RAM write data (+749.6 ps between registers). The unit has not been placed. ``ntv_mbsyn`` has not been synthesized since every residual block became one chained RESIDUAL request, whose category and fields are selected in front of the request port in the cycle of a response. ``ntv_dpb`` missed in ``make synth-dpb SYN_QUICK=1`` on commit ``0a58263`` (661,608 cells of 76,520 um2, 30,764 of them flops, and two ``fakeram7_256x256`` macros for the table RAM), which entered floorplan repair with a worst slack of -8,401 ps and 24,673 failing endpoints, the worst behind the list search of ``ntv_dpb_list``, and was stopped there. ``ntv_dpb_list`` now forms and registers the sort key of every entry before a pass, ranks one candidate per cycle through a three-stage pipeline that shares one set of 32 comparators, runs its modifications through a four-stage pipeline and sends the lists out two entries per cycle. Mapped alone (``make synth-map-ntv_dpb_list``, no wires and no placement) it has 72,587 cells of 9,337 um2, 8,191 of them flops, where the earlier mapping counted 364,160 gates and 4,364 ps of logic. With the high-fanout nets buffered (``repair_design -pre_placement``) its longest path has 2,420 ps, from ``ref_index`` through the insertion of a modification to ``parity``, so every path is under 2.6 ns before wires. The other modules of ``ntv_dpb`` mapped alone are listed in ``synthesis.rst``. ``ntv_dpb_mark`` (5,105 ps from an input) was timed only without buffering, which counts a control input with hundreds of loads as one slow gate (``ntv_dpb_rec`` went from 13,071 ps that way to 627 ps with buffering), so it is not yet known to meet 2.6 ns, and ``ntv_dpb_table`` was stopped before it was mapped. ``make synth-dpb SYN_QUICK=1`` was started on commit ``372be89`` with ``SYN_WORK`` outside the repository and was stopped after 83 minutes, still in the coarse synthesis of Yosys on the loaded machine (load average 35 to 50 on 8 cores), so there are no flow figures for the new RTL, and ``ntv_dpb`` is not shown to meet 3,125 ps. In the run of ``make synth`` on commit ``6a90150``, timed alone with the part models (``make synth-top-report``), ``ntv_cabac`` misses by 116 ps from ``cabac.req_block_cat`` into the context RAM write data and ``ntv_mvp`` by 828 ps from ``sync.step_ctrl``. At the top, where ``sync.step_ctrl`` comes from the registers of ``ntv_bectl``, the ``ntv_mvp`` path meets 3.125 ns with +0.1 ps.
+     - Not shown. Each unit is timed on its own netlist before placement at the slow corner. On the RTL as it stands, ``ntv_cabac`` meets 3.125 ns with +128.8 ps (+749.6 ps between registers, worst path from ``req_block_cat`` through the cache row checks into the context RAM write data, ``make synth-cabac SYN_QUICK=1``), ``ntv_bectl`` with +941 ps and ``ntv_refc`` with +666 ps (``make synth-bectl``, ``make synth-refc``, ``SYN_QUICK=1``, RTL unchanged since). ``ntv_mvp`` met with +0.3 ps on all paths and +1,252.9 ps between registers before it kept its own copy of the step control and picture record, which cuts its worst path (from ``sync.pic`` through the motion store address adder to ``motion_wr.req_addr``); the run after that change was stopped in ABC for machine time. ``ntv_dbf`` keeps the same copy of its step control and has not been through the flow since commit ``c672dd6``, where it missed by 124 ps from ``sync.step_ctrl``. ``ntv_dpb`` missed by 8,401 ps in its last flow run (commit ``0a58263``, list search). Its list initialization now ranks registered sort keys through a pipeline with one shared set of 32 comparators, and mapped alone with buffering (``make synth-map-ntv_dpb_list``, no wires) its longest path is 2,420 ps, with ``ntv_dpb_scan`` 1,767 ps, ``ntv_dpb_poc`` 2,446 ps and ``ntv_dpb_out`` 776 ps. ``ntv_dpb_mark`` was timed only without buffering (5,105 ps from a high-fanout input) and ``ntv_dpb_table`` was not mapped. ``make synth-dpb SYN_QUICK=1`` on the new RTL was stopped after 83 minutes in Yosys, so ``ntv_dpb`` has no flow figure. The changed ``ntv_itq`` and ``ntv_inter`` have no flow figure (``make synth-itq SYN_QUICK=1`` did not finish on the loaded machine). ``make synth SYN_QUICK=1`` on commit ``6a90150`` finished ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_mbsyn``, ``ntv_cabac``, ``ntv_mvp``, ``ntv_nal``, ``ntv_refc``, ``ntv_intra`` and the top wiring, and the top timed with the port models of the parts that have one (``make synth-top-report``) gives a worst cross-unit path of +0.1 ps, ``sync.step_ctrl`` from ``ntv_bectl`` into ``ntv_mvp``, and +4.7 ps of hold at the fast corner, ``ntv_mem`` into ``ntv_bectl``. ``ntv_cabac`` missed there by 116 ps on the RTL before its first step was taken apart. Two attempts have been made at the units that missed, and the misses and unmeasured units stand here with their best figures. See ``synthesis.rst``.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 

@@ -1982,9 +1982,12 @@ row it:
 of ``make long``, runs the whole table. The sample holds 30 rows that the
 run below showed killed by their unit's own tests, two per unit first and
 then others, drawn with ``draw_mutants.sh --sample 30``. In that run its rows
-took 5,140 s of row time against 5,240 s for the first 30 rows, the set that
-took 220 s in CI, so the stage should stay near that figure. The sample has
-not been timed in CI.
+took 5,140 s of row time against 5,240 s for the first 30 rows. In the CI
+run of the merged tree the stage took 1,058 s on 8 cores loaded by a damage
+and a performance run, with 29 rows killed and M41 gone: the bit buffer had
+moved into ``ntv_cabac_bitbuf``, so M41 left the table, and M42, which the
+run below showed killed by ``test-cabac``, took its place in the sample (run
+alone on the merged tree, killed by ``test-cabac`` in 214 s).
 
 ``make mutants-all`` was run on this tree, two rows at a time, on an 8-core
 machine at a load average of about 45, and stopped for time after 44 of
@@ -1996,7 +1999,8 @@ the 75 rows:
    * - Rows
      - Result
    * - M1 to M38, M40 to M43, M45, M46, M48
-     - Killed by the unit's own tests, 44 to 439 s a row
+     - Killed by the unit's own tests, 44 to 439 s a row. M41 has since
+       left the table (line gone).
    * - M39 (``ntv_mem_stat``, error kind)
      - Survived ``make test-mem``. ``make test-top`` passed 22 cases and then
        passed the runner's 1,800 s limit, so the row counts as a timeout,

@@ -69,7 +69,7 @@ make ci
 
 It runs `make lint` (Verilator `-Wall` and slang on the whole design), `make test` (unit and top-level tests), `make elab` (Yosys reads each unit with its hierarchy kept, as synthesis does, and the top with the units as black boxes, and finds no latch, loop, divider, undriven or multiply driven net) `make mutants` (planted faults for units whose own tests pass) and `make formal` (every SymbiYosys proof, and the same properties as assertions in Verilator). Lint runs first, and the other four stages then run side by side (`CI_PARALLEL=0` runs them one after another on a machine with little memory). `.ci/run` installs the Debian packages and calls it.
 
-`make long` runs what does not fit the CI time: every stream through `ntv_mbsyn` and through the whole decoder (`test-mbsyn-long`, `test-top-long`), all top-level cases (`test-top-all`), the proofs, the loop check of the whole design flattened (`elab-top-loops`), the 2,000 damaged streams (`make damage`), the bus-error cases (`make damage-bus`) and the performance runs (`make perf`, `make perf-mbsyn`).
+`make long` runs what does not fit the CI time: every stream through `ntv_mbsyn` and through the whole decoder (`test-mbsyn-long`, `test-top-long`), all top-level cases (`test-top-all`), the proofs, the loop check of the whole design flattened (`elab-top-loops`), the 2,000 damaged streams (`make damage`), the bus-error cases (`make damage-bus`), every planted fault (`make mutants-all`, where CI runs a fixed sample of 30) and the performance runs (`make perf`, `make perf-mbsyn`).
 
 ## Measured results
 
@@ -85,22 +85,22 @@ Every figure below names the make target that measured it. The targets of the re
 | Back end cycles per macroblock, 1920x1088 MBAFF High CABAC B-pyramid stream (`perf_1080_mbaff`) at 120 cycles of read latency | 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) on the first four pictures, 1.22 prediction read bytes per sample used; run with the `make perf` script without its build step, capped at 3,000,000 cycles | `make perf` |
 | AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
 | Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
-| Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, CABAC requests chained across syntax elements and residual blocks) | QCIF intra QP 16: 416.0 cycles per macroblock (367.7 residual, 48.3 other), 1.94 residual bins per cycle; 1080p P and B pictures: 34.0 (11.1 residual, 22.9 other) and 41.0 (21.5 residual, 19.5 other) cycles per macroblock, 1.72 and 1.85 residual bins per cycle | `make perf-mbsyn` |
+| Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, every residual block one chained request with its coded_block_flag) | QCIF intra QP 16: 407.0 cycles per macroblock (358.7 residual, 48.3 other), 1.99 residual bins per cycle; 1080p P and B pictures: 33.4 (10.5 residual, 22.9 other) and 40.0 (20.5 residual, 19.5 other) cycles per macroblock, 1.84 and 1.93 residual bins per cycle over all slices | `make perf-mbsyn` |
 | Damaged streams | 2,000 progressive streams of 12 sources (CAVLC and CABAC, weights, direct, B pyramid, several slices) and 170 interlaced streams, on the landed RTL (commit `7abfd09`): every job retired, no write outside its buffers, 18,531 of 18,531 clean slices equal to ffmpeg, 302 of 302 intact interlaced pictures, 2,170 of 2,170 streams pass; 16 streams differ from the model in the ring of damaged slices and 48 of 11,989 output pictures differ from the model, not examined | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases, every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
 | Sixteen contexts open at once (CAVLC and CABAC, frame, PAFF and MBAFF, B pyramid, weights, monochrome), DECODE commands interleaved one access unit at a time, FLUSH and CLOSE in flight, one context reopened, one fenced by a bus error and one by the back end watchdog, both rings run full | 66 pictures equal to ffmpeg and the model, PIC and DONE in order per context, every command retired once, no write outside its job's buffers (`top.multi16`); 151 pictures in the long case | `make test-top`, `make test-top-plan-long` |
 | Clearing CTRL.ENABLE in mid picture with three contexts decoding, and the fatal errors | the fetched commands retire, nothing is fetched or written after STATUS.IDLE, decoding resumes from CMD_HEAD (`top.drain`); after a command read or completion write error the block drains to IDLE with CMD_HEAD on the failing entry and recovers after reset (`top.fatal_cmd`, `top.fatal_cpl`) | `make test-top` |
 | Four 1920x1088 target streams as four contexts, one access unit of each in turn | 93.5 cycles per macroblock for the whole decoder and 1.36 prediction read bytes per sample used over the first eight of 36 pictures, capped at 6,000,000 cycles, so no picture was compared | `make perf-contexts` |
 | Reference model against ffmpeg | bit-exact on every clean stream tried, MBAFF and PAFF included | `make test-model`, `make test-recon` |
-| CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.98 bins per cycle with coded_block_flag, 2.08 over the residual requests alone | `make test-cabac` (case `cabac_qp16_s1`) |
+| CABAC engine, residual syntax of intra blocks typical of QP 16 | 1.98 bins per cycle with coded_block_flag as its own request (`cabac_qp16_s1`), 2.10 with coded_block_flag decoded inside the residual request (`cabac_qp16_joined_s1`) | `make test-cabac` |
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
 | `.ci/run` on a clean clone | 321 s on 8 cores of an idle machine, 1,733 s on 2 cores (`taskset -c 0,1`) | `.ci/run` (`make ci`) |
-| Planted faults | 30 of 30 killed; M20, M25 and M31 left the table when their line text was gone, and M31, M32 and M33 were drawn in their place | `make mutants` |
-| Synthesis at 320 MHz, slow corner | each part of `make synth SYN_QUICK=1` on commit `c672dd6`, timed on its own netlist before placement: `ntv_dpb` misses by 8,948 ps in its list initialization, `ntv_cabac` by 430 ps, `ntv_mvp` by 734 ps and `ntv_dbf` by 124 ps, each on a path from an input port, and the other parts meet setup; after the changes that followed, `ntv_cabac` +3.8 ps, `ntv_bectl` +941 ps and `ntv_refc` +666 ps (`make synth-<unit> SYN_QUICK=1`); the joined top (3.47 million cells) has no floorplan figure, because it needs more memory than a shared run may take; see `doc/synthesis.rst` | `make synth SYN_QUICK=1`, `make synth-parts-report`, `make synth-<unit> SYN_QUICK=1` |
-| Line and branch coverage over the RTL, test plan cover points | 96.6% of lines and 93.4% of branches, every cover point hit; `ntv_nal`, `ntv_itq`, `ntv_host` and `ntv_refc` under 90% in branches; run on the tree before the one-port RAMs, outside CI | `make coverage` |
-| Proofs | 18 of 18 pass: the two-bin CABAC step (unbounded), the ring writer (no overwrite bounded at 12 cycles, inside the ring unbounded), `ntv_fifo` order at depths 1 to 5 (unbounded), the one-port rules of the RAMs of `ntv_itq`, `ntv_intra`, `ntv_mvp` and `ntv_mbsyn` and the `ntv_dbf` line buffer (unbounded), with covers and the same properties in Verilator; the ring's no-overwrite rule is proved to 12 cycles only, and the one-port rules of the `ntv_dbf` reconstruction banks and the `ntv_nal` POC offsets are not proved | `make formal` |
-| Memory macros in the design | 62 (145 before the one-port line buffers and staging RAMs) | `make macros` |
+| Planted faults | 75 rows, at least five in every unit (control, arithmetic, boundary, error path and field or parity choice where the unit has one); `make mutants-all` was stopped after 44 rows, of which 42 were killed and M39 and M50 survived (listed in the known issues), and 31 rows have not run; M41 left the table when its line text was gone (the bit buffer moved into `ntv_cabac_bitbuf`), and M42 took its place in the fixed CI sample of 30 rows, which were all killed in the last CI run | `make mutants`, `make mutants-all` |
+| Synthesis at 320 MHz, slow corner | each unit timed on its own netlist before placement: `ntv_cabac` +128.8 ps (+749.6 ps between registers), `ntv_bectl` +941 ps, `ntv_refc` +666 ps (`make synth-<unit> SYN_QUICK=1`), `ntv_mvp` +0.3 ps before its step control copy; `ntv_dpb_list` 2,420 ps of logic mapped alone (`make synth-map-ntv_dpb_list`); the changed `ntv_dpb`, `ntv_mvp`, `ntv_dbf`, `ntv_itq` and `ntv_inter` have no flow figure, and the top timed with part models covers six of thirteen units; see `doc/synthesis.rst` and the known issues | `make synth-<unit> SYN_QUICK=1`, `make synth-map-<module>`, `make synth-top-report` |
+| Line and branch coverage per unit, from the unit tests only | every unit at least 94.8% of lines; branches at least 91.5% except `ntv_itq` (88.8%) and `ntv_refc` (89.1%), where Verilator does not count a branch that ends in a `return` inside a function; the top-level and damage part of the run and the test plan covergroups were not run on this tree | `make coverage` |
+| Proofs | 19 of 19 pass: the two-bin CABAC step (unbounded), the ring writer never overwriting an unread word nor writing outside the ring (unbounded, by k-induction), `ntv_fifo` order at depths 1 to 5 (unbounded), and the one-port rules of the RAMs of `ntv_itq`, `ntv_intra`, `ntv_mvp`, `ntv_mbsyn`, the `ntv_dbf` line buffer and reconstruction banks and the `ntv_nal` POC offsets (unbounded; three of them assume a rule of the neighbouring logic that is asserted there in simulation), with covers and the same properties in Verilator | `make formal` |
+| Memory macros in the design | 62 by `make macros` before the `ntv_itq` block store, which adds one by the wrapper rule (not run again) | `make macros` |
 
 Per-stage cycle counts are in `doc/backend.rst`, `doc/pixel.rst`, `doc/mbsyn.rst` and `doc/cabac.rst`, each with the test that measured it.
