@@ -598,6 +598,31 @@ units is +0.1 ps. Every figure of this section is from
 ``make synth-top-report`` on commit ``6a90150`` (RTL) with the scripts of
 this branch, and it covers six of the thirteen units.
 
+Later in the same run ``ntv_nal``, ``ntv_refc`` and ``ntv_intra`` finished
+and got their models, and the parts of ``ntv_itq``, ``ntv_dbf`` and
+``ntv_inter`` were stopped, because their RTL had changed meanwhile.
+``make synth-top-report`` on the nine units (parts of commit ``6a90150``,
+the other four as black boxes) adds these rows:
+
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+Unit        Cells    Flops   Macros  Area (um2)  Register  Alone    Hold    Worst path alone
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+ntv_nal     241,247  31,598  2       33,905      +166      +166     +21.6   ``u_store/act_pps_entry`` to ``u_ps``
+ntv_refc    312,538  35,011  19      62,908      +1,527    +797     -2.0    ``sync.pic[52]`` to ``base_acc[39]``
+ntv_intra   188,905  24,170  3       32,498      +729      +729     -1.6    ``row[0]`` to ``recon_luma[997]``
+==========  =======  ======  ======  ==========  ========  =======  ======  =====================================================
+
+With ``ntv_cabac`` modelled, the worst cross-unit path is -267 ps, from
+``cabac.req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, and the next is the
++0.1 ps ``ntv_bectl`` to ``ntv_mvp`` path above. The CABAC request port and
+the step control of ``ntv_mvp`` changed after this RTL (see the known
+issues), so both paths must be timed again. The worst hold slack is -2.0 ps
+inside ``ntv_refc`` and +2.8 ps across units (``recbc.data`` from
+``ntv_bectl`` into ``ntv_intra``), with ideal clocks. The nine parts have
+1,313,890 cells and 222,889 um2. The ``ntv_intra`` copy of the sync pulse
+has +2,687 ps of setup and +81.5 ps of hold slack and reaches 34 registers
+through 5 loads.
+
 Whole design, joined floorplan
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
