@@ -26,16 +26,7 @@ Features not built
 Failing test cases
 ------------------
 
-Every case id below is listed in ``dv/xfail.txt`` with its reason, so CI reports it apart from passes.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 70
-
-   * - Case
-     - Reason
-   * - ``damage.cabac_mvd_range``
-     - In the committed stream ``qcif_cabac_pyramid_wp_noise17`` the damaged slice at macroblock 33 of the picture with POC 14 codes a CABAC mvd_l0 of 30,125 in macroblock 43. The model ends the slice there, as the mvd is outside -8,192 to 8,191, and conceals the rest of it (errmb 25). ``ntv_mbsyn`` commits macroblock 43 with that mvd and the slice runs on (errmb 2), so three pictures differ from the model. The CABAC mvd range check of the design review does not end this slice.
+A failing case is listed in ``dv/xfail.txt`` with its reason, so CI reports it apart from passes. No case fails on this tree, so the file holds none. ``damage.cabac_mvd_range`` left the list when the macroblock state machine began to act on the CABAC mvd range check (design review), and ``top.fence_saved``, ``damage.mbaff_split_field_top`` and ``damage.mbaff_split_colocated`` left it when the model and the case followed the specification.
 
 Targets
 -------
