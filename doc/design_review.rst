@@ -185,6 +185,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - high
      - An Exp-Golomb code without a set bit in its first 32 bits is bad only once 32 bits or the end of the NAL unit are in the window. Until then the read waits.
      - ``test-nal`` case ``nal.header_gap``, whose stream beats end after every NAL header byte and stall for 40 cycles, and ``make damage``.
+   * - An I_PCM macroblock whose pcm_alignment_zero_bit is 1 in damaged data (``damage.written_paff_mixed.mixed2`` of the interlaced damage run, macroblock 19 of the picture with POC 12). ``ntv_mbsyn`` skipped the alignment bits without looking at them, committed the macroblock and ran on, so the ring, the DONE entry and three pictures differed from the model, which ends the slice there.
+     - medium
+     - The macroblock layer checks the bits up to the byte boundary, zeros before I_PCM samples and ones (cabac_alignment_one_bit) at the start of CABAC slice data, and ends the slice on any other value.
+     - ``dv/damage/run.sh`` with ``--interlaced 34 --start 16`` on the landed tree, where that stream equals the model in all six pictures, and ``make damage``.
    * - A damaged CABAC slice decodes mvd_l0 = 30,125 (a UEG3 code with a long suffix). The CAVLC path ends the slice on an mvd outside -8,192 to 8,191 horizontally or -2,048 to 2,047 vertically, but the CABAC path had no range check, so the macroblock was committed and the slice ran on (``qcif_cabac_pyramid_wp.noise17`` of ``make damage``, picture with POC 14, macroblock 43).
      - medium
      - The CABAC path checks the same ranges when the mvd element ends, and the slice ends there. The state machine did not act on that check until a written stream showed it, and the magnitude now saturates at 65,535 so that a suffix of order 15 cannot wrap into the range.

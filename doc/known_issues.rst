@@ -127,8 +127,6 @@ Weaknesses
      - The assertion ``a_cabac_req_hold`` of ``ntv_mbsyn_check`` fires in eight damaged CABAC streams of ``make damage`` (``qcif_cabac_pyramid_wp.mixed40``, ``mixed56``, ``mixed68``, ``mixed90``, ``mixed136``, ``mixed152``, ``qcif_cabac_ip.mixed68``, ``qcif_cabac_direct_spatial.mixed146``). Every job still retires and the clean slices match, but a request to ``ntv_cabac`` changes or drops while it waits. Not diagnosed, and not yet a directed case. The checker now allows a waiting request to be withdrawn together with ``cancel``, which the slice error and watchdog paths assert, and ``top.fe_watchdog`` passes with it. All eight pass in the later ``make damage`` run on the landed RTL.
    * - Bumping at a frame_num gap
      - In ``damage.written_paff_mixed.noise1`` of the interlaced damage run, a non-reference frame (POC 20) follows a frame_num gap while an unpaired field (POC 33) waits for output and the DPB is full. The model bumps the waiting field out when the gap frames are added (H.264 C.4.2, now stated in the picture manager notes, Pictures), and ``ntv_dpb`` outputs the frame first, so the two PIC entries come in the other order. The pictures themselves equal the model's. Not fixed in the RTL.
-   * - Nonzero pcm_alignment_zero_bit
-     - In ``damage.written_paff_mixed.mixed2`` of the interlaced damage run an I_PCM macroblock (19 of the picture with POC 12) has a pcm_alignment_zero_bit of 1. The model ends the slice there, as H.264 7.4.5 and the requirement on values out of range ask, and the macroblock syntax notes now list it among the errors. ``ntv_mbsyn`` commits the macroblock and the slice runs on, so the ring, the DONE entry and three pictures differ from the model. Not fixed in the RTL.
    * - Transform arithmetic on damaged levels
      - The pixel path notes gave 20-bit transform values and a 16-bit residual, but not where values wrap, and the model computed in 32 bits. A damaged CAVLC level of 6,179 at QP 32 (``damage.mbaff_cavlc_slices.noise1`` of the interlaced damage run, macroblock 77 of the second picture) wraps in the hardware and gave a 4x4 block of opposite sign. The notes now say where every value wraps (``ntv_itq``), the model follows them, and that stream equals the model. Whether ``test-itq`` reaches levels that wrap was not checked.
    * - Top-level cases on the reworked ``ntv_dpb``
