@@ -40,13 +40,13 @@ Each target of the requirements with its status and the make target that measure
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
-     - Met on every picture measured (``make perf``): I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, and B pictures 87.8 to 88.2 on the first three B pictures of ``perf_1080_pan`` and ``perf_1080_objects``. The run was capped at 4,000,000 cycles, so the later pictures of those streams and the other two target streams were not measured. On the 1920x1088 MBAFF stream ``perf_1080_mbaff`` the first four pictures took 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) cycles per macroblock, measured with the ``make perf`` script without its build step and capped at 3,000,000 cycles. None of these runs was repeated on the tree that landed last.
+     - Met on every picture (``make perf`` on commit ``f96ad63``, every stream run to its end at 120 cycles of read latency with random backpressure, each picture equal to ffmpeg and the model): on ``perf_1080_pan``, ``perf_1080_objects``, ``perf_1080_fade`` and ``perf_1080_rotate`` I pictures 90.4 to 91.2, P pictures 89.5 to 90.4 and B pictures 88.9 to 90.9 cycles per macroblock, and on the MBAFF stream ``perf_1080_mbaff`` 90.0 to 100.6. Before this run, ``make perf`` did not give the testbench the field slot layout of a stream with frame_mbs_only_flag 0, so an MBAFF stream run to its end was read back with the frame layout and failed its picture checks. The script now reads the layout from the SPS as ``dv/top/run.sh`` does, and no earlier MBAFF figure had compared pictures.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
-     - Met: 1.70 bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf``). ``make perf-mbsyn`` gives 1.99 bins per cycle over the residual syntax of QCIF intra QP 16 with each residual block one RESIDUAL request with its coded_block_flag inside (1.94 before, 1.90 with requests chained only within an element), and ``make test-cabac`` gives 2.10 in case ``cabac_qp16_joined_s1``.
+     - Met: 1.84 residual bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf`` on commit ``f96ad63``), and 1.99 over the residual syntax of QCIF intra QP 16 in ``make perf-mbsyn``, where each residual block is one RESIDUAL request with its coded_block_flag inside.
    * - The whole decoder at most 163 cycles per macroblock
-     - Missed on the intra QP 16 stream: 203 cycles per macroblock over the stream (``make perf``), limited by the front end (456 cycles per macroblock in ``make perf-mbsyn`` on QCIF intra QP 16 at the time). With CABAC requests chained across syntax elements and residual blocks, and each residual block one RESIDUAL request with its coded_block_flag inside, ``make perf-mbsyn`` gives 407.0 cycles per macroblock on QCIF intra QP 16 (358.7 of them residual syntax at 1.99 bins per cycle, 48.3 other), which is still far above 163. The residual syntax runs close to the two bins per cycle of the decision step, so the intra QP 16 rate is bounded by the bins themselves rather than by request overhead. ``make perf`` has not been run again since. On the measured pictures of the target-1 streams the front end keeps pace with the back end (about 88 cycles per macroblock), but no target-1 stream has been run to its end. Four target-1 streams as four contexts, one access unit of each in turn, took 93.5 cycles per macroblock over their first eight pictures (``make perf-contexts`` capped with ``CYCLES=6000000``).
+     - Met on every picture of the five target streams (88.9 to 100.6 cycles per macroblock, 89.7 to 93.0 over each stream, ``make perf`` on commit ``f96ad63``). Missed on the 1920x1088 intra QP 16 stream (161 bits per macroblock): 166.9 cycles per macroblock over the stream, 170.5 and 163.3 on its two pictures, limited by the front end, whose residual syntax runs at about two bins per cycle (``make perf-mbsyn`` on QCIF intra QP 16: 407.0 cycles per macroblock, 358.7 of them residual syntax, against 416.0 before the residual blocks became single requests). Going faster needs more bins per decision step, not fewer requests. RATE_PLACEHOLDER
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
-     - Met on the pictures measured (``make perf``): 1.22 to 1.44 on P pictures and 1.36 to 1.57 on B pictures, and 1.22 on the first four pictures of ``perf_1080_mbaff``.
+     - Met (``make perf`` on commit ``f96ad63``): 1.38 to 1.54 over each of the five target streams, and per picture 1.21 to 1.64 on P pictures and 1.30 to 1.58 on B pictures. The one exception is the second picture of ``perf_1080_fade``, which fades in from black and uses 384 reference samples, read in one 1,024-byte burst pair (2.67).
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on the landed RTL (commit ``7abfd09``, ``make damage`` with six workers, about 33 minutes): all 2,000 progressive streams of 12 sources, with weighted and direct prediction and the B pyramid among them, and 170 interlaced streams counted apart. Every job retired, no write left its buffers, 18,531 of 18,531 clean slices matched ffmpeg (CAVLC 10,011, CABAC 8,520) and 302 of 302 intact interlaced pictures, and all 2,170 streams passed. In that run 16 streams differed from the model in the ring records of damaged slices besides end_mb, and 48 of 11,989 output pictures differed from the model. Their list was not kept. The interlaced streams 1 to 58 (rounds 1 to 3 of 10 and part of round 4), the first progressive round and 15 streams of rounds 12 and 23 were run again on a later tree with at most two workers (``dv/damage/run.sh`` with ``--interlaced 170`` and with ``--count 2000 --every 11 --start 12``, both stopped for time, and ``make test-damage``). They showed four causes, each listed here: the CABAC mvd range (failing test cases), bumping at a frame_num gap and a nonzero pcm_alignment_zero_bit (both in the RTL), and the transform arithmetic on damaged levels (the model, now fixed). The other 112 interlaced streams and the rest of the progressive part were not run again. The run now keeps its differences from the model in ``differences.txt`` of its build folder. An earlier run on commit ``d9ef4d4`` had three misses, which were the ``ntv_nal`` header read fault of the design review.
    * - 320 MHz in ASAP7

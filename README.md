@@ -81,10 +81,10 @@ Every figure below names the make target that measured it. The targets of the re
 | Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture and a ring that wraps | match the reference model and ffmpeg | `make test-top` |
 | Every clean stream of `dv/tests/cases` through the whole decoder | 62 of 66 streams match the reference model and ffmpeg, every MBAFF, PAFF, mixed PAFF and MBAFF, B, direct, weighted, CABAC corner-case and 4096-wide stream among them; the other four refer to missing pictures on purpose and end CONCEALED as `make test-damage` expects | `make test-top-long` |
 | Back end cycles per macroblock on the QCIF CAVLC I and P stream, with the registered sync pulse | 87.1 between pulses, slowest stage `ntv_dbf` at 90.1 (`top.qcif_ip`); 142.0 and 150.6 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
-| Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure | I pictures 98.4 to 139.1, P pictures 87.8 to 128.7, B pictures 87.8 to 88.2 (the first three B pictures of `perf_1080_pan` and `perf_1080_objects`, run capped at 4,000,000 cycles) | `make perf` |
-| Back end cycles per macroblock, 1920x1088 MBAFF High CABAC B-pyramid stream (`perf_1080_mbaff`) at 120 cycles of read latency | 92.5 (I), 89.5 (P), 108.5 and 75.3 (B) on the first four pictures, 1.22 prediction read bytes per sample used; run with the `make perf` script without its build step, capped at 3,000,000 cycles | `make perf` |
-| AXI read bytes for prediction per reference sample used, same streams | 1.22 to 1.44 on P pictures, 1.36 to 1.57 on B pictures | `make perf` |
-| Front end on the 1920x1088 intra QP 16 CABAC stream | 1.70 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 203 cycles per macroblock over the stream | `make perf` |
+| Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure, every picture of `perf_1080_pan`, `perf_1080_objects`, `perf_1080_fade` and `perf_1080_rotate` run to the end (commit `f96ad63`) | I pictures 90.4 to 91.2, P pictures 89.5 to 90.4, B pictures 88.9 to 90.9; the whole decoder 88.9 to 93.0 per picture and 89.7 to 90.2 over each stream | `make perf` |
+| Back end cycles per macroblock, 1920x1088 MBAFF High CABAC B-pyramid stream (`perf_1080_mbaff`), run to the end, same settings | 90.0 to 100.6 on its nine pictures, 93.0 for the whole decoder over the stream, every picture equal to ffmpeg and the model | `make perf` |
+| AXI read bytes for prediction per reference sample used, same five streams | 1.38 to 1.54 over each stream; per picture 1.21 to 1.64 on P pictures and 1.30 to 1.58 on B pictures, except the second picture of `perf_1080_fade` (fading in from black), which uses 384 samples and reads one 1,024-byte burst pair (2.67) | `make perf` |
+| Front end on the 1920x1088 intra QP 16 CABAC stream (161 bits per macroblock) | 1.84 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 166.9 cycles per macroblock over the stream (170.5 and 163.3 on its two pictures), limited by the front end | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, every residual block one chained request with its coded_block_flag) | QCIF intra QP 16: 407.0 cycles per macroblock (358.7 residual, 48.3 other), 1.99 residual bins per cycle; 1080p P and B pictures: 33.4 (10.5 residual, 22.9 other) and 40.0 (20.5 residual, 19.5 other) cycles per macroblock, 1.84 and 1.93 residual bins per cycle over all slices | `make perf-mbsyn` |
 | Damaged streams | 2,000 progressive streams of 12 sources (CAVLC and CABAC, weights, direct, B pyramid, several slices) and 170 interlaced streams, on the landed RTL (commit `7abfd09`): every job retired, no write outside its buffers, 18,531 of 18,531 clean slices equal to ffmpeg, 302 of 302 intact interlaced pictures, 2,170 of 2,170 streams pass; 16 streams differ from the model in the ring of damaged slices and 48 of 11,989 output pictures differ from the model, not examined | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases, every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
