@@ -40,11 +40,11 @@ Each target of the requirements with its status and the make target that measure
    * - Target
      - Status
    * - 1: back end at most 150 cycles per macroblock on 1080p High CABAC B-pyramid streams
-     - Met on every picture (``make perf`` on commit ``f96ad63``, every stream run to its end at 120 cycles of read latency with random backpressure, each picture equal to ffmpeg and the model): on ``perf_1080_pan``, ``perf_1080_objects``, ``perf_1080_fade`` and ``perf_1080_rotate`` I pictures 90.4 to 91.2, P pictures 89.5 to 90.4 and B pictures 88.9 to 90.9 cycles per macroblock, and on the MBAFF stream ``perf_1080_mbaff`` 90.0 to 100.6. Before this run, ``make perf`` did not give the testbench the field slot layout of a stream with frame_mbs_only_flag 0, so an MBAFF stream run to its end was read back with the frame layout and failed its picture checks. The script now reads the layout from the SPS as ``dv/top/run.sh`` does, and no earlier MBAFF figure had compared pictures.
+     - Met on every picture (``make perf`` on commit ``f96ad63``, every stream run to its end at 120 cycles of read latency with random backpressure, each picture equal to ffmpeg and the model): on ``perf_1080_pan``, ``perf_1080_objects``, ``perf_1080_fade`` and ``perf_1080_rotate`` I pictures 90.4 to 91.2, P pictures 89.5 to 90.4 and B pictures 88.9 to 90.9 cycles per macroblock, and on the MBAFF stream ``perf_1080_mbaff`` 90.0 to 100.6. Missed on three pictures of ``perf_1080_rate``, the stream at the level 5.2 bit rate: its I picture takes 413.1 and its P pictures 224.1 and 198.5 cycles per macroblock in the back end, because the back end waits for the front end there (494 and about 200 bits per macroblock), while its B pictures take 90.8 to 112.8. Before this run, ``make perf`` did not give the testbench the field slot layout of a stream with frame_mbs_only_flag 0, so an MBAFF stream run to its end was read back with the frame layout and failed its picture checks. The script now reads the layout from the SPS as ``dv/top/run.sh`` does, and no earlier MBAFF figure had compared pictures.
    * - 2: CABAC at least 1.6 bins per cycle over residual syntax in intra slices at QP 16
      - Met: 1.84 residual bins per cycle at the ports of ``ntv_cabac`` on both pictures of the 1920x1088 intra QP 16 stream (``make perf`` on commit ``f96ad63``), and 1.99 over the residual syntax of QCIF intra QP 16 in ``make perf-mbsyn``, where each residual block is one RESIDUAL request with its coded_block_flag inside.
    * - The whole decoder at most 163 cycles per macroblock
-     - Met on every picture of the five target streams (88.9 to 100.6 cycles per macroblock, 89.7 to 93.0 over each stream, ``make perf`` on commit ``f96ad63``). Missed on the 1920x1088 intra QP 16 stream (161 bits per macroblock): 166.9 cycles per macroblock over the stream, 170.5 and 163.3 on its two pictures, limited by the front end, whose residual syntax runs at about two bins per cycle (``make perf-mbsyn`` on QCIF intra QP 16: 407.0 cycles per macroblock, 358.7 of them residual syntax, against 416.0 before the residual blocks became single requests). Going faster needs more bins per decision step, not fewer requests. RATE_PLACEHOLDER
+     - Met on every picture of the five target streams (88.9 to 100.6 cycles per macroblock, 89.7 to 93.0 over each stream, ``make perf`` on commit ``f96ad63``). Missed on the 1920x1088 intra QP 16 stream (161 bits per macroblock): 166.9 cycles per macroblock over the stream, 170.5 and 163.3 on its two pictures, limited by the front end, whose residual syntax runs at about two bins per cycle (``make perf-mbsyn`` on QCIF intra QP 16: 407.0 cycles per macroblock, 358.7 of them residual syntax, against 416.0 before the residual blocks became single requests). Going faster needs more bins per decision step, not fewer requests. On ``perf_1080_rate``, the stream made with x264 at the bit rate that level 5.2 allows at 1,958,400 macroblocks per second (144 bits per macroblock over the stream, I picture included), the whole decoder takes 159.5 cycles per macroblock over the stream, which meets 163. Its I picture (494 bits per macroblock) takes 428.6 and its two P pictures 224.1 and 198.5, limited by the front end, so the target holds over the stream and not per picture.
    * - 3: AXI read bytes for prediction under 2.5 times the reference samples used
      - Met (``make perf`` on commit ``f96ad63``): 1.38 to 1.54 over each of the five target streams, and per picture 1.21 to 1.64 on P pictures and 1.30 to 1.58 on B pictures. The one exception is the second picture of ``perf_1080_fade``, which fades in from black and uses 384 reference samples, read in one 1,024-byte burst pair (2.67).
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
@@ -174,4 +174,4 @@ Weaknesses
    * - Source lists of the one-port proofs
      - ``formal/oneport/ntv_oneport.sby`` names every source file of each proved unit by hand, not through the unit's ``.f`` list, so a new RTL file must be added there as well. A proof whose list misses a file fails with an elaboration error, as the ``ntv_mbsyn`` proof did once after two files were added.
    * - CI time
-     - ``.ci/run`` passed on a clean clone in 321 s on 8 cores of an otherwise idle machine (lint 8 s, then test 311 s, elab 86 s, mutants 220 s and formal 126 s side by side). On two cores (a clean clone run with ``taskset -c 0,1`` while a ``make damage`` run used the other six cores) it passed in 1,733 s: lint 12 s, then test 1,721 s, elab 619 s, mutants 1,032 s and formal 581 s side by side. Both are within the CI limits of 15 minutes on 8 cores and 60 minutes on 2, and the ten-minute aim is met on 8 cores only. An earlier run of an older tree took 1,457 s on 8 cores of a machine loaded by other jobs (load average 9 to 20), so the load of the machine decides most of the wall time.
+     - Not shown on this tree on an idle machine. ``.ci/run`` passed on a clean clone of commit ``f96ad63`` in 1,099 s on 8 cores while a ``make damage`` and a ``make perf`` run built their testbenches beside it (lint, then test 1,009 s, elab 260 s, mutants 1,058 s and formal 327 s side by side), and in 3,699 s pinned to two cores with ``taskset -c 0,1`` while the same runs used the other six cores (lint 36 s, then test 3,542 s, mutants 3,657 s, elab 927 s and formal 780 s). Both are over the limits of 15 minutes on 8 cores and 60 minutes on 2, on a loaded machine. The mutant stage grew from 220 s: the sample now has rows of every unit, and each mutant copy builds the reference model again because its include path is absolute (see Mutant copies and the reference model). The earlier tree passed in 321 s on 8 idle cores and 1,733 s on two.

@@ -85,6 +85,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Back end cycles per macroblock, 1920x1088 MBAFF High CABAC B-pyramid stream (`perf_1080_mbaff`), run to the end, same settings | 90.0 to 100.6 on its nine pictures, 93.0 for the whole decoder over the stream, every picture equal to ffmpeg and the model | `make perf` |
 | AXI read bytes for prediction per reference sample used, same five streams | 1.38 to 1.54 over each stream; per picture 1.21 to 1.64 on P pictures and 1.30 to 1.58 on B pictures, except the second picture of `perf_1080_fade` (fading in from black), which uses 384 samples and reads one 1,024-byte burst pair (2.67) | `make perf` |
 | Front end on the 1920x1088 intra QP 16 CABAC stream (161 bits per macroblock) | 1.84 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 166.9 cycles per macroblock over the stream (170.5 and 163.3 on its two pictures), limited by the front end | `make perf` |
+| Whole decoder on `perf_1080_rate`, 1920x1088 High CABAC at the level 5.2 bit rate (144 bits per macroblock) | 159.5 cycles per macroblock over the stream; 428.6 on the I picture and 224.1 and 198.5 on the P pictures, where the front end limits, and 90.9 to 112.8 on the B pictures; 1.57 prediction read bytes per sample used | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, every residual block one chained request with its coded_block_flag) | QCIF intra QP 16: 407.0 cycles per macroblock (358.7 residual, 48.3 other), 1.99 residual bins per cycle; 1080p P and B pictures: 33.4 (10.5 residual, 22.9 other) and 40.0 (20.5 residual, 19.5 other) cycles per macroblock, 1.84 and 1.93 residual bins per cycle over all slices | `make perf-mbsyn` |
 | Damaged streams | 2,000 progressive streams of 12 sources (CAVLC and CABAC, weights, direct, B pyramid, several slices) and 170 interlaced streams, on the landed RTL (commit `7abfd09`): every job retired, no write outside its buffers, 18,531 of 18,531 clean slices equal to ffmpeg, 302 of 302 intact interlaced pictures, 2,170 of 2,170 streams pass; 16 streams differ from the model in the ring of damaged slices and 48 of 11,989 output pictures differ from the model, not examined | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases, every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
@@ -96,7 +97,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
-| `.ci/run` on a clean clone | 321 s on 8 cores of an idle machine, 1,733 s on 2 cores (`taskset -c 0,1`) | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone (commit `f96ad63`) | passed in 1,099 s on 8 cores and in 3,699 s on 2 cores (`taskset -c 0,1`), both beside a damage and a performance run on the same machine, so neither is an idle figure and both are over the CI time limits (known issues) | `.ci/run` (`make ci`) |
 | Planted faults | 75 rows, at least five in every unit (control, arithmetic, boundary, error path and field or parity choice where the unit has one); `make mutants-all` was stopped after 44 rows, of which 42 were killed and M39 and M50 survived (listed in the known issues), and 31 rows have not run; M41 left the table when its line text was gone (the bit buffer moved into `ntv_cabac_bitbuf`), and M42 took its place in the fixed CI sample of 30 rows, which were all killed in the last CI run | `make mutants`, `make mutants-all` |
 | Synthesis at 320 MHz, slow corner | each unit timed on its own netlist before placement: `ntv_cabac` +128.8 ps (+749.6 ps between registers), `ntv_bectl` +941 ps, `ntv_refc` +666 ps (`make synth-<unit> SYN_QUICK=1`), `ntv_mvp` +0.3 ps before its step control copy; `ntv_dpb_list` 2,420 ps of logic mapped alone (`make synth-map-ntv_dpb_list`); the changed `ntv_dpb`, `ntv_mvp`, `ntv_dbf`, `ntv_itq` and `ntv_inter` have no flow figure, and the top timed with part models covers six of thirteen units; see `doc/synthesis.rst` and the known issues | `make synth-<unit> SYN_QUICK=1`, `make synth-map-<module>`, `make synth-top-report` |
 | Line and branch coverage per unit, from the unit tests only | every unit at least 94.8% of lines; branches at least 91.5% except `ntv_itq` (88.8%) and `ntv_refc` (89.1%), where Verilator does not count a branch that ends in a `return` inside a function; the top-level and damage part of the run and the test plan covergroups were not run on this tree | `make coverage` |
