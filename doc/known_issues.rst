@@ -19,7 +19,7 @@ Features not built
    * - Four 1080p contexts (``make perf-contexts``)
      - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
-     - ``make synth`` keys every part by its sources and flow settings, takes a part with a matching key from ``SYN_REUSE``, and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined floorplan, which needs about 17 GB. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. In the run on commit ``6a90150`` (``SYN_QUICK=1``, 9 GB) six of the thirteen units finished synthesis and their models by the time of writing (``ntv_host``, ``ntv_mem``, ``ntv_mbsyn``, ``ntv_bectl``, ``ntv_mvp``, and ``ntv_cabac`` without its model), ``ntv_dpb`` was killed by the kernel when the machine ran out of memory, and ``ntv_itq``, ``ntv_refc``, ``ntv_nal``, ``ntv_intra``, ``ntv_dbf`` and ``ntv_inter`` were still in synthesis or waiting for memory. So the whole-design table (``make synth-top-report``) covers six units: the worst cross-unit path is ``sync.step_ctrl[521]`` from ``ntv_bectl`` into ``ntv_mvp`` at +0.1 ps, the worst top-level hold slack +4.7 ps (``ntv_mem`` into ``ntv_bectl``), and the ``ntv_mvp`` pulse copy reaches 2,305 registers. The other pulse copies, ``ntv_dpb`` and the back end data path have no top-level figure yet. The run goes on in ``/work/syn/top``, and ``make synth-top-report`` gives the whole table once its parts have models. The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` keys every part by its sources and flow settings, takes a part with a matching key from ``SYN_REUSE``, and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined floorplan, which needs about 17 GB. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. In the run on commit ``6a90150`` (``SYN_QUICK=1``, 9 GB) nine of the thirteen units finished synthesis and got their models (``ntv_host``, ``ntv_mem``, ``ntv_mbsyn``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_cabac``, ``ntv_nal``, ``ntv_refc`` and ``ntv_intra``). ``ntv_dpb`` was killed by the kernel when the machine ran out of memory, and ``ntv_itq``, ``ntv_dbf`` and ``ntv_inter`` were stopped because their RTL had changed meanwhile. So the whole-design table (``make synth-top-report``) covers nine units, with the other four as black boxes, and the pulse copies of ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` are untimed (see the 320 MHz row below for its figures). The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
      - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first residual block (luma 8x8 blocks included), and the residual blocks, each of which is one RESIDUAL request with its coded_block_flag inside (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock, and a remainder does not share a request with the next mode's flag. These elements cost little on ``intra_qp16``, where residual syntax takes 358.7 of 407.0 cycles per macroblock at 1.99 bins per cycle (``make perf-mbsyn``), close to the two bins per cycle of the engine.
 

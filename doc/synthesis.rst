@@ -152,7 +152,7 @@ in another work folder can stand in for the part:
 
 .. code-block:: sh
 
-   make synth SYN_QUICK=1 SYN_REUSE=/work/syn/dpb:/work/syn/inter
+   make synth SYN_QUICK=1 SYN_REUSE=../syn-dpb:../syn-inter
 
 ``syn/parts.py`` looks for ``<folder>/ntv_<unit>/results/asap7/ntv_<unit>/base``
 (the layout of ``make synth-<unit>``) and for the same path under
