@@ -284,7 +284,7 @@ ntv_dpb_poc       6,465   833       2,446        2,446       ``offset_sum_all`` 
 ntv_dpb_scan      34,268  3,734     1,767        1,767       ``bump_mid`` to ``bump_poc``
 ntv_dpb_mark      11,326  1,217     none         5,105       the ``mmco_index`` input to ``table_next``
 ntv_dpb_rec       12,281  1,221     none         627         the ``expected_mb`` input to ``recw.data``
-ntv_dpb_table     stopped
+ntv_dpb_table     \-      \-        \-           \-          stopped before it was mapped
 ================  ======  ========  ===========  ==========  ===============================================
 
 The rows of ``ntv_dpb_list``, ``ntv_dpb_out``, ``ntv_dpb_rec``, ``ntv_dpb_poc``,
