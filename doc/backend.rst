@@ -312,7 +312,7 @@ In temporal direct mode, refIdxL1 is 0 and refIdxL0 is the lowest list 0 index w
 
 A field macroblock of an MBAFF frame counts two fields per list entry. refIdxL0 is 2i for the field of its own parity and 2i + 1 for the other one, where i is the lowest of the first 16 list 0 entries with the matching serial number. tb and td are taken from field POCs: the current macroblock's parity of the current frame, the same parity of RefPicList1[0], and the matched field of entry i.
 
-td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant table indexed by |td| - 1 and takes the sign of td. The list 0 table holds, for each of the 32 list 0 entries, the serial number, parity and DistScaleFactor (or the long-term case). For the first 16 entries it also holds four field DistScaleFactors, one for each parity of the current macroblock and of the reference field. It is built from the reference RAMs two entries per cycle in a three-stage pipeline with ten multipliers at the first temporal direct macroblock of a slice, and kept until another slice record takes the slot. The four co-located 8x8 blocks are matched against all 32 entries in one cycle. Each 4x4 block then takes one cycle in a three-stage pipeline with one multiply per vector component.
+td and tb are clipped to [-128, 127], so tx comes from a 128-entry constant table indexed by the magnitude of td minus 1 and takes the sign of td. The list 0 table holds, for each of the 32 list 0 entries, the serial number, parity and DistScaleFactor (or the long-term case). For the first 16 entries it also holds four field DistScaleFactors, one for each parity of the current macroblock and of the reference field. It is built from the reference RAMs two entries per cycle in a three-stage pipeline with ten multipliers at the first temporal direct macroblock of a slice, and kept until another slice record takes the slot. The four co-located 8x8 blocks are matched against all 32 entries in one cycle. Each 4x4 block then takes one cycle in a three-stage pipeline with one multiply per vector component.
 
 Co-located read
 ~~~~~~~~~~~~~~~

@@ -843,9 +843,9 @@ Unit        RTL        Cells    Macros  Area (um2)  Register   All paths  Hold (
 ==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
 ntv_mvp     before     138,773  6       33,017      +1,252.9   +0.3       +1.4       ``make synth-mvp``
                                                                                      ``SYN_QUICK=1``
-ntv_mvp     after      not finished
-ntv_dbf     before     not run
-ntv_dbf     after      not run
+ntv_mvp     after      \-       \-      \-          \-         \-         \-         not finished
+ntv_dbf     before     \-       \-      \-          \-         \-         \-         not run
+ntv_dbf     after      \-       \-      \-          \-         \-         \-         not run
 ==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
 
 "Before" is the RTL of commit ``6a90150``, and "after" the RTL with the
