@@ -358,7 +358,8 @@ Stage  Work
 =====  ==================================================================
 
 The order equals that of a repeated minimum search with ties to the lower
-entry. The most recent decoded picture, which replaces a missing entry, comes
+entry. The table index is not seen at the ports, so the interface
+specification leaves the order of equal POCs open (see its error map). The most recent decoded picture, which replaces a missing entry, comes
 from a tree registered after its third level and is ready two cycles after the
 start. Modifications (``modification_of_pic_nums_idc`` 0 to 2) go through a
 four-stage pipeline at one per cycle: the picture number prediction, the

@@ -48,7 +48,7 @@ The top level ``ntv_top`` has flat ports. Every signal is sampled on the rising 
 Clock and reset
 ---------------
 
-The block has one clock domain, so a reset always resets the whole block. While ``rst_n`` is low the register slave holds AWREADY, WREADY and ARREADY low, and the memory master holds ARVALID, AWVALID, WVALID, RREADY and BREADY low. These readies stay low in the first cycle after ``rst_n`` rises, and the block accepts transfers from the second cycle on. A register access that is offered in the first cycle after reset is therefore taken one cycle later.
+The block has one clock domain, so a reset always resets the whole block. While ``rst_n`` is low the register slave holds AWREADY, WREADY and ARREADY low, and the memory master holds ARVALID, AWVALID, WVALID, RREADY and BREADY low. Counting as edge 1 the first rising edge of ``clk`` that samples ``rst_n`` high, the readies are low at every edge up to edge 1, so a transfer completes at edge 2 at the earliest. A read taken at edge 2 returns STATUS.IDLE 1 and IRQ_STATUS 0. A register access that is offered before edge 2 waits for it.
 
 Reset sets every register to the value in the register table, closes every context and forgets every job. Because the ring registers are cleared, you must program both rings again before you set CTRL.ENABLE. Reset does not touch memory.
 
@@ -87,7 +87,7 @@ Every register is 32 bits wide. A write applies only the bytes whose WSTRB bit i
      - STATUS
      - RO
      - 0x1
-     - Bit 0 IDLE, bit 1 FATAL. IDLE reads 1 from the second cycle after reset.
+     - Bit 0 IDLE, bit 1 FATAL. IDLE reads 1 from edge 2 after reset (see Clock and reset).
    * - 0x010
      - CMD_BASE_LO
      - RW
@@ -317,10 +317,10 @@ Statuses
      - When
    * - 0
      - OK
-     - The command finished and every macroblock of its pictures was decoded from the stream.
+     - The command finished, every macroblock of its pictures was decoded from the stream, no slice of it was bad and no reference picture was substituted.
    * - 1
      - CONCEALED
-     - Some macroblock was concealed, or a reference picture was substituted (a frame_num gap, a missing reference, a bad MMCO). A picture that follows a frame_num gap ends its command CONCEALED when the SPS does not allow gaps, even if no list of the command uses the gap frames, because a reference picture was lost. A parameter set with a field out of range is dropped, so its slices refer to an unknown parameter set and are bad slices (CONCEALED, not UNSUPPORTED).
+     - Some macroblock was concealed, a reference picture was substituted (a frame_num gap, a missing reference, a bad MMCO), or a slice of the command was bad. A command whose slice lists hold a frame of a frame_num gap ends CONCEALED, whether or not the SPS allows gaps. A picture that follows a frame_num gap ends its command CONCEALED when the SPS does not allow gaps, even if no list of the command uses the gap frames, because a reference picture was lost. A parameter set with a field out of range is dropped, so its slices refer to an unknown parameter set and are bad slices (CONCEALED, not UNSUPPORTED).
    * - 2
      - BUS_ERROR
      - A transaction issued for this command was answered SLVERR or DECERR. The context is reset.
@@ -342,7 +342,7 @@ A status reports the worst event of the command in the order BAD_COMMAND, BUS_ER
 Interrupt
 ---------
 
-IRQ_STATUS.CPL is set each time CPL_TAIL moves. IRQ_STATUS.FATAL is set when the fatal status is set. IRQ_STATUS.IDLE is set when STATUS.IDLE rises, which includes the rise two cycles after reset. A bit stays set until you write 1 to it, and an event in the same cycle as the clear wins. ``irq`` is a register that is high while any bit of IRQ_STATUS is set together with the same bit of IRQ_ENABLE. It rises in the same cycle as the status bit, and it follows a write of IRQ_ENABLE one cycle after the write takes effect.
+IRQ_STATUS.CPL is set each time CPL_TAIL moves. IRQ_STATUS.FATAL is set when the fatal status is set. IRQ_STATUS.IDLE is set when STATUS.IDLE rises, and after reset it is set at edge 2 (see Clock and reset). A bit stays set until you write 1 to it, and an event in the same cycle as the clear wins. ``irq`` is a register that is high while any bit of IRQ_STATUS is set together with the same bit of IRQ_ENABLE. It rises in the same cycle as the status bit, and it follows a write of IRQ_ENABLE one cycle after the write takes effect.
 
 To avoid missing an entry, clear IRQ_STATUS.CPL before you read CPL_TAIL, then process every entry up to the tail.
 
@@ -556,6 +556,8 @@ The error map follows the pages at offset pages * 2,048: one byte per macroblock
      - Decoded with a substituted reference
    * - 3
      - Predicted from a picture that had errors
+
+A gap frame of a frame_num gap takes the POC of the picture it points at, and the order of two list entries with equal POC is not given at the ports. A macroblock that predicts from a picture that a gap frame also points at may therefore be mapped 2.
 
 .. list-table::
    :header-rows: 1
