@@ -1251,6 +1251,411 @@ module ntv_top_tb;
     end
   endtask
 
+  // Enable and fatal sweeps. DECODE commands of length 0 run behind a 64-entry command ring with
+  // reads of 40 cycles and no backpressure, so each step moves the stop by exactly one cycle
+  // against the command fetch.
+  localparam int unsigned SWEEP_CMD_ENTRIES = 64;
+  localparam int unsigned SWEEP_STEPS = 131;
+  localparam int unsigned SWEEP_DECODES = 4;
+  localparam int unsigned SWEEP_FATAL_DECODES = 30;
+  localparam int unsigned SWEEP_LATENCY = 40;
+  localparam int unsigned SWEEP_QUIET_CYCLES = 400;
+  localparam int unsigned SWEEP_WAIT_LIMIT = 50_000;
+
+  // The fetch reads at most two entries ahead, so no more than two reads may follow a stop
+  localparam int unsigned SWEEP_READS_AFTER_STOP = 2;
+
+  bit sweep_mode = 0;
+
+  // Port state of the current step
+  int unsigned sweep_next_entry = 0;
+  int unsigned sweep_tail_entry = 0;
+  int unsigned sweep_cmd_reads = 0;
+  int unsigned sweep_reads_after_stop = 0;
+  int sweep_reads_outstanding = 0;
+  int sweep_writes_outstanding = 0;
+  bit sweep_clear_armed = 0;
+  bit sweep_fatal_armed = 0;
+  bit sweep_stopped = 0;
+  bit sweep_quiet = 0;
+  longint sweep_tail_cycle = -1;
+  longint sweep_stop_cycle = -1;
+  longint sweep_error_cycle = -1;
+  time sweep_stop_time = 0;
+  int unsigned sweep_failed_steps = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_reads_outstanding = 0;
+      sweep_writes_outstanding = 0;
+      sweep_next_entry = 0;
+    end else if (sweep_mode) begin
+      // Count transactions and check that command reads take the entries before the tail in order
+      if (m_axi_arvalid && m_axi_arready) begin
+        sweep_reads_outstanding++;
+        if (int'(m_axi_arid) == RD_HOST_CMD) begin
+          if (longint'(m_axi_araddr) != CMD_BASE + longint'(sweep_next_entry) * 64 ||
+              sweep_next_entry == sweep_tail_entry)
+            fail($sformatf(
+                 "command read of 0x%0h at cycle %0d, the next entry is %0d and CMD_TAIL is %0d",
+                 m_axi_araddr,
+                 cycle,
+                 sweep_next_entry,
+                 sweep_tail_entry
+                 ));
+          sweep_next_entry = (sweep_next_entry + 1) % SWEEP_CMD_ENTRIES;
+          sweep_cmd_reads++;
+          if (sweep_stopped) sweep_reads_after_stop++;
+        end
+      end
+      if (m_axi_rvalid && m_axi_rready && m_axi_rlast) sweep_reads_outstanding--;
+      if (m_axi_awvalid && m_axi_awready) sweep_writes_outstanding++;
+      if (m_axi_bvalid && m_axi_bready) begin
+        sweep_writes_outstanding--;
+        if (m_axi_bresp != 2'b00 && sweep_error_cycle < 0) sweep_error_cycle = longint'(cycle);
+      end
+
+      // Nothing may be fetched or written while idle
+      if (sweep_quiet && (m_axi_arvalid || m_axi_awvalid)) begin
+        fail($sformatf("AXI address offered at cycle %0d after STATUS.IDLE", cycle));
+        sweep_quiet = 0;
+      end
+
+      // Note when the tail moves and when the fetch must stop
+      if (s_axil_awvalid && s_axil_awready) begin
+        if (s_axil_awaddr == REG_CMD_TAIL) sweep_tail_cycle = longint'(cycle);
+        if (s_axil_awaddr == REG_CTRL && !s_axil_wdata[0] && sweep_clear_armed) begin
+          sweep_clear_armed = 0;
+          sweep_stopped = 1;
+          sweep_stop_cycle = longint'(cycle);
+          sweep_stop_time = $time;
+        end
+      end
+      if (irq && sweep_fatal_armed) begin
+        sweep_fatal_armed = 0;
+        sweep_stopped = 1;
+        sweep_stop_cycle = longint'(cycle);
+        sweep_stop_time = $time;
+      end
+    end
+  end
+
+  // Write one command entry at the software tail, without moving CMD_TAIL
+  function automatic void sweep_put(logic [7:0] opcode, int unsigned tag, bit expect_done);
+    longint unsigned entry;
+    drv_expect_t expect_entry;
+    entry = CMD_BASE + longint'(drv_cmd_tail) * 64;
+    u_axi_mem.mem_fill(entry, 64, 8'h00);
+    u_axi_mem.mem_write8(entry, opcode);
+    u_axi_mem.mem_write8(entry + 1, 8'(CTX));
+    u_axi_mem.mem_write32(entry + 4, tag);
+    if (opcode == OP_OPEN) begin
+      u_axi_mem.mem_write64(entry + 8, DPB_BASE);
+      u_axi_mem.mem_write64(entry + 16, IBUF_BASE);
+      u_axi_mem.mem_write32(entry + 24, SLOTS);
+      u_axi_mem.mem_write32(entry + 28, slot_bytes);
+      u_axi_mem.mem_write32(entry + 32, IBUF_BYTES);
+    end else if (opcode == OP_DECODE) begin
+      u_axi_mem.mem_write64(entry + 8, STREAM_BASE);
+    end
+    if (expect_done) begin
+      expect_entry.ctx = CTX;
+      expect_entry.tag = longint'(tag);
+      expect_entry.opcode = int'(opcode);
+      expect_entry.exp_status = ST_OK;
+      drv_expect.push_back(expect_entry);
+    end
+    drv_cmd_tail = (drv_cmd_tail + 1) % SWEEP_CMD_ENTRIES;
+  endfunction
+
+  task automatic sweep_move_tail();
+    sweep_tail_entry = drv_cmd_tail;
+    u_axil.axil_write(REG_CMD_TAIL, drv_cmd_tail);
+  endtask
+
+  task automatic sweep_wait_retired(string label, output bit ok);
+    int unsigned waited;
+    waited = 0;
+    while (drv_expect.size() != 0 && waited < SWEEP_WAIT_LIMIT) begin
+      repeat (50) @(posedge clk);
+      waited += 50;
+      drv_cpl_poll();
+    end
+    ok = drv_expect.size() == 0;
+    if (!ok)
+      fail($sformatf("%s: %0d commands not retired after %0d cycles", label, drv_expect.size(),
+                     waited));
+  endtask
+
+  task automatic sweep_wait_status(string label, int unsigned bit_index, output bit seen);
+    logic [31:0] status;
+    int unsigned waited;
+    waited = 0;
+    seen = 0;
+    while (waited < SWEEP_WAIT_LIMIT) begin
+      u_axil.axil_read(REG_STATUS, status);
+      if (status[bit_index]) begin
+        seen = 1;
+        return;
+      end
+      repeat (10) @(posedge clk);
+      waited += 10;
+    end
+    fail($sformatf("%s: STATUS 0x%0h, bit %0d not set after %0d cycles", label, status, bit_index,
+                   waited));
+  endtask
+
+  // Watch the address channels while idle and check that neither ring index moves
+  task automatic sweep_hold_quiet(string label, logic [31:0] head, logic [31:0] cpl_tail);
+    logic [31:0] head_later;
+    logic [31:0] cpl_tail_later;
+    repeat (SWEEP_QUIET_CYCLES) @(posedge clk);
+    u_axil.axil_read(REG_CMD_HEAD, head_later);
+    u_axil.axil_read(REG_CPL_TAIL, cpl_tail_later);
+    sweep_quiet = 0;
+    if (head_later != head || cpl_tail_later != cpl_tail)
+      fail($sformatf("%s: CMD_HEAD %0d to %0d and CPL_TAIL %0d to %0d while idle", label, head,
+                     head_later, cpl_tail, cpl_tail_later));
+  endtask
+
+  // Check the port state when STATUS.IDLE has been read as set
+  function automatic void sweep_check_idle(string label, int unsigned fetched);
+    if (sweep_reads_outstanding != 0 || sweep_writes_outstanding != 0)
+      fail($sformatf("%s: %0d reads and %0d writes outstanding at STATUS.IDLE", label,
+                     sweep_reads_outstanding, sweep_writes_outstanding));
+    if (sweep_cmd_reads != fetched)
+      fail($sformatf("%s: %0d command reads on the bus, CMD_HEAD moved by %0d", label,
+                     sweep_cmd_reads, fetched));
+    if (sweep_reads_after_stop > SWEEP_READS_AFTER_STOP)
+      fail($sformatf("%s: %0d command reads after the stop", label, sweep_reads_after_stop));
+  endfunction
+
+  // One step of the enable sweep: four commands, CTRL.ENABLE cleared after a delay, drain,
+  // enable again and retire the rest
+  task automatic enable_fetch_step(int unsigned step);
+    string label;
+    string verdict;
+    int unsigned head_start;
+    int unsigned dones_start;
+    int unsigned errors_start;
+    int unsigned fetched;
+    logic [31:0] head_idle;
+    logic [31:0] cpl_tail_idle;
+    logic [31:0] head_end;
+    longint idle_cycle;
+    bit idle;
+    bit ok;
+    label = $sformatf("enable_fetch step %0d", step);
+    errors_start = errors;
+    head_start = drv_cmd_tail;
+    dones_start = drv_dones.size();
+    for (int k = 0; k < SWEEP_DECODES; k++)
+      sweep_put(OP_DECODE, 1000 + step * SWEEP_DECODES + k, 1);
+    sweep_cmd_reads = 0;
+    sweep_reads_after_stop = 0;
+    sweep_stopped = 0;
+    sweep_clear_armed = 1;
+
+    // Move the tail, then clear the enable after the step's delay
+    sweep_move_tail();
+    repeat (step) @(posedge clk);
+    u_axil.axil_write(REG_CTRL, 32'h0);
+
+    // Drain to STATUS.IDLE
+    sweep_wait_status(label, 0, idle);
+    if (!idle) finish_test();
+    sweep_quiet = 1;
+    idle_cycle = longint'(cycle);
+    u_axil.axil_read(REG_CMD_HEAD, head_idle);
+    u_axil.axil_read(REG_CPL_TAIL, cpl_tail_idle);
+    checks++;
+    fetched = (int'(head_idle) + SWEEP_CMD_ENTRIES - head_start) % SWEEP_CMD_ENTRIES;
+    sweep_check_idle(label, fetched);
+    if (fetched > SWEEP_DECODES)
+      fail($sformatf("%s: CMD_HEAD moved by %0d past %0d new entries", label, fetched,
+                     SWEEP_DECODES));
+    if ((int'(cpl_tail_idle) + CPL_ENTRIES - int'(drv_cpl_head)) % CPL_ENTRIES != fetched)
+      fail($sformatf("%s: %0d commands fetched, CPL_TAIL moved from %0d to %0d at STATUS.IDLE",
+                     label, fetched, drv_cpl_head, cpl_tail_idle));
+    drv_cpl_poll();
+    if (drv_dones.size() - dones_start != fetched)
+      fail($sformatf("%s: %0d DONE entries at STATUS.IDLE for %0d fetched commands", label,
+                     drv_dones.size() - dones_start, fetched));
+    sweep_hold_quiet(label, head_idle, cpl_tail_idle);
+
+    // Enable again: the fetch resumes at CMD_HEAD and the rest retire
+    u_axil.axil_write(REG_CTRL, 32'h1);
+    sweep_wait_retired(label, ok);
+    u_axil.axil_read(REG_CMD_HEAD, head_end);
+    if (head_end != drv_cmd_tail || sweep_cmd_reads != SWEEP_DECODES)
+      fail($sformatf("%s: CMD_HEAD %0d with CMD_TAIL %0d, %0d command reads for %0d entries",
+                     label, head_end, drv_cmd_tail, sweep_cmd_reads, SWEEP_DECODES));
+    verdict = errors == errors_start ? "passed" : "FAILED";
+    $display(
+        "tb_top: %s: CTRL.ENABLE cleared %0d cycles after CMD_TAIL, at cycle %0d (time %0t), %0d of %0d commands fetched, STATUS.IDLE at cycle %0d, %s",
+        label, sweep_stop_cycle - sweep_tail_cycle, sweep_stop_cycle, sweep_stop_time, fetched,
+        SWEEP_DECODES, idle_cycle, verdict);
+    if (errors != errors_start) sweep_failed_steps++;
+    if (!ok) finish_test();
+  endtask
+
+  task automatic enable_fetch_run();
+    bit ok;
+    drv_init(CMD_BASE, SWEEP_CMD_ENTRIES, CPL_BASE, CPL_ENTRIES);
+    sweep_tail_entry = 0;
+    sweep_put(OP_OPEN, 1, 1);
+    sweep_move_tail();
+    sweep_wait_retired("enable_fetch OPEN", ok);
+    if (!ok) finish_test();
+    for (int unsigned step = 0; step < SWEEP_STEPS; step++) enable_fetch_step(step);
+    sweep_put(OP_CLOSE, 2, 1);
+    sweep_move_tail();
+    sweep_wait_retired("enable_fetch CLOSE", ok);
+    $display("tb_top: enable_fetch: %0d steps, %0d failed a port check", SWEEP_STEPS,
+             sweep_failed_steps);
+  endtask
+
+  // Reset at idle with a register access offered in the first cycle after reset, which the
+  // register slave must take in the second cycle
+  task automatic sweep_reset_access(string label, bit write_access);
+    logic [31:0] data;
+    logic [31:0] written;
+    bit done;
+    written = 32'(1 << IRQ_FATAL_BIT);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    repeat (20) @(posedge clk);
+    done = 0;
+    fork
+      begin
+        if (write_access) u_axil.axil_write(REG_IRQ_ENABLE, written);
+        else u_axil.axil_read(REG_STATUS, data);
+        done = 1;
+      end
+    join_none
+
+    // The model raises its valids on the edge that releases the reset
+    @(posedge clk);
+    rst_n <= 1'b1;
+    @(negedge clk);
+    checks++;
+    if (!(write_access ? s_axil_awvalid && s_axil_wvalid : s_axil_arvalid))
+      fail($sformatf("%s: the access is not offered in the first cycle after reset", label));
+    if (s_axil_awready || s_axil_wready || s_axil_arready || m_axi_rready || m_axi_bready ||
+        m_axi_arvalid || m_axi_awvalid || m_axi_wvalid)
+      fail($sformatf("%s: a ready or valid is high in the first cycle after reset", label));
+    @(negedge clk);
+    if (!(write_access ? s_axil_awready && s_axil_wready : s_axil_arready))
+      fail($sformatf("%s: the access is not taken in the second cycle after reset", label));
+    wait (done);
+    if (write_access) u_axil.axil_read(REG_IRQ_ENABLE, data);
+    if (data != (write_access ? written : 32'h1))
+      fail($sformatf("%s: %s 0x%0h after reset, expected 0x%0h", label, write_access ?
+                     "IRQ_ENABLE reads back" : "STATUS reads", data, write_access ? written : 1));
+  endtask
+
+  // One step of the fatal sweep: the first completion write is answered SLVERR after a delay
+  // that grows by one cycle per step, while the later commands are still being read
+  task automatic fatal_fetch_step(int unsigned step);
+    string label;
+    string verdict;
+    int unsigned errors_start;
+    logic [31:0] status;
+    logic [31:0] info;
+    logic [31:0] irq_status;
+    logic [31:0] head_idle;
+    logic [31:0] cpl_tail_idle;
+    longint idle_cycle;
+    bit seen;
+    label = $sformatf("fatal_fetch step %0d", step);
+    errors_start = errors;
+    drv_init(CMD_BASE, SWEEP_CMD_ENTRIES, CPL_BASE, CPL_ENTRIES);
+    sweep_tail_entry = 0;
+    sweep_put(OP_OPEN, 1, 0);
+    for (int k = 0; k < SWEEP_FATAL_DECODES; k++) sweep_put(OP_DECODE, 100 + k, 0);
+
+    // Fail the first completion write, with the response held back by the step's delay
+    u_axi_mem.err_lo = CPL_BASE;
+    u_axi_mem.err_hi = CPL_BASE + longint'(CPL_ENTRIES) * 32 - 1;
+    u_axi_mem.err_range_resp = 2'b10;
+    u_axi_mem.err_range_read_ids = '0;
+    u_axi_mem.err_range_write_ids = '0;
+    u_axi_mem.err_range_write_ids[WR_HOST_CPL] = 1'b1;
+    u_axi_mem.err_range_once = 1;
+    u_axi_mem.err_range_en = 1;
+    u_axi_mem.b_delay[WR_HOST_CPL] = step;
+    sweep_cmd_reads = 0;
+    sweep_reads_after_stop = 0;
+    sweep_stopped = 0;
+    sweep_error_cycle = -1;
+    sweep_fatal_armed = 1;
+    sweep_move_tail();
+
+    // Fatal status, then the drain to STATUS.IDLE
+    sweep_wait_status(label, 1, seen);
+    if (!seen) finish_test();
+    sweep_wait_status(label, 0, seen);
+    if (!seen) finish_test();
+    sweep_quiet = 1;
+    idle_cycle = longint'(cycle);
+    u_axil.axil_read(REG_STATUS, status);
+    u_axil.axil_read(REG_FATAL_INFO, info);
+    u_axil.axil_read(REG_IRQ_STATUS, irq_status);
+    u_axil.axil_read(REG_CMD_HEAD, head_idle);
+    u_axil.axil_read(REG_CPL_TAIL, cpl_tail_idle);
+    checks++;
+    if (status[1:0] != 2'b11 || info[3:0] != 4'd2 || !irq_status[IRQ_FATAL_BIT] || !irq)
+      fail($sformatf("%s: STATUS 0x%0h FATAL_INFO 0x%0h IRQ_STATUS 0x%0h irq %0b at STATUS.IDLE",
+                     label, status, info, irq_status, irq));
+    if (sweep_error_cycle < 0 || sweep_stop_cycle < sweep_error_cycle)
+      fail($sformatf("%s: irq rose at cycle %0d, the error response came at cycle %0d", label,
+                     sweep_stop_cycle, sweep_error_cycle));
+    sweep_check_idle(label, int'(head_idle));
+    if (cpl_tail_idle != 0)
+      fail($sformatf("%s: CPL_TAIL %0d, the failing entry is 0", label, cpl_tail_idle));
+    sweep_hold_quiet(label, head_idle, cpl_tail_idle);
+    u_axi_mem.b_delay[WR_HOST_CPL] = 0;
+    verdict = errors == errors_start ? "passed" : "FAILED";
+    $display(
+        "tb_top: %s: completion write answered SLVERR %0d cycles after CMD_TAIL, irq at cycle %0d (time %0t), %0d command entries read, STATUS.IDLE at cycle %0d, %s",
+        label, sweep_error_cycle - sweep_tail_cycle, sweep_stop_cycle, sweep_stop_time,
+        head_idle, idle_cycle, verdict);
+
+    // Reset at idle, alternating a read and a write in the first cycle
+    sweep_reset_access(label, step % 2 == 1);
+    if (errors != errors_start) begin
+      $display("tb_top: %s: FAILED after the reset", label);
+      sweep_failed_steps++;
+    end
+  endtask
+
+  task automatic fatal_fetch_run();
+    bit ok;
+    for (int unsigned step = 0; step < SWEEP_STEPS; step++) fatal_fetch_step(step);
+
+    // The block runs commands again after the last reset
+    drv_init(CMD_BASE, SWEEP_CMD_ENTRIES, CPL_BASE, CPL_ENTRIES);
+    sweep_tail_entry = 0;
+    sweep_put(OP_OPEN, 1, 1);
+    for (int k = 0; k < SWEEP_DECODES; k++) sweep_put(OP_DECODE, 100 + k, 1);
+    sweep_put(OP_CLOSE, 2, 1);
+    sweep_move_tail();
+    sweep_wait_retired("fatal_fetch after the last reset", ok);
+    $display("tb_top: fatal_fetch: %0d steps, %0d failed a port check", SWEEP_STEPS,
+             sweep_failed_steps);
+  endtask
+
+  task automatic sweep_run();
+    ring_path = "";
+    drv_verbose = 0;
+    u_axi_mem.lat_min = SWEEP_LATENCY;
+    u_axi_mem.lat_max = SWEEP_LATENCY;
+    u_axi_mem.ready_pct = 100;
+    u_axi_mem.valid_pct = 100;
+    if (test_name == "enable_fetch") enable_fetch_run();
+    else fatal_fetch_run();
+  endtask
+
   // Bus invariants: writes inside the current jobs' buffers, every command retired once in order
   bind ntv_top ntv_tb_bus_check u_tb_bus_check (
       .clk(clk),
@@ -1598,7 +2003,8 @@ module ntv_top_tb;
     frame_bytes = width * height * 3 / 2;
     dump_mode = test_name == "damage" || test_name == "buserr";
     plan_mode = test_name == "plan";
-    if (!dump_mode && !plan_mode && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
+    sweep_mode = test_name == "enable_fetch" || test_name == "fatal_fetch";
+    if (!dump_mode && !plan_mode && !sweep_mode && load_frames(ffmpeg_path, frame_bytes, ffmpeg_frames) <= 0)
       fail($sformatf("cannot read ffmpeg frames from '%s'", ffmpeg_path));
     if (model_path != "" && load_frames(model_path, frame_bytes, model_frames) <= 0)
       fail($sformatf("cannot read model frames from '%s'", model_path));
@@ -1647,6 +2053,12 @@ module ntv_top_tb;
       watchdog();
       check_pictures();
     join_none
+
+    // The enable and fatal sweeps need no stream
+    if (sweep_mode) begin
+      sweep_run();
+      finish_test();
+    end
 
     // Multi-context plans bring their own streams and commands
     if (plan_mode) begin

@@ -62,6 +62,8 @@ else
     "top.selfcheck_field qcif_cbp_ip 4 +test=selfcheck +field_layout"
     "top.qcif_ip qcif_cbp_ip 1 +test=qcif_ip"
     "top.bdelay qcif_cbp_ip 2 +test=bdelay"
+    "top.enable_fetch qcif_cbp_ip 31 +test=enable_fetch"
+    "top.fatal_fetch qcif_cbp_ip 32 +test=fatal_fetch"
     "top.few_slots written_scaling 6 +test=few_slots +open_slots=4"
     "top.ref_slots written_marking 7 +test=ref_slots +open_slots=5"
     "top.close_waiting written_scaling 8 +test=close_waiting"

@@ -10,7 +10,7 @@ TOP_LONG_CASES := top.cavlc_direct_temporal top.cabac_direct_spatial top.cabac_w
 # Make test runs the cases in three groups side by side, each group keeping the cases of one
 # stream together, so that a stream's expected pictures are made once
 TOP_GROUP_1 := top.selfcheck top.selfcheck_field top.qcif_ip top.bdelay top.ring_wrap \
-	top.few_slots top.close_waiting top.ref_slots
+	top.few_slots top.close_waiting top.ref_slots top.enable_fetch top.fatal_fetch
 TOP_GROUP_2 := top.cavlc_direct_spatial top.ring_wrap_direct top.cabac_direct_temporal \
 	top.cavlc_weight_p top.cabac_weight_implicit top.weight_b_explicit
 TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_escape_beyond \
