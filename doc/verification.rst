@@ -219,6 +219,27 @@ Tests
      - The same stream with write responses delayed by a different amount
        for every AXI ID (up to 600 cycles), so a PIC entry that overtakes the
        writes of its picture shows up as a stale slot.
+   * - ``top.enable_fetch``
+     - Four DECODE commands of length 0 in a 64-entry command ring, with
+       reads of 40 cycles and no backpressure. CTRL.ENABLE is cleared at
+       each of 131 delays after the CMD_TAIL write, so the clear meets every
+       cycle of the command fetch. At STATUS.IDLE the command reads on the
+       bus must be the ring entries in order before the tail, at most two of
+       them after the clear, and CMD_HEAD and CPL_TAIL must have moved by the
+       number of reads with nothing outstanding. No AXI address may be
+       offered for 400 cycles. The enable is then set again, and the fetch
+       must resume at CMD_HEAD and retire the rest. The hold assertions of
+       the command fetch and the memory port must stay silent.
+   * - ``top.fatal_fetch``
+     - The same ring with an OPEN and 30 DECODE commands of length 0. The
+       first completion write is answered SLVERR, its response delayed by 0
+       to 130 cycles in 131 steps, while later entries are still read. Each
+       step requires STATUS.FATAL, cause 2, IRQ_STATUS.FATAL and ``irq``,
+       then the checks of ``top.enable_fetch`` at STATUS.IDLE with CPL_TAIL
+       on entry 0. The block is reset while idle, with a register access
+       offered in the first cycle after reset, which must be taken in the
+       second. After the last step an OPEN, four DECODE commands and a CLOSE
+       must retire OK.
    * - ``top.cavlc_direct_spatial``, ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_direct_temporal``
      - QCIF B pictures with spatial or temporal direct prediction, in CAVLC
