@@ -224,6 +224,24 @@ else
   record "mbsyn-$name" 0
 fi
 
+# Written streams whose mvds reach about twice the level's vector limits and both ends of the mvd
+# range, which every decoder must take. ffmpeg checks the writer, and the model must decode every
+# macroblock.
+for kind in mvd_far_cavlc mvd_far_cabac; do
+  name="directed_$kind"
+  echo "test-mbsyn: case $name"
+  mkdir -p "$build/cases/$name"
+  if ! python3 dv/mbsyn/write_stream.py "$kind" "$build/cases/$name/stream.264" >"$build/cases/$name/write.log" 2>&1 ||
+    [ -n "$(ffmpeg -hide_banner -loglevel error -nostdin -i "$build/cases/$name/stream.264" -f null - 2>&1)" ] ||
+    ! prepare "$name" "$build/cases/$name/stream.264" || grep -q "out of range" "$build/cases/$name/model.log"; then
+    grep "out of range" "$build/cases/$name/model.log" 2>/dev/null | head -2
+    record "mbsyn-$name" 0
+    continue
+  fi
+  simulate "mbsyn-$name-s1" "$name" 1
+  simulate "mbsyn-$name-s3" "$name/split" 3 +ring_bytes=1024 +reader=5 +stall=50
+done
+
 # Damaged slice data: flipped bits and slices cut short
 for stream in dv/tests/cases/qcif_main_refs_b.264 dv/tests/cases/qcif_high_8x8_cqm.264 dv/tests/cases/qcif_main_slices.264 \
   dv/tests/cases/qcif_high_cabac_slices.264 dv/tests/cases/qcif_main_cabac_ip.264 \

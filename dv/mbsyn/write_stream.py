@@ -11,6 +11,13 @@ noise     an x264 High profile intra stream of noise at QP 1
 mvd_wrap  a one-macroblock CABAC IDR picture, then a P picture whose
           horizontal mvd has a UEG3 suffix of order 15 and a magnitude of
           65,536, which is out of range
+mvd_far_cavlc, mvd_far_cabac
+          4x2 macroblocks at level 4.0: an IDR picture, then three P
+          pictures of P_L0_16x16 macroblocks. The first two carry vectors
+          near the level's vertical and then horizontal limits that
+          alternate in sign between neighbors, so the mvds reach about
+          twice those limits. The third carries mvds of exactly -32,768 and
+          32,767, the ends of the mvd range.
 """
 import os
 import random
@@ -62,11 +69,11 @@ def nal(kind, writer):
     return b"\x00\x00\x00\x01" + escape(bytes([0x60 | kind]) + writer.data())
 
 
-def parameter_sets(mono):
+def parameter_sets(mono, width_mbs=WIDTH_MBS, height_mbs=HEIGHT_MBS, level=30):
     sps = BitWriter()
     sps.u(8, 100 if mono else 66)
     sps.u(8, 0)
-    sps.u(8, 30)
+    sps.u(8, level)
     sps.ue(0)
     if mono:
         sps.ue(0)  # chroma_format_idc
@@ -78,8 +85,8 @@ def parameter_sets(mono):
     sps.ue(2)  # pic_order_cnt_type
     sps.ue(1)
     sps.u(1, 0)
-    sps.ue(WIDTH_MBS - 1)
-    sps.ue(HEIGHT_MBS - 1)
+    sps.ue(width_mbs - 1)
+    sps.ue(height_mbs - 1)
     sps.u(1, 1)  # frame_mbs_only_flag
     sps.u(1, 1)
     sps.u(1, 0)
@@ -384,18 +391,18 @@ class CabacWriter:
             self.renorm()
 
 
-def cabac_parameter_sets():
+def cabac_parameter_sets(width_mbs=1, height_mbs=1, level=30):
     sps = BitWriter()
     sps.u(8, 77)  # Main
     sps.u(8, 0)
-    sps.u(8, 30)
+    sps.u(8, level)
     sps.ue(0)
     sps.ue(0)  # log2_max_frame_num_minus4
     sps.ue(2)  # pic_order_cnt_type
     sps.ue(1)
     sps.u(1, 0)
-    sps.ue(0)  # one macroblock
-    sps.ue(0)
+    sps.ue(width_mbs - 1)
+    sps.ue(height_mbs - 1)
     sps.u(1, 1)
     sps.u(1, 1)
     sps.u(1, 0)
@@ -488,6 +495,204 @@ def mvd_wrap_stream():
     return cabac_parameter_sets() + nal(5, idr) + b"\x00\x00\x00\x01" + escape(bytes([0x41]) + picture.data())
 
 
+FAR_WIDTH_MBS = 4
+FAR_HEIGHT_MBS = 2
+
+# Vectors in quarter samples, inside the level 4.0 limits of H.264 Table A-1 (vertical -2,048
+# to 2,047) and A.3.1 (horizontal -8,192 to 8,191)
+FAR_VERTICAL = [(9, 2041), (-3, -2041), (-9, 2041), (2, -2041), (5, 2041), (-7, -2041), (4, 2041), (-1, -2041)]
+FAR_HORIZONTAL = [(8100, 3), (-8100, -5), (8091, 7), (-8095, 1), (-8100, -2), (8100, 6), (-8088, -4), (8090, 2)]
+
+# mvds at both ends of the range of H.264 7.4.5.1. The vectors they give leave the level's
+# limits, which the syntax layer does not check.
+FAR_EDGE_MVDS = [(32767, -32768), (-32768, 32767), (32767, 32767), (-32768, -32768), (-32768, 0), (0, 32767),
+                 (32767, -1), (-1, -32768)]
+
+
+def median(a, b, c):
+    return max(min(a, b), min(max(a, b), c))
+
+
+def far_neighbors(addr):
+    """Macroblocks A, B and C (or D) of a 16x16 partition, None where not available (6.4.11.7)."""
+    x, y = addr % FAR_WIDTH_MBS, addr // FAR_WIDTH_MBS
+    left = addr - 1 if x > 0 else None
+    top = addr - FAR_WIDTH_MBS if y > 0 else None
+    if y > 0 and x + 1 < FAR_WIDTH_MBS:
+        corner = addr - FAR_WIDTH_MBS + 1
+    else:
+        corner = addr - FAR_WIDTH_MBS - 1 if (y > 0 and x > 0) else None
+    return left, top, corner
+
+
+def far_predictor(vectors, addr):
+    """mvpL0 of a P_L0_16x16 macroblock with refIdxL0 0 whose neighbors all use refIdxL0 0 (8.4.1.3)."""
+    left, top, corner = far_neighbors(addr)
+    if top is None and corner is None and left is not None:
+        top = corner = left
+    present = [index for index in (left, top, corner) if index is not None]
+    if len(present) == 1:
+        return vectors[present[0]]
+    values = [vectors[index] if index is not None else (0, 0) for index in (left, top, corner)]
+    return tuple(median(values[0][c], values[1][c], values[2][c]) for c in range(2))
+
+
+def far_mvds(vectors):
+    return [tuple(vectors[addr][c] - far_predictor(vectors, addr)[c] for c in range(2))
+            for addr in range(len(vectors))]
+
+
+def far_vectors(mvds):
+    vectors = []
+    for addr, mvd in enumerate(mvds):
+        vectors.append((0, 0))
+        vectors[addr] = tuple(far_predictor(vectors, addr)[c] + mvd[c] for c in range(2))
+    return vectors
+
+
+def far_pictures():
+    pictures = [far_mvds(FAR_VERTICAL), far_mvds(FAR_HORIZONTAL), FAR_EDGE_MVDS]
+    for mvds in pictures:
+        print("write_stream: mvds {}".format(" ".join("{},{}".format(x, y) for x, y in mvds)))
+    print("write_stream: vectors of the edge picture {}".format(
+        " ".join("{},{}".format(x, y) for x, y in far_vectors(FAR_EDGE_MVDS))))
+    return pictures
+
+
+def p_slice_header(writer, frame_num, cabac):
+    writer.ue(0)  # first_mb_in_slice
+    writer.ue(5)  # P slice
+    writer.ue(0)
+    writer.u(4, frame_num)
+    writer.u(1, 0)  # num_ref_idx_active_override_flag
+    writer.u(1, 0)  # ref_pic_list_modification_flag_l0
+    writer.u(1, 0)  # adaptive_ref_pic_marking_mode_flag
+    if cabac:
+        writer.ue(0)  # cabac_init_idc
+    writer.se(0)  # slice_qp_delta
+    writer.ue(1)  # deblocking off
+
+
+def mvd_far_cavlc_stream():
+    rng = random.Random(3)
+
+    # IDR picture of I_PCM macroblocks of noise, so that the edges the vectors reach differ
+    idr = BitWriter()
+    idr.ue(0)
+    idr.ue(7)
+    idr.ue(0)
+    idr.u(4, 0)
+    idr.ue(0)  # idr_pic_id
+    idr.u(1, 0)
+    idr.u(1, 0)
+    idr.se(0)
+    idr.ue(1)
+    for _ in range(FAR_WIDTH_MBS * FAR_HEIGHT_MBS):
+        idr.ue(25)
+        while not idr.aligned():
+            idr.u(1, 0)
+        for _ in range(384):
+            idr.u(8, rng.randrange(256))
+    idr.trailing()
+    stream = parameter_sets(False, FAR_WIDTH_MBS, FAR_HEIGHT_MBS, 40) + nal(5, idr)
+
+    # P pictures: mb_skip_run 0, P_L0_16x16, the mvd, coded_block_pattern 0
+    for frame_num, mvds in enumerate(far_pictures(), 1):
+        picture = BitWriter()
+        p_slice_header(picture, frame_num, False)
+        for mvd_x, mvd_y in mvds:
+            picture.ue(0)
+            picture.ue(0)
+            picture.se(mvd_x)
+            picture.se(mvd_y)
+            picture.ue(0)
+        picture.trailing()
+        stream += nal(1, picture)
+    return stream
+
+
+def cabac_mvd(encoder, base, inc, value):
+    """mvd_lX component: TU prefix with cMax 9, UEG3 suffix and sign (9.3.2.3)."""
+    magnitude = abs(value)
+    encoder.decision(base + inc, int(magnitude > 0))
+    if magnitude == 0:
+        return
+    for index in range(1, 9):
+        encoder.decision(base + min(index + 2, 6), int(magnitude > index))
+        if magnitude <= index:
+            break
+    if magnitude >= 9:
+        suffix = magnitude - 9
+        k = 3
+        while suffix >= (1 << k):
+            encoder.bypass(1)
+            suffix -= 1 << k
+            k += 1
+        encoder.bypass(0)
+        for bit in range(k - 1, -1, -1):
+            encoder.bypass((suffix >> bit) & 1)
+    encoder.bypass(int(value < 0))
+
+
+def mvd_far_cabac_stream():
+    qp = 26
+    count = FAR_WIDTH_MBS * FAR_HEIGHT_MBS
+
+    # IDR picture of I_16x16_2_0_0 macroblocks with empty DC blocks
+    idr = BitWriter()
+    idr.ue(0)
+    idr.ue(7)
+    idr.ue(0)
+    idr.u(4, 0)
+    idr.ue(0)
+    idr.u(1, 0)
+    idr.u(1, 0)
+    idr.se(0)
+    idr.ue(1)
+    cabac_start(idr)
+    encoder = CabacWriter(idr, 0, qp)
+    for addr in range(count):
+        left, top, _ = far_neighbors(addr)
+        encoder.decision(3 + (left is not None) + (top is not None), 1)  # mb_type prefix
+        encoder.terminate(0)
+        for ctx, bin_value in ((6, 0), (7, 0), (9, 1), (10, 0)):
+            encoder.decision(ctx, bin_value)
+        encoder.decision(64, 0)  # intra_chroma_pred_mode
+        encoder.decision(60, 0)  # mb_qp_delta
+        # coded_block_flag of the DC block: 1 for a missing neighbor of an intra macroblock
+        encoder.decision(85 + (left is None) + 2 * (top is None), 0)
+        encoder.terminate(int(addr == count - 1))
+    while not idr.aligned():
+        idr.u(1, 0)
+    stream = cabac_parameter_sets(FAR_WIDTH_MBS, FAR_HEIGHT_MBS, 40) + nal(5, idr)
+
+    # P pictures: mb_skip_flag 0, P_L0_16x16, the mvd, coded_block_pattern 0
+    for frame_num, mvds in enumerate(far_pictures(), 1):
+        picture = BitWriter()
+        p_slice_header(picture, frame_num, True)
+        cabac_start(picture)
+        encoder = CabacWriter(picture, 1, qp)
+        for addr, mvd in enumerate(mvds):
+            left, top, _ = far_neighbors(addr)
+            encoder.decision(11 + (left is not None) + (top is not None), 0)  # mb_skip_flag
+            for ctx in (14, 15, 16):
+                encoder.decision(ctx, 0)
+            for component, base in ((0, 40), (1, 47)):
+                total = sum(abs(mvds[index][component]) for index in (left, top) if index is not None)
+                cabac_mvd(encoder, base, 0 if total < 3 else (1 if total <= 32 else 2), mvd[component])
+            # coded_block_pattern: a neighbor's 8x8 block with bit 0 counts, a missing one does not
+            for block in range(4):
+                inc_left = 1 if (block & 1) or left is not None else 0
+                inc_top = 1 if (block & 2) or top is not None else 0
+                encoder.decision(73 + inc_left + 2 * inc_top, 0)
+            encoder.decision(77, 0)
+            encoder.terminate(int(addr == count - 1))
+        while not picture.aligned():
+            picture.u(1, 0)
+        stream += nal(1, picture)
+    return stream
+
+
 def main():
     kind, out = sys.argv[1], sys.argv[2]
     if kind in ("pcm", "pcm_mono"):
@@ -500,6 +705,9 @@ def main():
     elif kind == "mvd_wrap":
         with open(out, "wb") as handle:
             handle.write(mvd_wrap_stream())
+    elif kind in ("mvd_far_cavlc", "mvd_far_cabac"):
+        with open(out, "wb") as handle:
+            handle.write(mvd_far_cavlc_stream() if kind == "mvd_far_cavlc" else mvd_far_cabac_stream())
     elif kind == "noise":
         subprocess.run(
             ["ffmpeg", "-hide_banner", "-loglevel", "error", "-nostdin", "-y", "-f", "lavfi", "-i",

@@ -27,7 +27,6 @@ module ntv_mbsyn_field
     input qp_t qp,
     input logic type_bad,
     input logic [4:0] step,
-    input logic component,
     input logic [2:0] part_count,
     input logic walk_uses,
     input logic [5:0] walk_refs,
@@ -54,7 +53,12 @@ module ntv_mbsyn_field
 
   assign mvd_value = 16'(eg_signed);
 
-  assign bits_ok   = (avail >= WIN_COUNT_W'(STEP_BITS)) || ended;
+  // mvd outside the range of H.264 7.4.5.1
+  logic mvd_bad;
+
+  assign mvd_bad = (int'(eg_signed) < MVD_MIN) || (int'(eg_signed) > MVD_MAX);
+
+  assign bits_ok = (avail >= WIN_COUNT_W'(STEP_BITS)) || ended;
 
   // Alignment bits up to the byte boundary: zeros before I_PCM samples, ones before CABAC data
   logic [7:0] align_mask;
@@ -107,8 +111,7 @@ module ntv_mbsyn_field
         end
         M_MVD: begin
           if (bits_ok && walk_uses && (step < 5'(part_count))) begin
-            fail = eg_past_end || (component ? ((eg_signed < -18'sd2048) || (eg_signed > 18'sd2047)) :
-                                 ((eg_signed < -18'sd8192) || (eg_signed > 18'sd8191)));
+            fail = eg_past_end || mvd_bad;
             own_consume = fail ? '0 : eg_length;
           end
         end
@@ -167,9 +170,7 @@ module ntv_mbsyn_field
       M_CBP: value_bad = (eg_code > (mono ? 17'd15 : 17'd47));
       M_QP: value_bad = (eg_signed < -18'sd26) || (eg_signed > 18'sd25);
       // The CAVLC path checks the mvd range as it reads the code, the CABAC path here
-      M_MVD:
-      value_bad = cabac && (component ? ((eg_signed < -18'sd2048) || (eg_signed > 18'sd2047)) :
-                            ((eg_signed < -18'sd8192) || (eg_signed > 18'sd8191)));
+      M_MVD: value_bad = cabac && mvd_bad;
       default: value_bad = 1'b0;
     endcase
     if (qp_sum < 0) begin

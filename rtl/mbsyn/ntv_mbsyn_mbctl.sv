@@ -470,7 +470,6 @@ module ntv_mbsyn_mbctl
       .qp(qp),
       .type_bad(type_bad),
       .step(step),
-      .component(component),
       .part_count(part_count),
       .walk_uses(walk_uses),
       .walk_refs(walk_refs),

@@ -79,6 +79,10 @@ package ntv_mbsyn_pkg;
   localparam int unsigned MVD_SUM_W = 7;
   localparam int unsigned MVD_SATURATE = 66;
 
+  // mvd_l0 and mvd_l1 range of H.264 7.4.5.1 in quarter samples, both components
+  localparam int MVD_MIN = -32768;
+  localparam int MVD_MAX = 32767;
+
   // Classes of an element's value that lead to different following elements
   localparam int unsigned FOLLOW_CLASSES = 4;
 
