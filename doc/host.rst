@@ -15,7 +15,7 @@ Structure
    * - ``ntv_host_regs``
      - AXI4-Lite slave, registers, interrupt status and ``irq``, fatal status.
    * - ``ntv_host_fetch``
-     - Reads command entries (client ``RD_HOST_CMD``), at most two ahead, into a two-entry store. Moves CMD_HEAD when an entry has arrived without error.
+     - Reads command entries (client ``RD_HOST_CMD``), at most two ahead, into a two-entry store. A read it has offered stays offered until ``ntv_mem`` takes it, also after the enable is cleared or the fatal status is set, and its entry then counts as fetched. Moves CMD_HEAD when an entry has arrived without error.
    * - ``ntv_host_disp``
      - Checks each entry in three cycles (latch, DPB size product, decision), allocates the next job number, keeps the open state as seen in ring order and the context table broadcast on ``ntv_ctxtab_if``, and hands good commands to the stream engine.
    * - ``ntv_host_stream``
@@ -45,4 +45,4 @@ An error response on a job (``memstat.err_valid`` without ``err_host``) marks th
 Drain
 -----
 
-``memstat.hold`` is raised one cycle after the block has drained. With the enable cleared, drained means no command read outstanding or waiting, the dispatcher empty, the stream engine idle, the job table empty and no completion write outstanding. After a fatal error it means every job in the table has finished with no traffic left, no command read outstanding, the stream engine idle and no completion write outstanding. STATUS.IDLE is ``hold`` together with ``memstat.idle``.
+``memstat.hold`` is raised one cycle after the block has drained. With the enable cleared, drained means no command read offered or outstanding, no entry waiting in the store, the dispatcher empty, the stream engine idle, the job table empty and no completion write outstanding. After a fatal error it means every job in the table has finished with no traffic left, no command read offered or outstanding, the stream engine idle and no completion write outstanding. STATUS.IDLE is ``hold`` together with ``memstat.idle``.

@@ -349,7 +349,7 @@ To avoid missing an entry, clear IRQ_STATUS.CPL before you read CPL_TAIL, then p
 Enable, drain and idle
 ----------------------
 
-While CTRL.ENABLE is 1 and there is no fatal error, the decoder fetches commands whenever CMD_TAIL differs from its fetch position. When you clear CTRL.ENABLE, the decoder stops fetching. Commands already fetched are still run, every running command retires with its DONE, and then the decoder stops issuing AXI addresses. STATUS.IDLE is set once that point is reached and no AXI transaction is outstanding. Setting CTRL.ENABLE again resumes fetching from CMD_HEAD.
+While CTRL.ENABLE is 1 and there is no fatal error, the decoder fetches commands whenever CMD_TAIL differs from its fetch position. When you clear CTRL.ENABLE, the decoder stops fetching. A command read that it has already requested still completes, even when it has not yet been issued on the bus, so one more read of the command ring can follow your write to CTRL, and its entry counts as fetched. The same holds for a read requested before a fatal error. Commands already fetched are still run, every running command retires with its DONE, and then the decoder stops issuing AXI addresses. STATUS.IDLE is set once that point is reached and no AXI transaction is outstanding. Setting CTRL.ENABLE again resumes fetching from CMD_HEAD.
 
 The commands that run after you clear CTRL.ENABLE are exactly those before CMD_HEAD that have not yet retired. Their number is bounded: at most 19 commands are fetched and not retired at any time, that is 16 in the job table, one being checked by the dispatcher and two read entries waiting for it. The drain therefore ends after at most 19 DONE entries, and it does not stop at a picture boundary inside a DECODE.
 

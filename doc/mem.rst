@@ -3,6 +3,8 @@ Memory port
 
 ``ntv_mem`` is the one AXI4 master. It serves six read and six write clients, each with its own AXI ID, and records the context and job of every transaction so that errors and outstanding work can be attributed. The burst form, IDs, limits and write guard seen on the bus are specified in the interface document.
 
+A client keeps a request offered, with the same address, until it is taken. A cleared enable, the fatal status, a flush or a context fence never withdraws it. The bound assertions ``a_rd_req_stable`` and ``a_wr_req_stable`` of ``ntv_mem_check`` hold every client to this rule.
+
 Read path
 ---------
 

@@ -176,6 +176,51 @@ task automatic fatal_case(input string phase, input fatal_e cause);
   check(value[IRQ_IDLE_BIT], {phase, ": idle interrupt status set after the drain"});
 endtask
 
+// Write a DECODE of no bytes into the command ring without moving CMD_TAIL
+task automatic ring_decode_empty(input int ctx);
+  longint unsigned entry;
+  fe_expect.push_back('{JOB_DECODE, ctx, longint'(next_tag), 0, 0, 0, BS_BASE});
+  drv_expect.push_back('{ctx, longint'(next_tag), int'(OP_DECODE), -1});
+  entry = drv_cmd_base + longint'(drv_cmd_tail) * 64;
+  u_axi_mem.mem_fill(entry, 64, 8'h00);
+  u_axi_mem.mem_write8(entry + 0, OP_DECODE);
+  u_axi_mem.mem_write8(entry + 1, 8'(ctx));
+  u_axi_mem.mem_write32(entry + 4, next_tag);
+  u_axi_mem.mem_write64(entry + 8, BS_BASE);
+  drv_cmd_tail = (drv_cmd_tail + 1) % drv_cmd_entries;
+  next_tag++;
+endtask
+
+// Poll STATUS until the given bits are all set; returns 0 on time-out
+task automatic wait_status(input logic [31:0] bits, input int unsigned cycles, output bit ok);
+  logic [31:0] status;
+  int unsigned waited;
+  waited = 0;
+  read_reg(REG_STATUS, status);
+  while ((status & bits) != bits && waited < cycles) begin
+    repeat (10) @(posedge clk);
+    waited += 10;
+    read_reg(REG_STATUS, status);
+  end
+  ok = ((status & bits) == bits);
+endtask
+
+// Count the cycles that follow a wait of a command read for ntv_mem and in which the block has
+// stopped fetching (enable cleared or fatal status), and how many of those reads stay offered.
+// Sample at the falling edge, where every signal of the cycle has settled.
+int unsigned stop_waits = 0;
+int unsigned stop_holds = 0;
+bit cmd_waiting = 1'b0;
+
+always @(negedge clk) begin
+  if (rst_n && cmd_waiting && !u_dut.run) begin
+    stop_waits++;
+    if (rd_port[RD_HOST_CMD].req_valid) stop_holds++;
+  end
+  cmd_waiting = rst_n && u_dut.run && rd_port[RD_HOST_CMD].req_valid &&
+      !rd_port[RD_HOST_CMD].req_ready;
+end
+
 initial begin
   int unsigned run_seed;
   logic [31:0] value;
@@ -624,6 +669,96 @@ initial begin
       repeat (20) @(posedge clk);
       read_reg(REG_STATUS, value);
       check(value == 32'h1, "regs_locked: idle and no fatal after the enable is cleared");
+    end
+
+    "enable_wait": begin
+      int unsigned start_index;
+      int unsigned retired;
+      int unsigned bad_drains;
+      int unsigned bad_resumes;
+      bit ok;
+      $display("  clear the enable 0 to 130 cycles after CMD_TAIL moves past four DECODE commands");
+      drv_init(CMD_BASE, 64, CPL_BASE, 64);
+      u_axi_mem.lat_min = 40;
+      u_axi_mem.lat_max = 40;
+      fe_delay_max = 0;
+      drv_poll_cycles = 100;
+      fork
+        drv_cpl_monitor();
+      join_none
+      h_open(0);
+      wait_done("enable_wait open", 100000);
+      bad_drains = 0;
+      bad_resumes = 0;
+      for (int delay = 0; delay <= 130; delay++) begin
+        start_index = drv_cmd_tail;
+        retired = drv_dones.size();
+        for (int i = 0; i < 4; i++) ring_decode_empty(0);
+        u_axil.axil_write(REG_CMD_TAIL, drv_cmd_tail);
+        repeat (delay) @(posedge clk);
+        u_axil.axil_write(REG_CTRL, 32'h0);
+
+        // The drain retires exactly the commands before CMD_HEAD
+        wait_status(1 << STATUS_IDLE_BIT, 100000, ok);
+        repeat (2 * drv_poll_cycles) @(posedge clk);
+        read_reg(REG_CMD_HEAD, value);
+        if (!ok || drv_dones.size() - retired != (value + 64 - start_index) % 64) begin
+          $display("  drain at delay %0d: idle %0d, CMD_HEAD %0d from %0d, %0d DONE entries", delay,
+                   ok, value, start_index, drv_dones.size() - retired);
+          bad_drains++;
+        end
+
+        // Resume and retire the rest
+        u_axil.axil_write(REG_CTRL, 32'h1);
+        drv_wait_done(100000, ok);
+        if (!ok) bad_resumes++;
+      end
+      $display("  %0d cycles met a waiting command read as the enable fell", stop_waits);
+      check(stop_waits > 0, "enable_wait: the enable fell while a command read waited for its grant");
+      check(stop_holds == stop_waits, $sformatf(
+            "enable_wait: every waiting command read stayed offered (%0d of %0d)", stop_holds,
+            stop_waits));
+      check(bad_drains == 0, "enable_wait: each drain retired exactly the commands before CMD_HEAD");
+      check(bad_resumes == 0, "enable_wait: the rest retired after the enable was set again");
+      check_common("enable_wait");
+    end
+
+    "fatal_wait": begin
+      int unsigned bad_stops;
+      bit ok;
+      $display("  set the fatal status 0 to 130 cycles after CMD_TAIL moves past four commands");
+      u_mem.u_mem_check.guard_expected = 1;
+      u_axi_mem.lat_min = 40;
+      u_axi_mem.lat_max = 40;
+      bad_stops = 0;
+      for (int delay = 0; delay <= 130; delay++) begin
+        reset_all(0);
+        drv_init(CMD_BASE, 64, CPL_BASE, 64);
+
+        // Four refused commands, which never reach the front end
+        for (int i = 0; i < 4; i++) begin
+          u_axi_mem.mem_fill(CMD_BASE + longint'(i) * 64, 64, 8'h00);
+          u_axi_mem.mem_write8(CMD_BASE + longint'(i) * 64, 8'd9);
+        end
+        u_axil.axil_write(REG_CMD_TAIL, 32'd4);
+        repeat (delay) @(posedge clk);
+
+        // Context 0 is not open, so the write guard drops this write and sets the fatal status
+        stray_write(addr_t'(dpb_of(0)));
+        wait_status((1 << STATUS_IDLE_BIT) | (1 << STATUS_FATAL_BIT), 100000, ok);
+        if (!ok) begin
+          $display("  fatal at delay %0d: no fatal idle state", delay);
+          bad_stops++;
+        end
+      end
+      $display("  %0d cycles met a waiting command read as the fatal status was set", stop_waits);
+      check(stop_waits > 0, "fatal_wait: the fatal status was set while a command read waited");
+      check(stop_holds == stop_waits, $sformatf(
+            "fatal_wait: every waiting command read stayed offered (%0d of %0d)", stop_holds,
+            stop_waits));
+      check(bad_stops == 0, "fatal_wait: every run reached the fatal status and idle");
+      check(stray_responses == 131 && stray_errors == 131, $sformatf(
+            "fatal_wait: every stray write got an error response (%0d)", stray_errors));
     end
 
     default: begin

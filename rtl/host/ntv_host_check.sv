@@ -89,7 +89,7 @@ module ntv_host_check
   assert property (@(posedge clk) disable iff (!rst_n)
     stream_valid && !stream_is_job |-> stream_bytes >= 6'd1 && stream_bytes <= 6'd32);
 
-  // Memory requests hold until taken
+  // Memory requests hold until taken, also after the enable is cleared or the fatal status is set
   a_cmd_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
     cmd_req_valid && !cmd_req_ready |=> cmd_req_valid && $stable(

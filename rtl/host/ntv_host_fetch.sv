@@ -42,9 +42,21 @@ module ntv_host_fetch
 
   assign index_mask = RING_IDX_W'(cmd_size - 1'b1);
 
-  // Read the next entry while there is room for it
-  assign cmd_rd.req_valid = rst_n && run && (cmd_size != '0) && (fetch_index != cmd_tail) &&
-      ((in_flight + stored) < COUNT_W'(DEPTH));
+  // Read the next entry while there is room for it. A read already offered stays offered until
+  // it is taken, also when the enable is cleared or the fatal status is set, because a request
+  // may not be withdrawn. Its entry then counts as fetched.
+  logic offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered <= 1'b0;
+    end else begin
+      offered <= cmd_rd.req_valid && !cmd_rd.req_ready;
+    end
+  end
+
+  assign cmd_rd.req_valid = rst_n && (offered || (run && (cmd_size != '0) &&
+      (fetch_index != cmd_tail) && ((in_flight + stored) < COUNT_W'(DEPTH))));
   assign cmd_rd.req_addr = cmd_base + (addr_t'(fetch_index) << 6);
   assign cmd_rd.req_ctx = '0;
   assign cmd_rd.req_job = '0;
@@ -125,8 +137,8 @@ module ntv_host_fetch
   );
 
   assign entry = cmd_entry_t'(store_out);
-  assign busy = (in_flight != '0) || (stored != '0);
-  assign reading = (in_flight != '0);
+  assign busy = offered || (in_flight != '0) || (stored != '0);
+  assign reading = offered || (in_flight != '0);
 
   // Unused
   logic unused;

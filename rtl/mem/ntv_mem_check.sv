@@ -113,7 +113,7 @@ module ntv_mem_check
   a_write_limit :
   assert property (@(posedge clk) disable iff (!rst_n) wr_outstanding <= WR_COUNT_W'(MAX_WRITES));
 
-  // Client requests hold until taken
+  // Client requests hold until taken. No stop, fatal error, flush or context fence withdraws one.
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd
     a_rd_req_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
