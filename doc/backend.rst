@@ -177,7 +177,7 @@ During a context reset (``ntv_ctxrst_if``), the queued entries of that context a
 ntv_mvp
 -------
 
-``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, derives the motion of B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks (8.4.1.2), sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
+``ntv_mvp`` works on the macroblock in step 1. It predicts every motion vector of a P or non-direct B partition (H.264 8.4.1.3), adds the MVD of the partition's first 4x4 block, derives the motion of B_Skip, B_Direct_16x16 and direct 8x8 sub-macroblocks (8.4.1.2), sends the result to ``ntv_refc`` and ``ntv_dbf`` and writes it to the motion store of the picture's slot. The sum of prediction and MVD is formed in 16 bits and wraps. A conforming stream never reaches the wrap, because Annex A bounds every vector far inside 16 bits, and ``ntv_refc`` clamps whatever vector a damaged stream gives. Intra macroblocks go to both ports as well, with ``intra`` set and no prediction flags. A concealed macroblock with ``CONCEAL_TEMPORAL`` takes the P_Skip motion of its neighbours (8.4.1.1) and refers to the ``ref_pic`` of its ``BC_CONCEAL`` word.
 
 In a B slice a temporal concealed macroblock is predicted in the same way, from list 0 alone. Its neighbours give their list 0 motion, so a neighbour that predicts only from list 1 takes part with refIdxL0 -1 and a zero vector, and the macroblock is never given direct motion. It takes its co-located queue entry as a macroblock that is not direct does, because its conceal word is announced like a header, and the reference facts of its four 8x8 blocks come from ``ref_pic``.
 
