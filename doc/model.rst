@@ -153,6 +153,8 @@ Errors
 
 The model applies the range checks of the NAL parser document (section Range checks) to slice headers and those of the macroblock syntax decoder document (section Errors) to the macroblock layer, including the limits of 16 leading zeros for Exp-Golomb codes in slice data and 17 for level_prefix. A slice ends at the first failing macroblock, and only the macroblocks before it have records. In a CABAC slice a macroblock is committed before its end_of_slice_flag is decoded. A parameter set with a value out of range is dropped, and one that asks for an unsupported tool (a profile other than 66, 77 and 100, 4:2:2 or 4:4:4, more than 8 bits, lossless bypass, more than 16 reference frames, a picture beyond the limits, slice groups) is stored as unusable, so that slices that activate it are bad. A NAL unit with forbidden_zero_bit set is dropped. Data partition NAL units (types 2 to 4) are ignored and are not counted as slices, so the macroblocks they carry are concealed. A slice whose record has ``end_mb_valid`` set is bad when it continues past macroblock ``end_mb`` - 1, and the macroblocks up to that one keep their records. An SPS is also refused for a context when max_num_ref_frames + 2 exceeds its slots or the slot size it needs exceeds ``slot_size``.
 
+Both components of mvd_l0 and mvd_l1 are checked against the range of H.264 7.4.5.1, -32,768 to 32,767 quarter samples. The level's vector range (Table A-1) limits the vector mvp + mvd, is a constraint on the encoder and ends no slice, and the model keeps the low 16 bits of that sum as the vector, which is exact for every conforming stream.
+
 An SPS that arrives with the id of the active SPS and other contents (compared as RBSP bytes) is kept as pending and replaces the stored one at the next IDR slice whose PPS names that id, after the picture before it is finished. A repeat equal to the active SPS cancels the pending one, and so does an SPS of the same id received while another id is active. The active SPS is the one of the last slice whose header was read. Because equal parsed values are equal in effect, the byte comparison behaves as the hash comparison of the NAL parser.
 
 A job ends CONCEALED when a macroblock was concealed, a slice was bad, a list entry had no picture and was substituted, a list modification named a missing picture, a frame_num gap was not allowed by the SPS, or an MMCO named a missing picture, or the slot allocation had to unmark a picture. Macroblocks marked ``EMAP_SUBSTITUTED`` or ``EMAP_ERROR_REF`` alone do not make a job CONCEALED.

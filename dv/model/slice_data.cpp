@@ -13,6 +13,10 @@ namespace ntv {
 
 namespace {
 
+// mvd_l0 and mvd_l1 range in quarter samples, -8192 to 8191.75 luma samples (H.264 7.4.5.1)
+constexpr int kMvdMin = -32768;
+constexpr int kMvdMax = 32767;
+
 // Position of a luma 4x4 block in 4x4 units, and back
 unsigned block_x(unsigned blk) { return ((blk >> 2) & 1) * 2 + (blk & 1); }
 unsigned block_y(unsigned blk) { return ((blk >> 3) & 1) * 2 + ((blk >> 1) & 1); }
@@ -524,8 +528,8 @@ int MacroblockDecoder::read_mvd(unsigned list, unsigned component, unsigned blk)
     }
     v = bypass() ? -value : value;
   }
-  if ((component == 0 && (v < -8192 || v > 8191)) || (component == 1 && (v < -2048 || v > 2047)))
-    throw SyntaxError("mvd out of range");
+  // Check the range of 7.4.5.1. The level limits the vector mvp + mvd, not the mvd.
+  if (v < kMvdMin || v > kMvdMax) throw SyntaxError("mvd out of range");
   return v;
 }
 
