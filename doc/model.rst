@@ -315,6 +315,10 @@ x264 emits little reference marking syntax, so the model carries a small stream 
      - 512x256 Main CAVLC: two intra reference pictures, then two B pictures whose every macroblock is a B_8x8 of four B_Bi_4x4 sub-macroblocks in a slice of its own. All 32 windows of a macroblock start at column 5 + 128 i and line 3 + 32 j of their reference, so they share one block phase and one cache bank.
    * - ``written_weight_b``
      - Main CAVLC with weighted_bipred_idc 1: two intra reference pictures, then two B pictures with one slice per macroblock, each with its own weight table (denominators 0 to 7, two entries per list) and B_L0, B_L1 or B_Bi 16x16 prediction. The weights keep every pair within the limit of 7.4.3.2, which ffmpeg's arithmetic relies on.
+   * - ``written_mvd_vertical_cavlc``, ``written_mvd_vertical_cabac``
+     - High at level 4, 64x32 with the loop filter off: an IDR picture of I_PCM macroblocks, then a P picture of eight P_L0_16x16 macroblocks without residual. Their vertical vectors of about 2,041 quarter samples, -2,048 and 2,047 among them, change sign from each macroblock to its neighbours, so the mvd reaches -4,089 and 4,088, nearly twice the level's vector range.
+   * - ``written_mvd_horizontal_cavlc``, ``written_mvd_horizontal_cabac``
+     - As above with horizontal vectors of about 8,100 quarter samples, -8,192 and 8,191 among them, so the mvd reaches -16,290 and 16,288.
 
 Damaged streams
 ---------------

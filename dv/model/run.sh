@@ -93,7 +93,8 @@ if g++ -std=c++17 -O2 -Wall -Wextra -Idv/model -o "$build/ntv_stream_writer" \
   ok=0
   for kind in marking gap_poc1 cabac_pcm b_lists scaling gap_mmco5 fields b_fields field_marking \
     paff_mixed field_mmco5 field_mmco5_second paff_frame_direct mbaff_constrained_dc unpaired_field field_far \
-    mbaff_far paff_mbaff mbaff_weighted mbaff_cabac_pcm paff_mbaff_direct bad_refs gap_one_ref gap_mmco12 gap_nonref; do
+    mbaff_far paff_mbaff mbaff_weighted mbaff_cabac_pcm paff_mbaff_direct bad_refs gap_one_ref gap_mmco12 gap_nonref \
+    mvd_vertical_cavlc mvd_vertical_cabac mvd_horizontal_cavlc mvd_horizontal_cabac; do
     "$build/ntv_stream_writer" "${kind%_poc1}" "$build/written_$kind.264" &&
       cmp "$build/written_$kind.264" "dv/tests/cases/written_$kind.264" || ok=1
   done
@@ -149,6 +150,10 @@ streams=(
   written_mbaff_weighted
   written_mbaff_cabac_pcm
   written_paff_mbaff_direct
+  written_mvd_vertical_cavlc
+  written_mvd_vertical_cabac
+  written_mvd_horizontal_cavlc
+  written_mvd_horizontal_cabac
 )
 
 for stream in "${streams[@]}"; do

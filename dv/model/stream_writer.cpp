@@ -2,6 +2,7 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
 #include <fstream>
 #include <string>
 #include <vector>
@@ -2465,11 +2466,176 @@ std::vector<uint8_t> weight_b_stream() {
   return out;
 }
 
+// Motion vector differences near twice the level's vector range: 4x2 macroblocks at level 4, an
+// I_PCM picture, then a P picture of P_L0_16x16 macroblocks without residual whose vectors stay
+// inside the range but change sign between neighbours (H.264 7.4.5.1 and Table A-1)
+const unsigned kMvdWidthMbs = 4;
+const unsigned kMvdHeightMbs = 2;
+
+// Vectors in quarter samples, in raster order, positive where x + y is even
+const Vector kMvdVertical[kMvdWidthMbs * kMvdHeightMbs] = {{9, 2041}, {-3, -2041}, {-9, 2041}, {2, -2041},
+                                                          {5, -2041}, {-7, 2047},  {3, -2048}, {-1, 2041}};
+const Vector kMvdHorizontal[kMvdWidthMbs * kMvdHeightMbs] = {{8101, 3},  {-8099, -2}, {8098, 1},   {-8102, 0},
+                                                            {-8097, -3}, {8191, 2},   {-8192, -1}, {8099, 1}};
+
+// Predictor of a 16x16 partition with reference index 0 among such macroblocks (8.4.1.3)
+Vector predict_16x16(const Vector* vectors, unsigned mb) {
+  unsigned x = mb % kMvdWidthMbs;
+  unsigned y = mb / kMvdWidthMbs;
+  bool has_a = x > 0;
+  bool has_b = y > 0;
+  bool has_c = y > 0 && x + 1 < kMvdWidthMbs;
+  bool has_d = y > 0 && x > 0;
+  Vector a = has_a ? vectors[mb - 1] : Vector{};
+  Vector b = has_b ? vectors[mb - kMvdWidthMbs] : Vector{};
+  Vector c = has_c ? vectors[mb - kMvdWidthMbs + 1] : (has_d ? vectors[mb - kMvdWidthMbs - 1] : Vector{});
+  bool c_available = has_c || has_d;
+
+  // Take A alone when B and C are missing, or the only neighbour present
+  if (!has_b && !c_available) return a;
+  if (unsigned(has_a) + unsigned(has_b) + unsigned(c_available) == 1) return has_b ? b : c;
+
+  // Take the median, a missing neighbour counting as zero
+  auto median = [](int p, int q, int r) { return std::max(std::min(p, q), std::min(std::max(p, q), r)); };
+  return Vector{median(a.x, b.x, c.x), median(a.y, b.y, c.y)};
+}
+
+// mvd_l0 component: TU prefix with cMax 9 on contexts, UEG3 suffix and sign in bypass (9.3.2.3)
+void encode_mvd(ntv::CabacEncoder& enc, unsigned base, unsigned neighbour_sum, int value) {
+  unsigned magnitude = unsigned(std::abs(value));
+  enc.decision(base + (neighbour_sum < 3 ? 0 : (neighbour_sum > 32 ? 2 : 1)), magnitude > 0);
+  if (magnitude == 0) return;
+  for (unsigned bin = 1; bin < 9; bin++) {
+    enc.decision(base + std::min(bin + 2, 6u), magnitude > bin);
+    if (magnitude <= bin) break;
+  }
+  if (magnitude >= 9) {
+    unsigned suffix = magnitude - 9;
+    unsigned k = 3;
+    while (suffix >= (1u << k)) {
+      enc.bypass(1);
+      suffix -= 1u << k;
+      k++;
+    }
+    enc.bypass(0);
+    while (k-- > 0) enc.bypass((suffix >> k) & 1);
+  }
+  enc.bypass(value < 0);
+}
+
+// The IDR I_PCM slice when vectors is null, else the P slice, deblocking off
+std::vector<uint8_t> mvd_slice(bool cabac, const Vector* vectors) {
+  bool p_slice = vectors != nullptr;
+  BitWriter w;
+  w.ue(0);
+  w.ue(p_slice ? 5 : 7);
+  w.ue(0);
+  w.u(4, p_slice ? 1 : 0);
+  if (!p_slice) w.ue(0);
+  w.u(8, p_slice ? 2 : 0);
+  if (p_slice) {
+    w.u(1, 0);  // num_ref_idx_active_override_flag
+    w.u(1, 0);  // ref_pic_list_modification_flag_l0
+    w.u(1, 0);  // adaptive_ref_pic_marking_mode_flag
+  } else {
+    w.u(1, 0);
+    w.u(1, 0);
+  }
+  if (cabac && p_slice) w.ue(0);  // cabac_init_idc
+  w.se(0);
+  w.ue(1);  // disable_deblocking_filter_idc
+
+  // Form the differences
+  const unsigned count = kMvdWidthMbs * kMvdHeightMbs;
+  Vector mvd[count];
+  for (unsigned mb = 0; p_slice && mb < count; mb++) {
+    Vector predictor = predict_16x16(vectors, mb);
+    mvd[mb] = Vector{vectors[mb].x - predictor.x, vectors[mb].y - predictor.y};
+  }
+
+  // Write CAVLC macroblocks
+  if (!cabac) {
+    for (unsigned mb = 0; mb < count; mb++) {
+      if (p_slice) {
+        w.ue(0);
+        w.ue(0);
+        w.se(mvd[mb].x);
+        w.se(mvd[mb].y);
+        w.ue(0);
+        continue;
+      }
+      w.ue(25);
+      while (!w.aligned()) w.bit(0);
+      for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(231, mb % kMvdWidthMbs, mb / kMvdWidthMbs, i));
+    }
+    w.trailing();
+    return w.bytes;
+  }
+
+  // Start CABAC after the alignment bits
+  while (!w.aligned()) w.bit(1);
+  ntv::CabacEngine contexts;
+  contexts.init_contexts(p_slice ? 0 : 2, 0, 26);
+  ntv::CabacEncoder enc([&w](unsigned bit) { w.bit(bit); });
+  enc.load_contexts(contexts);
+  enc.start();
+  for (unsigned mb = 0; mb < count; mb++) {
+    unsigned x = mb % kMvdWidthMbs;
+    unsigned y = mb / kMvdWidthMbs;
+    unsigned left = x > 0 ? 1 : 0;
+    unsigned top = y > 0 ? 1 : 0;
+
+    // Write I_PCM and restart the engine
+    if (!p_slice) {
+      enc.decision(3 + left + top, 1);
+      enc.terminate(1);
+      while (!w.aligned()) w.bit(0);
+      for (unsigned i = 0; i < 384; i++) w.u(8, pcm_sample(231, x, y, i));
+      enc.start();
+      enc.terminate(mb + 1 == count ? 1 : 0);
+      continue;
+    }
+
+    // Code mb_skip_flag and P_L0_16x16
+    enc.decision(11 + left + top, 0);
+    enc.decision(14, 0);
+    enc.decision(15, 0);
+    enc.decision(16, 0);
+
+    // Code both mvd components
+    unsigned sum_x = (left ? unsigned(std::abs(mvd[mb - 1].x)) : 0) +
+                     (top ? unsigned(std::abs(mvd[mb - kMvdWidthMbs].x)) : 0);
+    unsigned sum_y = (left ? unsigned(std::abs(mvd[mb - 1].y)) : 0) +
+                     (top ? unsigned(std::abs(mvd[mb - kMvdWidthMbs].y)) : 0);
+    encode_mvd(enc, 40, sum_x, mvd[mb].x);
+    encode_mvd(enc, 47, sum_y, mvd[mb].y);
+
+    // Code coded_block_pattern 0 against uncoded neighbours
+    enc.decision(73 + left + 2 * top, 0);
+    enc.decision(73 + 1 + 2 * top, 0);
+    enc.decision(73 + left + 2, 0);
+    enc.decision(73 + 1 + 2, 0);
+    enc.decision(77, 0);
+    enc.terminate(mb + 1 == count ? 1 : 0);
+  }
+  while (!w.aligned()) w.bit(0);
+  return w.bytes;
+}
+
+std::vector<uint8_t> mvd_stream(bool vertical, bool cabac) {
+  std::vector<uint8_t> out;
+  put_nal(out, 3, 7, sps_sized(100, kMvdWidthMbs, kMvdHeightMbs, false));
+  put_nal(out, 3, 8, pps(cabac));
+  put_nal(out, 3, 5, mvd_slice(cabac, nullptr));
+  put_nal(out, 2, 1, mvd_slice(cabac, vertical ? kMvdVertical : kMvdHorizontal));
+  return out;
+}
+
 }  // namespace
 
 int main(int argc, char** argv) {
   if (argc != 3) {
-    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|field_mmco5_second|paff_frame_direct|mbaff_constrained_dc|unpaired_field|field_far|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm|paff_mbaff_direct|bad_refs|gap_one_ref|gap_mmco12|gap_nonref|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set|weight_b <out.264>\n");
+    std::fprintf(stderr, "usage: ntv_stream_writer marking|gap|cabac_pcm|b_lists|scaling|gap_mmco5|fields|b_fields|field_marking|paff_mixed|field_mmco5|field_mmco5_second|paff_frame_direct|mbaff_constrained_dc|unpaired_field|field_far|mbaff_far|paff_mbaff|mbaff_weighted|mbaff_cabac_pcm|paff_mbaff_direct|bad_refs|gap_one_ref|gap_mmco12|gap_nonref|cabac_pcm_edges|cabac_escape|cabac_escape_beyond|cabac_init|cache_set|weight_b|mvd_vertical_cavlc|mvd_vertical_cabac|mvd_horizontal_cavlc|mvd_horizontal_cabac <out.264>\n");
     return 2;
   }
   std::string kind = argv[1];
@@ -2536,6 +2702,14 @@ int main(int argc, char** argv) {
     bytes = cache_set_stream();
   else if (kind == "weight_b")
     bytes = weight_b_stream();
+  else if (kind == "mvd_vertical_cavlc")
+    bytes = mvd_stream(true, false);
+  else if (kind == "mvd_vertical_cabac")
+    bytes = mvd_stream(true, true);
+  else if (kind == "mvd_horizontal_cavlc")
+    bytes = mvd_stream(false, false);
+  else if (kind == "mvd_horizontal_cabac")
+    bytes = mvd_stream(false, true);
   else {
     std::fprintf(stderr, "writer: unknown stream %s\n", argv[1]);
     return 2;

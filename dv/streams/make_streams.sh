@@ -197,5 +197,10 @@ for kind in cabac_pcm_edges cabac_escape cabac_escape_beyond cabac_init cache_se
   build/model/streams/ntv_stream_writer "$kind" "$out/written_$kind.264"
 done
 
+# Conforming mvd near twice the level's vector range, vertical and horizontal, CAVLC and CABAC
+for kind in mvd_vertical_cavlc mvd_vertical_cabac mvd_horizontal_cavlc mvd_horizontal_cabac; do
+  build/model/streams/ntv_stream_writer "$kind" "$out/written_$kind.264"
+done
+
 ls -l "$out"/*.264
 echo "streams: done"
