@@ -85,6 +85,10 @@ else
     "top.mbaff_cabac_temporal mbaff_high_cabac_b_temporal 24 +test=stream"
     "top.b_fields written_b_fields 25 +test=stream"
     "top.unpaired_field written_unpaired_field 26 +test=stream +concealed"
+    "top.mvd_vertical_cavlc written_mvd_vertical_cavlc 41 +test=stream"
+    "top.mvd_vertical_cabac written_mvd_vertical_cabac 42 +test=stream"
+    "top.mvd_horizontal_cavlc written_mvd_horizontal_cavlc 43 +test=stream"
+    "top.mvd_horizontal_cabac written_mvd_horizontal_cabac 44 +test=stream"
   )
 fi
 
