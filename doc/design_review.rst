@@ -189,7 +189,7 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - The macroblock layer checks the bits up to the byte boundary, zeros before I_PCM samples and ones (cabac_alignment_one_bit) at the start of CABAC slice data, and ends the slice on any other value.
      - ``dv/damage/run.sh`` with ``--interlaced 34 --start 16`` on the landed tree, where that stream equals the model in all six pictures, and ``make damage``.
-   * - A damaged CABAC slice decodes mvd_l0 = 30,125 (a UEG3 code with a long suffix). The CAVLC path ends the slice on an mvd outside -8,192 to 8,191 horizontally or -2,048 to 2,047 vertically, but the CABAC path had no range check, so the macroblock was committed and the slice ran on (``qcif_cabac_pyramid_wp.noise17`` of ``make damage``, picture with POC 14, macroblock 43).
+   * - A damaged CABAC slice decodes mvd_l0 = 30,125 (a UEG3 code with a long suffix). The CAVLC path ends the slice on an mvd out of range, but the CABAC path had no range check, so the macroblock was committed and the slice ran on (``qcif_cabac_pyramid_wp.noise17`` of ``make damage``, picture with POC 14, macroblock 43).
      - medium
      - The CABAC path checks the mvd range when the mvd element ends, and the slice ends there. The magnitude saturates at 65,535 so that a suffix of order 15 cannot wrap into the range. The range is that of H.264 7.4.5.1 (-32,768 to 32,767 quarter samples in both components), in which 30,125 lies, so that slice no longer ends at macroblock 43.
      - ``test-mbsyn`` cases ``mbsyn-directed_mvd_wrap-s1`` and ``-s3`` (a written CABAC stream with an mvd magnitude of 65,536). ``make test-damage`` case ``damage.cabac_mvd_range`` still holds the stream and must equal the model.
@@ -281,10 +281,10 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - The waiting read is held and offered until taken, its response is dropped, and ``mvp_ready`` stays low meanwhile.
      - ``test-mvp`` cases ``colheld`` and ``colflight``, assertions ``a_col_stable`` and ``a_col_held_room``.
-   * - A level 4.0 P picture of P_L0_16x16 macroblocks whose vectors alternate in sign near the vertical limit ((9, 2,041), (-3, -2,041), ...), so that macroblock 1 carries mvd (-12, -4,082), and the same horizontally with vectors near 8,100 (mvd about -16,200). ``ntv_mbsyn`` checked each mvd against the level's vector limits (-2,048 to 2,047 vertically, -8,192 to 8,191 horizontally), so in CAVLC and CABAC the slice ended at macroblock 1, seven macroblocks were concealed and the DECODE ended CONCEALED.
+   * - A level 4.0 P picture of P_L0_16x16 macroblocks whose vectors alternate in sign near the vertical limit ((9, 2,041), (-3, -2,041), ...), so that macroblock 1 carries mvd (-12, -4,082), and the same horizontally with vectors near 8,100 (mvd about -16,200). ``ntv_mbsyn`` checked each mvd against the level's vector limits (-2,048 to 2,047 vertically, -8,192 to 8,191 horizontally), so in CAVLC and CABAC the slice ended at macroblock 1, seven macroblocks were concealed and the DECODE ended CONCEALED. The reference model applied the same limits.
      - high
-     - Both entropy paths check each mvd component against -32,768 to 32,767 quarter samples (H.264 7.4.5.1), which the 16-bit MVD field of the record holds. The CABAC magnitude still saturates at 65,535, so a damaged suffix cannot wrap into the range.
-     - ``test-mbsyn`` cases ``mbsyn-directed_mvd_far_cavlc-s1``, ``-s3``, ``mbsyn-directed_mvd_far_cabac-s1`` and ``-s3`` (vectors near both level limits, and mvds at both ends of the range), and the top-level cases of the written mvd streams (MVD_CASES).
+     - Both entropy paths and the reference model check each mvd component against -32,768 to 32,767 quarter samples (H.264 7.4.5.1), which the 16-bit MVD field of the record holds. The CABAC magnitude still saturates at 65,535, so a damaged suffix cannot wrap into the range.
+     - ``test-mbsyn`` cases ``mbsyn-directed_mvd_far_cavlc-s1``, ``-s3``, ``mbsyn-directed_mvd_far_cabac-s1`` and ``-s3`` (vectors near both level limits, and mvds at both ends of the range), ``make test-top`` cases ``top.mvd_vertical_cavlc``, ``top.mvd_vertical_cabac``, ``top.mvd_horizontal_cavlc`` and ``top.mvd_horizontal_cabac`` (written streams whose mvd reaches -4,089 to 4,088 vertically or -16,290 to 16,288 horizontally, equal to ffmpeg and the model), and ``test-mbsyn`` cases ``mbsyn-written_mvd_*``.
    * - CTRL.ENABLE is cleared, or the fatal status is set, in the cycle after the command fetch first offers a read and before ``ntv_mem`` grants it. The fetch drove its request from enable and not fatal, so the request fell without a handshake and ``a_cmd_stable`` and ``a_rd_req_stable`` fired. Nothing wrong was seen at the ports.
      - low
      - The fetch keeps an offered read until ``ntv_mem`` takes it, and its entry counts as fetched. A read is offered only with fewer than two entries in flight or stored, so at most 19 commands stay fetched and not retired, and the drain waits for the held read.

@@ -254,6 +254,13 @@ Tests
    * - ``top.wide_4096``
      - A 4096x48 CABAC I and P stream, so every line buffer is used at its
        full 256-macroblock size.
+   * - ``top.mvd_vertical_cavlc``, ``top.mvd_vertical_cabac``,
+       ``top.mvd_horizontal_cavlc``, ``top.mvd_horizontal_cabac``
+     - Conforming P_L0_16x16 vectors inside the level's range whose sign
+       changes between neighbours, so that the mvd reaches -4,089 to 4,088
+       vertically or -16,290 to 16,288 horizontally (``written_mvd_*``), in
+       CAVLC and CABAC. The DONE entry must be OK and every picture must
+       equal ffmpeg and the model.
    * - ``top.cabac_pcm_edges``
      - I_PCM in CABAC I and P slices: three in a row, as the last
        macroblock of every slice, and a slice of a single I_PCM macroblock.
@@ -915,10 +922,10 @@ ffmpeg substitutes missing references in its own way.
        qcif_cabac_pyramid_wp.264 -c copy -bsf:v
        "noise=amount=if(eq(mod(n+17\,3)\,0)\,0\,4613)" -f h264``.
      - The damaged CABAC slice at macroblock 33 of the picture with POC 14
-       decodes an mvd outside the range of the level limits in macroblock 43,
-       so the slice ends there and the picture has 25 concealed macroblocks
-       (design review). Every picture, the ring records and the DONE entries
-       equal the model.
+       decodes an mvd of 30,125 in macroblock 43, which the range of H.264
+       7.4.5.1 allows, and ends where it runs into the next slice, so the
+       picture has 2 concealed macroblocks. Every picture, the ring records
+       and the DONE entries equal the model.
    * - ``damage.gap_frame_num_backward``
      - ``qcif_cavlc_implicit`` damaged by ``damage.py`` with seed 82 at a rate
        of 0.15 (``qcif_cavlc_implicit.mixed82`` of the damage run). A damaged
@@ -2008,11 +2015,11 @@ lists where each check runs.
        streams took 341 s of the 383 s of ``test-nal`` (wall time on a
        loaded machine, from the log file times).
    * - ``test-mbsyn``
-     - 17 streams (``MBSYN_TEST_STREAMS`` in ``dv/mbsyn/test.mk``): every
+     - 21 streams (``MBSYN_TEST_STREAMS`` in ``dv/mbsyn/test.mk``): every
        stream that a later case reuses, CAVLC and CABAC I, P and B, 8x8
        transforms with scaling matrices, direct prediction, I_PCM, the
-       longest escape, field pictures, the 4096-wide picture and two MBAFF
-       streams
+       longest escape, field pictures, the 4096-wide picture, two MBAFF
+       streams and the four ``written_mvd`` streams
      - ``test-mbsyn-long``: all 64 streams of ``dv/tests/cases``, the five
        1080p ones included
    * - ``test-top``

@@ -100,7 +100,7 @@ CI must finish within 15 minutes on 8 cores and 60 minutes on 2 cores of an idle
 | Lint | `make lint` | |
 | Unit tests | every unit's own tests, `test-host` and `test-mem` on one seed | `test-host-long`, `test-mem-long`: ten seeds |
 | `ntv_nal` streams | `test-nal`: its own cases and 19 streams (`NAL_TEST_STREAMS`) | `test-nal-long`: every stream but the 1080p ones |
-| `ntv_mbsyn` streams | `test-mbsyn`: 17 streams (`MBSYN_TEST_STREAMS`) | `test-mbsyn-long`: every stream, the 1080p ones included |
+| `ntv_mbsyn` streams | `test-mbsyn`: 21 streams (`MBSYN_TEST_STREAMS`) | `test-mbsyn-long`: every stream, the 1080p ones included |
 | Reference model | `test-model`, `test-recon` | |
 | Top level | `test-top`: 27 cases in five groups (frame, field layout, CAVLC and CABAC, I, P and B, direct and weighted prediction, CABAC corner cases, 16 contexts with PAFF and MBAFF streams, a bus-error fence, the watchdogs, the enable drain and the fatal errors) | `test-top-all`: eight more cases (four direct and weighted, two MBAFF temporal direct, field B pictures and an unpaired field); `test-top-long`: every stream; `test-top-plan-long`: `top.multi16_long` |
 | Damaged input | `test-damage`: the directed cases, the back end watchdog and 12 noise-damaged streams | `test-damage-20`: 20 damaged streams; `damage`: the 2,000 progressive and 170 interlaced streams; `damage-bus`: error responses on every memory client |
