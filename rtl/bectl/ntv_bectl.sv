@@ -682,6 +682,7 @@ module ntv_bectl
   assign sync.step_valid = step_valid;
   assign sync.step_ctrl = step_ctrl;
   assign sync.flush = flush;
+  assign sync.flush_timeout = 1'b0;
   assign recbc.valid = bc_valid;
   assign recbc.kind = bc_kind;
   assign recbc.index = bc_index;

@@ -370,7 +370,8 @@ module ntv_dbf
           slot: pic.slot,
           serial: pic.serial,
           errmb: errmb,
-          aborted: aborted
+          aborted: aborted,
+          timeout: 1'b0
       };
 
   // Load rows, then the top line and the left columns. Filtering starts while
@@ -647,7 +648,7 @@ module ntv_dbf
 
   // Fields this stage does not use
   logic unused;
-  assign unused = ^{ctrl, rec, slice_word, sync.pic, pic, ctxtab.cpl_base, ctxtab.cpl_bytes, motion_count, line_wr_en,
+  assign unused = ^{ctrl, rec, slice_word, sync.pic, sync.flush_timeout, pic, ctxtab.cpl_base, ctxtab.cpl_bytes, motion_count, line_wr_en,
                     bs_v[0], bs_h[0], outstanding};
 
 endmodule

@@ -25,6 +25,9 @@ interface ntv_sync_if;
   // Picture abandoned: stages drop their work without writes
   logic flush;
 
+  // Raised with flush when the back end gave up on its own (watchdog or a record it cannot parse)
+  logic flush_timeout;
+
   modport ctl(
       output pic_start,
       output pic,
@@ -36,6 +39,7 @@ interface ntv_sync_if;
       output step_valid,
       output step_ctrl,
       output flush,
+      output flush_timeout,
       input mvp_ready,
       input inter_ready,
       input itq_ready,
@@ -93,6 +97,7 @@ interface ntv_sync_if;
       input step_valid,
       input step_ctrl,
       input flush,
+      input flush_timeout,
       output dbf_ready
   );
 endinterface

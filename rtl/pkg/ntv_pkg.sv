@@ -676,7 +676,8 @@ package ntv_pkg;
     logic [31:0] ring_offset;  // byte offset of the picture record in the ring
   } picq_entry_t;
 
-  // Picture completion from ntv_dbf
+  // Picture completion from ntv_dbf. A picture abandoned by the back end on its own (watchdog or
+  // a record it cannot parse) has timeout set as well as aborted.
   typedef struct packed {
     ctx_t ctx;
     job_t job;
@@ -684,6 +685,7 @@ package ntv_pkg;
     serial_t serial;
     logic [31:0] errmb;
     logic aborted;
+    logic timeout;
   } pic_done_t;
 
   // ------------------------------------------------------------------
