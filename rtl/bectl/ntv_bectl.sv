@@ -36,7 +36,7 @@ module ntv_bectl
   ctx_t cur_ctx;
   logic [MB_ADDR_W-1:0] last_mb_addr;
   logic flushed;
-  logic done_seen;
+  logic report_due;
 
   // Ring reader
   logic fetch_start;
@@ -94,8 +94,11 @@ module ntv_bectl
   logic bubble_ok;
   logic pulse_next;
   logic pulse;
+  logic bad_record;
   logic flush_cause;
+  logic drop_early;
   logic flush;
+  logic flush_timeout;
   logic [WATCHDOG_W-1:0] watchdog;
   logic watchdog_fire;
 
@@ -283,17 +286,25 @@ module ntv_bectl
     end
   end
 
-  // Abandon the picture on the watchdog, an abort record or a fence
+  // Abandon the picture on the watchdog, an abort record, a record read error or a fence
   assign watchdog_fire = (watchdog == WATCHDOG_W'(BE_WATCHDOG_CYCLES - 1));
+  assign bad_record = (state == ST_RECORD) && head_valid && (head_kind != REC_MB)
+      && (head_kind != REC_SLICE) && (head_kind != REC_CONCEAL) && (head_kind != REC_END);
   assign flush_cause = (state != ST_IDLE) && (state != ST_START)
       && !(flushed && (state == ST_DONE_WAIT))
-      && (watchdog_fire || fence_hit || fetch_error
-          || ((state == ST_RECORD) && head_valid && (head_kind != REC_MB) && (head_kind != REC_SLICE)
-              && (head_kind != REC_CONCEAL) && (head_kind != REC_END)));
+      && (watchdog_fire || fence_hit || fetch_error || bad_record);
+
+  // Leave a picture whose record has not reached the stages without a flush, because no stage
+  // holds anything of it and ntv_dbf reports no picture for it.
+  assign drop_early = flush_cause && (state == ST_PIC);
 
   // Hold a flush out of the pulse cycle, so no stage sees both. Every cause but the watchdog
   // stays until the flush, and the pulse restarts the watchdog.
-  assign flush = flush_cause && !pulse;
+  assign flush = flush_cause && (state != ST_PIC) && !pulse;
+
+  // Mark a picture the back end gave up on by itself. A fence or a record read error resets the
+  // context through ntv_host instead, so those end the job BUS_ERROR or ABORTED.
+  assign flush_timeout = flush && !fence_hit && !fetch_error;
 
   // Describe one macroblock in each conceal word
   always_comb begin
@@ -311,7 +322,7 @@ module ntv_bectl
     bc_send_data = head_data;
     bc_send_last = 1'b0;
     bc_send_index = '0;
-    if (!flush && head_valid) begin
+    if (!flush && !drop_early && head_valid) begin
       unique case (state)
         ST_PIC: begin
           head_pop = (head_kind == REC_PIC);
@@ -387,6 +398,8 @@ module ntv_bectl
     end else if (flush) begin
       state   <= ST_DONE_WAIT;
       flushed <= 1'b1;
+    end else if (drop_early) begin
+      state <= ST_START;
     end else begin
       unique case (state)
         ST_IDLE: begin
@@ -458,7 +471,7 @@ module ntv_bectl
           end
         end
         ST_DONE_WAIT: begin
-          if (picdone.valid || done_seen || (flushed && watchdog_fire)) begin
+          if (picdone.valid || !report_due || (flushed && watchdog_fire)) begin
             state <= ST_START;
           end
         end
@@ -572,7 +585,7 @@ module ntv_bectl
   assign pic_rows = (head_pic.structure == FIELD_FRAME) ? head_pic.height_mbs : head_pic.height_mbs >> 1;
   assign pic_mbs = MB_ADDR_W'(head_pic.width_mbs * pic_rows);
 
-  assign pic_start = (state == ST_PIC) && head_valid && (head_kind == REC_PIC) && !flush;
+  assign pic_start = (state == ST_PIC) && head_valid && (head_kind == REC_PIC) && !drop_early;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -617,12 +630,14 @@ module ntv_bectl
     end
   end
 
-  // Remember a picture report that comes before the last step empties
+  // Expect one report for every picture started, also when it comes before the last step empties
   always_ff @(posedge clk) begin
-    if (!rst_n || pic_start || flush) begin
-      done_seen <= 1'b0;
+    if (!rst_n) begin
+      report_due <= 1'b0;
+    end else if (pic_start) begin
+      report_due <= 1'b1;
     end else if (picdone.valid) begin
-      done_seen <= 1'b1;
+      report_due <= 1'b0;
     end
   end
 
@@ -682,7 +697,7 @@ module ntv_bectl
   assign sync.step_valid = step_valid;
   assign sync.step_ctrl = step_ctrl;
   assign sync.flush = flush;
-  assign sync.flush_timeout = 1'b0;
+  assign sync.flush_timeout = flush_timeout;
   assign recbc.valid = bc_valid;
   assign recbc.kind = bc_kind;
   assign recbc.index = bc_index;

@@ -12,6 +12,14 @@ module ntv_bectl_check
     input logic mvp_ready,
     input logic pic_start,
     input logic flush,
+    input logic flush_timeout,
+    input logic picture_in,
+    input logic watchdog_fire,
+    input logic bad_record,
+    input logic fence_hit,
+    input logic fetch_error,
+    input logic picdone,
+    input logic report_due,
     input logic [BE_STEPS-1:0] step_valid,
     input logic bc_valid,
     input bc_kind_e bc_kind,
@@ -93,6 +101,19 @@ module ntv_bectl_check
       start_offset, start_rd, start_wr
   ));
 
+  // Only a picture that has reached the stages is flushed, so ntv_dbf always has one to report
+  a_flush_started :
+  assert property (@(posedge clk) disable iff (!rst_n) flush |-> picture_in);
+
+  // A give-up of the back end itself is marked only for the watchdog or an unparsable record
+  a_timeout_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    flush_timeout |-> flush && (watchdog_fire || bad_record) && !fence_hit && !fetch_error);
+
+  // Every report answers a picture start
+  a_report_due :
+  assert property (@(posedge clk) disable iff (!rst_n) picdone |-> report_due);
+
   // Nothing is accepted in reset
   a_reset_quiet :
   assert property (@(posedge clk) !rst_n |-> !picq_ready && !rd_req_valid);
@@ -110,6 +131,14 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     .mvp_ready(sync.mvp_ready),
     .pic_start(sync.pic_start),
     .flush(flush),
+    .flush_timeout(flush_timeout),
+    .picture_in((state != ST_IDLE) && (state != ST_START) && (state != ST_PIC)),
+    .watchdog_fire(watchdog_fire),
+    .bad_record(bad_record),
+    .fence_hit(fence_hit),
+    .fetch_error(fetch_error),
+    .picdone(picdone.valid),
+    .report_due(report_due),
     .step_valid(step_valid),
     .bc_valid(bc_valid),
     .bc_kind(bc_kind),

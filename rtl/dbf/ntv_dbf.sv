@@ -33,7 +33,9 @@ module ntv_dbf
   state_e state;
   logic ready_q;
   logic bank;
+  logic pic_open;
   logic aborted;
+  logic timeout;
 
   // Picture
   pic_rec_t pic;
@@ -260,7 +262,9 @@ module ntv_dbf
 
   // Picture start: slot address, page columns and error map base
   always_ff @(posedge clk) begin
-    if (sync.pic_start) begin
+    if (!rst_n) begin
+      pic <= '0;
+    end else if (sync.pic_start) begin
       pic <= sync.pic;
     end
   end
@@ -280,17 +284,34 @@ module ntv_dbf
   assign segment_count = double_top ? 6'(SEGMENTS_DOUBLE) : 6'(SEGMENTS_FRAME);
   assign filter_end = state == S_FILTER && segment == segment_count + 6'd2;
 
+  // Report each started picture once. A flush with no picture open, before the first picture
+  // start or after the report, leaves the stage idle, so no report names an older picture.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pic_open <= 1'b0;
+    end else if (sync.pic_start) begin
+      pic_open <= 1'b1;
+    end else if (state == S_DONE) begin
+      pic_open <= 1'b0;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       state   <= S_IDLE;
       ready_q <= 1'b0;
       segment <= '0;
       aborted <= 1'b0;
+      timeout <= 1'b0;
       errmb   <= '0;
-    end else if (sync.flush && state != S_DRAIN && state != S_DONE) begin
+    end else if (sync.flush && (pic_open || sync.pic_start) && state != S_DRAIN && state != S_DONE) begin
       state   <= S_DRAIN;
       ready_q <= 1'b0;
       aborted <= 1'b1;
+      timeout <= sync.flush_timeout;
+      if (sync.pic_start) begin
+        errmb <= '0;
+      end
     end else begin
       case (state)
         S_IDLE: begin
@@ -298,6 +319,7 @@ module ntv_dbf
           if (sync.pic_start) begin
             errmb   <= '0;
             aborted <= 1'b0;
+            timeout <= 1'b0;
           end
           if (sync.dbf_pulse && sync.step_valid[DBF_STEP-1]) begin
             state   <= S_LOAD;
@@ -371,7 +393,7 @@ module ntv_dbf
           serial: pic.serial,
           errmb: errmb,
           aborted: aborted,
-          timeout: 1'b0
+          timeout: timeout
       };
 
   // Load rows, then the top line and the left columns. Filtering starts while
@@ -648,7 +670,7 @@ module ntv_dbf
 
   // Fields this stage does not use
   logic unused;
-  assign unused = ^{ctrl, rec, slice_word, sync.pic, sync.flush_timeout, pic, ctxtab.cpl_base, ctxtab.cpl_bytes, motion_count, line_wr_en,
+  assign unused = ^{ctrl, rec, slice_word, sync.pic, pic, ctxtab.cpl_base, ctxtab.cpl_bytes, motion_count, line_wr_en,
                     bs_v[0], bs_h[0], outstanding};
 
 endmodule

@@ -22,6 +22,9 @@ module ntv_dbf_check
     input logic [5:0] outstanding,
     input logic rsp_valid,
     input logic picdone,
+    input logic pic_open,
+    input logic picdone_aborted,
+    input logic picdone_timeout,
     input logic line_rd_en,
     input logic line_wr_en,
     input logic bank,
@@ -54,6 +57,13 @@ module ntv_dbf_check
   // The local copy of the step control equals the control of step 6 while it holds a macroblock
   a_ctrl_copy :
   assert property (@(posedge clk) disable iff (!rst_n) step_valid |-> ctrl_copy == step_ctrl);
+
+  // A report names a picture that started and has not been reported
+  a_report_open :
+  assert property (@(posedge clk) disable iff (!rst_n) picdone |-> pic_open);
+
+  a_report_timeout :
+  assert property (@(posedge clk) disable iff (!rst_n) picdone && picdone_timeout |-> picdone_aborted);
 
   // Nothing is accepted during reset
   a_ready_reset :
@@ -172,6 +182,9 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .outstanding(outstanding),
     .rsp_valid(pix_wr.rsp_valid),
     .picdone(picdone.valid),
+    .pic_open(pic_open),
+    .picdone_aborted(picdone.info.aborted),
+    .picdone_timeout(picdone.info.timeout),
     .line_rd_en(line_rd_en),
     .line_wr_en(line_wr_en),
     .bank(bank),

@@ -295,13 +295,13 @@ module ntv_dpb
   );
 
   // Output queue
-  logic [NUM_CTX-1:0] timed_out;
+  logic [NUM_CTX-1:0] abandoned;
   logic [NUM_CTX-1:0] out_drop_ctx;
   logic [NUM_CTX-1:0] out_queued;
 
-  // PIC entries of a timed-out context, or of the context under a fence, are never written
+  // PIC entries of an abandoned context, or of the context under a fence, are never written
   always_comb begin
-    out_drop_ctx = timed_out;
+    out_drop_ctx = abandoned;
     if (ctxrst.req) begin
       out_drop_ctx[ctxrst.ctx] = 1'b1;
     end
@@ -411,10 +411,9 @@ module ntv_dpb
       .picdone_info(picdone.info),
       .popped(out_pop),
       .popped_job(out_head.job),
-      .fence_req(ctxrst.req),
       .fence_ctx(ctxrst.ctx),
       .fence_done(ctxrst.dpb_done),
-      .timed_out(timed_out),
+      .abandoned(abandoned),
       .result_valid(cmpl.job_valid),
       .result_ready(cmpl.job_ready),
       .result_job(cmpl.job),

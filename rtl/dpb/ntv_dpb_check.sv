@@ -53,7 +53,10 @@ module ntv_dpb_check
     input logic results_due,
     input logic pic_valid_dropped,
     input logic gap_walk,
-    input logic gap_step
+    input logic gap_step,
+    input logic picdone_valid,
+    input logic picdone_job_active,
+    input logic picdone_job_started
 );
 
   // Nothing is accepted in reset
@@ -156,7 +159,7 @@ module ntv_dpb_check
   assert property (@(posedge clk) disable iff (!rst_n)
     evt_valid && evt_ready && (evt_kind == FE_EVT_JOB_START) |-> !pic_open && !results_due);
 
-  // No PIC entry is offered for a context that timed out or is under a fence, unless it was
+  // No PIC entry is offered for a context that was abandoned or is under a fence, unless it was
   // offered before
   logic pic_offered;
 
@@ -170,6 +173,11 @@ module ntv_dpb_check
 
   a_no_dropped_pic :
   assert property (@(posedge clk) disable iff (!rst_n) pic_valid && !pic_offered |-> !pic_valid_dropped);
+
+  // A picture report names a picture its job started, unless a fence has already ended the job
+  a_report_started :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    picdone_valid && picdone_job_active |-> picdone_job_started);
 
   // An open first field is never output
   a_open_field_kept :
@@ -244,5 +252,9 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .results_due(results_due != '0),
     .pic_valid_dropped(out_drop_ctx[ctx_t'(cmpl.pic.ctx)]),
     .gap_walk((state == M_GAP_SLIDE) || (state == M_GAP_BUMP) || (state == M_GAP_ADD)),
-    .gap_step((state == M_GAP_ADD) && table_fresh)
+    .gap_step((state == M_GAP_ADD) && table_fresh),
+    .picdone_valid(picdone.valid),
+    .picdone_job_active(u_jobs.active[picdone.info.job]),
+    .picdone_job_started((u_jobs.owner[picdone.info.job] == picdone.info.ctx) &&
+                         (u_jobs.pics[picdone.info.job] != '0))
 );

@@ -26,10 +26,9 @@ module ntv_dpb_jobs
     input job_t popped_job,
 
     // Context reset
-    input logic fence_req,
     input ctx_t fence_ctx,
     input logic fence_done,
-    output logic [NUM_CTX-1:0] timed_out,
+    output logic [NUM_CTX-1:0] abandoned,
 
     // Results to ntv_host
     output logic result_valid,
@@ -51,9 +50,15 @@ module ntv_dpb_jobs
   logic [NUM_JOBS-1:0][31:0] bad;
   ctx_t [NUM_JOBS-1:0] owner;
 
-  // A picture abandoned outside a fence of its context was abandoned by the back end watchdog
-  logic watchdog_abort;
-  assign watchdog_abort = picdone_valid && picdone_info.aborted && !(fence_req && (fence_ctx == picdone_info.ctx));
+  // An abandoned picture of a running job stops its context until the fence. The back end's own
+  // give-up also ends the job TIMEOUT, and that result starts the fence. A record read error or a
+  // fence of the context resets it through ntv_host in any case.
+  logic report_live;
+  logic abandon;
+  logic timeout_abort;
+  assign report_live = active[picdone_info.job] && (owner[picdone_info.job] == picdone_info.ctx);
+  assign abandon = picdone_valid && picdone_info.aborted && report_live;
+  assign timeout_abort = abandon && picdone_info.timeout;
 
   // Count each job from both sides, so events of one job in the same cycle add up
   always_ff @(posedge clk) begin
@@ -68,7 +73,7 @@ module ntv_dpb_jobs
       slices <= '0;
       bad <= '0;
       owner <= '0;
-      timed_out <= '0;
+      abandoned <= '0;
     end else begin
       for (int j = 0; j < NUM_JOBS; j++) begin
         logic mine;
@@ -90,7 +95,7 @@ module ntv_dpb_jobs
         if (mine && note.unsupported) begin
           job_unsupported[j] <= 1'b1;
         end
-        if (watchdog_abort && (picdone_info.job == job_t'(j))) begin
+        if (timeout_abort && (picdone_info.job == job_t'(j))) begin
           job_timeout[j] <= 1'b1;
         end
         if (result_valid && result_ready && (result_job == job_t'(j))) begin
@@ -102,11 +107,11 @@ module ntv_dpb_jobs
           active[j] <= 1'b0;
         end
       end
-      if (watchdog_abort) begin
-        timed_out[picdone_info.ctx] <= 1'b1;
+      if (abandon) begin
+        abandoned[picdone_info.ctx] <= 1'b1;
       end
       if (fence_done) begin
-        timed_out[fence_ctx] <= 1'b0;
+        abandoned[fence_ctx] <= 1'b0;
       end
 
       if (start) begin
@@ -124,7 +129,8 @@ module ntv_dpb_jobs
     end
   end
 
-  // Results of the other jobs of a timed-out context wait for its fence, which ends them ABORTED
+  // Results of the jobs of an abandoned context wait for its fence, which ends them ABORTED, all but
+  // the one marked for TIMEOUT
   logic result_found;
   job_t result_pick;
   always_comb begin
@@ -132,7 +138,7 @@ module ntv_dpb_jobs
     result_pick  = '0;
     for (int j = NUM_JOBS - 1; j >= 0; j--) begin
       if (active[j] && done[j] && (pics[j] == '0) && (outs[j] == '0) &&
-          !(timed_out[owner[j]] && !job_timeout[j])) begin
+          !(abandoned[owner[j]] && !job_timeout[j])) begin
         result_found = 1'b1;
         result_pick  = job_t'(j);
       end
