@@ -98,6 +98,10 @@ module tb_bectl;
   int pic_starts = 0;
   int pics_done = 0;
   int start_cycle = 0;
+  int error_pic = -1;  // picture whose first record read is answered with an error response
+  int unpublished_pic = -1;  // picture whose first record stays unpublished until a fence
+  int fence_limit = 0;  // most cycles a fence may take, when set
+  int fence_cycles = 0;
 
   function automatic int ring_of(ctx_t ctx);
     return (ctx == RING_CTX[1]) ? 1 : 0;
@@ -120,6 +124,7 @@ module tb_bectl;
   // Pictures the back end has taken, in order, and those it has finished or that were dropped
   int queued[$];
   int be_pic = -1;
+  bit be_started = 0;
   bit finished[MAX_PICTURES];
   int dropped = 0;
 
@@ -130,6 +135,11 @@ module tb_bectl;
   assign pulse = sync.dbf_pulse;
   assign stage_pulse = {sync.dbf_pulse, sync.intra_pulse, sync.inter_pulse, sync.itq_pulse, 1'b0,
                         sync.mvp_pulse, 1'b0};
+
+  // Error response to the first record read of a picture, and the wait for an unpublished record
+  bit error_given = 0;
+  bit error_seen = 0;
+  int waited_first = 0;
 
   // Context reset fence of the first ring
   bit fence = 0;
@@ -156,6 +166,12 @@ module tb_bectl;
       end else if (fence_case == 3) begin
         fence_start = dut.be_busy && (dut.cur_ctx == RING_CTX[1]) && dut.queue_valid[0]
             && (dut.queue_entry[0].ctx == RING_CTX[0]);
+      end else if (fence_case == 4) begin
+        // As ntv_host does in the cycle after an error response of the context
+        fence_start = error_seen;
+      end else if (fence_case == 5) begin
+        // As ntv_host does after a ring write error, while the back end waits for the record
+        fence_start = (be_pic == unpublished_pic) && (dut.state == dut.ST_PIC) && (waited_first > 40);
       end
     end
   end
@@ -259,10 +275,12 @@ module tb_bectl;
         fe_issue();
       end
 
-      // Publish words in order; hold the end record of one picture until after its flush
+      // Publish words in order; hold the end record of one picture until after its flush, and
+      // the first record of another until a fence drops it
       if (issued.size() > 0 && issued[0].due <= cycle) begin
         if (issued[0].pic == hold_pic && issued[0].last
             && (flushes == 0 || cycle < flush_cycle + 1000)) begin
+        end else if (issued[0].pic == unpublished_pic) begin
         end else begin
           wr_ptr[issued[0].ring] <= 32'(issued[0].after);
           void'(issued.pop_front());
@@ -273,15 +291,41 @@ module tb_bectl;
       if (dut.picq_take && $test$plusargs("trace")) $display("bectl: take %0d at %0d", queued[0], cycle);
       if (dut.picq_take) begin
         be_pic = queued.pop_front();
+        be_started = 0;
+        waited_first = 0;
+      end
+      if (sync.pic_start) begin
+        be_started = 1;
       end
       if (picdone.valid) begin
         finished[be_pic] = 1;
+      end
+      if (be_pic == unpublished_pic && dut.state == dut.ST_PIC) begin
+        waited_first++;
+      end
+
+      // A picture that never reached the stages is dropped without a report
+      if (rec_rd.rsp_valid && rec_rd.rsp_err && rec_rd.rsp_last) begin
+        $display("bectl: error response to picture %0d at cycle %0d", be_pic, cycle);
+        error_seen <= 1;
+        if (!be_started && !finished[be_pic]) begin
+          tb_drop(be_pic);
+          finished[be_pic] = 1;
+          dropped++;
+        end
       end
 
       // Fence: drop the ring's queued entries and unpublished words, then clear its pointer
       if (fence_start) begin
         fence <= 1;
         fence_used <= 1;
+        fence_cycles = 0;
+        $display("bectl: fence at cycle %0d, state %0d", cycle, dut.state);
+        if (be_pic >= 0 && tb_pic_ring(be_pic) == 0 && !be_started && !finished[be_pic]) begin
+          tb_drop(be_pic);
+          finished[be_pic] = 1;
+          dropped++;
+        end
         foreach (queued[i]) begin
           if (tb_pic_ring(queued[i]) == 0) begin
             tb_drop(queued[i]);
@@ -298,7 +342,14 @@ module tb_bectl;
           fe_pushed = 0;
         end
       end
+      if (fence) begin
+        fence_cycles++;
+      end
       if (fence && ctxrst.be_done) begin
+        if (fence_limit != 0 && fence_cycles > fence_limit) begin
+          $display("bectl: fence took %0d cycles, at most %0d expected", fence_cycles, fence_limit);
+          errors++;
+        end
         if (dut.queue_valid != '0 && (dut.queue_entry[0].ctx == RING_CTX[0]
             || (dut.queue_valid[1] && dut.queue_entry[1].ctx == RING_CTX[0]))) begin
           $display("bectl: fence done with an entry of the context still queued");
@@ -331,6 +382,7 @@ module tb_bectl;
     longint due;
     int ring;
     int offset;
+    bit err;
   } rd_req_t;
   rd_req_t rd_queue[$];
   int beat = 0;
@@ -377,6 +429,9 @@ module tb_bectl;
       if (q.due <= last_due) q.due = last_due + 1;
       q.ring = r;
       q.offset = offset;
+      q.err = (error_pic >= 0) && !error_given && (r == tb_pic_ring(error_pic))
+          && (offset == tb_pic_start(error_pic) / 64 * 64);
+      if (q.err) error_given <= 1'b1;
       rd_queue.push_back(q);
     end
   end
@@ -391,7 +446,8 @@ module tb_bectl;
       tb_ring_word(rd_queue[0].ring, rd_queue[0].offset + 32 * beat, rsp_word);
       rec_rd.rsp_valid = 1'b1;
       rec_rd.rsp_last  = (beat == 1);
-      rec_rd.rsp_data  = rsp_word;
+      rec_rd.rsp_err   = rd_queue[0].err;
+      rec_rd.rsp_data  = rd_queue[0].err ? '0 : rsp_word;
     end
   end
 
@@ -444,20 +500,27 @@ module tb_bectl;
     end
   end
 
-  // Stand-in dbf: report the picture after its last macroblock, or after a flush
+  // Stand-in dbf: report a started picture once, after its last macroblock or after a flush
+  bit report_aborted = 0;
+  bit report_timeout = 0;
   always_ff @(posedge clk) begin
     picdone.valid <= 1'b0;
     picdone.info  <= '0;
-    if (rst_n) begin
+    if (!rst_n) begin
+      reported <= 1;
+    end else begin
       if (sync.pic_start) begin
         reported <= 0;
       end
-      if (!reported && done_delay < 0 && ((sync.step_valid[6] && sync.step_ctrl[6].last_in_pic
-          && stage_ready[6]) || sync.flush)) begin
+      if (!(reported && !sync.pic_start) && done_delay < 0 && ((sync.step_valid[6]
+          && sync.step_ctrl[6].last_in_pic && stage_ready[6]) || sync.flush)) begin
         done_delay <= int'($urandom % 200);
-        picdone.info.aborted <= sync.flush;
+        report_aborted <= sync.flush;
+        report_timeout <= sync.flush && sync.flush_timeout;
       end else if (done_delay == 0) begin
         picdone.valid <= 1'b1;
+        picdone.info.aborted <= report_aborted;
+        picdone.info.timeout <= report_timeout;
         reported <= 1;
         done_delay <= -1;
         pics_done <= pics_done + 1;
@@ -556,8 +619,17 @@ module tb_bectl;
         wait_done <= 0;
       end
       if (sync.flush) begin
-        $display("bectl: flush at cycle %0d, state %0d, steps %b, readies %b", cycle, dut.state,
-                 sync.step_valid, stage_ready);
+        $display("bectl: flush at cycle %0d, state %0d, steps %b, readies %b, timeout %0d", cycle,
+                 dut.state, sync.step_valid, stage_ready, sync.flush_timeout);
+        if (!be_started && !sync.pic_start) begin
+          $display("bectl: flush of picture %0d, which never reached the stages", be_pic);
+          errors <= errors + 1;
+        end
+        if (sync.flush_timeout != (stall_step >= 0)) begin
+          $display("bectl: flush_timeout %0d for a flush caused by %s", sync.flush_timeout,
+                   (stall_step >= 0) ? "the watchdog" : "a fence");
+          errors <= errors + 1;
+        end
         flushes <= flushes + 1;
         flush_cycle <= cycle;
         tb_flush(be_pic);
@@ -657,6 +729,24 @@ module tb_bectl;
         // MBAFF frames with conceal runs that start and end inside pairs
         tb_set_mbaff(1);
         pictures = 6;
+      end
+      14: begin
+        // Error response to the picture record read of the first context's first picture, after
+        // two pictures of the other context, then the fence of the first context
+        fence_case = 4;
+        error_pic = 2;
+        pictures = 6;
+        ring_mask = 'b10_1011;
+        fence_limit = 2000;
+      end
+      15: begin
+        // Fence of the first context while the back end waits for the picture record of its first
+        // picture, after two pictures of the other context
+        fence_case = 5;
+        unpublished_pic = 2;
+        pictures = 6;
+        ring_mask = 'b10_1011;
+        fence_limit = 2000;
       end
       default: begin
       end

@@ -40,6 +40,8 @@ cases=(
   "dbf_mbaff_conceal_s14 14 +pics=10 +mbaff=100 +pair_mix=40"
   "dbf_mbaff_conceal_s15 15 +pics=10 +mbaff=100 +pair_mix=40 +ready=40"
   "dbf_w63_s16 16 +pics=6 +mbaff=50 +field=100 +width=63"
+  "dbf_idle_flush_s17 17 +pics=5 +idle_flush +start_flush_pic=2 +flush_pic=3"
+  "dbf_idle_flush_s18 18 +pics=5 +idle_flush +start_flush_pic=0 +mbaff=50"
 )
 
 passed=0

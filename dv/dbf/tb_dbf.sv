@@ -37,6 +37,8 @@ module tb_dbf;
   int   force_disable;
   int   flush_pic;
   int   reset_pic;
+  int   start_flush_pic;
+  bit   idle_flush;
   int   flush_cycle;
   int   pair_mix;
 
@@ -667,6 +669,8 @@ module tb_dbf;
     if (!$value$plusargs("disable=%d", force_disable)) force_disable = -1;
     if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
     if (!$value$plusargs("reset_pic=%d", reset_pic)) reset_pic = -1;
+    if (!$value$plusargs("start_flush_pic=%d", start_flush_pic)) start_flush_pic = -1;
+    idle_flush = $test$plusargs("idle_flush");
     if (!$value$plusargs("pair_mix=%d", pair_mix)) pair_mix = 0;
     flush_cycle = -1;
     void'($urandom(seed));
@@ -693,6 +697,7 @@ module tb_dbf;
     sync.step_valid = '0;
     sync.step_ctrl = '0;
     sync.flush = 1'b0;
+    sync.flush_timeout = 1'b0;
     recbc.valid = 1'b0;
     recbc.kind = BC_PIC;
     recbc.index = '0;
@@ -763,6 +768,49 @@ module tb_dbf;
           monochrome ? ", monochrome" : "");
       plan_picture();
 
+      // Flush with no picture open, before the first picture and after each report
+      if (idle_flush) begin
+        done_before = picdone_seen;
+        repeat ($urandom_range(0, 20)) @(negedge clk);
+        sync.flush = 1'b1;
+        sync.flush_timeout = 1'($urandom_range(0, 1));
+        @(negedge clk);
+        sync.flush = 1'b0;
+        sync.flush_timeout = 1'b0;
+        repeat (100) @(negedge clk);
+        if (picdone_seen != done_before) begin
+          $display("ERROR: picture reported after a flush with no picture open (ctx %0d, job %0d)",
+                   picdone_info.ctx, picdone_info.job);
+          errors++;
+        end
+      end
+
+      // Flush in the cycle of the picture start
+      if (p == start_flush_pic) begin
+        bit timeout;
+        timeout = 1'($urandom_range(0, 1));
+        done_before = picdone_seen;
+        sync.pic = pic;
+        sync.pic_start = 1'b1;
+        sync.flush = 1'b1;
+        sync.flush_timeout = timeout;
+        send_word(BC_PIC, 0, 0, 256'(pic), 1'b1);
+        sync.pic_start = 1'b0;
+        sync.flush = 1'b0;
+        sync.flush_timeout = 1'b0;
+        while (picdone_seen == done_before) @(negedge clk);
+        if (!picdone_info.aborted || picdone_info.timeout != timeout || picdone_info.errmb != 0 ||
+            picdone_info.job != 4'(p) || picdone_info.serial != 16'(500 + p)) begin
+          $display("ERROR: picture %0d flushed at its start reported job %0d serial %0d errmb %0d aborted %0d timeout %0d",
+                   p, picdone_info.job, picdone_info.serial, picdone_info.errmb, picdone_info.aborted,
+                   picdone_info.timeout);
+          errors++;
+        end
+        $display("tb_dbf: picture %0d flushed at its start", p);
+        repeat (20) @(negedge clk);
+        continue;
+      end
+
       sync.pic = pic;
       sync.pic_start = 1'b1;
       send_word(BC_PIC, 0, 0, 256'(pic), 1'b1);
@@ -774,17 +822,22 @@ module tb_dbf;
       abandoned = 0;
       for (int addr = 0; addr < width * height; addr++) begin
         if (addr == abandon_at && p == flush_pic) begin
+          bit timeout;
           $display("tb_dbf: flush at macroblock %0d", addr);
           repeat ($urandom_range(0, 60)) @(negedge clk);
+          timeout = 1'($urandom_range(0, 1));
           sync.flush  = 1'b1;
+          sync.flush_timeout = timeout;
           flush_cycle = cycle;
           @(negedge clk);
           sync.flush = 1'b0;
+          sync.flush_timeout = 1'b0;
           sync.step_valid = '0;
           foreach (step_id[k]) step_id[k] = -1;
           while (picdone_seen == done_before) @(negedge clk);
-          if (!picdone_info.aborted) begin
-            $display("ERROR: picture done after a flush without aborted");
+          if (!picdone_info.aborted || picdone_info.timeout != timeout || picdone_info.job != 4'(p)) begin
+            $display("ERROR: picture done after a flush: aborted %0d, timeout %0d for %0d, job %0d",
+                     picdone_info.aborted, picdone_info.timeout, timeout, picdone_info.job);
             errors++;
           end
           repeat (50) @(negedge clk);
@@ -840,7 +893,8 @@ module tb_dbf;
         for (int a = 0; a < width * height; a++)
         if (ctrls[a].rec.emap == EMAP_CONCEALED) concealed++;
         if (picdone_info.errmb != 32'(concealed) || picdone_info.slot != 5'(pic_slot) ||
-            picdone_info.aborted || picdone_info.ctx != 4'd3 || picdone_info.serial != 16'(500 + p)) begin
+            picdone_info.aborted || picdone_info.timeout || picdone_info.ctx != 4'd3 ||
+            picdone_info.serial != 16'(500 + p)) begin
           $display("ERROR: picture done fields: errmb %0d expected %0d, slot %0d",
                    picdone_info.errmb, concealed, picdone_info.slot);
           errors++;
