@@ -155,6 +155,8 @@ def parse(log):
             out["orphans"] += 1
         elif parts[0] == "EARLY_PIC":
             out["early"].append(kv)
+        elif parts[0] == "ABORT":
+            out["abort"] = kv
     return out
 
 
@@ -381,6 +383,52 @@ def run_fence_alloc(build, sim, seed):
     have = [(int(p["tag"]), int(p["poc"]), int(p["errmb"])) for p in got["pics"] if int(p["ctx"]) == 0]
     if want != have:
         errors.append(f"ctx 0: PIC (tag, poc, errmb) {have}, expected {want}")
+    return errors
+
+
+def run_abort(build, sim, seed, timeout):
+    """The back end abandons the second picture of context 1 after context 0 has decoded pictures,
+    on its watchdog (timeout) or on an error response to its records, and the host fences context 1
+    on the TIMEOUT result or a few cycles after the report. Only a watchdog abort may end a job
+    TIMEOUT, no PIC entry of context 1 comes between the abort and the end of the fence, and context 0
+    must decode and output as without it. The stand-in slice results follow the model's slices in
+    order, so the fence must not drop a slice record that was already written."""
+    jobs = two_ctx_jobs(build)
+    expected = run_model(build, "two_ctx", jobs)
+    name = "abort_timeout" if timeout else "abort_error"
+    extra = ["+abort_ctx=1", "+abort_nth=1", f"+abort_fence_delay={1 if seed == 1 else 4}"]
+    if timeout:
+        extra.append("+abort_timeout")
+    got = simulate(build, sim, name, seed, jobs, model_slice_mbs(expected, jobs), extra=extra)
+    errors = []
+    abort = got.get("abort")
+    if abort is None:
+        return ["no picture of context 1 was abandoned"]
+    if got["fences"] != 1:
+        errors.append(f"{got['fences']} fences completed, expected 1")
+    errors += compare(jobs, expected, got, {0})
+
+    # Results of context 1 jobs, matched by job number in issue order
+    pending = list(jobs)
+    timeouts = []
+    for d in got["dones"]:
+        match = next((j for j in pending if j[2] == int(d["job"])), None)
+        if match is None:
+            continue
+        pending.remove(match)
+        if match[1] == 1 and int(d["status"]) == STATUS["TIMEOUT"]:
+            timeouts.append(int(d["job"]))
+    want = [int(abort["job"])] if timeout else []
+    if timeouts != want:
+        errors.append(f"TIMEOUT results for jobs {timeouts}, expected {want}")
+
+    # No PIC entry of context 1 from the abort to the end of the fence
+    log = open(os.path.join(build, f"{name}.s{seed}.log")).read().split("\n")
+    at = next(n for n, line in enumerate(log) if line.startswith("ABORT "))
+    end = next((n for n, line in enumerate(log) if n > at and line.startswith("FENCE ctx=1")), len(log))
+    late = [line for line in log[at:end] if line.startswith("PIC ctx=1 ")]
+    if late:
+        errors.append(f"{len(late)} PIC entries of context 1 between the abort and the fence, first {late[0]}")
     return errors
 
 
@@ -700,6 +748,8 @@ def run_case(build, sim, name, seed):
         return run_fence(build, sim, seed)
     if name == "fence_alloc":
         return run_fence_alloc(build, sim, seed)
+    if name in ("abort_error", "abort_timeout"):
+        return run_abort(build, sim, seed, name == "abort_timeout")
     if name == "repeated_counts":
         return run_repeat_counts(build, sim, seed)
     jobs, contexts = case_jobs(build, name)
@@ -721,6 +771,7 @@ def run_case(build, sim, name, seed):
 
 
 CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "two_ctx", "fence", "fence_alloc",
+         "abort_error", "abort_timeout",
          "unsupported",
          "repeated_slice", "repeated_counts", "few_slots", "no_vui",
          "qcif_main_refs_b", "qcif_main_wp_pyramid", "qcif_high_cabac_b_wp", "written_b_lists",

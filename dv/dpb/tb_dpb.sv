@@ -74,6 +74,15 @@ module tb_dpb;
   bit fence_alloc;
   int be_delay_min;
   int be_delay_max;
+
+  // One picture report of abort_ctx is abandoned, as the back end does on its watchdog
+  // (abort_timeout) or on an error response to its records, and the host fences the context: on
+  // the TIMEOUT result, or abort_fence_delay cycles after the report
+  int abort_ctx;
+  int abort_nth;
+  bit abort_timeout;
+  int abort_fence_delay;
+  int abort_reports;
   assign ctxrst.mbsyn_done = ctxrst.req;
   assign ctxrst.be_done = ctxrst.req;
   always @(posedge clk) begin
@@ -416,13 +425,24 @@ module tb_dpb;
       if (done_delay[0] > 0) begin
         done_delay[0] = done_delay[0] - 1;
       end else begin
+        bit abort;
+        abort = (int'(done_ctx[0]) == abort_ctx) && (abort_reports++ == abort_nth);
+        if (abort) begin
+          $fdisplay(log_fd, "ABORT ctx=%0d job=%0d timeout=%0d", done_ctx[0], done_job[0],
+                    abort_timeout);
+          if (!abort_timeout) begin
+            fence_ctx = abort_ctx;
+            fence_at  = abort_fence_delay;
+          end
+        end
         picdone.valid <= 1'b1;
         picdone.info.ctx <= done_ctx.pop_front();
         picdone.info.job <= done_job.pop_front();
         picdone.info.slot <= slot_t'(done_slot.pop_front());
         picdone.info.serial <= serial_t'(done_serial.pop_front());
         picdone.info.errmb <= '0;
-        picdone.info.aborted <= 1'b0;
+        picdone.info.aborted <= abort;
+        picdone.info.timeout <= abort && abort_timeout;
         void'(done_delay.pop_front());
       end
     end
@@ -461,6 +481,11 @@ module tb_dpb;
         $fdisplay(log_fd, "DONE job=%0d status=%0d slices=%0d bad=%0d", cmpl.job, cmpl.status,
                   cmpl.slices, cmpl.bad_slices);
         dones++;
+        // A TIMEOUT result fences its context, as ntv_host does
+        if (cmpl.status == ST_TIMEOUT && abort_ctx >= 0) begin
+          fence_ctx = abort_ctx;
+          fence_at  = 1;
+        end
       end
     end else begin
       pic_busy <= 1'b0;
@@ -477,6 +502,11 @@ module tb_dpb;
     if (!$value$plusargs("fence_ctx=%d", fence_ctx)) fence_ctx = 0;
     if (!$value$plusargs("be_delay_min=%d", be_delay_min)) be_delay_min = 20;
     if (!$value$plusargs("be_delay_max=%d", be_delay_max)) be_delay_max = 400;
+    if (!$value$plusargs("abort_ctx=%d", abort_ctx)) abort_ctx = -1;
+    if (!$value$plusargs("abort_nth=%d", abort_nth)) abort_nth = 0;
+    if (!$value$plusargs("abort_fence_delay=%d", abort_fence_delay)) abort_fence_delay = 1;
+    abort_timeout = $test$plusargs("abort_timeout");
+    abort_reports = 0;
     if (!$value$plusargs("desc_rsp_delay=%d", desc_rsp_delay)) desc_rsp_delay = 0;
     if (!$value$plusargs("desc_pair_delay=%d", desc_pair_delay)) desc_pair_delay = desc_rsp_delay;
     cycle = 0;
@@ -507,7 +537,7 @@ module tb_dpb;
       end
       begin
         // With a fence the reset context's job in progress has no result, so wait for quiet
-        if (fence_at > 0 || fences > 0 || fence_alloc) begin
+        if (fence_at > 0 || fences > 0 || fence_alloc || abort_ctx >= 0) begin
           int quiet;
           quiet = 0;
           while (quiet < 30000) begin
