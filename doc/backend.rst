@@ -56,6 +56,9 @@ Sync rules
    * - ``flush``
      - ``ntv_bectl``
      - every stage and ``ntv_refc``
+   * - ``flush_timeout``
+     - ``ntv_bectl``, with ``flush``
+     - ``ntv_dbf``
 
 ``ntv_refc`` connects through the ``stage`` modport, which carries no pulse, because it runs ahead of the pulse. ``ntv_bectl`` keeps its own copy for the step registers and the watchdog. You can rely on these rules in every stage. "The pulse" below means the stage's own copy.
 
@@ -66,7 +69,7 @@ Sync rules
 * Ready is low during reset.
 * A pulse is decided when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
 * ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle or the next, so every stage has seen ``pic_start`` for a cycle before it can be asked for a ready. ``mvp_ready`` is high at ``pic_start``, because a picture starts only after ``ntv_mvp`` has finished every motion store burst of the picture before (see ``flush`` below). Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
-* ``flush`` is high for one cycle when the picture is abandoned (watchdog, abort record or context reset). It is never raised in a pulse cycle (a cause that arises then waits one cycle), and no pulse follows it in the next cycle, so a stage never sees a pulse and ``flush`` together. Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_mvp`` finishes a motion store burst whose first beat it has offered and keeps ``mvp_ready`` low until the burst's last beat is taken. It also keeps a waiting co-located read offered until it is taken, with ``mvp_ready`` low, and drops the read's response. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set once its issued writes have their responses. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, and the motion channels from ``ntv_mvp`` to ``ntv_refc`` and ``ntv_dbf`` drop their valid in the same way, so these are the only handshakes whose valid may fall without a transfer, and only in the flush cycle. Memory requests never do.
+* ``flush`` is high for one cycle when a picture that has started is abandoned (watchdog, abort record, error response to a ring record read, or context reset). It is raised only from the cycle of the picture's ``pic_start`` until the picture has left the back end, so it can fall in the cycle of ``pic_start``, and the picture then counts as started. ``flush_timeout`` is high with it when the back end gave up on the picture by itself, that is on its watchdog or on a record it cannot parse, with no context reset of the picture's context and no record read error in the same cycle. It is never raised in a pulse cycle (a cause that arises then waits one cycle), and no pulse follows it in the next cycle, so a stage never sees a pulse and ``flush`` together. Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_mvp`` finishes a motion store burst whose first beat it has offered and keeps ``mvp_ready`` low until the burst's last beat is taken. It also keeps a waiting co-located read offered until it is taken, with ``mvp_ready`` low, and drops the read's response. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set, and ``timeout`` set with ``flush_timeout``, once its issued writes have their responses. A flush after ``ntv_dbf`` has reported the picture raises no second report. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, and the motion channels from ``ntv_mvp`` to ``ntv_refc`` and ``ntv_dbf`` drop their valid in the same way, so these are the only handshakes whose valid may fall without a transfer, and only in the flush cycle. Memory requests never do.
 * ``last_in_pic`` is set in the control of the macroblock whose address is PicSizeInMbs - 1.
 * The motion writes of ``ntv_mvp`` are acknowledged before the last macroblock of a picture leaves step 1, because ``ntv_mvp`` holds its ready low until then. ``ntv_dbf`` can therefore raise ``ntv_picdone_if`` after its own write responses alone.
 
@@ -145,7 +148,7 @@ ntv_bectl
 
 ``ntv_bectl`` decodes one picture at a time. It starts reading the context's ring at the offset of the picture's queue entry. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
 
-The next picture starts only after four things: the previous picture's end record has been read, every step is empty, ``ntv_picdone_if`` has reported the previous picture, and ``mvp_ready`` is high. The last of these matters only after a flush, when ``ntv_mvp`` may still be finishing a motion store burst that its write port holds. That burst takes its address, context and job from the picture record, so it must be finished before ``pic`` changes. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
+The next picture starts only after four things: the previous picture's end record has been read, every step is empty, ``ntv_picdone_if`` has reported the previous picture, and ``mvp_ready`` is high. A picture whose picture record has not been taken has not started. If a context reset or an error response to a record read meets it then, the back end leaves it at once without ``flush``, and it waits for no report, because no stage has seen the picture and ``ntv_dbf`` reports only pictures that started. The last of these matters only after a flush, when ``ntv_mvp`` may still be finishing a motion store burst that its write port holds. That burst takes its address, context and job from the picture record, so it must be finished before ``pic`` changes. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
 
 Picture queue
 ~~~~~~~~~~~~~
@@ -170,9 +173,9 @@ An entry is taken only when its offset lies in the published span of its ring, f
 
 The read pointer of every context that has no picture in the back end follows the write pointer, but never past the offset of that context's oldest queued entry. The words it passes belong to pictures that have ended, because an entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry of the context could be taken while the end of the flushed picture is still in flight. The rule applies to every context, and not only to the last one decoded, because the back end can take a picture of another context in the first idle cycle after a flush, while the flushed context still has words in flight.
 
-The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush``. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
+The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush`` with ``flush_timeout``, so the picture's job ends TIMEOUT. A record whose kind is not expected (an abort record) flushes the picture in the same way. An error response to a ring record read flushes it without ``flush_timeout``, because ``ntv_host`` resets the context for the error. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
 
-During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed. ``be_done`` is raised once no picture of the context is in the back end or the queue, and the context's read pointer is then cleared to 0. A flushed picture counts as in the back end until it has been reported done and ``mvp_ready`` is high. ``ntv_mem`` counts a write against its context only from its first beat, so without the wait on ``mvp_ready`` a fence could end while ``ntv_mvp`` still offered the first beat of a motion store burst of the context, and that beat would be written after the context had been cleared (or dropped as a write outside the buffers if the context had been closed). Entries of other contexts keep their order and are decoded as usual.
+During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed, or left without a flush if its picture record has not been taken. ``be_done`` is raised once no picture of the context is in the back end or the queue, and the context's read pointer is then cleared to 0. A flushed picture counts as in the back end until it has been reported done and ``mvp_ready`` is high. ``ntv_mem`` counts a write against its context only from its first beat, so without the wait on ``mvp_ready`` a fence could end while ``ntv_mvp`` still offered the first beat of a motion store burst of the context, and that beat would be written after the context had been cleared (or dropped as a write outside the buffers if the context had been closed). Entries of other contexts keep their order and are decoded as usual.
 
 ntv_mvp
 -------
@@ -590,3 +593,5 @@ Measured back end control
 The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles, because the next macroblock is staged from the pulse cycle on, and two pulses are at least three cycles apart with these stand-in stages.
 
 Cases 11 (watchdog) and 12 (context reset, with pictures of another context queued) keep the stand-in ``mvp_ready`` low for 600 cycles after the flush, as ``ntv_mvp`` does while its write port holds a motion store burst. The testbench fails the case if a picture starts or the fence ends before ``mvp_ready`` rises, or if the back end never waits for it. Before ``ntv_bectl`` waited for ``mvp_ready``, both cases failed on both seeds. The next picture started 116 to 304 cycles after the flush, and in case 12 the fence ended 43 and 178 cycles after it. In that run cases 7, 8 and 10 also failed on some seeds, because their stand-in stages lower the ready for a bubble as well, and a picture started while the stand-in ``ntv_mvp`` was busy with one.
+
+Cases 14 and 15 run two contexts, and after two pictures of the second context a picture of the first is dropped before it reaches the stages. Case 14 answers the read of its picture record with an error response and fences the context in the next cycle, as ``ntv_host`` does. Case 15 fences the context while the back end waits for that record. Every case fails if a flush names a picture that never started, or if ``flush_timeout`` differs from whether the watchdog caused the flush, and cases 14 and 15 also fail if the fence takes more than 2,000 cycles.

@@ -439,40 +439,47 @@ context's table. FLUSH outputs every waiting picture in POC order and empties
 the table. A job's result is sent once its JOB_END has been processed, every
 picture it started is reconstructed and every PIC entry it caused has been
 written, so the result of a FLUSH follows its PIC entries. The status is, in
-this order of precedence, TIMEOUT (the back end abandoned a picture of the job
-on its watchdog), UNSUPPORTED, CONCEALED (a macroblock of the job was
+this order of precedence, TIMEOUT (the back end gave up on a picture of the
+job by itself), UNSUPPORTED, CONCEALED (a macroblock of the job was
 concealed or a slice was bad, even one that started no picture, or a reference
 was substituted: a frame_num gap that the SPS does not allow, also when no list
 uses its frames, a substitute list entry or a bad MMCO) or OK, with the job's
 slice and bad slice counts.
 
-Back end watchdog
------------------
+Abandoned pictures
+------------------
 
-``ntv_picdone_if`` reports an abandoned picture with ``aborted`` set. When
-``ctxrst.req`` is held for the picture's context at that moment, the fence
-abandoned it and nothing more is done. Otherwise the back end watchdog
-abandoned it, and ``ntv_dpb``:
+``ntv_picdone_if`` reports an abandoned picture with ``aborted`` set. It also
+sets ``timeout`` when the back end gave up on the picture by itself, on its
+watchdog or on a record it cannot parse. A context reset of the picture's
+context, or an error response to one of its ring records, abandons it with
+``timeout`` clear. When the report names a running job of the named context,
+``ntv_dpb``:
 
-* marks the picture's job for TIMEOUT,
-* marks the context timed out, so that the head of the output queue is dropped
+* marks the context abandoned, so that the head of the output queue is dropped
   without a PIC entry while it belongs to the context, and no PIC entry of the
   context is written until its fence,
-* holds back the result of every other job of the context, so those jobs end
-  ABORTED at the fence.
+* holds back the result of every job of the context until the fence,
+* with ``timeout`` set, marks the picture's job for TIMEOUT and sends its
+  result, which is not held back.
+
+A report of a job that a fence has already ended changes nothing. Every cause
+leads to a fence of the context. The TIMEOUT result makes ``ntv_host`` fence
+it, an error response makes ``ntv_host`` fence it whatever ``ntv_dpb`` does,
+and a context reset is a fence already. The fence ends the held jobs ABORTED,
+except the job of the error response, which ends BUS_ERROR. A TIMEOUT result
+for a job that a fence has already ended starts no second fence.
 
 The picture's slot counts as reconstructed, so the front end can finish the
 job. Its table entry stays until the fence, and pictures that the front end
 decodes from it in the meantime are dropped from the output in the same way.
-The TIMEOUT result makes ``ntv_host`` fence the context. A TIMEOUT result for
-a job that a fence has already ended starts no second fence.
 
 Context reset
 -------------
 
 On a context reset, ``dpb_done`` is raised when the manager is between
 events and no entry of the context is left in the output queue, and the
-context's table, flags and timed-out mark are cleared at that time. Every job
+context's table, flags and abandoned mark are cleared at that time. Every job
 of the context is made inactive then, because ``ntv_host`` ends the ones that
 have not reported, and a late result could otherwise meet a reused job number.
 A wait of the reset context for slice results, for the end of a picture or for
@@ -595,6 +602,14 @@ fence_alloc             two_ctx with 6 slots and a back end stand-in that takes
                         3,000 to 6,000 cycles per picture; context 1 is reset
                         while its new picture waits for a slot, the fence must
                         complete and context 0 must match the model
+abort_error             two_ctx whose back end stand-in reports the second
+                        picture of context 1 abandoned after context 0 has
+                        decoded pictures, as on a record read error, with the
+                        fence 1 or 4 cycles later: no TIMEOUT result, no PIC
+                        entry of context 1 until the fence ends, context 0
+                        must match the model
+abort_timeout           abort_error with ``timeout`` set and the fence raised
+                        by the TIMEOUT result: exactly that job ends TIMEOUT
 unsupported             a High 10 stream on context 2 between baseline jobs on
                         context 0: UNSUPPORTED results, no pictures
 repeated_slice          baseline with the second slice of every third picture
