@@ -594,4 +594,4 @@ The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macr
 
 Cases 11 (watchdog) and 12 (context reset, with pictures of another context queued) keep the stand-in ``mvp_ready`` low for 600 cycles after the flush, as ``ntv_mvp`` does while its write port holds a motion store burst. The testbench fails the case if a picture starts or the fence ends before ``mvp_ready`` rises, or if the back end never waits for it. Before ``ntv_bectl`` waited for ``mvp_ready``, both cases failed on both seeds. The next picture started 116 to 304 cycles after the flush, and in case 12 the fence ended 43 and 178 cycles after it. In that run cases 7, 8 and 10 also failed on some seeds, because their stand-in stages lower the ready for a bubble as well, and a picture started while the stand-in ``ntv_mvp`` was busy with one.
 
-Cases 14 and 15 run two contexts, and after two pictures of the second context a picture of the first is dropped before it reaches the stages. Case 14 answers the read of its picture record with an error response and fences the context in the next cycle, as ``ntv_host`` does. Case 15 fences the context while the back end waits for that record. Every case fails if a flush names a picture that never started, or if ``flush_timeout`` differs from whether the watchdog caused the flush, and cases 14 and 15 also fail if the fence takes more than 2,000 cycles.
+Cases 14 and 15 run two contexts, and after two pictures of the second context a picture of the first is dropped before it reaches the stages. Case 14 answers the read of its picture record with an error response and fences the context in the next cycle, as ``ntv_host`` does. Case 15 fences the context while the back end waits for that record. Case 16 fences it after a picture of the context has been reported, while its last macroblock still waits in step 6. Every case fails if a flush names a picture that never started, or if ``flush_timeout`` differs from whether the watchdog caused the flush, and cases 14 to 16 also fail if the fence takes more than 2,000 cycles.

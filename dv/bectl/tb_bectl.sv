@@ -101,6 +101,7 @@ module tb_bectl;
   int error_pic = -1;  // picture whose first record read is answered with an error response
   int unpublished_pic = -1;  // picture whose first record stays unpublished until a fence
   int fence_limit = 0;  // most cycles a fence may take, when set
+  bit report_now = 0;  // the stand-in ntv_dbf finishes at once and reports without delay
   int fence_cycles = 0;
 
   function automatic int ring_of(ctx_t ctx);
@@ -169,6 +170,10 @@ module tb_bectl;
       end else if (fence_case == 4) begin
         // As ntv_host does in the cycle after an error response of the context
         fence_start = error_seen;
+      end else if (fence_case == 6) begin
+        // After the report of a picture of the context, while the last steps still drain
+        fence_start = be_started && reported && (be_pic >= 0) && (tb_pic_ring(be_pic) == 0)
+            && (dut.state == dut.ST_DRAIN);
       end else if (fence_case == 5) begin
         // As ntv_host does after a ring write error, while the back end waits for the record
         fence_start = (be_pic == unpublished_pic) && (dut.state == dut.ST_PIC) && (waited_first > 40);
@@ -481,7 +486,8 @@ module tb_bectl;
     end else begin
       for (int s = 1; s < BE_STEPS; s++) begin
         if (stage_pulse[s]) begin
-          busy[s] <= (fast || ($urandom % 3) == 0) ? 0 : int'($urandom % stage_cycles);
+          busy[s] <= (fast || (report_now && s == 6) || ($urandom % 3) == 0) ? 0
+              : int'($urandom % stage_cycles);
           stage_ready[s] <= 1'b0;
         end else if (sync.flush) begin
           // ntv_mvp finishes a motion store burst that the flush left open, so its ready can stay
@@ -514,7 +520,7 @@ module tb_bectl;
       end
       if (!(reported && !sync.pic_start) && done_delay < 0 && ((sync.step_valid[6]
           && sync.step_ctrl[6].last_in_pic && stage_ready[6]) || sync.flush)) begin
-        done_delay <= int'($urandom % 200);
+        done_delay <= report_now ? 0 : int'($urandom % 200);
         report_aborted <= sync.flush;
         report_timeout <= sync.flush && sync.flush_timeout;
       end else if (done_delay == 0) begin
@@ -744,6 +750,16 @@ module tb_bectl;
         // picture, after two pictures of the other context
         fence_case = 5;
         unpublished_pic = 2;
+        pictures = 6;
+        ring_mask = 'b10_1011;
+        fence_limit = 2000;
+      end
+      16: begin
+        // Fence of the first context after its picture was reported, while the steps still drain
+        fence_case = 6;
+        report_now = 1;
+        stage_cycles = 300;
+        want_flushes = 1;
         pictures = 6;
         ring_mask = 'b10_1011;
         fence_limit = 2000;
