@@ -289,6 +289,18 @@ These faults were found by tests and by reading after the review. Each had a fai
      - low
      - The fetch keeps an offered read until ``ntv_mem`` takes it, and its entry counts as fetched. A read is offered only with fewer than two entries in flight or stored, so at most 19 commands stay fetched and not retired, and the drain waits for the held read.
      - ``test-host`` cases ``host.enable_wait`` and ``host.fatal_wait``, and ``make test-top`` cases ``top.enable_fetch`` and ``top.fatal_fetch``, which stop the fetch 0 to 130 cycles after CMD_TAIL moves, with 40-cycle reads.
+   * - Two contexts. After pictures of context 2, the read of a context 1 picture record is answered SLVERR, or context 1 is fenced while the back end waits for that record. The back end flushed before the picture started, and ``ntv_dbf`` reported a picture done named after context 2's last picture (after reset, after its unreset register). ``ntv_dpb`` took this as a watchdog abort of context 2 and held its results for ever, so no DONE entry of any context was written again.
+     - high
+     - ``ntv_bectl`` leaves a picture whose record has not been taken without a flush or a report wait. ``ntv_dbf`` reports each started picture once, from a reset register. The watchdog cause reaches ``ntv_dpb`` as the ``timeout`` bit of the report (``flush_timeout`` from ``ntv_bectl``).
+     - ``test-bectl`` cases 14 and 15, ``test-dbf`` cases ``dbf_idle_flush_s17`` and ``dbf_idle_flush_s18``, ``test-dpb`` case ``abort_error``, assertions ``a_flush_started``, ``a_timeout_cause``, ``a_report_due``, ``a_report_open``, ``a_report_timeout`` and ``a_report_started``, and the top-level cases FENCE_CASES.
+   * - An error response to a ring record read in mid picture, before the fence starts. ``ntv_dpb`` counted the aborted report as a watchdog abort and marked the job TIMEOUT and the context timed out. The DONE still read BUS_ERROR.
+     - medium
+     - Only a report with ``timeout`` set marks TIMEOUT. Every aborted report of a running job holds its context's PIC entries and results until the fence.
+     - ``test-dpb`` cases ``abort_error`` and ``abort_timeout``, ``make damage-bus`` cases ``damage.buserr_ring_read_*``.
+   * - A fence after ``ntv_dbf`` had reported the picture, while the last step drained. The flush cleared the report that ``ntv_bectl`` had seen, so it waited 65,536 cycles for another and the fence took as long (found by reading).
+     - medium
+     - ``ntv_bectl`` waits for a report only while one is due for a started picture.
+     - ``test-bectl`` case 16.
 
 
 Neither half waits on the other in a cycle
@@ -364,7 +376,7 @@ Two facts are used throughout. First, the FE hands every record of picture N to 
      - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr``, which hung before this rule. Assertions ``a_fence_own_jobs_dropped``, ``a_fence_other_jobs_taken`` (``ntv_dpb_check``) and ``a_evt_hold``.
    * - 12
      - Host: fence completion of a context, then its next command
-     - Every unit dropping the context's work. ``ntv_bectl`` drops its queued entries and flushes its picture, ``ntv_mbsyn`` drains the data of a dropped slice record, ``ntv_dpb`` rejects its slice events, and every transaction of the context completes (row 6).
+     - Every unit dropping the context's work. ``ntv_bectl`` drops its queued entries and flushes its picture, or drops it without a flush if its picture record has not been taken, ``ntv_mbsyn`` drains the data of a dropped slice record, ``ntv_dpb`` rejects its slice events, and every transaction of the context completes (row 6).
      - None of these waits for new work of the context, and other contexts go on.
      - Assertions ``a_fence_held`` (``ntv_host_check``), ``a_fence_empties`` (``ntv_bectl_picq_check``) and ``a_slice_data_taken`` (``ntv_mbsyn_check``). ``test-bectl`` cases 5, 8 and 10. ``make damage-bus``.
 

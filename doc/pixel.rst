@@ -411,12 +411,12 @@ Each unit writes:
 
 In an MBAFF frame the top frame macroblock of a pair already writes the pending blocks of the pair above and the final blocks of the left pair that lie in lines 0 to 15, because the bottom frame macroblock changes neither. The bottom macroblock then writes the rest, which spreads the bursts of a frame pair over both of its macroblocks. A field pair writes everything after its bottom macroblock.
 
-Every write is one 64-byte burst of two beats in the layout of the DPB slot. A field picture writes the lines of its own parity: field macroblock row ``y`` fills page row ``y``, in the block rows of its parity, and its error map byte is that of frame macroblock row 2y + parity, so the two fields of a frame fill the map once. An MBAFF pair fills two rows of the map, with one 64-byte collector per row. The line buffer keeps, per unit column, the last lines of the unit above after its right neighbor has filtered them. After the last macroblock of a picture ``ntv_dbf`` waits for every write response and raises ``ntv_picdone_if``. Its ``errmb`` counts the macroblocks of the picture whose error map byte is ``EMAP_CONCEALED``. After a flush it issues no new burst, waits for the responses of the bursts already issued and raises ``ntv_picdone_if`` with ``aborted`` set.
+Every write is one 64-byte burst of two beats in the layout of the DPB slot. A field picture writes the lines of its own parity: field macroblock row ``y`` fills page row ``y``, in the block rows of its parity, and its error map byte is that of frame macroblock row 2y + parity, so the two fields of a frame fill the map once. An MBAFF pair fills two rows of the map, with one 64-byte collector per row. The line buffer keeps, per unit column, the last lines of the unit above after its right neighbor has filtered them. After the last macroblock of a picture ``ntv_dbf`` waits for every write response and raises ``ntv_picdone_if``. Its ``errmb`` counts the macroblocks of the picture whose error map byte is ``EMAP_CONCEALED``. After a flush of a picture that has started and has not been reported (also a flush in the cycle of ``pic_start``), it issues no new burst, waits for the responses of the bursts already issued, and raises ``ntv_picdone_if`` with ``aborted`` set, and with ``timeout`` set when ``flush_timeout`` came with the flush. A flush with no picture open raises no report. The picture register is reset, so a report always names the picture of its own ``pic_start``.
 
 Testbench
 ~~~~~~~~~
 
-``make test-dbf`` draws random pictures: frame pictures in both layouts, field pictures of either parity, and MBAFF frames of 1 to 3 pair rows and 1 to 6 pair columns whose pairs are field or frame pairs at random. Macroblocks are intra, I_PCM, inter or skipped, some with the 8x8 transform, and slices take ``disable_deblocking`` 0, 1 or 2. Concealed macroblocks come as whole pairs in MBAFF frames, with a random ``field`` bit, except in cases 14 and 15 (``+pair_mix=40``), where each macroblock of an MBAFF frame is concealed on its own with a 40% chance. These two cases draw every mix of the pair kind table (a concealed bottom macroblock under a field and under a frame top macroblock, a concealed pair, and a concealed top macroblock over a field and over a frame bottom macroblock), print how many pairs of each they drew, and fail if one is missing. The expected picture is deblocked with the reference model's edge filter (``ntv_deblock_edge``) under the edge and strength rules of the model's ``deblock_mbaff_mb``, with the pair kind and the concealment rules above. Every byte must be written once per picture, with its expected value, and the whole slot and error map are compared again after the picture. In MBAFF frames every luma and chroma line of every pair is also checked to have been written. Cases 5 and 11 flush in mid picture and case 6 resets in mid picture. Cases 12 and 13 draw pictures up to 40 macroblocks wide, so that the error map spans several 64-byte chunks. Case 16 (``+width=63``) draws every picture 63 macroblocks wide, half of them MBAFF frames and the others field or frame pictures in parity order. In an MBAFF frame or a field picture of that width, the error-map entry after a last column is exactly 64 entries on, the boundary at which a collector must start a new chunk.
+``make test-dbf`` draws random pictures: frame pictures in both layouts, field pictures of either parity, and MBAFF frames of 1 to 3 pair rows and 1 to 6 pair columns whose pairs are field or frame pairs at random. Macroblocks are intra, I_PCM, inter or skipped, some with the 8x8 transform, and slices take ``disable_deblocking`` 0, 1 or 2. Concealed macroblocks come as whole pairs in MBAFF frames, with a random ``field`` bit, except in cases 14 and 15 (``+pair_mix=40``), where each macroblock of an MBAFF frame is concealed on its own with a 40% chance. These two cases draw every mix of the pair kind table (a concealed bottom macroblock under a field and under a frame top macroblock, a concealed pair, and a concealed top macroblock over a field and over a frame bottom macroblock), print how many pairs of each they drew, and fail if one is missing. The expected picture is deblocked with the reference model's edge filter (``ntv_deblock_edge``) under the edge and strength rules of the model's ``deblock_mbaff_mb``, with the pair kind and the concealment rules above. Every byte must be written once per picture, with its expected value, and the whole slot and error map are compared again after the picture. In MBAFF frames every luma and chroma line of every pair is also checked to have been written. Cases 5 and 11 flush in mid picture and case 6 resets in mid picture. Cases 12 and 13 draw pictures up to 40 macroblocks wide, so that the error map spans several 64-byte chunks. Case 16 (``+width=63``) draws every picture 63 macroblocks wide, half of them MBAFF frames and the others field or frame pictures in parity order. In an MBAFF frame or a field picture of that width, the error-map entry after a last column is exactly 64 entries on, the boundary at which a collector must start a new chunk. Cases 17 and 18 (``+idle_flush``) also flush with no picture open before each picture and fail if a report follows. They flush one picture in the cycle of its ``pic_start`` (``+start_flush_pic``), which must be reported aborted with ``errmb`` 0 and its own job and serial number. Flushes set ``flush_timeout`` at random, and the report's ``timeout`` must follow it.
 
 ntv_inter
 ---------
