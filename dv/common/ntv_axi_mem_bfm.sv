@@ -83,6 +83,27 @@ module ntv_axi_mem_bfm #(
   int unsigned err_nth_write = 0;
   logic [1:0] err_nth_resp = 2'b10;
 
+  // Error on the first burst, once armed, that carries a 32-byte word whose first eight bytes
+  // match err_word_value under err_word_mask. Reads are matched on the memory contents when
+  // the address is taken, and writes on their data when the burst is complete. The errored
+  // response comes err_word_delay cycles later than usual.
+  localparam int unsigned WORD_BYTES = 32;
+  bit err_word_en = 0;
+  longint unsigned err_word_lo = 0;
+  longint unsigned err_word_hi = 0;
+  logic [63:0] err_word_mask = '0;
+  logic [63:0] err_word_value = '0;
+  logic [1:0] err_word_resp = 2'b10;
+  bit [NUM_IDS-1:0] err_word_read_ids = '0;
+  bit [NUM_IDS-1:0] err_word_write_ids = '0;
+  int unsigned err_word_delay = 0;
+  int unsigned err_word_hits = 0;
+  bit err_word_hit_write = 0;
+  int unsigned err_word_hit_id = 0;
+  longint unsigned err_word_hit_burst = 0;
+  longint unsigned err_word_hit_address = 0;
+  logic [63:0] err_word_hit_head = '0;
+
   // Statistics and protocol checks
   int unsigned reads_accepted = 0;
   int unsigned writes_accepted = 0;
@@ -151,6 +172,12 @@ module ntv_axi_mem_bfm #(
     for (int i = 0; i < 4; i++) mem_write8(addr + longint'(i), value[8*i+:8]);
   endfunction
 
+  function automatic logic [63:0] mem_read64(longint unsigned addr);
+    logic [63:0] value;
+    for (int i = 0; i < 8; i++) value[8*i+:8] = mem_read8(addr + longint'(i));
+    return value;
+  endfunction
+
   function automatic void mem_write64(longint unsigned addr, logic [63:0] value);
     for (int i = 0; i < 8; i++) mem_write8(addr + longint'(i), value[8*i+:8]);
   endfunction
@@ -199,6 +226,46 @@ module ntv_axi_mem_bfm #(
     if (!is_write && err_nth_read != 0 && reads_accepted == err_nth_read) resp = err_nth_resp;
     if (is_write && err_nth_write != 0 && writes_accepted == err_nth_write) resp = err_nth_resp;
     return resp;
+  endfunction
+
+  // Match one word of a burst against the armed word error, and disarm on a hit
+  function automatic bit word_error(longint unsigned burst, longint unsigned address,
+                                    logic [63:0] head, bit is_write, int unsigned id);
+    if (!err_word_en || address < err_word_lo || address > err_word_hi ||
+        !(is_write ? err_word_write_ids[id] : err_word_read_ids[id]) ||
+        (head & err_word_mask) != (err_word_value & err_word_mask))
+      return 0;
+    err_word_en = 0;
+    err_word_hits++;
+    err_word_hit_write = is_write;
+    err_word_hit_id = id;
+    err_word_hit_burst = burst;
+    err_word_hit_address = address;
+    err_word_hit_head = head;
+    return 1;
+  endfunction
+
+  function automatic bit read_word_error(longint unsigned addr, int unsigned beats,
+                                         int unsigned id);
+    for (int unsigned w = 0; w < beats * BEAT_BYTES / WORD_BYTES; w++) begin
+      longint unsigned address;
+      address = addr + longint'(w * WORD_BYTES);
+      if (word_error(addr, address, mem_read64(address), 0, id)) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Only words whose first eight bytes are all written take part
+  function automatic bit write_word_error(txn_t aw, int unsigned id);
+    for (int unsigned b = 0; b < aw.beats && b < w_queue.size(); b++) begin
+      for (int unsigned w = 0; w < BEAT_BYTES / WORD_BYTES; w++) begin
+        if (w_queue[b].strb[w*WORD_BYTES+:8] == 8'hFF &&
+            word_error(aw.addr, aw.addr + longint'(b * BEAT_BYTES + w * WORD_BYTES),
+                       w_queue[b].data[w*WORD_BYTES*8+:64], 1, id))
+          return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic longint unsigned pick_latency();
@@ -274,6 +341,10 @@ module ntv_axi_mem_bfm #(
         txn.beats = int'(arlen) + 1;
         txn.due   = cycle + pick_latency();
         txn.resp  = pick_resp(txn.addr, 0, int'(arid));
+        if (read_word_error(txn.addr, txn.beats, int'(arid))) begin
+          txn.resp = err_word_resp;
+          txn.due += longint'(err_word_delay);
+        end
         rd_queue[arid].push_back(txn);
         rd_outstanding++;
         if (rd_outstanding > max_reads_outstanding) max_reads_outstanding = rd_outstanding;
@@ -303,10 +374,16 @@ module ntv_axi_mem_bfm #(
       // Commit writes whose data is complete
       while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
         int unsigned id;
+        longint unsigned extra;
         txn = aw_queue.pop_front();
         id  = int'(txn.due);
+        extra = 0;
+        if (write_word_error(txn, id)) begin
+          txn.resp = err_word_resp;
+          extra = longint'(err_word_delay);
+        end
         commit_write(txn);
-        txn.due = cycle + pick_latency() + longint'(b_delay[id]);
+        txn.due = cycle + pick_latency() + longint'(b_delay[id]) + extra;
         b_queue[id].push_back(txn);
       end
 

@@ -16,14 +16,18 @@ int unsigned plan_stream_height_mbs[PLAN_STREAMS];
 bit plan_stream_mono[PLAN_STREAMS];
 bit plan_stream_field[PLAN_STREAMS];
 int unsigned plan_stream_frames[PLAN_STREAMS];
+string plan_stream_path[PLAN_STREAMS];
 frame_t plan_ffmpeg[PLAN_STREAMS][$];
 frame_t plan_model[PLAN_STREAMS][$];
 
-// Bindings per context: from a tag on, PIC entries show one stream from its first picture
+// Bindings per context: from a tag on, PIC entries show one stream from its first picture.
+// Whole is 1 when every picture must be output, 0 when a prefix may be, and 2 when every
+// picture must be output unless the binding holds the job of a ring record error.
 int unsigned plan_bind_tag[NUM_CTX][$];
 int plan_bind_stream[NUM_CTX][$];
-bit plan_bind_whole[NUM_CTX][$];
+int plan_bind_whole[NUM_CTX][$];
 int unsigned plan_bind_pics[NUM_CTX][$];
+int unsigned plan_ctx_pics[NUM_CTX];
 
 // Buffers given at the latest OPEN of each context
 longint unsigned plan_dpb[NUM_CTX];
@@ -38,6 +42,7 @@ int plan_fault_status[$];
 int plan_saved_ctx = -1;
 int plan_later_ctx = -1;
 bit plan_expect_full = 0;
+bit plan_expect_idle_at_end = 0;
 int unsigned plan_loose_tag[NUM_CTX];
 bit plan_fatal_seen = 0;
 bit plan_fatal_done = 0;
@@ -162,6 +167,7 @@ function automatic void plan_check_pic(longint unsigned entry);
   stream = plan_bind_stream[ctx][binding];
   index = plan_bind_pics[ctx][binding];
   plan_bind_pics[ctx][binding]++;
+  plan_ctx_pics[ctx]++;
   label = $sformatf("context %0d picture %0d (tag %0d, slot %0d, poc %0d)", ctx, index, tag, slot,
                     poc);
   if (index >= plan_stream_frames[stream]) begin
@@ -253,6 +259,230 @@ task automatic plan_buserr(int ctx, string client, int unsigned serial, int unsi
   u_axi_mem.err_range_en = 1;
   $display("tb_top: plan: SLVERR armed on %s of context %0d at cycle %0d, %0d macroblocks into the picture, the front end last wrote records of context %0d",
            client, ctx, cycle, pulses, plan_record_ctx);
+endtask
+
+// Bitstream buffer of every DECODE and the cycle of its first read, to tell which commands had
+// started when an error was answered
+int unsigned plan_decode_tag[$];
+int plan_decode_ctx[$];
+longint unsigned plan_decode_low[$];
+longint unsigned plan_decode_high[$];
+longint plan_decode_first_read[$];
+
+// Ring record error: the armed context and kind, the job hit and the cycle of the response
+int plan_recerr_ctx = -1;
+bit plan_recerr_write = 0;
+string plan_recerr_response;
+bit plan_recerr_hit = 0;
+int plan_recerr_job = -1;
+longint plan_recerr_tag = -1;
+longint plan_recerr_hit_cycle = -1;
+longint plan_recerr_cycle = -1;
+bit plan_recerr_started = 0;
+longint plan_last_pixel_response = -1;
+
+// DECODE before which every command retires, so that the back end waits for its first record
+longint plan_settle_tag = -1;
+bit plan_settled = 0;
+
+// Record reads of the faulted context, each with its number in the run of reads of one context
+typedef struct {
+  longint unsigned address;
+  int unsigned turn;
+  longint unsigned cycle;
+} plan_ring_read_t;
+plan_ring_read_t plan_ring_reads[$];
+int plan_ring_read_ctx = -1;
+int unsigned plan_ring_turn = 0;
+
+always @(posedge clk) begin
+  if (plan_mode && rst_n) begin
+    // Mark the DECODE whose buffer a bitstream read falls in
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_HOST_DMA) begin
+      foreach (plan_decode_low[i]) begin
+        if (plan_decode_first_read[i] < 0 && longint'(m_axi_araddr) + 64 > plan_decode_low[i] &&
+            longint'(m_axi_araddr) < plan_decode_high[i])
+          plan_decode_first_read[i] = longint'(cycle);
+      end
+    end
+
+    // Count record reads per run of one context
+    if (m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_BECTL_REC) begin
+      int ctx;
+      ctx = plan_ctx_of_ring(longint'(m_axi_araddr));
+      plan_ring_turn = ctx == plan_ring_read_ctx ? plan_ring_turn + 1 : 0;
+      plan_ring_read_ctx = ctx;
+      if (ctx == plan_recerr_ctx && ctx >= 0) begin
+        plan_ring_reads.push_back('{address: longint'(m_axi_araddr), turn: plan_ring_turn,
+                                    cycle: cycle});
+        if (plan_ring_reads.size() > 64) void'(plan_ring_reads.pop_front());
+      end
+    end
+
+    // Take the cycle of the errored response, and see whether the picture started before it
+    if (plan_recerr_hit && plan_recerr_cycle < 0) begin
+      if (!plan_recerr_write && m_axi_rvalid && m_axi_rready &&
+          int'(m_axi_rid) == RD_BECTL_REC && m_axi_rresp != 2'b00)
+        plan_recerr_cycle = longint'(cycle);
+      if (plan_recerr_write && m_axi_bvalid && m_axi_bready &&
+          int'(m_axi_bid) == WR_MBSYN_REC && m_axi_bresp != 2'b00)
+        plan_recerr_cycle = longint'(cycle);
+      if (u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == plan_recerr_ctx)
+        plan_recerr_started = 1;
+    end
+    if (m_axi_bvalid && m_axi_bready && int'(m_axi_bid) == WR_DBF_PIXEL)
+      plan_last_pixel_response = longint'(cycle);
+  end
+end
+
+// Error on the picture record of one context: its first record read, once another context has
+// output pictures and the back end has turned to it, or the write of the record
+task automatic plan_record_error(int ctx, string kind, string response, int other,
+                                 int unsigned pictures, int unsigned delay);
+  int unsigned hits;
+  int unsigned turn;
+  longint unsigned burst;
+  int job;
+  bit found;
+  plan_recerr_ctx = ctx;
+  plan_recerr_write = kind == "write";
+  plan_recerr_response = response;
+
+  // Wait for pictures of the other context, then for a record read of it or the settled ring
+  while (plan_ctx_pics[other] < pictures) @(posedge clk);
+  if (plan_recerr_write) begin
+    while (!plan_settled) @(posedge clk);
+  end else begin
+    do @(posedge clk);
+    while (!(m_axi_arvalid && m_axi_arready && int'(m_axi_arid) == RD_BECTL_REC &&
+             plan_ctx_of_ring(longint'(m_axi_araddr)) == other));
+  end
+
+  // Arm the memory on the picture record: kind and length in bytes 0 and 1, context in bits
+  // 55 to 52
+  u_axi_mem.err_word_lo = plan_ibuf[ctx] + longint'(IBUF_RING_OFFSET);
+  u_axi_mem.err_word_hi = plan_ibuf[ctx] + longint'(plan_ibuf_bytes[ctx]) - 1;
+  u_axi_mem.err_word_mask = 64'h00F0_0000_0000_FFFF;
+  u_axi_mem.err_word_value = (64'(ctx) << 52) | (64'd1 << 8) | 64'(REC_PIC);
+  u_axi_mem.err_word_resp = response == "DECERR" ? 2'b11 : 2'b10;
+  u_axi_mem.err_word_read_ids = '0;
+  u_axi_mem.err_word_write_ids = '0;
+  if (plan_recerr_write) u_axi_mem.err_word_write_ids[WR_MBSYN_REC] = 1'b1;
+  else u_axi_mem.err_word_read_ids[RD_BECTL_REC] = 1'b1;
+  u_axi_mem.err_word_delay = delay;
+  hits = u_axi_mem.err_word_hits;
+  u_axi_mem.err_word_en = 1;
+  $display("tb_top: plan: ring error: %s armed on the picture record %s of context %0d at cycle %0d, after %0d PIC entries of context %0d",
+           response, plan_recerr_kind(), ctx, cycle, plan_ctx_pics[other], other);
+  while (u_axi_mem.err_word_hits == hits) @(posedge clk);
+  plan_recerr_hit = 1;
+  plan_recerr_hit_cycle = longint'(cycle);
+  job = int'(u_axi_mem.err_word_hit_head[59:56]);
+  plan_recerr_job = job;
+  burst = u_axi_mem.err_word_hit_burst;
+
+  // Name the command of the job: job numbers count fetched commands from reset
+  found = 0;
+  foreach (u_dut.u_tb_bus_check.commands[i]) begin
+    if ((u_dut.u_tb_bus_check.retired + i) % NUM_JOBS == job &&
+        u_dut.u_tb_bus_check.commands[i].ctx == ctx) begin
+      plan_recerr_tag = longint'(u_dut.u_tb_bus_check.commands[i].tag);
+      found = 1;
+    end
+  end
+  if (!found)
+    fail($sformatf("ring error: no command of context %0d waiting to retire holds job %0d", ctx,
+                   job));
+  else if (plan_recerr_write && plan_recerr_tag != plan_settle_tag)
+    fail($sformatf("ring error: the write error hit tag %0d, not the DECODE tag %0d submitted after the settle",
+                   plan_recerr_tag, plan_settle_tag));
+
+  // A read must be the first of its context since the back end read another context's ring
+  if (!plan_recerr_write) begin
+    turn = 32'hFFFF_FFFF;
+    foreach (plan_ring_reads[i]) if (plan_ring_reads[i].address == burst) turn = plan_ring_reads[i].turn;
+    if (turn != 0)
+      fail($sformatf("ring error: the read at 0x%0h is read %0d of its context in a row, not the first",
+                     burst, turn));
+  end
+  $display("tb_top: plan: ring error: %s on the %s of 0x%0h, picture record of context %0d job %0d (tag %0d) at 0x%0h, cycle %0d",
+           response, plan_recerr_kind(), burst, ctx, job, plan_recerr_tag,
+           u_axi_mem.err_word_hit_address, cycle);
+
+  // The back end must not have started the picture before the error was answered
+  while (plan_recerr_cycle < 0) @(posedge clk);
+  $display("tb_top: plan: ring error: answered at cycle %0d, %0d cycles after the last pixel write response",
+           plan_recerr_cycle, plan_recerr_cycle - plan_last_pixel_response);
+  if (plan_recerr_started)
+    fail($sformatf("ring error: a picture of context %0d started before the error was answered at cycle %0d, so the case did not reach a picture start",
+                   ctx, plan_recerr_cycle));
+endtask
+
+function automatic string plan_recerr_kind();
+  if (plan_recerr_write) return "write";
+  return "read";
+endfunction
+
+// Let every command retire before the next one is submitted
+task automatic plan_settle();
+  while (drv_expect.size() != 0) @(posedge clk);
+  $display("tb_top: plan: ring error: every command retired at cycle %0d, before tag %0d",
+           cycle, plan_settle_tag);
+  plan_settled = 1;
+  repeat (2) @(posedge clk);
+endtask
+
+// End a run in which no DONE entry comes for a number of cycles while commands wait
+task automatic plan_hang_watch(int unsigned bound);
+  int unsigned dones;
+  longint unsigned since;
+  dones = 0;
+  since = cycle;
+  forever begin
+    @(posedge clk);
+    if (drv_dones.size() != dones || drv_expect.size() == 0) begin
+      dones = drv_dones.size();
+      since = cycle;
+    end else if (cycle - since >= bound) begin
+      fail($sformatf("hang: no DONE for %0d cycles at cycle %0d, %0d commands waiting, the oldest %s ctx=%0d tag=%0d (stream %s), %0d reads and %0d writes outstanding",
+                     bound, cycle, drv_expect.size(), plan_opcode_name(drv_expect[0].opcode),
+                     drv_expect[0].ctx, drv_expect[0].tag, plan_ctx_stream(drv_expect[0].ctx),
+                     u_axi_mem.rd_outstanding, u_axi_mem.wr_outstanding));
+      if (dones > 0)
+        $display("tb_top: plan: hang: the last DONE was ctx=%0d tag=%0d %s", drv_dones[dones-1].ctx,
+                 drv_dones[dones-1].tag, drv_status_name(drv_dones[dones-1].status));
+      foreach (plan_ctx_pics[ctx])
+        if (plan_ctx_pics[ctx] != 0)
+          $display("tb_top: plan: hang: context %0d output %0d pictures", ctx, plan_ctx_pics[ctx]);
+      plan_summary();
+      finish_test();
+    end
+  end
+endtask
+
+function automatic string plan_opcode_name(int opcode);
+  case (opcode)
+    OP_OPEN: return "OPEN";
+    OP_DECODE: return "DECODE";
+    OP_FLUSH: return "FLUSH";
+    OP_CLOSE: return "CLOSE";
+    default: return $sformatf("opcode %0d", opcode);
+  endcase
+endfunction
+
+// Stream file bound last to a context
+function automatic string plan_ctx_stream(int ctx);
+  if (ctx < 0 || ctx >= NUM_CTX || plan_bind_stream[ctx].size() == 0) return "none";
+  return plan_stream_path[plan_bind_stream[ctx][plan_bind_stream[ctx].size()-1]];
+endfunction
+
+// Clear the enable once every command has retired and wait for STATUS.IDLE
+task automatic plan_expect_idle();
+  bit idle;
+  u_axil.axil_write(REG_CTRL, 32'h0);
+  plan_wait_idle("idle at the end", idle);
+  checks++;
+  if (idle) $display("tb_top: plan: idle at cycle %0d with every command retired", cycle);
 endtask
 
 // Back end watchdog: hold one stage's ready low while it holds a macroblock of a context
@@ -576,6 +806,7 @@ task automatic plan_run();
     plan_loose_tag[c] = 0;
     plan_ibuf_bytes[c] = 0;
     plan_fence_other[c] = -2;
+    plan_ctx_pics[c] = 0;
   end
   while ($fgets(line, fd) > 0) begin
     if ($sscanf(line, "%s", verb) != 1) continue;
@@ -609,6 +840,7 @@ task automatic plan_run();
         if (load_frames(model_file, frame_bytes, frames) <= 0)
           fail($sformatf("plan: cannot load the model pictures of stream %0d", id));
         plan_model[id] = frames;
+        plan_stream_path[id] = name;
         if (plan_ffmpeg[id].size() != plan_stream_frames[id])
           fail($sformatf("plan: stream %0d has %0d ffmpeg pictures, the plan says %0d", id,
                          plan_ffmpeg[id].size(), plan_stream_frames[id]));
@@ -618,7 +850,7 @@ task automatic plan_run();
         void'($sscanf(line, "%s %d %d %d %d", verb, ctx, tag, id, value));
         plan_bind_tag[ctx].push_back(tag);
         plan_bind_stream[ctx].push_back(id);
-        plan_bind_whole[ctx].push_back(value != 0);
+        plan_bind_whole[ctx].push_back(int'(value));
         plan_bind_pics[ctx].push_back(0);
       end
       "buserr": begin
@@ -663,6 +895,31 @@ task automatic plan_run();
         void'($sscanf(line, "%s %d %d", verb, id, value));
         u_axi_mem.b_delay[id] = value;
       end
+      "load": begin
+        void'($sscanf(line, "%s %s %h", verb, name, address));
+        if (u_axi_mem.mem_load_file(address, name) <= 0)
+          fail($sformatf("plan: cannot load the buffers '%s'", name));
+      end
+      "memory": begin
+        void'($sscanf(line, "%s %d %d %d", verb, serial, value, id));
+        u_axi_mem.lat_min = serial;
+        u_axi_mem.lat_max = value;
+        u_axi_mem.ready_pct = id;
+      end
+      "record_error": begin
+        void'($sscanf(line, "%s %d %s %s %d %d %d", verb, ctx, text, status, id, serial, value));
+        fork
+          plan_record_error(ctx, text, status, id, serial, value);
+        join_none
+      end
+      "hang": begin
+        void'($sscanf(line, "%s %d", verb, value));
+        fork
+          plan_hang_watch(value);
+        join_none
+      end
+      "expect_idle": plan_expect_idle_at_end = 1;
+      "settle": void'($sscanf(line, "%s %d", verb, plan_settle_tag));
       "expect_saved": void'($sscanf(line, "%s %d", verb, plan_saved_ctx));
       "expect_later_aborted": void'($sscanf(line, "%s %d", verb, plan_later_ctx));
       "expect_full": plan_expect_full = 1;
@@ -681,9 +938,15 @@ task automatic plan_run();
         void'($sscanf(line, "%s %d %h %d %d %s", verb, ctx, address, length, tag, status));
         if (plan_fatal_seen) continue;
         if (plan_perf_first_decode < 0) plan_perf_first_decode = longint'(cycle);
+        plan_decode_tag.push_back(tag);
+        plan_decode_ctx.push_back(ctx);
+        plan_decode_low.push_back(address);
+        plan_decode_high.push_back(address + longint'(length));
+        plan_decode_first_read.push_back(-1);
         if (tag % 1000 == 500) begin
           foreach (plan_fault_ctx[i]) if (plan_fault_ctx[i] == ctx) plan_wait_context(ctx);
         end
+        if (longint'(tag) == plan_settle_tag) plan_settle();
         cmd_decode(ctx, address, length, tag, plan_status(status));
       end
       "flush": begin
@@ -705,20 +968,109 @@ task automatic plan_run();
   $fclose(fd);
   drv_wait_done(timeout_cycles, ok);
   repeat (2 * drv_poll_cycles + drv_min_gap) @(posedge clk);
+  if (plan_expect_idle_at_end && ok) plan_expect_idle();
   plan_summary();
 endtask
+
+// Ring record error: the DONE entries of the faulted context pass by pass, and no TIMEOUT
+// anywhere. Tags of a pass share their hundreds, and its FLUSH ends in 99.
+function automatic void plan_recerr_summary();
+  bit seen;
+  longint fault_pass;
+  longint last_pass;
+  int aborted;
+  if (plan_recerr_ctx < 0) return;
+  checks++;
+  if (!plan_recerr_hit) begin
+    fail($sformatf("ring error: no picture record %s of context %0d was answered with %s, so the case did not reach its condition",
+                   plan_recerr_kind(), plan_recerr_ctx, plan_recerr_response));
+    return;
+  end
+  seen = 0;
+  fault_pass = -1;
+  last_pass = -1;
+  aborted = 0;
+  foreach (plan_decode_tag[d])
+    if (plan_decode_ctx[d] == plan_recerr_ctx && longint'(plan_decode_tag[d] / 100) > last_pass)
+      last_pass = longint'(plan_decode_tag[d] / 100);
+  foreach (drv_dones[i]) begin
+    int ctx;
+    longint tag;
+    int status;
+    longint pass;
+    bit flush;
+    bit started;
+    longint first_read;
+    ctx = drv_dones[i].ctx;
+    tag = drv_dones[i].tag;
+    status = drv_dones[i].status;
+    if (status == ST_TIMEOUT && ctx != plan_recerr_ctx)
+      fail($sformatf("ring error: context %0d DONE tag=%0d: expected OK, got TIMEOUT", ctx, tag));
+    if (ctx != plan_recerr_ctx || tag % 1000 < 100) continue;
+    pass = tag / 100;
+    flush = tag % 100 == 99;
+    first_read = -1;
+    foreach (plan_decode_tag[d])
+      if (plan_decode_ctx[d] == ctx && longint'(plan_decode_tag[d]) == tag)
+        first_read = plan_decode_first_read[d];
+    started = !flush && first_read >= 0 && first_read < plan_recerr_cycle;
+    if (!seen) begin
+      if (status == ST_BUS_ERROR) begin
+        seen = 1;
+        fault_pass = pass;
+        if (tag != plan_recerr_tag)
+          fail($sformatf("ring error: context %0d tag=%0d: expected OK (the error hit tag %0d), got BUS_ERROR",
+                         ctx, tag, plan_recerr_tag));
+      end else if (tag == plan_recerr_tag) begin
+        fail($sformatf("ring error: context %0d tag=%0d: expected BUS_ERROR, got %s", ctx, tag,
+                       drv_status_name(status)));
+      end else if (status != ST_OK) begin
+        fail($sformatf("ring error: context %0d tag=%0d before the error: expected OK, got %s", ctx,
+                       tag, drv_status_name(status)));
+      end
+    end else if (pass == fault_pass) begin
+      // Commands that had started end ABORTED; the rest run on the cleared context
+      if (status == ST_ABORTED) aborted++;
+      if (started && status != ST_ABORTED)
+        fail($sformatf("ring error: context %0d tag=%0d, started at cycle %0d before the error at cycle %0d: expected ABORTED, got %s",
+                       ctx, tag, first_read, plan_recerr_cycle, drv_status_name(status)));
+      else if (flush && !(status inside {ST_ABORTED, ST_OK}))
+        fail($sformatf("ring error: context %0d FLUSH tag=%0d after the error: expected ABORTED or OK, got %s",
+                       ctx, tag, drv_status_name(status)));
+      else if (!flush && !(status inside {ST_ABORTED, ST_CONCEALED}))
+        fail($sformatf("ring error: context %0d tag=%0d after the error: expected ABORTED, or CONCEALED without parameter sets, got %s",
+                       ctx, tag, drv_status_name(status)));
+    end else if (status != ST_OK) begin
+      fail($sformatf("ring error: context %0d tag=%0d in a later pass: expected OK, got %s", ctx,
+                     tag, drv_status_name(status)));
+    end
+  end
+  if (!seen)
+    fail($sformatf("ring error: context %0d tag=%0d: expected BUS_ERROR, got no BUS_ERROR DONE",
+                   plan_recerr_ctx, plan_recerr_tag));
+  else if (fault_pass == last_pass && drv_expect.size() == 0)
+    fail($sformatf("ring error: the error fell in the last pass of context %0d, so no pass after it shows the context decoding again",
+                   plan_recerr_ctx));
+  $display("tb_top: plan: ring error: context %0d BUS_ERROR tag %0d, %0d ABORTED after it, %0d fences",
+           plan_recerr_ctx, plan_recerr_tag, aborted, plan_fences);
+endfunction
 
 // Results per context: pictures, fault statuses and the rings
 function automatic void plan_summary();
   for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
     foreach (plan_bind_tag[ctx][b]) begin
       int stream;
+      bit whole;
       stream = plan_bind_stream[ctx][b];
+      whole = plan_bind_whole[ctx][b] == 1 ||
+          (plan_bind_whole[ctx][b] == 2 && !(ctx == plan_recerr_ctx &&
+           plan_recerr_tag >= longint'(plan_bind_tag[ctx][b]) &&
+           (b + 1 == plan_bind_tag[ctx].size() || plan_recerr_tag < longint'(plan_bind_tag[ctx][b+1]))));
       checks++;
       $display("tb_top: plan: context %0d from tag %0d: %0d of %0d pictures output%s", ctx,
                plan_bind_tag[ctx][b], plan_bind_pics[ctx][b], plan_stream_frames[stream],
-               plan_bind_whole[ctx][b] ? "" : " (a prefix may be output)");
-      if (plan_bind_whole[ctx][b] && plan_bind_pics[ctx][b] != plan_stream_frames[stream])
+               whole ? "" : " (a prefix may be output)");
+      if (whole && plan_bind_pics[ctx][b] != plan_stream_frames[stream])
         fail($sformatf("context %0d from tag %0d output %0d pictures, ffmpeg has %0d", ctx,
                        plan_bind_tag[ctx][b], plan_bind_pics[ctx][b],
                        plan_stream_frames[stream]));
@@ -772,6 +1124,7 @@ function automatic void plan_summary();
       fail($sformatf("context %0d: no job followed the %s job", ctx,
                      drv_status_name(plan_fault_status[f])));
   end
+  plan_recerr_summary();
   if (plan_saved_ctx >= 0) begin
     checks++;
     if (plan_fence_other[plan_saved_ctx] < 0 || plan_fence_other[plan_saved_ctx] == plan_saved_ctx)

@@ -18,6 +18,7 @@ IBUF_BASE = 0x6000_0000
 IBUF_BYTES = 0x8_0000
 DPB_BASE = 0x1_0000_0000
 DPB_ALIGN = 0x100_0000
+BUFFER_BASE = 0x5000_0000
 
 # Context, stream, access units (0 for all), slots. The sixteen contexts cover CAVLC and CABAC,
 # frame, PAFF and MBAFF pictures, B pyramids, weighted prediction and 4:0:0.
@@ -58,6 +59,25 @@ def multi16(long_run):
     }
 
 
+def ring_error(kind, response, pictures):
+    """Context 1 sends its three access units again and again, each pass ending with a FLUSH,
+    one unit of context 2 after each of its units. Once context 2 has output some pictures, the
+    first ring record read of a picture of context 1 fails. A write error needs the back end to
+    wait for the picture record, so every command retires before the second unit of the second
+    pass, and the error on that unit's picture record write is answered 300 cycles late."""
+    spec = {
+        "contexts": [(1, "tiny_high_cavlc_slices", 0, 5), (2, "tiny_high_cavlc_ip", 0, 4)],
+        "cmd_entries": 16, "cpl_entries": 32,
+        "passes": (1, 4),
+        "memory": (1, 30, 80),
+        "record_error": (1, kind, response, 2, pictures, 300 if kind == "write" else 0),
+        "hang": 100_000,
+    }
+    if kind == "write":
+        spec["settle"] = 1201
+    return spec
+
+
 # Four 1920x1088 target-1 streams, one access unit of each in turn, for the whole decoder's
 # cycles per macroblock, the context switch gaps and the prediction reads
 PERF_STREAMS = ["perf_1080_pan", "perf_1080_objects", "perf_1080_rotate", "perf_1080_fade"]
@@ -78,6 +98,12 @@ CASES = {
         "cmd_entries": 16, "cpl_entries": 32,
         "buserr": (3, "pixel_write", 3, 40), "restart": [3], "saved": 3,
     },
+    # Ring record errors of one context at the start of a picture, with another context decoding.
+    # The DECERR case waits for four pictures of context 2, which puts its error on the IDR
+    # picture of the third pass on seed 31.
+    "top.ring_read_slverr": lambda: ring_error("read", "SLVERR", 2),
+    "top.ring_read_decerr": lambda: ring_error("read", "DECERR", 4),
+    "top.ring_write_slverr": lambda: ring_error("write", "SLVERR", 2),
     # A back end time-out with the context's next job already in flight: three access units of
     # a context in a row, so that the front end takes the next job of the same context
     "top.timeout_later": lambda: {
@@ -119,7 +145,8 @@ CASES = {
 }
 
 # Tags: context * 1000 + 100 + access unit; OPEN, FLUSH and CLOSE take 1, 2 and 3, the restart
-# and the reopened stream 500 onwards, and the fatal recovery 700 onwards
+# and the reopened stream 500 onwards, and the fatal recovery 700 onwards. A context sent in
+# passes takes context * 1000 + 100 * pass + access unit, with 99 for the FLUSH of a pass.
 TAG_RESTART = 500
 TAG_RECOVERY = 700
 
@@ -211,6 +238,54 @@ def prepare_stream(build, model, name, units, slots, perf=False):
             "slot_bytes": slot_bytes(width_mbs, height_mbs), "slots": slots}
 
 
+def pass_commands(spec, contexts, build, open_line):
+    """Bindings and commands of a case whose first context sends its stream in several passes.
+    Every DECODE reads a buffer of its own, 64-byte aligned and 64 bytes apart from the next, so
+    that the bitstream reads of each command can be told apart."""
+    first, passes = spec["passes"]
+    others = [ctx for ctx in contexts if ctx != first]
+    blob = bytearray()
+    lines = []
+
+    def decode(ctx, unit, tag, status):
+        start, stop = contexts[ctx]["ranges"][unit]
+        address = BUFFER_BASE + len(blob)
+        blob.extend(open(contexts[ctx]["path"], "rb").read()[start:stop])
+        blob.extend(bytes(-len(blob) % 64 + 64))
+        lines.append(f"decode {ctx} {address:#x} {stop - start} {tag} {status}")
+
+    # Each pass of the first context is compared with its stream from the first picture on
+    for number in range(passes):
+        lines.append(f"bind {first} {first * 1000 + 100 * (number + 1)} {contexts[first]['id']} 2")
+    for ctx in others:
+        lines.append(f"bind {ctx} {ctx * 1000} {contexts[ctx]['id']} 1")
+    for ctx, info in contexts.items():
+        lines.append(open_line(ctx, info, ctx * 1000 + 1))
+
+    # One unit of every other context after each unit of the first, and a FLUSH after each pass
+    pending = {ctx: list(range(len(contexts[ctx]["ranges"]))) for ctx in others}
+    for number in range(passes):
+        base = first * 1000 + 100 * (number + 1)
+        for unit in range(len(contexts[first]["ranges"])):
+            decode(first, unit, base + unit, "ANY")
+            for ctx in others:
+                if pending[ctx]:
+                    other_unit = pending[ctx].pop(0)
+                    decode(ctx, other_unit, ctx * 1000 + 100 + other_unit, "OK")
+        lines.append(f"flush {first} {base + 99} ANY")
+    for ctx in others:
+        for unit in pending[ctx]:
+            decode(ctx, unit, ctx * 1000 + 100 + unit, "OK")
+        lines.append(f"flush {ctx} {ctx * 1000 + 2} OK")
+        lines.append(f"close {ctx} {ctx * 1000 + 3} OK")
+    lines.append(f"close {first} {first * 1000 + 3} OK")
+
+    path = os.path.join(build, "buffers.bin")
+    with open(path, "wb") as f:
+        f.write(blob)
+    return [f"load {path} {BUFFER_BASE:#x}"] + lines
+
+
 def write_plan(case, build, model):
     """Write the plan file of one case: streams, bindings, events and commands in ring order."""
     spec = CASES[case]()
@@ -280,6 +355,20 @@ def write_plan(case, build, model):
         lines.append(f"fe_stall {ctx} {ctx * 1000 + 100 + unit} {mb} {cycles}")
     if spec.get("expect_full"):
         lines.append("expect_full")
+    if "memory" in spec:
+        lines.append("memory {} {} {}".format(*spec["memory"]))
+    if "record_error" in spec:
+        lines.append("record_error {} {} {} {} {} {}".format(*spec["record_error"]))
+    if "hang" in spec:
+        lines.append(f"hang {spec['hang']}")
+    if "settle" in spec:
+        lines.append(f"settle {spec['settle']}")
+
+    if "passes" in spec:
+        lines.extend(pass_commands(spec, contexts, build, open_line))
+        lines.append("expect_idle")
+        lines.append("end")
+        return finish_plan(case, build, spec, lines, contexts, streams)
 
     # Bindings: the PIC entries of a context from a tag on are compared with a stream from its
     # first picture. A fenced context outputs a prefix of its pictures before the fence.
@@ -346,7 +435,11 @@ def write_plan(case, build, model):
             lines.append(f"flush {ctx} {ctx * 1000 + TAG_RECOVERY + 2} OK")
             lines.append(f"close {ctx} {ctx * 1000 + TAG_RECOVERY + 3} OK")
     lines.append("end")
+    return finish_plan(case, build, spec, lines, contexts, streams)
 
+
+def finish_plan(case, build, spec, lines, contexts, streams):
+    """Write the plan file; returns its path, the macroblocks of every stream and the windows."""
     plan = os.path.join(build, "plan.txt")
     with open(plan, "w") as f:
         f.write("\n".join(lines) + "\n")
@@ -433,7 +526,7 @@ def run_case(case, build, model, tb, seed):
     if spec.get("perf") and not perf_report(case, text, windows):
         return 0
     for line in text.splitlines():
-        if re.match(r"tb_top: (plan: (context \d+:|context \d+ from|\d+ pictures|fence)|drain|fatal|stage)",
+        if re.match(r"tb_top: (plan: (context \d+:|context \d+ from|\d+ pictures|fence|ring error|idle)|drain|fatal|stage)",
                     line) or line.startswith("tb_top: plan: picture abandoned"):
             say(f"{case}: {line[len('tb_top: '):]}")
     # An assertion or a checker error fails the case even when the testbench reports a pass

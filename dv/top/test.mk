@@ -18,7 +18,8 @@ TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_esca
 
 # Multi-context plans of dv/top/plan.py in two more groups: sixteen contexts, fences, the enable
 # drain, fatal errors and the front end watchdog
-TOP_GROUP_4 := top.multi16 top.drain top.fe_watchdog_bound
+TOP_GROUP_4 := top.multi16 top.drain top.fe_watchdog_bound top.ring_read_slverr top.ring_read_decerr \
+	top.ring_write_slverr
 TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top.fe_watchdog
 
 .PHONY: test-top test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-plan-long
