@@ -292,7 +292,7 @@ These faults were found by tests and by reading after the review. Each had a fai
    * - Two contexts. After pictures of context 2, the read of a context 1 picture record is answered SLVERR, or context 1 is fenced while the back end waits for that record. The back end flushed before the picture started, and ``ntv_dbf`` reported a picture done named after context 2's last picture (after reset, after its unreset register). ``ntv_dpb`` took this as a watchdog abort of context 2 and held its results for ever, so no DONE entry of any context was written again.
      - high
      - ``ntv_bectl`` leaves a picture whose record has not been taken without a flush or a report wait. ``ntv_dbf`` reports each started picture once, from a reset register. The watchdog cause reaches ``ntv_dpb`` as the ``timeout`` bit of the report (``flush_timeout`` from ``ntv_bectl``).
-     - ``test-bectl`` cases 14 and 15, ``test-dbf`` cases ``dbf_idle_flush_s17`` and ``dbf_idle_flush_s18``, ``test-dpb`` case ``abort_error``, assertions ``a_flush_started``, ``a_timeout_cause``, ``a_report_due``, ``a_report_open``, ``a_report_timeout`` and ``a_report_started``, and the top-level cases FENCE_CASES.
+     - ``test-bectl`` cases 14 and 15, ``test-dbf`` cases ``dbf_idle_flush_s17`` and ``dbf_idle_flush_s18``, ``test-dpb`` case ``abort_error``, assertions ``a_flush_started``, ``a_timeout_cause``, ``a_report_due``, ``a_report_open``, ``a_report_timeout`` and ``a_report_started``, and ``make test-top`` cases ``top.ring_read_slverr``, ``top.ring_read_decerr`` and ``top.ring_write_slverr``.
    * - An error response to a ring record read in mid picture, before the fence starts. ``ntv_dpb`` counted the aborted report as a watchdog abort and marked the job TIMEOUT and the context timed out. The DONE still read BUS_ERROR.
      - medium
      - Only a report with ``timeout`` set marks TIMEOUT. Every aborted report of a running job holds its context's PIC entries and results until the fence.

@@ -396,6 +396,24 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
      - The CABAC request ready is held low in macroblock 50 of the second
        picture of a CABAC I and P stream for 70,000 and for 60,000 cycles.
        See Front end watchdog below.
+   * - ``top.ring_read_slverr``, ``top.ring_read_decerr``,
+       ``top.ring_write_slverr``
+     - Contexts 1 and 2 with ``tiny_high_cavlc_slices`` (5 slots) and
+       ``tiny_high_cavlc_ip`` (4 slots). Context 1 sends its three access
+       units in four passes, each ending with a FLUSH, and context 2 one
+       access unit after each of them. Reads take 1 to 30 cycles and each
+       ready is high 80 % of the time. Once context 2 has output two
+       pictures (four in the DECERR case), the first syntax ring read of a
+       context 1 picture, which carries its picture record, is answered
+       SLVERR or DECERR. In the write case every command retires before the
+       second unit of the second pass, and that unit's picture record write
+       is answered SLVERR 300 cycles late, so that the back end waits for
+       the record. The failing job must end BUS_ERROR, and a later job of its
+       pass whose bitstream was read before the error must end ABORTED.
+       Every other job must end OK and context 2 must output its 12
+       pictures, with no TIMEOUT. STATUS.IDLE must rise at the end. A run
+       with no DONE for 100,000 cycles ends, naming the oldest waiting
+       command.
 
 The results below come from one run of ``make test-top-4`` and ``make
 test-top-5`` on the tree that added the cases, each case on seed 31. The two

@@ -18,7 +18,7 @@ TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_esca
 	top.mvd_horizontal_cabac
 
 # Multi-context plans of dv/top/plan.py in two more groups: sixteen contexts, fences, the enable
-# drain, fatal errors and the front end watchdog
+# drain, fatal errors, the front end watchdog and ring record errors at a picture start
 TOP_GROUP_4 := top.multi16 top.drain top.fe_watchdog_bound top.ring_read_slverr top.ring_read_decerr \
 	top.ring_write_slverr
 TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top.fe_watchdog
