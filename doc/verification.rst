@@ -470,6 +470,21 @@ write.
    * - ``top.fe_watchdog_bound``
      - passed
      - Every picture equal to ffmpeg's after a 60,000-cycle hold.
+   * - ``top.ring_read_slverr``
+     - passed
+     - SLVERR on the picture record read of context 1 tag 1201 at cycle
+       12,642, answered at 12,671. Tag 1201 BUS_ERROR, one fence, no ABORTED
+       job. Context 2 output 12 of 12 pictures, context 1 9 of 12.
+   * - ``top.ring_read_decerr``
+     - passed
+     - DECERR on the picture record read of context 1 tag 1300 at cycle
+       16,885, answered at 16,901. Tag 1300 BUS_ERROR, one fence. Context 2
+       output 12 of 12 pictures, context 1 9 of 12.
+   * - ``top.ring_write_slverr``
+     - passed
+     - SLVERR on the picture record write of context 1 tag 1201, answered at
+       cycle 13,141, 515 cycles after the last pixel write response. Tag 1201
+       BUS_ERROR, one fence. Context 2 output 12 of 12 pictures.
 
 Enable drain
 ~~~~~~~~~~~~
