@@ -416,7 +416,9 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
        command.
 
 The results below come from one run of ``make test-top-4`` and ``make
-test-top-5`` on the tree that added the cases, each case on seed 31. The two
+test-top-5`` on the tree that added the cases, each case on seed 31, except
+the fatal error and front end watchdog rows, which come from ``make
+test-top`` on the tree that added the ring record error cases. The two
 ``top.multi16`` cases were run again with ``dv/top/plan.py`` after the
 command ring grew from 16 to 64 entries, and the figures are from that run.
 ``top.fence_saved`` was run again alone with ``dv/top/plan.py`` (seed 31)
@@ -457,16 +459,19 @@ write.
        41,287 cycles after the clear. 7 queued commands ran after the enable
        was set again.
    * - ``top.fatal_cpl``
-     - failed (known issue)
-     - STATUS.IDLE never rose after the fatal error. The recovery passed.
+     - passed
+     - FATAL_INFO cause 2 at cycle 68,783, STATUS.IDLE at 84,393 with
+       CMD_HEAD 4, no AXI request and no ring index change for 20,000 cycles
+       while idle, then reset and 12 of 12 pictures decoded again.
    * - ``top.fatal_cmd``
-     - failed (known issue)
-     - CMD_HEAD was 4 after the read of entry 3 failed. The drain and the
-       recovery passed.
+     - passed
+     - The read of entry 3 failed. FATAL_INFO cause 1 at cycle 68,194,
+       STATUS.IDLE at 84,389 with CMD_HEAD 3, then reset and 12 of 12
+       pictures decoded again.
    * - ``top.fe_watchdog``
-     - failed (known issue)
-     - The slice ended after exactly 65,536 held cycles, with 49 concealed
-       macroblocks and the job CONCEALED, but ``a_cabac_req_hold`` fired.
+     - passed
+     - The slice ended after the held cycles, the job ended CONCEALED, and 4
+       of 4 pictures were output.
    * - ``top.fe_watchdog_bound``
      - passed
      - Every picture equal to ffmpeg's after a 60,000-cycle hold.
