@@ -6,16 +6,15 @@
 # script, or a test that writes nothing is not a kill. A row whose line moved
 # is found again by its old text. Only units listed in dv/mutants/units.txt
 # (units whose own tests pass) run, and MUTANT_SAMPLE names a file of ids to
-# run instead of the whole table. A survivor must be proved equivalent
-# (equivalent.txt, dv/mutants/prove_equivalent.sh), waived (at most two, each
-# with a reason) or listed in known_survivors.txt until a test kills it; any
-# other survivor fails the run. A row proved equivalent skips the top-level
-# tests, which cannot kill it.
+# run instead of the whole table. A survivor passes only when its row is in
+# equivalent.txt and dv/mutants/prove_equivalent.sh proves it in this run, or
+# when it is one of at most two rows of waived.txt, each with a reason. Any
+# other survivor fails the run. A row that is proved or waived skips the
+# top-level tests, which cannot kill it.
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 units_file=dv/mutants/units.txt
 waived_file=dv/mutants/waived.txt
-known_file=dv/mutants/known_survivors.txt
 equivalent_file=dv/mutants/equivalent.txt
 work="${BUILD:-build}/mutants"
 jobs="${JOBS:-2}"
@@ -44,10 +43,23 @@ for tool in verilator slang python3 timeout setsid; do
     exit 1
   fi
 done
-if [ -f "$waived_file" ] && [ "$(grep -cv '^#' "$waived_file")" -gt 2 ]; then
-  echo "mutants: more than two waivers in $waived_file" >&2
+
+# Allow at most two waivers, each a row of the table with a reason
+if [ ! -f "$waived_file" ] || [ ! -f "$equivalent_file" ]; then
+  echo "mutants: missing $waived_file or $equivalent_file" >&2
   exit 1
 fi
+waivers=$(grep -v '^#' "$waived_file" | grep -c . || true)
+if [ "$waivers" -gt 2 ]; then
+  echo "mutants: $waivers waivers in $waived_file, at most two are allowed" >&2
+  exit 1
+fi
+while IFS=$'\t' read -r id reason; do
+  if ! grep -q "^$id[[:space:]]" "$table" || [ -z "${reason// /}" ]; then
+    echo "mutants: waiver $id in $waived_file needs a row of $table and a reason" >&2
+    exit 1
+  fi
+done < <(grep -v '^#' "$waived_file" | grep .)
 mkdir -p "$work"
 work=$(cd "$work" && pwd)
 root=$(pwd)
@@ -225,12 +237,18 @@ PY
     return
   fi
 
-  # Run the unit's test, then the top-level tests when the unit's test passes
+  # Run the unit's test, then prove a listed survivor, or else run the top-level tests
   local status verdict
   status=$(run_test "$copy" "$test" "$log" "$mark")
   verdict=$(verdict_of "$status" "$log" "$mark" "$test")
-  if [ "$verdict" = SURVIVED ] && grep -q "^$id[[:space:]]" "$equivalent_file" 2>/dev/null; then
-    verdict="SURVIVED ($test; proved equivalent, so the top-level tests were skipped)"
+  if [ "$verdict" = SURVIVED ] && grep -q "^$id[[:space:]]" "$equivalent_file"; then
+    if MUTANTS="$id" BUILD="$build" dv/mutants/prove_equivalent.sh >"$work/$id.prove.log" 2>&1; then
+      verdict="PROVED ($test passed; dv/mutants/prove_equivalent.sh proved the row equivalent)"
+    else
+      verdict="SURVIVED ($test passed; the equivalence proof failed, see $work/$id.prove.log)"
+    fi
+  elif [ "$verdict" = SURVIVED ] && grep -q "^$id[[:space:]]" "$waived_file"; then
+    verdict="SURVIVED ($test; waived, so the top-level tests were skipped)"
   elif [ "$verdict" = SURVIVED ]; then
     status=$(run_test "$copy" "$top_test" "$log.top" "$mark")
     verdict=$(verdict_of "$status" "$log.top" "$mark" "$top_test")
@@ -245,7 +263,8 @@ PY
   }
 }
 export -f run_one locate run_test verdict_of
-export work root reference timeout_s fail_pattern build_pattern top_test equivalent_file
+build="${BUILD:-build}"
+export work root reference timeout_s fail_pattern build_pattern top_test equivalent_file waived_file build
 
 echo "mutants: units $(tr '\n' ' ' <"$units_file")"
 echo "mutants: $jobs in parallel, ${timeout_s} s limit each"
@@ -260,32 +279,33 @@ grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id unit file line kind old new
 done | xargs -0 -r -n 7 -P "$jobs" bash -c 'run_one "$@"' _ | tee "$results"
 
 killed=$(grep -c ' KILLED ' "$results" || true)
+proved=$(grep -c ' PROVED ' "$results" || true)
 total=$(grep -c . "$results" || true)
+waived=0
 bad=0
 while read -r id verdict rest; do
   case "$verdict" in
-    KILLED) ;;
+    KILLED | PROVED) ;;
     GONE | NOBUILD)
       echo "mutants: $id $verdict, its row leaves the table: $rest"
       total=$((total - 1))
       ;;
-    *)
-      if [ "$verdict" = SURVIVED ] && [ -f "$equivalent_file" ] && grep -q "^$id[[:space:]]" "$equivalent_file"; then
-        echo "mutants: $id survived, proved equivalent: $(grep "^$id[[:space:]]" "$equivalent_file" | cut -f5)"
-      elif [ -f "$waived_file" ] && grep -q "^$id[[:space:]]" "$waived_file"; then
-        echo "mutants: $id $verdict is waived: $(grep "^$id[[:space:]]" "$waived_file" | cut -f2-)"
-      elif [ "$verdict" = SURVIVED ] && [ -f "$known_file" ] && grep -q "^$id[[:space:]]" "$known_file"; then
-        echo "mutants: $id survived, a known issue: $(grep "^$id[[:space:]]" "$known_file" | cut -f2-)"
+    SURVIVED)
+      if grep -q "^$id[[:space:]]" "$waived_file"; then
+        echo "mutants: $id survived and is waived: $(grep "^$id[[:space:]]" "$waived_file" | cut -f2-)"
+        waived=$((waived + 1))
       else
-        echo "mutants: $id $verdict: $rest"
+        echo "mutants: $id survived, neither killed, proved nor waived: $rest"
         bad=$((bad + 1))
       fi
       ;;
+    *)
+      echo "mutants: $id $verdict: $rest"
+      bad=$((bad + 1))
+      ;;
   esac
 done <"$results"
-listed=$((total - killed - bad))
-if [ "$listed" -gt 0 ]; then echo "mutants: $listed survivors listed as known issues or waived"; fi
-echo "mutants: $killed killed, $bad failed"
+echo "mutants: $killed killed, $proved proved equivalent, $waived waived, $bad failed"
 if [ "$total" -eq 0 ]; then
   echo "mutants: no mutant ran" >&2
   exit 1

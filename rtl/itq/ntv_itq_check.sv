@@ -18,7 +18,10 @@ module ntv_itq_check
     input logic ring_rd_en,
     input logic write_pending,
     input logic block_wr,
-    input logic block_rd
+    input logic block_rd,
+    input logic core8_rows,
+    input logic core8_columns,
+    input logic core8_out
 );
 
   // Pulses only come while the stage is ready
@@ -61,6 +64,10 @@ module ntv_itq_check
   assert property (@(posedge clk) disable iff (!rst_n || flush)
     coef_word |-> 8'(wr_ptr + 8'd1) != rd_ptr);
 
+  // A flush or reset drops every block of the 8x8 core at once
+  a_core8_dropped :
+  assert property (@(posedge clk) (!rst_n || flush) |=> !core8_rows && !core8_columns && !core8_out);
+
 endmodule
 
 bind ntv_itq ntv_itq_check u_itq_check (
@@ -80,5 +87,8 @@ bind ntv_itq ntv_itq_check u_itq_check (
     .ring_rd_en(ring_rd_en),
     .write_pending(write_pending),
     .block_wr(block_wr),
-    .block_rd(block_rd)
+    .block_rd(block_rd),
+    .core8_rows(u_core8.valid != '0),
+    .core8_columns(u_core8.column_active),
+    .core8_out(u_core8.out_valid)
 );

@@ -8,6 +8,9 @@ module ntv_refc_serve_check
     input logic clk,
     input logic rst_n,
     input logic prep_load,
+    input logic desc_valid,
+    input scoord_t origin_x,
+    input logic [7:0] col_first,
     input logic pass,
     input logic [1:0] columns,
     input logic [BEAT_ROWS-1:0] row_in,
@@ -43,6 +46,10 @@ module ntv_refc_serve_check
   a_bank_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) prep_load |-> !conflict);
 
+  // A window that starts at or left of the picture starts in block column 0
+  a_left_column :
+  assert property (@(posedge clk) disable iff (!rst_n) desc_valid && origin_x <= 0 |-> col_first == '0);
+
 endmodule
 
 bind ntv_refc_serve ntv_refc_serve_check #(
@@ -51,6 +58,9 @@ bind ntv_refc_serve ntv_refc_serve_check #(
     .clk(clk),
     .rst_n(rst_n),
     .prep_load(prep_load),
+    .desc_valid(desc_valid),
+    .origin_x(head.origin_x),
+    .col_first(head.col_first),
     .pass(pass),
     .columns(head.columns),
     .row_in(row_in),
