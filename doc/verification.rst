@@ -2312,9 +2312,11 @@ row it:
 #. applies the new text and checks that the copy still compiles with slang,
 #. runs the row's make target (the unit's own tests) and stops it at its
    first failing case,
-#. runs ``make test-top`` (``MUTANT_TOP_TEST``), the top-level cases of
-   ``make test``, when the unit's tests pass and the row is not in
-   ``equivalent.txt``.
+#. when the unit's tests pass, proves the row with
+   ``dv/mutants/prove_equivalent.sh`` if it is in ``equivalent.txt``, skips
+   the top-level cases if it is in ``waived.txt``, and otherwise runs
+   ``make test-top`` (``MUTANT_TOP_TEST``), the top-level cases of ``make
+   test``.
 
 .. list-table::
    :header-rows: 1
@@ -2326,10 +2328,13 @@ row it:
      - A case failed, the testbench's cycle watchdog included, in the unit's
        tests or in the top-level cases
      - Pass
+   * - ``PROVED``
+     - The unit's tests passed, and the row's equivalence proof ran and
+       passed in the same run
+     - Pass
    * - ``SURVIVED``
-     - Every case of both targets passed
-     - Fails, unless the id is in ``equivalent.txt``, ``waived.txt`` or
-       ``known_survivors.txt``
+     - Every case run passed, or the row's proof failed
+     - Fails, unless the row is in ``waived.txt``
    * - ``TIMEOUT``
      - A target passed the runner's limit (``MUTANT_TIMEOUT``, 1,200 s), or a
        test script's own ``timeout`` expired
@@ -2347,6 +2352,12 @@ row it:
      - The fault does not compile
      - The row leaves the table, and the run says so
 
+A row in ``equivalent.txt`` counts as proved only through its own proof in
+the run, so a listed row whose proof fails, or whose tools are missing, fails
+the run. The runner refuses to start when ``waived.txt`` holds more than two
+rows or a waiver without a row of the table and a reason. A waiver excuses
+only ``SURVIVED``, never a time-out or a run that did not finish.
+
 ``make mutants`` is the CI stage and runs the fixed sample of
 ``dv/mutants/ci_sample.txt`` (``MUTANT_SAMPLE``). ``make mutants-all``, part
 of ``make long``, runs the whole table. The sample holds 30 rows that were
@@ -2354,7 +2365,9 @@ killed by their unit's own tests, two per unit first and then others, drawn
 with ``draw_mutants.sh --sample 30``. The rows of ``ntv_inter`` had not run
 at that draw, so M64 and M67 took the places of the last two others (M27 and
 M8). Every unit has at least one row in the sample, and ``ntv_dbf``,
-``ntv_mvp`` and ``ntv_bectl`` have one each.
+``ntv_mvp`` and ``ntv_bectl`` have one each. On this tree ``make mutants``
+(``JOBS=2``, with a compiler cache warmed by earlier runs) killed 30 of 30
+rows in 936 s.
 
 Results
 ^^^^^^^
@@ -2364,7 +2377,10 @@ earlier run of ``make mutants-all`` on an older tree. The other rows ran on
 this tree with ``MUTANTS="..." BUILD=build JOBS=3 scripts/run_mutants.sh``,
 at a load average of 25 to 30 on 8 cores. M44 and M56 ran twice, first
 before and then after the test cases that kill them were added, and M39
-ran again after its ``test-mem`` case was added.
+ran again after its ``test-mem`` case was added. M62, M65, M69 and M81 ran
+again with the current runner, checkers and waivers, through
+``MUTANTS="..." scripts/run_mutants.sh`` with ``JOBS`` of 1 or 2, at a load
+average of 5 to 19.
 
 .. list-table::
    :header-rows: 1
@@ -2415,8 +2431,8 @@ ran again after its ``test-mem`` case was added.
      - M65, M66
    * - ``ntv_itq``
      - 5
-     - 2
-     - M69, M70, M81
+     - 4
+     - M70
    * - ``ntv_intra``
      - 7
      - 6
@@ -2427,15 +2443,17 @@ ran again after its ``test-mem`` case was added.
      -
    * - All
      - 75
-     - 67
-     - 8
+     - 69
+     - 6
 
 Every killed row was killed by its unit's own tests. On this tree M47, M49,
 M51 to M55, M57, M58, M60, M61, M63, M64, M67, M68, M73 to M75 and M77 to
 M80 were killed at their first run, and M39, M44 and M56 after their new
-cases, each in 12 to 244 s, and M76 after its new case in 466 s. The runner found the text of M59 gone, and M71
-was found gone by the same rule before its turn. The
-rows that were not killed, and the four that needed a new case, are:
+cases, each in 12 to 244 s, M76 after its new case in 466 s, and M69 and
+M81 after the assertion ``a_core8_dropped`` was added, in 60 s each. The
+runner found the text of M59 gone, and M71 was found gone by the same rule
+before its turn. The rows that were not killed, and the six that needed a
+new case or assertion, are:
 
 .. list-table::
    :header-rows: 1
@@ -2470,24 +2488,23 @@ rows that were not killed, and the four that needed a new case, are:
        because ``ntv_host`` refuses an OPEN with slots outside 3 to 32
      - Waived (``waived.txt``)
    * - M62 (``ntv_refc_serve``, boundary kind)
-     - Survived ``test-refc``. Its ``test-top`` run was stopped after 15
-       minutes, with no verdict. Equivalent by reasoning, not proved
-     - ``known_survivors.txt``
+     - Survived ``test-refc`` and ``test-top`` (585 s in all). Equivalent
+       under the rule that ``a_left_column`` asserts, not proved
+     - Survivor, a known issue
    * - M65 (``ntv_inter``, arithmetic kind)
-     - Survived ``test-inter``. Its ``test-top`` run was stopped during the
-       testbench build, with no verdict. Equivalent by reasoning, not proved
-     - ``known_survivors.txt``
+     - Survived ``test-inter`` in 23 s. Equivalent by reasoning, not
+       proved
+     - Waived (``waived.txt``)
    * - M66 (``ntv_inter_wprep``, boundary kind)
      - Survived ``test-inter``. Its ``test-top`` run was stopped during the
        testbench build, with no verdict. Proved equivalent with the Yosys
        equiv passes in about a minute
      - Proved equivalent (``equivalent.txt``)
    * - M69 (``ntv_itq_core8``, control kind)
-     - Survived ``test-itq`` and passed the 1,200 s limit in ``test-top``.
-       Survived the new ``test-itq`` cases ``itq_flush8_s7`` and
-       ``itq_flush8_s8`` as well, and passed a 400 s limit in ``test-top``.
-       Equivalent at the ``ntv_itq`` boundary by reasoning, not proved
-     - ``known_survivors.txt``
+     - Survived ``test-itq``, the ``itq_flush8`` cases included, while no
+       assertion covered the 8x8 core. Killed by ``a_core8_dropped`` in
+       ``test-itq`` in 60 s
+     - Killed
    * - M70 (``ntv_itq_pkg``, boundary kind)
      - Survived ``test-itq`` and passed the 1,200 s limit in ``test-top``
      - Proved equivalent (``equivalent.txt``)
@@ -2495,28 +2512,25 @@ rows that were not killed, and the four that needed a new case, are:
      - Survived ``test-intra`` and passed the 1,200 s limit in ``test-top``
      - Proved equivalent (``equivalent.txt``)
    * - M81 (``ntv_itq_core8``, control kind)
-     - Survived ``test-itq``, the new cases ``itq_flush8_s7`` and
-       ``itq_flush8_s8`` included, and passed a 400 s limit in
-       ``test-top``. Equivalent at the ``ntv_itq`` boundary by reasoning,
-       not proved
-     - ``known_survivors.txt``
+     - Survived ``test-itq``, the ``itq_flush8`` cases included, while no
+       assertion covered the 8x8 core. Killed by ``a_core8_dropped`` in
+       ``test-itq`` in 60 s
+     - Killed
 
 The ``itq_flush8`` cases of ``test-itq`` wait until an 8x8 block is in the
 row pass or in the column pass of ``ntv_itq_core8``, raise ``flush``, and
 then send an 8x8 macroblock with no gap before its words and pulses, so that
 it reaches the core as early as the step rules allow. Each case flushes 12
 times in each pass, prints the fewest cycles from a flush to the next 8x8
-row input, and fails if a pass was never flushed. M69 and M81 survived them
-(``MUTANTS="M69 M81" BUILD=build JOBS=2 MUTANT_TIMEOUT=400
-scripts/run_mutants.sh``, 614 s each with the ``test-top`` limit), as the
-reasoning in ``known_survivors.txt`` predicts: the stale pass ends within 8
-cycles of the flush, and the next macroblock reaches the core 28 cycles
-after it at the earliest.
-
-The top-level runs of M62, M65, M66, M76 and M81 were stopped so that the
-other rows could run before the results were due. A stopped run gives no
-verdict, and none of them counts as a kill. ``known_survivors.txt`` gives
-each row's reason and the test that should catch it.
+row input, and fails if a pass was never flushed. A block left in the core
+by a flush ends within 8 cycles, and the next macroblock reaches the core 28
+cycles after the flush at the earliest, so a stale block changes no result.
+The checker of ``ntv_itq`` therefore asserts the rule of the stage itself
+(``a_core8_dropped``): in the cycle after a flush or a reset, the 8x8 core
+holds no row, column or output. In ``test-itq`` M69 and M81 fire it during
+the reset of a case that starts with a block in the core, because their
+reset no longer clears the core, and M69 also fired it at a flush in
+``itq_flush_s5``.
 
 ``make mutants-eqy`` (``dv/mutants/prove_equivalent.sh``, part of ``make
 long``) applies each row of ``dv/mutants/equivalent.txt`` to a copy of its
@@ -2530,15 +2544,29 @@ partitions, which would take hours on a loaded machine. Its row names the
 top as ``equiv:ntv_inter_wprep``, so the script flattens both designs and
 runs ``equiv_make``, ``equiv_simple`` and ``equiv_status -assert``. These
 pair every register and net of the two designs by name and prove each of
-the 4,592 pairs from its paired inputs, and the proof took about a minute
-at a load average of 10. Two negative checks failed as they must: a chroma
-QP clamp at 40 in place of 51 under eqy, and a weight scale clamped to 1022
-in place of 1023 under the equiv passes, where the pair ``scale[0]`` was
-left unproved. A row proved equivalent still
-runs its unit's tests in ``make mutants-all``, but the runner skips its
-top-level tests, which cannot kill it. M50 is waived, because no OPEN can give
-``ntv_dpb`` two slots. M62, M65, M69 and M81 are survivors, so ``make mutants-all`` fails until they are killed, proved or
-waived.
+the 4,592 pairs from its paired inputs. The three proofs took 17 s
+together. Two negative checks failed as they must: a
+chroma QP clamp at 40 in place of 51 under eqy, and a weight scale clamped to
+1022 in place of 1023 under the equiv passes, where the pair ``scale[0]``
+was left unproved.
+
+A row of ``equivalent.txt`` still runs its unit's tests in ``make
+mutants-all``, and the runner then runs its proof in place of the top-level
+tests, which cannot kill it. M50 and M65 are waived, so ``waived.txt`` is
+full. No OPEN can give ``ntv_dpb`` two slots, so M50 cannot be reached in
+the block. M65 changes only bit 3 of a chroma block's row, and only luma
+blocks read that bit.
+
+M62 is a survivor, so ``make mutants-all`` fails. It is equivalent under a
+rule of ``ntv_refc``: a window at or left of the picture starts in block
+column 0, which ``a_left_column`` in ``ntv_refc_serve_check`` asserts on
+every valid window. The rotation of the row then puts the first sample (or
+CbCr pair) on the byte at position 0, which is the sample that the left
+clamp takes. The equiv passes cannot prove it, because the clamp flags are
+held in two enabled registers (``prep_byte_left`` and ``pend_byte_left``)
+that differ between the two designs, and following them back a fixed number
+of cycles does not reach a paired signal. A proof needs an invariant that
+ties them to the rotation held beside them.
 
 Run time
 ^^^^^^^^
@@ -2589,8 +2617,6 @@ records each expiry, so a test script's wall-clock limit is told apart from a
 failure of its own checks. ``MUTANTS="M3 M21"`` runs only the listed rows.
 
 ``equivalent.txt`` lists the survivors that ``make mutants-eqy`` proves
-equivalent, each with the reason the proof holds. ``waived.txt`` can hold at
-most two survivors waived without a proof, each with its reason, and holds
-none. ``known_survivors.txt`` lists survivors that still need a test or a
-proof, each with its reason and the test that should catch it, and every one
-of them is a known issue.
+equivalent, each with the reason the proof holds. ``waived.txt`` holds the
+survivors waived without a proof, M50 and M65, each with its reason, and
+the runner accepts no more than two.

@@ -11,9 +11,7 @@
 # A top written as equiv:name runs the Yosys equiv passes on the flattened module. They pair
 # every register and net of the two designs by name and prove each pair from its paired
 # inputs, so they suit a module whose eqy run has thousands of partitions. Such a proof fails
-# unless equiv_status finds every pair proved. The row's unpaired column (comma-separated
-# names, or -) lists signals that the fault makes differ and that are left unpaired, and its
-# depth column gives the cycles over which equiv_simple follows them back to paired signals.
+# unless equiv_status finds every pair proved.
 set -uo pipefail
 table=dv/mutants/mutants.tsv
 list=dv/mutants/equivalent.txt
@@ -32,7 +30,7 @@ work=$(cd "$work" && pwd)
 
 failed=0
 proved=0
-while IFS=$'\t' read -r id top extra sources depth unpaired _; do
+while IFS=$'\t' read -r id top extra sources _; do
   if [ -n "$only" ] && ! grep -qw "$id" <<<"$only"; then
     continue
   fi
@@ -71,20 +69,10 @@ PY
     method=equiv
     top=${top#equiv:}
   fi
-  if { [ "$method" = equiv ] && ! [[ "$depth" =~ ^[1-9][0-9]*$ ]]; } ||
-    { [ "$method" = eqy ] && [ "$depth$unpaired" != -- ]; }; then
-    echo "prove: $id has a depth or unpaired column that its method does not take"
-    failed=$((failed + 1))
-    continue
-  fi
   read_options="--top $top --keep-hierarchy --allow-toplevel-iface-ports -D SYNTHESIS --ignore-assertions"
 
-  # Pair the two flattened designs by name, except the unpaired signals, and prove every pair
+  # Pair the two flattened designs by name and prove every pair
   if [ "$method" = equiv ]; then
-    : >"$dir/unpaired.txt"
-    if [ "$unpaired" != - ]; then
-      tr ',' '\n' <<<"$unpaired" >"$dir/unpaired.txt"
-    fi
     cat >"$dir/$id.ys" <<EOC
 read_slang $sources $file $extra $read_options
 blackbox fake*
@@ -102,9 +90,9 @@ rename $top gate
 design -stash gate
 design -copy-from gold -as gold gold
 design -copy-from gate -as gate gate
-equiv_make -blacklist $dir/unpaired.txt gold gate equiv
+equiv_make gold gate equiv
 hierarchy -top equiv
-equiv_simple -undef -seq $depth
+equiv_simple -undef
 equiv_status -assert
 EOC
     echo "prove: $id on $top (equiv)"
