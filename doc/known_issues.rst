@@ -163,8 +163,8 @@ Weaknesses
      - ``make coverage`` on the RTL of commit ``1cb0128`` gives 97.9% of lines and 96.0% of branches over the RTL, and every unit is at 90% or more of both (lowest: ``ntv_nal`` 95.0% of lines, ``ntv_host`` 91.5% of branches). The run script stopped after its unit lane because its file was edited while it ran, so ``test-mbsyn-long``, the merge and the report were run by hand with its commands (see Coverage results in the verification guide). ``top.long_written_cache_set`` could not finish in the 900 s per case under coverage and was taken out of the set. Two functions still return from inside a branch, so Verilator 5.052 cannot count 20 points of ``ntv_host_regs`` (``register_value``, ``is_mapped``) and six of ``scale_wide`` in ``ntv_itq_core4``, which stay counted as misses. ``--output-groups 0`` in ``dv/cov/bin/verilator`` was run on ``test-bectl`` alone, not on the whole-decoder testbench, so its build time with that option is not measured. Only the whole-RTL figure gates the run. Defaults of full case statements count as misses.
    * - Covergroups of the test plan
      - 400 of the 707 bins are hit, and every empty bin has a reason in ``dv/cov/bin_reasons.tsv`` (see Covergroups in the verification guide). Most empty bins are kinds that no stream of ``dv/tests/cases`` holds: field pictures with CABAC or with anything but I_PCM and 16x16 inter macroblocks, B sub-macroblocks below 8x8, P sub-macroblocks below 8x8 in MBAFF frames, I_PCM in CABAC B slices and MBAFF P slices, explicit B weights with CABAC or in MBAFF frames, list 1 indices above 1 with CABAC or in MBAFF frames, and some 8x8 intra modes in MBAFF frames. New streams are needed for them. ``cg_slice_error`` recorded no sample, because no slice header of the 25 damaged streams of the set was refused, so its sampling has not been shown. Twelve macroblock error bins were not reached by those streams, and the watchdog bins need ``top.fe_watchdog``, which is not in the set. The four top-level cases for the field and MBAFF bins (``top.mbaff_cavlc_temporal``, ``top.mbaff_cabac_temporal``, ``top.b_fields``, ``top.unpaired_field``) pass.
-   * - Planted faults not all killed
-     - Every row of ``dv/mutants/mutants.tsv`` has run (see Planted faults in the verification guide). 67 of the 75 rows were killed by their unit's own tests, M76 (``ntv_dbf``, error-map burst boundary) by the new ``test-dbf`` case ``dbf_w63_s16``. M66, M70 and M72 survived and are proved equivalent (``make mutants-eqy``, M66 with the Yosys equiv passes). M50 (``ntv_dpb_table``, a context with two slots) is waived in ``waived.txt``, because ``ntv_host`` refuses an OPEN with fewer than three slots, so the mutated line cannot be reached in the block. M62 (``ntv_refc_serve``, left clamp at position 0), M65 (``ntv_inter``, chroma block row), and M69 and M81 (``ntv_itq_core8``, flush while an 8x8 block is in the core) survived and are in ``known_survivors.txt`` with their reasons. M62, M65, M69 and M81 look equivalent by reasoning but are not proved, because each proof needs a rule of the surrounding logic as an assumption (the column rule of ``ntv_refc``, the chroma bit of ``ntv_inter``, the step rules of ``ntv_itq``). M69 and M81 survived the new ``test-itq`` cases ``itq_flush8_s7`` and ``itq_flush8_s8``, which flush inside the 8x8 core and send the next 8x8 macroblock as early as the step rules allow. The top-level runs of M62 and M65 were stopped before a verdict, and those of M69 and M81 passed the runner's limit. ``make mutants-all`` fails while these survivors are listed.
+   * - Planted fault M62 survives
+     - Every row of ``dv/mutants/mutants.tsv`` has run (see Planted faults in the verification guide). 69 of the 75 rows were killed by their unit's own tests, M69 and M81 (``ntv_itq_core8``, flush of the 8x8 core) by the assertion ``a_core8_dropped``. M66, M70 and M72 survived and are proved equivalent by ``make mutants-eqy``, which the runner also runs for them. M50 (unreachable) and M65 (``ntv_inter``, chroma block row, equivalent by reasoning) are the two waivers of ``waived.txt``, the most the runner accepts. M62 (``ntv_refc_serve``, left clamp at position 0) survived ``make test-refc`` and ``make test-top`` and is neither killed, proved nor waived, so it is a miss against the rule that a survivor gets a new test or a proof. It is equivalent under the rule that a window at or left of the picture starts in block column 0 (``a_left_column``, checked in simulation only). The Yosys equiv passes cannot prove it, because two enabled registers of clamp flags differ between the two designs, and a proof needs a hand-written invariant that ties those flags to the rotation. The equiv passes on ``ntv_inter`` for M65 needed more than 6 GB and were stopped. ``make mutants-all`` fails while M62 survives.
    * - Mutant copies and the reference model
      - Each mutant copy now takes the reference model that the runner builds once from the product tree, and every copy shares the product's compiler cache. The model build per copy took 16 s (5 s of processor time) with a warm cache and 46 s (30 s) with an empty one, and now takes none. ``make mutants`` (the CI sample, ``JOBS=3``, empty cache, load average 25 to 31) killed 30 of 30 rows in 1,300 s and 2,453 s of processor time. On two cores the stage runs one row at a time, so it needs about 41 minutes beside the other stages, and a 60-minute ``.ci/run`` on two cores has not been shown with it.
    * - Source lists of the one-port proofs
