@@ -153,6 +153,10 @@ Weaknesses
      - The per-slice list 0 table load waits up to 32 cycles for each slice record broadcast during it. In ``make test-mvp`` this raises the worst direct macroblock of the period cases from 128 (frame) and 112 (MBAFF) to 143 cycles. On the top-level cases the ``ntv_mvp`` step moves by at most 0.1 cycle per macroblock (``make test-top``).
    * - ``ntv_fifo`` when full
      - A full ``ntv_fifo`` takes no word even in a cycle that pops, so a FIFO that must take a word every cycle needs one place more. ``make test-mvp`` now compiles ``ntv_fifo_check``, so the properties of the ``ntv_mvp`` list queue and co-located tag queue are checked in the unit test as well as in the top-level builds.
+   * - Picture queue entry without a picture record
+     - A picture queue entry whose first ring word is not a picture record takes ``ntv_bectl`` from waiting for the picture record straight to the next entry, with no flush and no report, and its job then waits for a fence of its context. Only a failed ring write can cause this today, and that write starts the fence. A ring word corrupted in memory without an error response would leave the job waiting (found by reading, no test).
+   * - Context and job fields under a waiting read
+     - ``ntv_refc_tags`` takes the context and job of its reads from ``sync.pic``, and ``ntv_bectl_fetch`` loads its context and job at a picture start while a record read may be waiting for its grant. The valid and the address hold, and only the address is asserted, so a context or job field could change under a waiting read. Whether this can happen was not checked (found by reading).
    * - Coefficient ring lap in ``ntv_itq``
      - No test reaches an unread quad from the previous lap sitting at the address being gathered, which needs more than 252 words in the ring. Records of at most 48 words never reach it, so it guards only against damaged records.
    * - MBAFF corner in the model
