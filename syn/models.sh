@@ -24,7 +24,7 @@ model() {
   mkdir -p "$out"
   rm -f "$out/model.key"
   echo "model: $part started"
-  if ! (ulimit -v $((memory_mb * 1024)) && NTV_PART=$part NTV_NETLIST=$base/1_2_yosys.v NTV_OUT=$out \
+  if ! (ulimit -v $((memory_mb * 1024)) && NTV_TOOL=openroad NTV_PART=$part NTV_NETLIST=$base/1_2_yosys.v NTV_OUT=$out \
     "$root/syn/sta.sh" "$root/syn/part_timing.tcl" "$out/model.log"); then
     echo "model: $part failed, see $out/model.log"
     return 1

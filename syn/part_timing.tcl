@@ -1,20 +1,30 @@
 # Timing of one synthesized part and its boundary netlist
-# Run with OpenSTA: sta -no_init -exit syn/part_timing.tcl
+# Run with OpenROAD: NTV_TOOL=openroad syn/sta.sh syn/part_timing.tcl <log>
 set part $::env(NTV_PART)
 set netlist $::env(NTV_NETLIST)
 set out $::env(NTV_OUT)
 set period 3125.0
 set port_max [expr { $period * 0.30 }]
 
-# Read both corners and the netlist
+# Read the cell views, both corners and the netlist
+foreach lef $::env(NTV_LEFS) {
+  read_lef $lef
+}
 source [file dirname [info script]]/corners.tcl
 puts "model: $part reading $netlist"
 read_verilog $netlist
 link_design $part
 read_sdc $::env(NTV_SDC)
 
-# Drop the reset input because its net is unbuffered before placement
-set_false_path -from [get_ports rst_n]
+# Buffer the netlist in the order of the flow's placement and resizer steps: the buffer chains of
+# synthesis are removed, every port gets a buffer, and every net over the slew, load or fanout
+# limits gets a tree. Without the port buffer the reset port alone drives every control flop.
+puts "model: $part buffering [clock format [clock seconds] -format %T]"
+set_dont_use $::env(NTV_DONT_USE)
+remove_buffers
+buffer_ports
+repair_design -pre_placement
+set buffers [rsz::repair_design_buffer_count]
 
 # Count combinational cells between the launch and the capture of a path
 proc logic_depth { path } {
@@ -76,10 +86,31 @@ puts $rpt "cells $cells"
 puts $rpt "flops $flops"
 puts $rpt "macros [llength $macros] [lsort -unique $macros]"
 puts $rpt "area_um2 [format %.1f $area]"
+puts $rpt "buffers $buffers"
 puts $rpt "reg_path [path_fields [worst_path -path_delay max -scenes WC \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]]]"
 puts $rpt "all_path [path_fields [worst_path -path_delay max -scenes WC]]"
 puts $rpt "hold_path [path_fields [worst_path -path_delay min -scenes BC]]"
+
+# Write the worst paths from the reset at both corners, and stop if it reaches a check untimed
+set reset [get_ports rst_n]
+set reset_ends [llength [get_fanout -from $reset -endpoints_only -flat]]
+puts $rpt "reset_endpoints $reset_ends"
+set untimed 0
+foreach corner { WC BC } {
+  foreach { check delay } { setup max hold min } {
+    set path [worst_path -path_delay $delay -scenes $corner -from $reset]
+    puts $rpt "reset_${check}_$corner [path_fields $path]"
+    if { $path eq {} } {
+      incr untimed
+    }
+  }
+}
+if { $reset_ends > 0 && $untimed > 0 } {
+  close $rpt
+  puts "Error: rst_n reaches $reset_ends endpoints but $untimed of its reports found no path"
+  exit 1
+}
 
 # Measure the sync pulse copies and the other one-bit sync ports
 foreach port [get_ports -quiet {sync.*_pulse sync.*_ready sync.flush sync.pic_start}] {
@@ -106,6 +137,8 @@ report_checks -path_delay max -scenes WC -from [all_registers -clock_pins] \
   -to [all_registers -data_pins] -digits 1 >> $rpt
 report_checks -path_delay max -scenes WC -group_path_count 5 -endpoint_path_count 1 -digits 1 >> $rpt
 report_checks -path_delay min -scenes BC -digits 1 >> $rpt
+report_checks -path_delay max -scenes WC -from [get_ports rst_n] -digits 1 >> $rpt
+report_checks -path_delay min -scenes BC -from [get_ports rst_n] -digits 1 >> $rpt
 
 # The model below has one scalar figure per port bit and corner, taken from whole-part searches.
 # OpenSTA write_timing_model searches once per input bit over every endpoint, and had not
@@ -114,7 +147,7 @@ puts "model: $part port figures [clock format [clock seconds] -format %T]"
 set starts {}
 set start_names [dict create]
 foreach port [all_inputs] {
-  if { [get_full_name $port] ni {clk rst_n} } {
+  if { [get_full_name $port] ne "clk" } {
     lappend starts $port
     dict set start_names [get_full_name $port] 1
   }

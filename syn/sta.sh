@@ -1,6 +1,7 @@
 #!/bin/bash
-# OpenSTA run with the flow's libraries of both corners
-# Usage: syn/sta.sh <script.tcl> <log>, with the script's NTV_ variables set
+# OpenSTA or OpenROAD run with the flow's libraries of both corners
+# Usage: syn/sta.sh <script.tcl> <log>, with the script's NTV_ variables set and NTV_TOOL
+# set to openroad for a script that changes the netlist
 set -euo pipefail
 root=$(cd "$(dirname "$0")/.." && pwd)
 script=$1
@@ -25,13 +26,21 @@ test -n "$NTV_WC_LIBS" -a -n "$NTV_BC_LIBS" || { echo "sta: no libraries from th
 export NTV_WC_LIBS NTV_BC_LIBS NTV_MACRO_LIBS
 export NTV_SDC=${NTV_SDC:-$root/syn/constraint.sdc}
 
-# Run and keep the peak memory, and fail on any OpenSTA error
-/usr/bin/time -f "peak_kb %M seconds %e" -o "$log.time" sta -no_init -exit "$script" >"$log" 2>&1 || {
+# Give OpenROAD the cell views and the cells the flow leaves out
+tool=${NTV_TOOL:-sta}
+if [ "$tool" = openroad ]; then
+  NTV_LEFS="$(flow_var TECH_LEF) $(flow_var SC_LEF) $(flow_var ADDITIONAL_LEFS)"
+  NTV_DONT_USE=$(flow_var DONT_USE_CELLS)
+  export NTV_LEFS NTV_DONT_USE
+fi
+
+# Run and keep the peak memory, and fail on any tool error
+/usr/bin/time -f "peak_kb %M seconds %e" -o "$log.time" "$tool" -no_init -exit "$script" >"$log" 2>&1 || {
   echo "sta: $script failed, see $log"
   exit 1
 }
-if grep -q "^Error" "$log"; then
-  grep "^Error" "$log" | head -n 5
+if grep -qE "^(Error|\[ERROR)" "$log"; then
+  grep -E "^(Error|\[ERROR)" "$log" | head -n 5
   echo "sta: $script reported errors, see $log"
   exit 1
 fi

@@ -5,6 +5,9 @@ import os
 import sys
 
 
+RESET_KEYS = ("reset_setup_WC", "reset_hold_WC", "reset_setup_BC", "reset_hold_BC")
+
+
 def read_lines(path):
     with open(path) as handle:
         return handle.read().splitlines()
@@ -13,8 +16,8 @@ def read_lines(path):
 def read_part(path):
     # Keep the summary lines above the first full path report
     part = {"ports": []}
-    keys = ("design", "netlist", "cells", "flops", "macros", "area_um2", "reg_path", "all_path",
-            "hold_path", "boundary_cells")
+    keys = ("design", "netlist", "cells", "flops", "macros", "area_um2", "buffers", "reg_path",
+            "all_path", "hold_path", "boundary_cells", "reset_endpoints") + RESET_KEYS
     for line in read_lines(path):
         fields = line.split()
         if not fields:
@@ -98,6 +101,18 @@ def main():
             worst_hold = worse(worst_hold, float(hold_slack))
     print(f"{'total':<10} {totals[0]:>9} {totals[1]:>7} {totals[2]:>6} {totals[3]:>10.1f}")
 
+    # Print the worst paths from the reset of every unit, after buffering
+    print("\nReset paths on the unit netlists (rst_n buffered, slack in ps)")
+    print(f"{'unit':<10} {'ends':>7} {'setup_WC':>9} {'hold_WC':>8} {'setup_BC':>9} {'hold_BC':>8}"
+          "  worst setup path at WC")
+    for unit, part in parts.items():
+        slacks = [path_text(part.get(key))[0] for key in RESET_KEYS]
+        if "untimed" in slacks and part.get("reset_endpoints", ["0"])[0] != "0":
+            problems.append(f"{unit} has a reset path untimed")
+        _, text = path_text(part.get("reset_setup_WC"))
+        ends = part.get("reset_endpoints", ["-"])[0]
+        print(f"{unit:<10} {ends:>7} {slacks[0]:>9} {slacks[1]:>8} {slacks[2]:>9} {slacks[3]:>8}  {text}")
+
     # Print the top-level paths between and around the unit models
     path = os.path.join(args.top_dir, "ntv_top.rpt")
     if not os.path.exists(path):
@@ -126,6 +141,16 @@ def main():
             print(f"Worst top-level port path: {row[0]} ps, {row[5]} -> {row[6]}")
         for row in setup:
             worst_setup = worse(worst_setup, float(row[0]))
+
+        # Print the reset paths of the top, from the port into the unit models
+        print(f"\nReset at the top ({top.get('reset_loads', ['-'])[0]} loads)")
+        for key in RESET_KEYS:
+            row = top.get(key)
+            if not row or row[0] == "untimed":
+                print(f"{key:<15} untimed")
+                problems.append(f"top {key} untimed")
+                continue
+            print(f"{key:<15} {row[0]:>9}  {row[5]} -> {row[6]}")
 
         # Print the sync pulse copies with the registers each takes in its unit
         print("\nSync pulse copies")

@@ -1,4 +1,4 @@
-# Floorplan-stage timing at the slow corner
+# Floorplan-stage timing at both corners
 source $::env(SCRIPTS_DIR)/load.tcl
 set stage 2_floorplan
 if { [info exists ::env(NTV_TIMING_STAGE)] } {
@@ -12,9 +12,14 @@ if { $stage eq "1_2_yosys" } {
   load_design $stage.odb $stage.sdc
 }
 
-# Drop the reset input from this report because its net is unbuffered
-# before placement; the flow times it again once the tree is built.
-set_false_path -from [get_ports rst_n]
+# Buffer the netlist in the order of the flow's placement and resizer steps: the buffer chains of
+# synthesis are removed, every port gets a buffer, and every net over the slew, load or fanout
+# limits gets a tree. Without the port buffer the reset port alone drives every control flop.
+set_dont_use $::env(DONT_USE_CELLS)
+remove_buffers
+buffer_ports
+repair_design -pre_placement
+set buffers [rsz::repair_design_buffer_count]
 
 # Count standard cells and macros
 set cells 0
@@ -37,9 +42,34 @@ puts $out "stage $stage"
 puts $out "cells $cells"
 puts $out "macros [llength $macros] [lsort -unique $macros]"
 puts $out "area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
+puts $out "buffers $buffers"
 puts $out "setup_wns_ps [format %.1f [worst_slack -max]]"
 puts $out "setup_tns_ps [format %.1f [total_negative_slack -max]]"
 puts $out "hold_wns_ps [format %.1f [worst_slack -min]]"
+
+# Write the worst path of all and the worst from the reset, per corner and check
+proc path_line { path } {
+  if { $path eq {} } {
+    return untimed
+  }
+  return [format "%.1f %s %s" [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+}
+set reset_ends [llength [get_fanout -from [get_ports rst_n] -endpoints_only -flat]]
+puts $out "reset_endpoints $reset_ends"
+set untimed 0
+foreach corner { WC BC } {
+  foreach { check delay } { setup max hold min } {
+    set all [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
+    puts $out "${check}_${corner} [path_line [lindex $all 0]]"
+    set reset [find_timing_paths -path_delay $delay -scenes $corner -from [get_ports rst_n] \
+      -group_path_count 1]
+    puts $out "reset_${check}_${corner} [path_line [lindex $reset 0]]"
+    if { [llength $reset] == 0 } {
+      incr untimed
+    }
+  }
+}
 
 # Measure the sync handshake ports so that the top-level budget can be added up
 set period 3125.0
@@ -72,8 +102,16 @@ foreach port [get_ports -quiet {sync.*_pulse sync.*_ready sync.flush}] {
 }
 close $out
 
+# Stop when the reset reaches a check that no path was found for
+if { $reset_ends > 0 && $untimed > 0 } {
+  puts "Error: rst_n reaches $reset_ends endpoints but $untimed of its reports found no path"
+  exit 1
+}
+
 # Append the worst paths
 report_checks -path_delay max -from [all_registers -clock_pins] -to [all_registers -data_pins] \
   -digits 1 >> $rpt
 report_checks -path_delay max -group_path_count 5 -endpoint_path_count 1 -digits 1 >> $rpt
 report_checks -path_delay min -digits 1 >> $rpt
+report_checks -path_delay max -scenes WC -from [get_ports rst_n] -digits 1 >> $rpt
+report_checks -path_delay min -scenes BC -from [get_ports rst_n] -digits 1 >> $rpt

@@ -16,9 +16,6 @@ read_verilog $netlist
 link_design ntv_top
 read_sdc $::env(NTV_SDC)
 
-# Drop the reset input because its net is unbuffered before placement
-set_false_path -from [get_ports rst_n]
-
 # Name the unit of a pin by its instance, or port for a top-level port
 proc unit_of { pin } {
   set name [get_full_name $pin]
@@ -85,6 +82,29 @@ set paths [find_timing_paths -path_delay min -scenes BC -group_path_count $count
 puts $rpt "hold_paths [llength $paths]"
 foreach path $paths {
   puts $rpt [path_line hold $path]
+}
+
+# Write the worst paths from the reset at both corners. At the top the reset net only joins the
+# reset pins of the units, whose models carry the buffer trees inside them.
+set reset [get_ports rst_n]
+set reset_loads [expr { [llength [get_fanout -from $reset -flat -pin_levels 1]] - 1 }]
+puts $rpt "reset_loads $reset_loads"
+set untimed 0
+foreach corner { WC BC } {
+  foreach { check delay } { setup max hold min } {
+    set paths [find_timing_paths -path_delay $delay -scenes $corner -from $reset -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      puts $rpt "reset_${check}_$corner untimed"
+      incr untimed
+      continue
+    }
+    puts $rpt [path_line reset_${check}_$corner [lindex $paths 0]]
+  }
+}
+if { $reset_loads > 0 && $untimed > 0 } {
+  close $rpt
+  puts "Error: rst_n has $reset_loads loads but $untimed of its reports found no path"
+  exit 1
 }
 
 # Trace every sync pulse copy from the unit that drives it to the unit pins that take it
