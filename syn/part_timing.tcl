@@ -16,14 +16,12 @@ read_verilog $netlist
 link_design $part
 read_sdc $::env(NTV_SDC)
 
-# Buffer the netlist in the order of the flow's placement and resizer steps: the buffer chains of
-# synthesis are removed, every port gets a buffer, and every net over the slew, load or fanout
-# limits gets a tree. Without the port buffer the reset port alone drives every control flop.
-puts "model: $part buffering [clock format [clock seconds] -format %T]"
+# Give the reset its buffer tree before the report, because synthesis leaves one net from the port
+# to every control flop
+puts "model: $part reset tree [clock format [clock seconds] -format %T]"
+source [file dirname [info script]]/reset_tree.tcl
 set_dont_use $::env(NTV_DONT_USE)
-remove_buffers
-buffer_ports
-repair_design -pre_placement
+set chain [ntv_reset_tree BUFx2_ASAP7_75t_R]
 set buffers [rsz::repair_design_buffer_count]
 
 # Count combinational cells between the launch and the capture of a path
@@ -86,7 +84,7 @@ puts $rpt "cells $cells"
 puts $rpt "flops $flops"
 puts $rpt "macros [llength $macros] [lsort -unique $macros]"
 puts $rpt "area_um2 [format %.1f $area]"
-puts $rpt "buffers $buffers"
+puts $rpt "reset_tree removed $chain added $buffers"
 puts $rpt "reg_path [path_fields [worst_path -path_delay max -scenes WC \
   -from [all_registers -clock_pins] -to [all_registers -data_pins]]]"
 puts $rpt "all_path [path_fields [worst_path -path_delay max -scenes WC]]"

@@ -12,13 +12,11 @@ if { $stage eq "1_2_yosys" } {
   load_design $stage.odb $stage.sdc
 }
 
-# Buffer the netlist in the order of the flow's placement and resizer steps: the buffer chains of
-# synthesis are removed, every port gets a buffer, and every net over the slew, load or fanout
-# limits gets a tree. Without the port buffer the reset port alone drives every control flop.
+# Give the reset its buffer tree before the report, because synthesis leaves one net from the port
+# to every control flop
+source [file dirname [info script]]/reset_tree.tcl
 set_dont_use $::env(DONT_USE_CELLS)
-remove_buffers
-buffer_ports
-repair_design -pre_placement
+set chain [ntv_reset_tree BUFx2_ASAP7_75t_R]
 set buffers [rsz::repair_design_buffer_count]
 
 # Count standard cells and macros
@@ -42,7 +40,7 @@ puts $out "stage $stage"
 puts $out "cells $cells"
 puts $out "macros [llength $macros] [lsort -unique $macros]"
 puts $out "area_um2 [format %.1f [expr {[rsz::design_area] * 1e12}]]"
-puts $out "buffers $buffers"
+puts $out "reset_tree removed $chain added $buffers"
 puts $out "setup_wns_ps [format %.1f [worst_slack -max]]"
 puts $out "setup_tns_ps [format %.1f [total_negative_slack -max]]"
 puts $out "hold_wns_ps [format %.1f [worst_slack -min]]"
