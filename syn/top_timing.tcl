@@ -87,7 +87,12 @@ foreach path $paths {
 # Write the worst paths from the reset at both corners. At the top the reset net only joins the
 # reset pins of the units, whose models carry the buffer trees inside them.
 set reset [get_ports rst_n]
-set reset_loads [expr { [llength [get_fanout -from $reset -flat -pin_levels 1]] - 1 }]
+set reset_loads 0
+foreach pin [get_fanout -from $reset -flat -pin_levels 1] {
+  if { [get_full_name $pin] ne "rst_n" } {
+    incr reset_loads
+  }
+}
 puts $rpt "reset_loads $reset_loads"
 set untimed 0
 foreach corner { WC BC } {
