@@ -94,8 +94,9 @@ The whole design
    (``SYNTH_HIERARCHICAL=1`` and ``SYNTH_MINIMUM_KEEP_SIZE=20000``, so every
    module above about 20,000 gate equivalents is mapped on its own). The key
    is written beside the netlist once the part has finished.
-5. ``syn/part_timing.tcl`` times every unit on its own netlist in OpenSTA
-   and ``syn/port_model.py`` writes its timing models (``make synth-models``).
+5. ``syn/part_timing.tcl`` rebuilds the reset net of every unit netlist and
+   times it in OpenROAD, and ``syn/port_model.py`` writes its timing models
+   (``make synth-models``).
 6. ``syn/top_timing.tcl`` times the top-level wiring with the unit models in
    place of the units, and ``syn/table.py`` prints the whole-design table
    (``make synth-top-report``). ``syn/stages.sh`` then prints the time and
@@ -173,12 +174,14 @@ Timing with part models
 
 The joined netlist of all parts would need about 17 GB in OpenROAD (see
 Results), so the top is timed in OpenSTA with a timing model of each unit.
-``syn/part_timing.tcl`` reads one part netlist with the slow (``WC``) and
-fast (``BC``) libraries and applies ``syn/constraint.sdc``. It first writes
-``ntv_part.rpt`` with the unit's own figures: cells, flops, macros and area,
-the worst register-to-register path and the worst path of all at ``WC``, the
-worst hold path at ``BC``, and for every ``sync`` port its direct loads, the
-registers it reaches and its worst path. Then it writes one line per port
+``syn/part_timing.tcl`` reads one part netlist in OpenROAD with the slow
+(``WC``) and fast (``BC``) libraries, applies ``syn/constraint.sdc`` and
+rebuilds the reset net as described under Reset timing. It first writes
+``ntv_part.rpt`` with the unit's own figures: cells, flops, macros, area,
+the reset buffers removed and added, the worst register-to-register path and
+the worst path of all at ``WC``, the worst hold path at ``BC``, the worst
+setup and hold path from ``rst_n`` at both corners, and for every ``sync``
+port its direct loads, the registers it reaches and its worst path. Then it writes one line per port
 bit (``ports.txt``) from two searches over the whole part:
 
 * For an input, the setup margin at ``WC`` and the hold margin at ``BC``
@@ -215,16 +218,19 @@ the top-level figures:
   fanout is timed as if the receiving unit had a buffer at its input.
 * A feedthrough carries the worst delay from any of its inputs, so a path
   through it can only be pessimistic.
-* A port whose paths are all cut (the reset, an unused input) has no check.
+* An input that reaches no register or macro pin has no check.
 
 ``syn/top_timing.tcl`` reads the top-level wiring part (the ``ntv_top`` part of
 the split, which holds the flat ports, the interfaces between the units and
 the sync pulse copies between ``ntv_bectl`` and the stages) with every unit as
-its model, applies the same SDC and cuts ``rst_n``. Its report lists every
-setup endpoint at ``WC`` and every hold endpoint at ``BC`` up to
+its model and applies the same SDC. Its report lists every setup endpoint
+at ``WC`` and every hold endpoint at ``BC`` up to
 ``SYN_PATH_COUNT``, worst first, with the unit where the path starts, the unit
-where it ends, the units it passes through and the top-level cells on it, and
-for every sync pulse copy its slack and the unit pins that take it.
+where it ends, the units it passes through and the top-level cells on it, the
+worst setup and hold path from ``rst_n`` at both corners, and for every sync
+pulse copy its slack and the unit pins that take it. At the top ``rst_n``
+drives only the reset pins of the 13 units, and the tree behind each pin is
+inside that unit's model, so the top-level net is timed as it is.
 
 ``syn/table.py`` joins the part reports and the top-level report into one
 table:
@@ -232,6 +238,8 @@ table:
 * one row per unit: cells, flops, macros, area, register-to-register slack,
   slack of all paths with the port delays of the SDC, hold slack and the
   worst path,
+* the worst setup and hold paths from ``rst_n`` of every unit and of the
+  top, at both corners,
 * the worst cross-unit paths and the worst path of every pair of units,
 * the sync pulse copies, each with its slack at the top and the loads and
   registers it reaches in its unit,
@@ -310,16 +318,52 @@ input drive              BUFx2        every input except ``clk``
 =======================  ===========  =============================================
 
 Timing is read at the slow corner (``WC``, SS libraries) for setup and at the
-fast corner (``BC``) for hold. Before placement the reset net has no buffer
-tree, so ``syn/timing.tcl`` removes paths from ``rst_n`` from its report. The
-SDC itself keeps ``rst_n`` constrained, so the later flow stages time it.
+fast corner (``BC``) for hold. The unit reports give both checks at both
+corners as well.
 
 Port delays of 30 % of the period on both sides leave 1.25 ns for a path from
 an input port to an output port. On a unit such a path is a combinational
 feedthrough of a handshake (a ``ready`` that depends on a ``valid``), and it
 only matters where two units chain such paths at the top level.
 
-Memories
+Reset timing
+~~~~~~~~~~~~
+
+``rst_n`` is a synchronous reset, so it is an ordinary data input. It reaches
+the data pin of every control flop through the reset gate, and it reaches the
+unit outputs whose readies and valids are gated with it (for example the
+AXI valids and readies of ``ntv_mem_rd``, ``ntv_mem_wr`` and
+``ntv_host_regs``). It has the input delays of every other input, and no
+report cuts it.
+
+Synthesis leaves the reset as one port net with a tree of synthesis buffers
+to a few thousand loads, and the flow rebuilds that tree only during
+placement. So ``syn/timing.tcl`` and ``syn/part_timing.tcl`` rebuild the
+reset net before they report, with the commands of the flow's placement and
+resize steps (``syn/reset_tree.tcl``). The synthesis buffers on the net are
+removed, the port gets one ``BUFx2`` (as ``buffer_ports`` gives every port),
+and ``repair_design -pre_placement`` builds the tree behind it, with the
+flow's ``DONT_USE_CELLS`` left out and every other net held. The nets behind
+the first gate of a reset path keep the buffers of synthesis, as every other
+net does in these reports. The trees have no wires, because nothing is
+placed, so the reset slack is optimistic by the wire load of the tree, as
+every other slack before placement is.
+
+Only the reset net is rebuilt, because gain buffering of every net changes
+paths that have nothing to do with the reset. With every net buffered
+(``make synth-mbsyn SYN_QUICK=1`` with the scripts of commit ``55fabc1``),
+the worst port path of ``ntv_mbsyn`` went from -36.7 ps to -276.7 ps through
+eight such buffers, which the later timing repair of the flow would take out
+again. Without the port buffer the tree would start behind the ``BUFx2``
+drive of the SDC, which ``repair_design`` does not rebuild, and ``ntv_bectl``
+then missed by 1,308 ps from ``rst_n`` to ``picq.ready`` (timed by hand on the
+floorplan database of ``make synth-bectl SYN_QUICK=1``).
+
+The unit reports give the worst path of all and the worst path from
+``rst_n`` for setup and for hold at both corners, and the part reports give
+the paths from ``rst_n`` at both corners. A report stops with an error when
+``rst_n`` reaches an endpoint and one of these searches finds no path, so the
+reset cannot be left untimed without a failure.
 
 Memories
 --------
@@ -490,6 +534,113 @@ the list.
 
 Results
 -------
+
+Units with the reset timed
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These figures come from ``make synth-<unit> SYN_QUICK=1`` with the scripts
+of commit ``6d3f66a`` (RTL as on commit ``1faa3cc``), with the reset net
+rebuilt as described under Reset timing. Slacks are in ps before placement,
+with ideal clocks and no wires, and the port paths carry the 30 % budgets of
+the SDC. The first table has the worst path of all at each corner, and
+"Ends" is the number of endpoints that ``rst_n`` reaches.
+
+==========  =======  ========  ========  =======  =======
+Unit        Cells    Setup WC  Setup BC  Hold WC  Hold BC
+==========  =======  ========  ========  =======  =======
+ntv_bectl   33,342   +903.9    +1,082.9  +68.0    +7.7
+ntv_mem     49,496   +692.1    +982.4    +97.1    +48.4
+ntv_host    66,188   +940.0    +1,104.8  +103.2   +49.9
+ntv_cabac   139,548  +128.8    +1,169.0  +93.4    +19.9
+ntv_mbsyn   115,135  -36.7     +626.2    +54.9    +1.4
+ntv_mvp     138,557  +699.3    +1,133.8  +54.9    +1.4
+ntv_refc    308,671  +664.2    +1,195.6  +47.8    -2.0
+==========  =======  ========  ========  =======  =======
+
+The paths from ``rst_n`` alone:
+
+==========  ======  ========  ========  =======  =======
+Unit        Ends    Setup WC  Setup BC  Hold WC  Hold BC
+==========  ======  ========  ========  =======  =======
+ntv_bectl   1,986   +1,055.6  +1,159.2  +249.1   +200.2
+ntv_mem     7,214   +692.1    +982.4    +248.6   +203.9
+ntv_host    5,567   +940.0    +1,104.8  +272.0   +211.3
+ntv_cabac   4,505   +1,147.8  +1,200.7  +291.9   +222.1
+ntv_mbsyn   8,451   +523.3    +900.6    +274.3   +213.5
+ntv_mvp     3,497   +1,014.9  +1,133.8  +235.4   +192.7
+ntv_refc    20,798  +1,138.5  +1,195.6  +231.1   +193.7
+==========  ======  ========  ========  =======  =======
+
+Every path from ``rst_n`` meets 3.125 ns at both corners, with at least
++523.3 ps of setup and +192.7 ps of hold slack. The worst reset paths are
+the readies and valids that are gated with the reset and leave the unit
+combinationally, and in ``ntv_mem`` and ``ntv_host`` they are the worst
+paths of the unit:
+
+==========  ==========================================  ==============================================
+Unit        Worst setup path from ``rst_n`` (WC)        Worst setup path of all (WC)
+==========  ==========================================  ==============================================
+ntv_bectl   ``picq.ready``                              ``ctxrst.ctx`` to ``sync.flush``
+ntv_mem     ``bectl_rd.req_ready``                      the same
+ntv_host    ``cmpl.pic_ready``                          the same
+ntv_cabac   ``cabac.init_ready``                        ``cabac.req_block_cat`` to the context RAM
+                                                        write data
+ntv_mbsyn   ``ctxrst.mbsyn_done``                       ``ctxtab.entry`` to ``rec_wr.req_addr``
+ntv_mvp     ``col_rd.req_valid``                        ``ctxtab.entry`` to ``u_col.a2_slot_offset``
+ntv_refc    ``ref_rd.req_valid``                        ``sync.pic`` to ``u_serve.bank_rd_line``
+==========  ==========================================  ==============================================
+
+Two figures of the table miss, and neither is on a reset path. ``ntv_mbsyn``
+misses setup at ``WC`` by 36.7 ps on a feedthrough from the context table
+entry through the record address adder to ``rec_wr.req_addr``, which the
+port budgets hold to 1,250 ps. ``ntv_refc`` misses hold at ``BC`` by 2.0 ps
+from the descriptor register ``u_tags.desc`` into the write data of its
+descriptor RAM, with ideal clocks. Every other path from a register or a
+port, and the register paths of every unit, have positive slack.
+
+The reset tree adds no path of its own outside ``rst_n``, so the other
+figures of a unit are the same as without it (``ntv_cabac`` has +128.8 ps
+and ``ntv_bectl`` +903.9 ps, as in the runs before the reset was timed).
+
+At the top, ``make synth-top-report`` on commit ``6da36fb`` timed the wiring
+part of the split with the models of these seven units. Their netlists were
+taken by key from the unit runs (``syn/parts.py`` with ``SYN_REUSE``) and
+their models written by ``syn/models.sh``, the step of
+``make synth-models``, which took 41 s (``ntv_host``) to 487 s and
+2,295 MB (``ntv_refc``) per unit in OpenROAD. At that rate of about 6 kB
+per cell, ``ntv_dpb`` (754,345 cells in the last ``make synth``) would need
+about 5 GB, more than the default ``SYN_MODEL_MEMORY_MB``, which was not
+tried. The other six units were black boxes, so the target failed at its end
+as it must. The
+reset net has 13 loads there, and its worst paths have +939.6 ps of setup at
+``WC`` (from ``rst_n`` through the feedthroughs of ``ntv_bectl`` and
+``ntv_mbsyn`` into ``ctxrst.mbsyn_done`` of ``ntv_host``), +1,172.5 ps at
+``BC``, and +213.0 ps and +202.4 ps of hold. The AXI readies and valids that
+are gated with the reset, with both port budgets of the SDC:
+
+==================  ===============  ==================
+Output              Unit             Setup WC from
+                                     ``rst_n`` (ps)
+==================  ===============  ==================
+``s_axil_wready``   ``ntv_host``     +973.7
+``s_axil_awready``  ``ntv_host``     +1,016.8
+``s_axil_arready``  ``ntv_host``     +1,045.5
+``m_axi_awvalid``   ``ntv_mem``      +1,053.9
+``m_axi_rready``    ``ntv_mem``      +1,062.2
+``m_axi_wvalid``    ``ntv_mem``      +1,065.0
+``m_axi_bready``    ``ntv_mem``      +1,105.1
+``m_axi_arvalid``   ``ntv_mem``      +1,124.3
+==================  ===============  ==================
+
+The same run has -109.8 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into
+``ntv_cabac`` (see the known issues) and -2.0 ps of hold inside
+``ntv_refc``. The units ``ntv_nal``, ``ntv_dpb``, ``ntv_inter``,
+``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` have no figure with the reset
+timed, so neither has the whole design.
+
+The figures in the rest of this section were taken before the reset was
+timed, with every path from ``rst_n`` cut and the reset net as synthesis left
+it, so they hold for the other paths only.
 
 Whole design with part models
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
