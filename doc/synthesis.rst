@@ -555,6 +555,8 @@ ntv_cabac   139,548  +128.8    +1,169.0  +93.4    +19.9
 ntv_mbsyn   115,135  -36.7     +626.2    +54.9    +1.4
 ntv_mvp     138,557  +699.3    +1,133.8  +54.9    +1.4
 ntv_refc    308,671  +664.2    +1,195.6  +47.8    -2.0
+ntv_intra   146,528  +583.6    +1,204.4  +49.0    -1.3
+ntv_nal     234,272  +604.6    +1,197.9  +96.8    +22.3
 ==========  =======  ========  ========  =======  =======
 
 The paths from ``rst_n`` alone:
@@ -569,10 +571,12 @@ ntv_cabac   4,505   +1,147.8  +1,200.7  +291.9   +222.1
 ntv_mbsyn   8,451   +523.3    +900.6    +274.3   +213.5
 ntv_mvp     3,497   +1,014.9  +1,133.8  +235.4   +192.7
 ntv_refc    20,798  +1,138.5  +1,195.6  +231.1   +193.7
+ntv_intra   10,115  +1,154.6  +1,204.4  +218.9   +178.8
+ntv_nal     25,568  +1,143.2  +1,197.9  +296.8   +226.0
 ==========  ======  ========  ========  =======  =======
 
 Every path from ``rst_n`` meets 3.125 ns at both corners, with at least
-+523.3 ps of setup and +192.7 ps of hold slack. The worst reset paths are
++523.3 ps of setup and +178.8 ps of hold slack. The worst reset paths are
 the readies and valids that are gated with the reset and leave the unit
 combinationally, and in ``ntv_mem`` and ``ntv_host`` they are the worst
 paths of the unit:
@@ -588,55 +592,60 @@ ntv_cabac   ``cabac.init_ready``                        ``cabac.req_block_cat`` 
 ntv_mbsyn   ``ctxrst.mbsyn_done``                       ``ctxtab.entry`` to ``rec_wr.req_addr``
 ntv_mvp     ``col_rd.req_valid``                        ``ctxtab.entry`` to ``u_col.a2_slot_offset``
 ntv_refc    ``ref_rd.req_valid``                        ``sync.pic`` to ``u_serve.bank_rd_line``
+ntv_intra   ``sync.intra_ready``                        ``sync.step_ctrl`` to ``edge8``
+ntv_nal     ``stream.ready``                            ``u_scan.pos`` to ``stream.ready``
 ==========  ==========================================  ==============================================
 
-Two figures of the table miss, and neither is on a reset path. ``ntv_mbsyn``
+Three figures of the table miss, and none is on a reset path. ``ntv_mbsyn``
 misses setup at ``WC`` by 36.7 ps on a feedthrough from the context table
 entry through the record address adder to ``rec_wr.req_addr``, which the
 port budgets hold to 1,250 ps. ``ntv_refc`` misses hold at ``BC`` by 2.0 ps
 from the descriptor register ``u_tags.desc`` into the write data of its
-descriptor RAM, with ideal clocks. Every other path from a register or a
-port, and the register paths of every unit, have positive slack.
+descriptor RAM, and ``ntv_intra`` by 1.3 ps from ``recon_luma`` into the
+write data of its neighbour line RAM, both with ideal clocks. Every other
+path from a register or a port, and the register paths of every unit, have
+positive slack.
 
 The reset tree adds no path of its own outside ``rst_n``, so the other
 figures of a unit are the same as without it (``ntv_cabac`` has +128.8 ps
 and ``ntv_bectl`` +903.9 ps, as in the runs before the reset was timed).
 
-At the top, ``make synth-top-report`` on commit ``6da36fb`` timed the wiring
-part of the split with the models of these seven units. Their netlists were
+At the top, ``make synth-top-report`` on commit ``7f0d767`` timed the wiring
+part of the split with the models of these nine units. Their netlists were
 taken by key from the unit runs (``syn/parts.py`` with ``SYN_REUSE``) and
 their models written by ``syn/models.sh``, the step of
 ``make synth-models``, which took 41 s (``ntv_host``) to 487 s and
 2,295 MB (``ntv_refc``) per unit in OpenROAD. At that rate of about 6 kB
 per cell, ``ntv_dpb`` (754,345 cells in the last ``make synth``) would need
 about 5 GB, more than the default ``SYN_MODEL_MEMORY_MB``, which was not
-tried. The other six units were black boxes, so the target failed at its end
-as it must. The
-reset net has 13 loads there, and its worst paths have +939.6 ps of setup at
-``WC`` (from ``rst_n`` through the feedthroughs of ``ntv_bectl`` and
-``ntv_mbsyn`` into ``ctxrst.mbsyn_done`` of ``ntv_host``), +1,172.5 ps at
-``BC``, and +213.0 ps and +202.4 ps of hold. The AXI readies and valids that
-are gated with the reset, with both port budgets of the SDC:
+tried. The other four units were black boxes, so the target failed at its end
+as it must. The reset net has 13 loads there, and its worst paths have
++823.3 ps of setup at ``WC`` and +912.5 ps at ``BC`` (from ``rst_n`` through
+the feedthrough of ``ntv_mbsyn`` into ``bits.ready`` of ``ntv_nal``), and
++204.2 ps and +191.0 ps of hold. The AXI readies and valids that are gated
+with the reset, with both port budgets of the SDC:
 
 ==================  ===============  ==================
 Output              Unit             Setup WC from
                                      ``rst_n`` (ps)
 ==================  ===============  ==================
-``s_axil_wready``   ``ntv_host``     +973.7
-``s_axil_awready``  ``ntv_host``     +1,016.8
-``s_axil_arready``  ``ntv_host``     +1,045.5
-``m_axi_awvalid``   ``ntv_mem``      +1,053.9
-``m_axi_rready``    ``ntv_mem``      +1,062.2
-``m_axi_wvalid``    ``ntv_mem``      +1,065.0
-``m_axi_bready``    ``ntv_mem``      +1,105.1
-``m_axi_arvalid``   ``ntv_mem``      +1,124.3
+``s_axil_wready``   ``ntv_host``     +967.2
+``s_axil_awready``  ``ntv_host``     +1,010.3
+``s_axil_arready``  ``ntv_host``     +1,039.0
+``m_axi_awvalid``   ``ntv_mem``      +1,047.4
+``m_axi_rready``    ``ntv_mem``      +1,055.7
+``m_axi_wvalid``    ``ntv_mem``      +1,058.5
+``m_axi_bready``    ``ntv_mem``      +1,098.6
+``m_axi_arvalid``   ``ntv_mem``      +1,117.8
 ==================  ===============  ==================
 
 The same run has -109.8 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into
-``ntv_cabac`` (see the known issues) and -2.0 ps of hold inside
-``ntv_refc``. The units ``ntv_nal``, ``ntv_dpb``, ``ntv_inter``,
-``ntv_itq``, ``ntv_intra`` and ``ntv_dbf`` have no figure with the reset
-timed, so neither has the whole design.
+``ntv_cabac`` (see the known issues), -2.0 ps of hold inside ``ntv_refc`` and
++2.8 ps of hold across units (``recbc.data`` from ``ntv_bectl`` into
+``ntv_intra``). The ``ntv_mvp`` and ``ntv_intra`` copies of the sync pulse
+have +2,775.6 ps and +2,736.7 ps of setup and +94.7 ps and +81.3 ps of
+hold. The units ``ntv_dpb``, ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` have
+no figure with the reset timed, so neither has the whole design.
 
 The figures in the rest of this section were taken before the reset was
 timed, with every path from ``rst_n`` cut and the reset net as synthesis left
