@@ -1003,13 +1003,15 @@ Unit        RTL        Cells    Macros  Area (um2)  Register   All paths  Hold (
 ==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
 ntv_mvp     before     138,773  6       33,017      +1,252.9   +0.3       +1.4       ``make synth-mvp``
                                                                                      ``SYN_QUICK=1``
-ntv_mvp     after      \-       \-      \-          \-         \-         \-         not finished
+ntv_mvp     after      138,557  6       33,126      +1,311.7   +699.3     +1.4       ``make synth-mvp``
+                                                                                     ``SYN_QUICK=1``
 ntv_dbf     before     \-       \-      \-          \-         \-         \-         not run
 ntv_dbf     after      \-       \-      \-          \-         \-         \-         not run
 ==========  =========  =======  ======  ==========  =========  =========  =========  ==========================
 
-"Before" is the RTL of commit ``6a90150``, and "after" the RTL with the
-local copies. The worst path of all paths of ``ntv_mvp`` before the change is
+"Before" is the RTL of commit ``6a90150``, and "after" the RTL of commit
+``1faa3cc``, which has the local copies and the later changes to the
+co-located read, timed with the reset (see Units with the reset timed). The worst path of all paths of ``ntv_mvp`` before the change is
 a feedthrough from the picture structure bit of ``sync.pic`` through the
 place bits of the motion store address and its 40-bit adder to the
 ``motion_wr.req_addr`` output. The floorplan repair of the flow resized three
@@ -1034,9 +1036,9 @@ and 1,894.5 ps of slack before the change, so the pulse fanout is not among
 the worst paths of ``ntv_mvp`` and its copy is not duplicated inside the
 unit.
 
-The run of ``make synth-mvp SYN_QUICK=1`` after the change was stopped in
-ABC after 57 minutes, with less than a tenth of a core on the shared machine,
-so the change has no flow figure yet. Run it again before relying on it.
+After the change the worst path of all runs from ``ctxtab.entry`` into
+``u_col.a2_slot_offset`` (+699.3 ps), and ``sync.mvp_pulse`` reaches 2,192
+endpoints with 244.0 ps of logic and 1,943.5 ps of slack.
 
 ``make synth-dbf SYN_QUICK=1`` was not run on this change, neither before
 nor after it, because the machine was shared by long runs and one
