@@ -50,7 +50,9 @@ Each target of the requirements with its status and the make target that measure
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on commit ``ee3c865`` (``make damage`` with ``JOBS=6``, every stream run to its end in one run of 102 minutes on six cores of the shared machine): 2,000 progressive and 170 interlaced streams, every job retired, no write left its buffers, 18,531 of 18,531 clean slices (10,011 CAVLC, 8,520 CABAC) and 302 of 302 intact interlaced pictures equal to ffmpeg, and 11,989 of 11,989 output pictures equal to the model. Five streams differed from the model in ring records only. Checked again against the model of the landed tree (``dv/damage/run.sh`` with ``--streams 668,805,812,1532,1628 --reuse``), ``qcif_cabac_pyramid_wp.mixed128`` now equals it (the MMCO rule for two frames with one frame_num), and four still differ in one conceal-run record each: ``qcif_cabac_pyramid_wp.mixed56``, ``mixed68`` and ``mixed136`` and ``qcif_cabac_ip.mixed68``, where the design writes another record at the place of the model's conceal run. Their pictures equal the model's and ffmpeg's. These are streams in which a CABAC slice fails its init while its first request waits, like ``damage.cabac_init_error`` below. They have not been examined further. The differences of the run before on commit ``f96ad63`` were examined stream by stream: six were faults of the model and one of the picture manager notes, all fixed, and five were faults of the design, now fixed and kept as the directed cases ``damage.gap_frame_num_backward``, ``damage.bumping_damaged_nonref``, ``damage.field_substitute_parity``, ``damage.gap_status_intra`` and ``damage.pps_out_of_range`` (see the implementation faults of the design review), together with ``damage.paff_gap_bumping`` for the bumping before gap frames.
    * - 320 MHz in ASAP7
-     - Not shown. Each unit is timed on its own netlist before placement at the slow corner. On the RTL as it stands, ``ntv_cabac`` meets 3.125 ns with +128.8 ps (+749.6 ps between registers, worst path from ``req_block_cat`` through the cache row checks into the context RAM write data, ``make synth-cabac SYN_QUICK=1``), ``ntv_bectl`` with +941 ps and ``ntv_refc`` with +666 ps (``make synth-bectl``, ``make synth-refc``, ``SYN_QUICK=1``, RTL unchanged since). ``ntv_mvp`` met with +0.3 ps on all paths and +1,252.9 ps between registers before it kept its own copy of the step control and picture record, which cuts its worst path (from ``sync.pic`` through the motion store address adder to ``motion_wr.req_addr``); the run after that change was stopped in ABC for machine time. ``ntv_dbf`` keeps the same copy of its step control and has not been through the flow since commit ``c672dd6``, where it missed by 124 ps from ``sync.step_ctrl``. ``ntv_dpb`` missed by 8,401 ps in its last flow run (commit ``0a58263``, list search). Its list initialization now ranks registered sort keys through a pipeline with one shared set of 32 comparators, and mapped alone with buffering (``make synth-map-ntv_dpb_list``, no wires) its longest path is 2,420 ps, with ``ntv_dpb_scan`` 1,767 ps, ``ntv_dpb_poc`` 2,446 ps and ``ntv_dpb_out`` 776 ps. ``ntv_dpb_mark`` was timed only without buffering (5,105 ps from a high-fanout input) and ``ntv_dpb_table`` was not mapped. ``make synth-dpb SYN_QUICK=1`` on the new RTL was stopped after 83 minutes in Yosys, so ``ntv_dpb`` has no flow figure. The changed ``ntv_itq`` and ``ntv_inter`` have no flow figure (``make synth-itq SYN_QUICK=1`` did not finish on the loaded machine). ``make synth SYN_QUICK=1`` on commit ``6a90150`` finished ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_mbsyn``, ``ntv_cabac``, ``ntv_mvp``, ``ntv_nal``, ``ntv_refc``, ``ntv_intra`` and the top wiring, and ``make synth-top-report`` times the top with the port models of those nine units and the other four as black boxes. On that RTL (before the CABAC request and step control changes above) the worst cross-unit path misses by 267 ps, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, the next is +0.1 ps (``sync.step_ctrl`` from ``ntv_bectl`` into ``ntv_mvp``), ``ntv_cabac`` alone missed by 116 ps and ``ntv_mvp`` alone by 828 ps from their input ports with the 30 % port budget, and the worst hold slack with ideal clocks is -2.0 ps inside ``ntv_refc`` and -1.6 ps inside ``ntv_intra``, +2.8 ps across units. The nine parts have 1,313,890 cells. Two attempts have been made at the units that missed, and the misses and unmeasured units stand here with their best figures. See ``synthesis.rst``.
+     - Not shown. Each unit is timed on its own netlist before placement. With the reset timed (scripts of commit ``6d3f66a``, ``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``, before the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host``), ``ntv_cabac`` meets 3.125 ns with +128.8 ps (+749.6 ps between registers, worst path from ``req_block_cat`` into the context RAM write data), ``ntv_bectl`` with +903.9 ps, ``ntv_refc`` +664.2 ps, ``ntv_mvp`` +699.3 ps (with its local step control copy), ``ntv_mem`` +692.1 ps, ``ntv_host`` +940.0 ps, ``ntv_intra`` +583.6 ps and ``ntv_nal`` +604.6 ps, while ``ntv_mbsyn`` misses by 36.7 ps on the feedthrough from ``ctxtab.entry`` through the record address adder to ``rec_wr.req_addr``. Hold at ``BC`` misses by 2.0 ps in ``ntv_refc`` and 1.3 ps in ``ntv_intra`` with ideal clocks. ``make synth-top-report`` on commit ``7f0d767`` with the models of these nine units misses by 109.8 ps across units, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. ``ntv_dbf`` keeps the same copy of its step control and has not been through the flow since commit ``c672dd6``, where it missed by 124 ps from ``sync.step_ctrl``. ``ntv_dpb`` missed by 8,401 ps in its last flow run (commit ``0a58263``, list search). Its list initialization now ranks registered sort keys through a pipeline with one shared set of 32 comparators, and mapped alone with buffering (``make synth-map-ntv_dpb_list``, no wires) its longest path is 2,420 ps, with ``ntv_dpb_scan`` 1,767 ps, ``ntv_dpb_poc`` 2,446 ps and ``ntv_dpb_out`` 776 ps. ``ntv_dpb_mark`` was timed only without buffering (5,105 ps from a high-fanout input) and ``ntv_dpb_table`` was not mapped. ``make synth-dpb SYN_QUICK=1`` on the new RTL was stopped after 83 minutes in Yosys, so ``ntv_dpb`` has no flow figure. The changed ``ntv_itq`` and ``ntv_inter`` have no flow figure (``make synth-itq SYN_QUICK=1`` did not finish on the loaded machine). In the earlier run with the reset cut, ``make synth SYN_QUICK=1`` on commit ``6a90150`` finished ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_mbsyn``, ``ntv_cabac``, ``ntv_mvp``, ``ntv_nal``, ``ntv_refc``, ``ntv_intra`` and the top wiring, and ``make synth-top-report`` times the top with the port models of those nine units and the other four as black boxes. On that RTL (before the CABAC request and step control changes above) the worst cross-unit path misses by 267 ps, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, the next is +0.1 ps (``sync.step_ctrl`` from ``ntv_bectl`` into ``ntv_mvp``), ``ntv_cabac`` alone missed by 116 ps and ``ntv_mvp`` alone by 828 ps from their input ports with the 30 % port budget, and the worst hold slack with ideal clocks is -2.0 ps inside ``ntv_refc`` and -1.6 ps inside ``ntv_intra``, +2.8 ps across units. The nine parts have 1,313,890 cells. Two attempts have been made at the units that missed, and the misses and unmeasured units stand here with their best figures. See ``synthesis.rst``.
+   * - Reset timing of four units, the whole design and after placement
+     - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). With the scripts of commit ``6d3f66a`` (``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``) every path from ``rst_n`` meets 3.125 ns at both corners in ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_cabac``, ``ntv_mbsyn``, ``ntv_mvp``, ``ntv_refc``, ``ntv_intra`` and ``ntv_nal``, with at least +523.3 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``). At the top with the models of those nine units (``make synth-top-report`` on commit ``7f0d767``) the worst reset path has +823.3 ps, and the AXI readies and valids gated with the reset have at least +967.2 ps (``s_axil_wready``). ``ntv_dpb``, ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` have not been run with the reset timed, so their reset paths and the whole design have no figure, and the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host`` have not been through the flow. The figures are before placement with ideal clocks and no wire load on the tree, and ``make pnr`` is not set up, so the reset has not been timed after placement at either corner.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 
@@ -63,8 +65,8 @@ Weaknesses
 
    * - Item
      - Reason
-   * - Step control copies of ``ntv_mvp`` and ``ntv_dbf`` not timed
-     - The local copies of the step control (both units) and of the picture record (``ntv_mvp``) have been through lint, ``make elab-mvp``, ``make elab-dbf``, the unit tests and ``make test-top``, but not through the flow. ``make synth-mvp SYN_QUICK=1`` on them was stopped in ABC for lack of machine time, and ``make synth-dbf`` was not run on the change at all.
+   * - Step control copy of ``ntv_dbf`` not timed
+     - The local copy of the step control in ``ntv_dbf`` has been through lint, ``make elab-dbf``, the unit tests and ``make test-top``, but not through the flow (``make synth-dbf`` was not run on it). The same copy in ``ntv_mvp`` meets with +699.3 ps (``make synth-mvp SYN_QUICK=1``, see the 320 MHz row).
    * - Abandoned motion store burst over a picture start
      - Fixed, and the fix rests on a rule of the sync interface. After a flush ``ntv_mvp`` finishes a motion store burst whose first beat it has offered, and the burst's address, context and job come from the picture record, which ``pic_start`` replaces. ``ntv_bectl`` started the next picture after the report of ``ntv_dbf`` without waiting for ``mvp_ready``, and ended a context reset the same way, while ``ntv_mem`` counts a write against its context only from its first beat. ``ntv_bectl`` now leaves the end of a picture only with ``mvp_ready`` high (see the back end pipeline notes). ``make test-bectl`` cases 11 and 12, whose stand-in ``ntv_mvp`` keeps its ready low for 600 cycles after the flush, failed on both seeds before the change (the next picture started 116 to 304 cycles after the flush, and the fence of case 12 ended 43 and 178 cycles after it) and pass after it. In a copy of the ``test-mvp`` testbench that raised ``pic_start`` 50 cycles into such a hold, as ``ntv_bectl`` did before, ``a_start_idle`` and ``a_wr_stable`` fired, and a burst whose first beat was held was taken whole with the new picture's context and job at an address in the new picture's slot. ``ntv_mem`` takes a burst's address, context and job from its first beat, so that is a write of stale motion into another picture's slot, counted against another job. With only the second beat held, the burst keeps the address, context and job of its first beat, and only the last beat of a macroblock's second burst changes (it carries the serial number and structure of the new picture). The ``held`` and ``heldfirst`` cases of ``make test-mvp`` hold the write port for 400 cycles across each flush and check that ``mvp_ready`` stays low until the burst's last beat is taken. Assertions: ``a_wr_stable``, ``a_wr_burst`` and ``a_start_idle`` in ``ntv_mvp_check`` and ``a_start_mvp_ready`` in ``ntv_bectl_check``. ``make test-top-2`` (6 of 6) and ``make test-damage`` (44 of 44, with the back end watchdog case) pass on the change, but no top-level case is known to reach a flush with a held burst. Found by reading and not covered: the DONE of a job ended by the watchdog waits for the job's counted writes only, so it could be written while the first beat of such a burst still waits in ``ntv_mem``.
    * - Co-located read withdrawn at a flush
