@@ -753,10 +753,11 @@ registers through 4 direct loads in ``ntv_mvp``. The other four copies go to
 units without a model, so they were untimed. The worst hold path of the top
 is +4.7 ps, from the read data of ``ntv_mem`` into ``ntv_bectl``
 (``bectl_rd.rsp_data``), and the worst hold slack of the whole table is
-+1.4 ps inside ``ntv_mbsyn``. The whole-design setup slack over these six
-units is +0.1 ps. Every figure of this section is from
-``make synth-top-report`` on commit ``6a90150`` (RTL) with the scripts of
-this branch, and it covers six of the thirteen units.
++1.4 ps inside ``ntv_mbsyn``. The setup slack over these six units was
++0.1 ps. Every figure of this table is from ``make synth-top-report`` on
+commit ``6a90150`` (RTL) and covers six of the thirteen units. The latest
+top-level figures, over nine units, are those under Units with the reset
+timed (-109.8 ps across units).
 
 Later in the same run ``ntv_nal``, ``ntv_refc`` and ``ntv_intra`` finished
 and got their models, and the parts of ``ntv_itq``, ``ntv_dbf`` and
