@@ -428,6 +428,21 @@ def cabac_parameter_sets(width_mbs=1, height_mbs=1, level=30):
     return nal(7, sps) + nal(8, pps)
 
 
+def idr_slice_header():
+    """Start an IDR I slice at macroblock 0 with the fields these streams share."""
+    writer = BitWriter()
+    writer.ue(0)
+    writer.ue(7)
+    writer.ue(0)
+    writer.u(4, 0)
+    writer.ue(0)  # idr_pic_id
+    writer.u(1, 0)
+    writer.u(1, 0)
+    writer.se(0)
+    writer.ue(1)
+    return writer
+
+
 def cabac_start(writer):
     while not writer.aligned():
         writer.u(1, 1)  # cabac_alignment_one_bit
@@ -437,16 +452,7 @@ def mvd_wrap_stream():
     qp = 26
 
     # IDR: one I_16x16_2_0_0 macroblock with an empty DC block
-    idr = BitWriter()
-    idr.ue(0)
-    idr.ue(7)
-    idr.ue(0)
-    idr.u(4, 0)
-    idr.ue(0)
-    idr.u(1, 0)
-    idr.u(1, 0)
-    idr.se(0)
-    idr.ue(1)
+    idr = idr_slice_header()
     cabac_start(idr)
     encoder = CabacWriter(idr, 0, qp)
     for ctx, bin_value in ((3, 1), (None, 0), (6, 0), (7, 0), (9, 1), (10, 0)):
@@ -577,16 +583,7 @@ def mvd_far_cavlc_stream():
     rng = random.Random(3)
 
     # IDR picture of I_PCM macroblocks of noise, so that the edges the vectors reach differ
-    idr = BitWriter()
-    idr.ue(0)
-    idr.ue(7)
-    idr.ue(0)
-    idr.u(4, 0)
-    idr.ue(0)  # idr_pic_id
-    idr.u(1, 0)
-    idr.u(1, 0)
-    idr.se(0)
-    idr.ue(1)
+    idr = idr_slice_header()
     for _ in range(FAR_WIDTH_MBS * FAR_HEIGHT_MBS):
         idr.ue(25)
         while not idr.aligned():
@@ -639,16 +636,7 @@ def mvd_far_cabac_stream():
     count = FAR_WIDTH_MBS * FAR_HEIGHT_MBS
 
     # IDR picture of I_16x16_2_0_0 macroblocks with empty DC blocks
-    idr = BitWriter()
-    idr.ue(0)
-    idr.ue(7)
-    idr.ue(0)
-    idr.u(4, 0)
-    idr.ue(0)
-    idr.u(1, 0)
-    idr.u(1, 0)
-    idr.se(0)
-    idr.ue(1)
+    idr = idr_slice_header()
     cabac_start(idr)
     encoder = CabacWriter(idr, 0, qp)
     for addr in range(count):
