@@ -2061,10 +2061,10 @@ lists where each check runs.
      - ``test-mbsyn-long``: all 64 streams of ``dv/tests/cases``, the five
        1080p ones included
    * - ``test-top``
-     - 19 cases in three groups that run side by side (``test-top-1`` to
+     - 25 cases in three groups that run side by side (``test-top-1`` to
        ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
        one stream stay in one group, so that its expected pictures are made
-       once. The eight multi-context cases run in ``test-top-4`` and
+       once. The eleven multi-context cases run in ``test-top-4`` and
        ``test-top-5``.
      - ``test-top-all`` adds ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_weight_p`` and
