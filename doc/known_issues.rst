@@ -176,4 +176,4 @@ Weaknesses
    * - Source lists of the one-port proofs
      - ``formal/oneport/ntv_oneport.sby`` names every source file of each proved unit by hand, not through the unit's ``.f`` list, so a new RTL file must be added there as well. A proof whose list misses a file fails with an elaboration error, as the ``ntv_mbsyn`` proof did once after two files were added.
    * - CI time
-     - Missed on both limits, after two attempts (this is the best figure). ``.ci/run`` on a clean clone of commit ``fdabc72`` passed in 1,326 s on 8 cores of an otherwise idle machine (lint 32 s, then test 988 s beside elab 235 s and formal 193 s, then mutants 298 s; 5,768 s of processor time), against 15 minutes. On a clean clone of commit ``e88f6a3`` (the same tests and scripts, documents apart) it passed in 3,835 s pinned to two cores with ``taskset -c 0,1``, while ``make damage`` ran on the other six cores, so that is not an idle figure (lint 53 s, test 2,420 s, mutants 882 s, elab 263 s, formal 206 s), against 60 minutes. The test stage is the critical path on both: it takes 4,324 s of processor time on 8 cores (3,951 s on 2), and on 8 cores its last several minutes are ``test-damage`` running two simulations at a time after every other target has finished. Running ``test-damage`` on all cores, building the unit testbenches of ``ntv_cabac`` and ``ntv_refc`` at a lower optimization level, and building the model once instead of twice in ``test-model`` are the known cuts, not made. The processor time of the mutant stage is under-counted by ``/usr/bin/time``, because the runner stops a test at its first failure and its orphaned processes are not reaped by the timed process. The landed tree differs from ``fdabc72`` in documents and in one rule of the reference model (B list order of a frame with the current POC), with which ``make test-damage`` (52 of 52 cases), ``test-model`` and ``test-dpb`` were run again, not the whole of ``.ci/run``.
+     - Met on 8 cores, not shown on 2. ``.ci/run`` on a clean clone of commit ``dcc550c`` passed in 738 s on 8 cores of an otherwise idle machine, with a cold compiler cache and an empty ``HOME`` (lint 18 s, then test 573 s beside elab 83 s and formal 83 s, then mutants 147 s; 3,008 s of processor time), against 15 minutes. The 2-core figure on this tree is not measured: the last one, on commit ``e88f6a3``, was 3,835 s pinned to two cores with ``taskset -c 0,1`` while ``make damage`` ran on the other six cores, so not an idle figure, against 60 minutes (lint 53 s, test 2,420 s, mutants 882 s, elab 263 s, formal 206 s). The test stage is the critical path on both. Running ``test-damage`` on all cores, building the unit testbenches of ``ntv_cabac`` and ``ntv_refc`` at a lower optimization level, and building the model once instead of twice in ``test-model`` are the known cuts, not made. The processor time of the mutant stage is under-counted by ``/usr/bin/time``, because the runner stops a test at its first failure and its orphaned processes are not reaped by the timed process.
