@@ -2220,9 +2220,8 @@ simulations at a time.
 On a clean clone of commit ``dcc550c`` ``.ci/run`` passed in 738 s on 8
 cores of an otherwise idle machine: lint 18 s, test 573 s (2,442 s of
 processor time), elab 83 s, formal 83 s (220 s for the two) and mutants
-147 s, 3,008 s of processor time in all, within the 15-minute limit. Most
-of the fall from 1,326 s is the compiler cache, which the mutant copies and
-the unit testbenches now share with the top testbench build.
+147 s, 3,008 s of processor time in all, within the 15-minute limit. Why it
+is faster than the run on ``fdabc72`` was not examined.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
