@@ -496,8 +496,8 @@ Enable drain
 
 The interface specification bounds the commands fetched ahead: the decoder
 reads at most two entries ahead of the command it is checking. After the
-write that clears CTRL.ENABLE has its response, ``top.drain`` requires that no
-command entry is read, that CMD_HEAD moves by at most two entries, that every
+write that clears CTRL.ENABLE has its response, ``top.drain`` requires that at
+most one command entry is read (the read requested before the clear), that CMD_HEAD moves by at most two entries, that every
 command the decoder has read retires before STATUS.IDLE rises, that
 IRQ_STATUS.IDLE is set, and that no AXI address is offered in the 20,000
 cycles after STATUS.IDLE. It then sets CTRL.ENABLE again, and the queued

@@ -596,7 +596,8 @@ task automatic plan_drain(int ctx, int unsigned serial);
   $display("tb_top: drain: STATUS.IDLE at cycle %0d, CMD_HEAD %0d, %0d command reads after the clear, %0d commands retired after the clear",
            cycle, head_idle, u_dut.u_tb_bus_check.fetch_requests - fetches_clear,
            u_dut.u_tb_bus_check.retired - retired_clear);
-  if (u_dut.u_tb_bus_check.fetch_requests != fetches_clear)
+  // Allow the one read that was requested before the clear and not yet issued
+  if (u_dut.u_tb_bus_check.fetch_requests > fetches_clear + 1)
     fail($sformatf("drain: %0d command reads issued after the enable was cleared",
                    u_dut.u_tb_bus_check.fetch_requests - fetches_clear));
   if ((head_idle - head_clear) % drv_cmd_entries > 2)
