@@ -176,4 +176,4 @@ Weaknesses
    * - Source lists of the one-port proofs
      - ``formal/oneport/ntv_oneport.sby`` names every source file of each proved unit by hand, not through the unit's ``.f`` list, so a new RTL file must be added there as well. A proof whose list misses a file fails with an elaboration error, as the ``ntv_mbsyn`` proof did once after two files were added.
    * - CI time
-     - Met on 8 cores, not shown on 2. ``.ci/run`` on a clean clone of commit ``dcc550c`` passed in 738 s on 8 cores of an otherwise idle machine, with a cold compiler cache and an empty ``HOME`` (lint 18 s, then test 573 s beside elab 83 s and formal 83 s, then mutants 147 s; 3,008 s of processor time), against 15 minutes. The 2-core figure on this tree is not measured: the last one, on commit ``e88f6a3``, was 3,835 s pinned to two cores with ``taskset -c 0,1`` while ``make damage`` ran on the other six cores, so not an idle figure, against 60 minutes (lint 53 s, test 2,420 s, mutants 882 s, elab 263 s, formal 206 s). The test stage is the critical path on both. Running ``test-damage`` on all cores, building the unit testbenches of ``ntv_cabac`` and ``ntv_refc`` at a lower optimization level, and building the model once instead of twice in ``test-model`` are the known cuts, not made. The processor time of the mutant stage is under-counted by ``/usr/bin/time``, because the runner stops a test at its first failure and its orphaned processes are not reaped by the timed process.
+     - Met on both. ``.ci/run`` on a clean clone of commit ``dcc550c`` passed in 738 s on 8 cores of an otherwise idle machine, with a cold compiler cache and an empty ``HOME`` (lint 18 s, then test 573 s beside elab 83 s and formal 83 s, then mutants 147 s; 3,008 s of processor time), against 15 minutes, and in 1,862 s pinned to two cores with ``taskset -c 0,1`` on another clean clone of the same commit (lint 15 s, test 1,194 s, mutants 443 s, elab 105 s, formal 105 s), against 60 minutes. During the first minutes of the 2-core run a testbench build ran on the other six cores. The test stage is the critical path on both, and the aim of ten minutes on 8 cores is not reached. The processor time of the mutant stage is under-counted by ``/usr/bin/time``, because the runner stops a test at its first failure and its orphaned processes are not reaped by the timed process.

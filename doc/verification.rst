@@ -2221,7 +2221,10 @@ On a clean clone of commit ``dcc550c`` ``.ci/run`` passed in 738 s on 8
 cores of an otherwise idle machine: lint 18 s, test 573 s (2,442 s of
 processor time), elab 83 s, formal 83 s (220 s for the two) and mutants
 147 s, 3,008 s of processor time in all, within the 15-minute limit. Why it
-is faster than the run on ``fdabc72`` was not examined.
+is faster than the run on ``fdabc72`` was not examined. Pinned to two cores
+(``taskset -c 0,1``) on another clean clone of the same commit it passed in
+1,862 s: lint 15 s, test 1,194 s, mutants 443 s, elab 105 s and formal
+105 s, within the 60-minute limit.
 
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
