@@ -72,6 +72,7 @@ module ntv_axi_mem_bfm #(
   int unsigned valid_pct = 80;  // chance that a waiting response is offered in a cycle
   int unsigned interleave_pct = 0;  // chance that read data switches to another ID mid-burst
   int unsigned b_delay[NUM_IDS];  // extra write-response delay per ID
+  int unsigned r_delay[NUM_IDS];  // extra read latency per ID
   bit err_range_en = 0;
   longint unsigned err_lo = 0;
   longint unsigned err_hi = 0;
@@ -131,6 +132,7 @@ module ntv_axi_mem_bfm #(
     void'($urandom(SEED + run_seed * 7919));
     for (int i = 0; i < NUM_IDS; i++) begin
       b_delay[i] = 0;
+      r_delay[i] = 0;
       beat_of[i] = 0;
     end
     awready = 1'b0;
@@ -339,7 +341,7 @@ module ntv_axi_mem_bfm #(
         check_burst("read", longint'(araddr), arlen, arsize, arburst);
         txn.addr  = longint'(araddr);
         txn.beats = int'(arlen) + 1;
-        txn.due   = cycle + pick_latency();
+        txn.due   = cycle + pick_latency() + longint'(r_delay[arid]);
         txn.resp  = pick_resp(txn.addr, 0, int'(arid));
         if (read_word_error(txn.addr, txn.beats, int'(arid))) begin
           txn.resp = err_word_resp;

@@ -896,6 +896,11 @@ task automatic plan_run();
         void'($sscanf(line, "%s %d %d", verb, id, value));
         u_axi_mem.b_delay[id] = value;
       end
+      "rdelay": begin
+        // Read data of one ID held back
+        void'($sscanf(line, "%s %d %d", verb, id, value));
+        u_axi_mem.r_delay[id] = value;
+      end
       "load": begin
         void'($sscanf(line, "%s %s %h", verb, name, address));
         if (u_axi_mem.mem_load_file(address, name) <= 0)

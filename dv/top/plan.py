@@ -342,6 +342,8 @@ def write_plan(case, build, model):
         lines.append(f"expect_saved {spec['saved']}")
     for client, cycles in spec.get("bdelay", []):
         lines.append(f"bdelay {client} {cycles}")
+    for client, cycles in spec.get("rdelay", []):
+        lines.append(f"rdelay {client} {cycles}")
     if "later_aborted" in spec:
         lines.append(f"expect_later_aborted {spec['later_aborted']}")
     if "drain" in spec:
