@@ -386,7 +386,7 @@ An SLVERR or DECERR on any other transaction (bitstream read, parameter set acce
 
 When the back end gives up on a picture by itself, the command that carried the picture ends TIMEOUT once the front end has finished it. Whatever abandons a picture (the back end itself, an error response to one of its ring records, or a context reset), no PIC entry of the context is written from that moment until the fence has cleared the context, so neither the abandoned picture nor a picture predicted from it is ever output. PIC entries of the context that were already waiting are discarded. Later commands of the context that have already started end ABORTED at the fence. A picture that has not started when its context is reset is dropped without any effect on other contexts.
 
-The context reset is a fence. The decoder stops taking new work for the context: commands of the context wait in ring order, and commands behind them wait too. Every unit drops the context's queued and running work without further writes, and the decoder waits until every transaction of the context has its response. Then every command of the context that has not finished ends ABORTED, except the command that failed, which ends BUS_ERROR or TIMEOUT. The context stays open with the buffers given at OPEN, but it has no parameter sets, no pictures and no pending PIC entries, so the next DECODE must start with parameter sets and an IDR picture. The next command of the context starts only after the fence. A PIC entry that was already offered to the completion writer when the fence began is still written.
+The context reset is a fence. The decoder stops taking new work for the context: commands of the context wait in ring order, and commands behind them wait too. Every unit drops the context's queued and running work without further writes, and the decoder waits until every transaction of the context has its response. An error response to one of those transactions, the last one included, belongs to the same fence and resets the context no second time. Then every command of the context that has not finished ends ABORTED, except the command that failed, which ends BUS_ERROR or TIMEOUT. The context stays open with the buffers given at OPEN, but it has no parameter sets, no pictures and no pending PIC entries, so the next DECODE must start with parameter sets and an IDR picture. The next command of the context starts only after the fence. A PIC entry that was already offered to the completion writer when the fence began is still written.
 
 A write that the write guard drops is answered inside the decoder with an error, so the unit that issued it does not wait for ever, and the fatal status is set.
 
