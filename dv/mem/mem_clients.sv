@@ -21,9 +21,13 @@ module mem_rd_client
   longint unsigned area_base = 0;
   int unsigned area_bursts = 64;
   int unsigned gap_pct = 30;
+  int ctx_fixed = -1;  // context of every request, random when negative
+  int unsigned request_limit = 0;  // requests of a limited run, none when zero
+  longint unsigned last_area_base = 0;  // area of the last request of a limited run, when set
 
   // Results
   int unsigned issued = 0;
+  int unsigned requested = 0;
   int unsigned finished = 0;
   int unsigned errors = 0;
   int unsigned err_bursts = 0;
@@ -32,6 +36,7 @@ module mem_rd_client
 
   typedef struct {
     longint unsigned addr;
+    ctx_t ctx;
     job_t job;
   } pending_t;
 
@@ -93,23 +98,47 @@ module mem_rd_client
       // Issue requests; hold each until taken
       if (port.req_valid && port.req_ready) begin
         request.addr = longint'(port.req_addr);
+        request.ctx  = port.req_ctx;
         request.job  = port.req_job;
         pending.push_back(request);
         issued++;
         port.req_valid <= 1'b0;
       end
       if ((!port.req_valid || port.req_ready) && enable &&
+          (request_limit == 0 || requested < request_limit) &&
           (pending.size() + 1 < max_outstanding) && ($urandom % 100 >= gap_pct)) begin
+        requested++;
         port.req_valid <= 1'b1;
-        port.req_addr  <= addr_t'(area_base + longint'(($urandom % area_bursts) * 64));
-        port.req_ctx   <= ctx_t'($urandom);
-        port.req_job   <= job_t'(CLIENT);
+        port.req_addr <= addr_t'(((requested == request_limit && last_area_base != 0) ?
+            last_area_base : area_base) + longint'(($urandom % area_bursts) * 64));
+        port.req_ctx <= (ctx_fixed < 0) ? ctx_t'($urandom) : ctx_t'(ctx_fixed);
+        port.req_job <= job_t'(CLIENT);
       end
     end
   end
 
   function automatic int unsigned outstanding();
     return pending.size() + (port.req_valid ? 1 : 0);
+  endfunction
+
+  // Reads of one context taken and not yet answered
+  function automatic int unsigned ctx_pending(ctx_t ctx);
+    int unsigned count;
+    count = 0;
+    foreach (pending[i]) if (pending[i].ctx == ctx) count++;
+    return count;
+  endfunction
+
+  // The read answered in this cycle, sampled between clock edges
+  function automatic bit answering(output ctx_t ctx, output job_t job, output bit err);
+    ctx = '0;
+    job = '0;
+    err = 0;
+    if (!rst_n || !port.rsp_valid || !port.rsp_last || pending.size() == 0) return 0;
+    ctx = pending[0].ctx;
+    job = pending[0].job;
+    err = burst_err || port.rsp_err;
+    return 1;
   endfunction
 
 endmodule
@@ -132,9 +161,13 @@ module mem_wr_client
   int unsigned gap_pct = 30;
   bit plant_bad = 0;  // next burst goes below its area
   longint unsigned bad_addr = 0;
+  int ctx_fixed = -1;  // context of every burst, random when negative
+  int unsigned request_limit = 0;  // bursts of a limited run, none when zero
+  longint unsigned last_area_base = 0;  // area of the last burst of a limited run, when set
 
   // Results
   int unsigned issued = 0;
+  int unsigned requested = 0;
   int unsigned finished = 0;
   int unsigned errors = 0;
   int unsigned err_bursts = 0;
@@ -146,6 +179,7 @@ module mem_wr_client
 
   typedef struct {
     longint unsigned addr;
+    ctx_t ctx;
     job_t job;
     logic [511:0] data;
     logic [63:0] strb;
@@ -215,11 +249,15 @@ module mem_wr_client
         end
       end
       if (!second && (!port.req_valid || port.req_ready) && (enable || plant_bad) &&
+          (request_limit == 0 || requested < request_limit) &&
           (pending.size() + 1 < max_outstanding) && ($urandom % 100 >= gap_pct)) begin
-        ctx = ctx_t'($urandom);
+        requested++;
+        ctx = (ctx_fixed < 0) ? ctx_t'($urandom) : ctx_t'(ctx_fixed);
         current.bad = plant_bad;
+        current.ctx = ctx;
         current.addr = plant_bad ? bad_addr :
-            area_base[ctx] + longint'(($urandom % area_bursts) * 64);
+            ((requested == request_limit && last_area_base != 0) ? last_area_base :
+            area_base[ctx]) + longint'(($urandom % area_bursts) * 64);
         plant_bad = 0;
         current.job = job_t'(8 + CLIENT);
         for (int i = 0; i < 16; i++) current.data[32*i+:32] = $urandom;
@@ -237,6 +275,29 @@ module mem_wr_client
 
   function automatic int unsigned outstanding();
     return pending.size() + (port.req_valid ? 1 : 0);
+  endfunction
+
+  // Bursts of one context taken and not yet answered
+  function automatic int unsigned ctx_pending(ctx_t ctx);
+    int unsigned count;
+    count = 0;
+    foreach (pending[i]) if (pending[i].ctx == ctx) count++;
+    return count;
+  endfunction
+
+  // The burst answered in this cycle, sampled between clock edges
+  function automatic bit answering(output ctx_t ctx, output job_t job, output bit err,
+                                   output bit bad);
+    ctx = '0;
+    job = '0;
+    err = 0;
+    bad = 0;
+    if (!rst_n || !port.rsp_valid || pending.size() == 0) return 0;
+    ctx = pending[0].ctx;
+    job = pending[0].job;
+    err = port.rsp_err;
+    bad = pending[0].bad;
+    return 1;
   endfunction
 
 endmodule

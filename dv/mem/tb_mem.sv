@@ -254,6 +254,208 @@ module tb_mem;
     endcase
   endfunction
 
+  // Client views by index
+  function automatic int unsigned rd_ctx_pending(int c, ctx_t ctx);
+    case (c)
+      0: return g_rd[0].u_client.ctx_pending(ctx);
+      1: return g_rd[1].u_client.ctx_pending(ctx);
+      2: return g_rd[2].u_client.ctx_pending(ctx);
+      3: return g_rd[3].u_client.ctx_pending(ctx);
+      4: return g_rd[4].u_client.ctx_pending(ctx);
+      default: return g_rd[5].u_client.ctx_pending(ctx);
+    endcase
+  endfunction
+
+  function automatic int unsigned wr_ctx_pending(int c, ctx_t ctx);
+    case (c)
+      0: return g_wr[0].u_client.ctx_pending(ctx);
+      1: return g_wr[1].u_client.ctx_pending(ctx);
+      2: return g_wr[2].u_client.ctx_pending(ctx);
+      3: return g_wr[3].u_client.ctx_pending(ctx);
+      4: return g_wr[4].u_client.ctx_pending(ctx);
+      default: return g_wr[5].u_client.ctx_pending(ctx);
+    endcase
+  endfunction
+
+  function automatic bit rd_answering(int c, output ctx_t ctx, output job_t job, output bit err);
+    case (c)
+      0: return g_rd[0].u_client.answering(ctx, job, err);
+      1: return g_rd[1].u_client.answering(ctx, job, err);
+      2: return g_rd[2].u_client.answering(ctx, job, err);
+      3: return g_rd[3].u_client.answering(ctx, job, err);
+      4: return g_rd[4].u_client.answering(ctx, job, err);
+      default: return g_rd[5].u_client.answering(ctx, job, err);
+    endcase
+  endfunction
+
+  function automatic bit wr_answering(int c, output ctx_t ctx, output job_t job, output bit err,
+                                      output bit bad);
+    case (c)
+      0: return g_wr[0].u_client.answering(ctx, job, err, bad);
+      1: return g_wr[1].u_client.answering(ctx, job, err, bad);
+      2: return g_wr[2].u_client.answering(ctx, job, err, bad);
+      3: return g_wr[3].u_client.answering(ctx, job, err, bad);
+      4: return g_wr[4].u_client.answering(ctx, job, err, bad);
+      default: return g_wr[5].u_client.answering(ctx, job, err, bad);
+    endcase
+  endfunction
+
+  // Give every client one context; a job then belongs to exactly one context
+  int job_ctx[NUM_JOBS];
+
+  task automatic fix_contexts(input int rd_ctx[NUM_RD_CLIENTS], input int wr_ctx[NUM_WR_CLIENTS]);
+    g_rd[0].u_client.ctx_fixed = rd_ctx[0];
+    g_rd[1].u_client.ctx_fixed = rd_ctx[1];
+    g_rd[2].u_client.ctx_fixed = rd_ctx[2];
+    g_rd[3].u_client.ctx_fixed = rd_ctx[3];
+    g_rd[4].u_client.ctx_fixed = rd_ctx[4];
+    g_rd[5].u_client.ctx_fixed = rd_ctx[5];
+    g_wr[0].u_client.ctx_fixed = wr_ctx[0];
+    g_wr[1].u_client.ctx_fixed = wr_ctx[1];
+    g_wr[2].u_client.ctx_fixed = wr_ctx[2];
+    g_wr[3].u_client.ctx_fixed = wr_ctx[3];
+    g_wr[4].u_client.ctx_fixed = wr_ctx[4];
+    g_wr[5].u_client.ctx_fixed = wr_ctx[5];
+    for (int j = 0; j < NUM_JOBS; j++) job_ctx[j] = -1;
+    for (int c = 1; c < NUM_RD_CLIENTS; c++) job_ctx[c] = rd_ctx[c];
+    for (int c = 1; c < NUM_WR_CLIENTS; c++) job_ctx[8+c] = wr_ctx[c];
+  endtask
+
+  // Status against the client view. A context or job is busy while it has a transaction taken
+  // and not yet answered to its client, while an error answered to a client waits for its
+  // report, and in the report cycle. The port is not idle while any transaction is outstanding.
+  bit status_check_on = 0;
+  int unsigned status_failures = 0;
+  bit [NUM_JOBS-1:0] report_owed = '0;
+  int unsigned target_ctx = 5;
+  int unsigned target_lasts = 0;
+  int unsigned target_last_errors = 0;
+  int unsigned target_last_drops = 0;
+  int unsigned target_report_waits = 0;
+  int unsigned target_reports = 0;
+  int unsigned target_reports_in_traffic = 0;
+  int unsigned target_quiet_in_traffic = 0;
+
+  task automatic status_fail(input string what);
+    status_failures++;
+    if (status_failures <= 10) $display("  FAIL cycle %0d: %s", u_axi_mem.cycle, what);
+  endtask
+
+  always @(negedge clk) begin
+    int unsigned ctx_out[NUM_CTX];
+    int unsigned job_out[NUM_JOBS];
+    int unsigned total;
+    bit [NUM_CTX-1:0] ctx_need;
+    bit [NUM_CTX-1:0] ctx_owed;
+    bit [NUM_JOBS-1:0] job_need;
+    bit report;
+    ctx_t answer_ctx;
+    job_t answer_job;
+    bit answer_err;
+    bit answer_bad;
+    if (rst_n && status_check_on) begin
+
+      // Count what the clients wait for
+      total = 0;
+      for (int c = 0; c < NUM_RD_CLIENTS; c++) total += rd_pending(c);
+      for (int c = 0; c < NUM_WR_CLIENTS; c++) total += wr_pending(c);
+      for (int k = 0; k < NUM_CTX; k++) begin
+        ctx_out[k] = 0;
+        for (int c = 1; c < NUM_RD_CLIENTS; c++) ctx_out[k] += rd_ctx_pending(c, ctx_t'(k));
+        for (int c = 1; c < NUM_WR_CLIENTS; c++) ctx_out[k] += wr_ctx_pending(c, ctx_t'(k));
+      end
+      for (int j = 0; j < NUM_JOBS; j++) job_out[j] = 0;
+      for (int c = 1; c < NUM_RD_CLIENTS; c++) job_out[c] = rd_pending(c);
+      for (int c = 1; c < NUM_WR_CLIENTS; c++) job_out[8+c] = wr_pending(c);
+
+      // Work out which contexts and jobs must be busy
+      report   = memstat.err_valid && !memstat.err_host;
+      ctx_need = '0;
+      ctx_owed = '0;
+      job_need = '0;
+      for (int k = 0; k < NUM_CTX; k++) ctx_need[k] = (ctx_out[k] != 0);
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        job_need[j] = (job_out[j] != 0) || report_owed[j];
+        if (report_owed[j] && job_ctx[j] >= 0) ctx_owed[job_ctx[j]] = 1'b1;
+      end
+      ctx_need = ctx_need | ctx_owed;
+      if (report) begin
+        job_need[memstat.err_job] = 1'b1;
+        if (job_ctx[memstat.err_job] < 0) begin
+          status_fail($sformatf("report of job %0d, which has no context", memstat.err_job));
+        end else begin
+          ctx_need[job_ctx[memstat.err_job]] = 1'b1;
+          if (int'(memstat.err_ctx) != job_ctx[memstat.err_job]) begin
+            status_fail($sformatf(
+                        "report of job %0d names context %0d, not %0d",
+                        memstat.err_job,
+                        memstat.err_ctx,
+                        job_ctx[memstat.err_job]
+                        ));
+          end
+        end
+      end
+
+      // Compare
+      for (int k = 0; k < NUM_CTX; k++) begin
+        if (ctx_need[k] && !memstat.ctx_busy[k]) begin
+          status_fail($sformatf(
+                      "context %0d is not busy (%0d outstanding, report owed %0b, report cycle %0b)",
+                      k,
+                      ctx_out[k],
+                      ctx_owed[k],
+                      report && job_ctx[memstat.err_job] == k
+                      ));
+        end
+      end
+      for (int j = 0; j < NUM_JOBS; j++) begin
+        if (job_need[j] && !memstat.job_busy[j]) begin
+          status_fail($sformatf(
+                      "job %0d is not busy (%0d outstanding, report owed %0b)",
+                      j,
+                      job_out[j],
+                      report_owed[j]
+                      ));
+        end
+      end
+      if (total != 0 && memstat.idle) begin
+        status_fail($sformatf("idle with %0d transactions outstanding", total));
+      end
+
+      // Record what happened to the target context
+      if (ctx_out[target_ctx] == 0 && ctx_need[target_ctx]) target_report_waits++;
+      if (report && job_ctx[memstat.err_job] == int'(target_ctx)) begin
+        target_reports++;
+        if (total != 0) target_reports_in_traffic++;
+      end
+      if (target_lasts != 0 && !memstat.ctx_busy[target_ctx] && !memstat.idle) begin
+        target_quiet_in_traffic++;
+      end
+
+      // Clear the job just reported, then note the errors answered in this cycle
+      if (report) report_owed[memstat.err_job] = 1'b0;
+      for (int c = 1; c < NUM_RD_CLIENTS; c++) begin
+        if (rd_answering(c, answer_ctx, answer_job, answer_err)) begin
+          if (answer_err) report_owed[answer_job] = 1'b1;
+          if (answer_ctx == ctx_t'(target_ctx) && ctx_out[target_ctx] == 1) begin
+            target_lasts++;
+            if (answer_err) target_last_errors++;
+          end
+        end
+      end
+      for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
+        if (wr_answering(c, answer_ctx, answer_job, answer_err, answer_bad)) begin
+          if (answer_err && !answer_bad) report_owed[answer_job] = 1'b1;
+          if (answer_ctx == ctx_t'(target_ctx) && ctx_out[target_ctx] == 1) begin
+            target_lasts++;
+            if (answer_err && !answer_bad) target_last_errors++;
+            if (answer_bad) target_last_drops++;
+          end
+        end
+      end
+    end
+  end
+
   task automatic check(input bit ok, input string what);
     checks++;
     if (!ok) begin
@@ -431,6 +633,109 @@ module tb_mem;
     g_wr[5].u_client.err_jobs = '0;
   endtask
 
+  // Limited runs of the one client that serves the target context
+  function automatic bit run_done(input bit is_write, input int client);
+    if (!is_write) begin
+      return g_rd[5].u_client.requested >= g_rd[5].u_client.request_limit &&
+          g_rd[5].u_client.outstanding() == 0;
+    end
+    case (client)
+      3: begin
+        return g_wr[3].u_client.requested >= g_wr[3].u_client.request_limit &&
+            g_wr[3].u_client.outstanding() == 0;
+      end
+      default: begin
+        return g_wr[4].u_client.requested >= g_wr[4].u_client.request_limit &&
+            g_wr[4].u_client.outstanding() == 0;
+      end
+    endcase
+  endfunction
+
+  task automatic start_run(input bit is_write, input int client, input int unsigned requests,
+                           input longint unsigned base, input longint unsigned last_base);
+    if (!is_write) begin
+      g_rd[5].u_client.area_base = base;
+      g_rd[5].u_client.last_area_base = last_base;
+      g_rd[5].u_client.request_limit = requests;
+      g_rd[5].u_client.requested = 0;
+      g_rd[5].u_client.enable = 1;
+    end else if (client == 3) begin
+      g_wr[3].u_client.area_base[target_ctx] = base;
+      g_wr[3].u_client.last_area_base = last_base;
+      g_wr[3].u_client.request_limit = requests;
+      g_wr[3].u_client.requested = 0;
+      g_wr[3].u_client.enable = 1;
+    end else begin
+      g_wr[4].u_client.area_base[target_ctx] = base;
+      g_wr[4].u_client.last_area_base = last_base;
+      g_wr[4].u_client.request_limit = requests;
+      g_wr[4].u_client.requested = 0;
+      g_wr[4].u_client.enable = 1;
+    end
+  endtask
+
+  // Wait for every answer of the run, then for the target context and job to go quiet
+  task automatic settle_run(input string phase, input bit is_write, input int client,
+                            input int job);
+    int unsigned waited;
+    repeat (20000) begin
+      if (run_done(is_write, client)) break;
+      @(posedge clk);
+    end
+    check(run_done(is_write, client), $sformatf(
+          "%s: every transaction of context %0d answered", phase, target_ctx));
+    waited = 0;
+    while ((memstat.ctx_busy[target_ctx] || memstat.job_busy[job]) && waited < 64) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display(
+        "  %s: %0d answers ended context %0d so far (%0d failed, %0d dropped), quiet after %0d",
+        phase, target_lasts, target_ctx, target_last_errors, target_last_drops, waited);
+    check(!memstat.ctx_busy[target_ctx] && !memstat.job_busy[job], $sformatf(
+          "%s: context %0d and job %0d go quiet after their last answer and report",
+          phase,
+          target_ctx,
+          job
+          ));
+  endtask
+
+  // Results of the context cases
+  task automatic check_target(input string phase, input int unsigned runs, input bit reports);
+    check(status_failures == 0, $sformatf(
+          "%s: busy and idle cover every outstanding transaction and owed report (%0d misses)",
+          phase,
+          status_failures
+          ));
+    check(target_quiet_in_traffic > 0, $sformatf(
+          "%s: context %0d quiet while the port is busy (%0d cycles)",
+          phase,
+          target_ctx,
+          target_quiet_in_traffic
+          ));
+    check(target_last_errors + target_last_drops >= runs, $sformatf(
+          "%s: the last outstanding transaction of context %0d failed in every run (%0d of %0d)",
+          phase,
+          target_ctx,
+          target_last_errors + target_last_drops,
+          runs
+          ));
+    if (!reports) return;
+    check(target_report_waits > 0, $sformatf(
+          "%s: context %0d waited for reports with nothing outstanding (%0d cycles)",
+          phase,
+          target_ctx,
+          target_report_waits
+          ));
+    check(target_reports_in_traffic > 0, $sformatf(
+          "%s: reports of context %0d sent among other traffic (%0d of %0d)",
+          phase,
+          target_ctx,
+          target_reports_in_traffic,
+          target_reports
+          ));
+  endtask
+
   initial begin
     int unsigned run_seed;
     run_seed = 0;
@@ -557,6 +862,81 @@ module tb_mem;
         check(host_reports > 0, $sformatf("err_report: host errors reported (%0d)", host_reports));
         check(retired_waits > 0, $sformatf(
               "err_report: reports waited with nothing outstanding (%0d cycles)", retired_waits));
+      end
+
+      "ctx_read_err": begin
+        int rd_ctx[NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 5};
+        int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 3, 6, 7};
+        longint unsigned fail_base;
+        $display("  the last outstanding read of context 5 fails, among other contexts' traffic");
+        fix_contexts(rd_ctx, wr_ctx);
+        fail_base = READ_BASE + 4 * READ_AREA_BYTES;
+        u_axi_mem.err_range_en = 1;
+        u_axi_mem.err_lo = fail_base;
+        u_axi_mem.err_hi = fail_base + READ_AREA_BYTES - 1;
+        u_axi_mem.err_range_resp = AXI_RESP_SLVERR;
+        u_axi_mem.err_range_write_ids = '0;
+        u_axi_mem.r_delay[RD_REFC] = 150;
+
+        // Host errors and job 4 compete with the reports of context 5
+        g_rd[RD_HOST_CMD].u_client.area_base = fail_base;
+        g_rd[RD_REFC].u_client.max_outstanding = 5;
+        g_rd[RD_REFC].u_client.gap_pct = 30;
+        status_check_on = 1;
+        set_clients(1);
+        g_rd[RD_REFC].u_client.enable = 0;
+        repeat (300) @(posedge clk);
+
+        // Alternate runs that fail throughout with runs whose last read alone fails
+        for (int run = 0; run < 6; run++) begin
+          start_run(0, RD_REFC, 1 + $urandom % 6,
+                    (run % 2 == 0) ? READ_BASE + 5 * READ_AREA_BYTES : fail_base, fail_base);
+          settle_run($sformatf("ctx_read_err run %0d", run), 0, RD_REFC, RD_REFC);
+          repeat (20 + $urandom % 200) @(posedge clk);
+        end
+        drain("ctx_read_err");
+        status_check_on = 0;
+        check_clients("ctx_read_err");
+        check_target("ctx_read_err", 6, 1);
+      end
+
+      "ctx_write_err": begin
+        int rd_ctx[NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 6};
+        int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 3, 5, 7};
+        longint unsigned slot_base;
+        $display("  the last outstanding write of context 5 fails, among other contexts' traffic");
+        fix_contexts(rd_ctx, wr_ctx);
+        slot_base = DPB_BASE + 5 * 64'h10_0000;
+        u_axi_mem.err_range_en = 1;
+        u_axi_mem.err_lo = slot_base + 64'h8000;
+        u_axi_mem.err_hi = slot_base + 64'h8000 + 32 * 64 - 1;
+        u_axi_mem.err_range_resp = AXI_RESP_SLVERR;
+        u_axi_mem.err_range_read_ids = '0;
+        u_axi_mem.err_range_write_ids = 1 << WR_DBF_PIXEL;
+        u_axi_mem.b_delay[WR_DBF_PIXEL] = 150;
+
+        // Single read and write errors of any job compete with the reports of context 5
+        u_axi_mem.err_nth_read = 300;
+        u_axi_mem.err_nth_write = 200;
+        u_axi_mem.err_nth_resp = AXI_RESP_DECERR;
+        g_wr[WR_DBF_PIXEL].u_client.max_outstanding = 5;
+        status_check_on = 1;
+        set_clients(1);
+        g_wr[WR_DBF_PIXEL].u_client.enable = 0;
+        repeat (300) @(posedge clk);
+
+        // Alternate runs that fail throughout with runs whose last write alone fails
+        for (int run = 0; run < 6; run++) begin
+          start_run(1, WR_DBF_PIXEL, 1 + $urandom % 6,
+                    slot_base + ((run % 2 == 0) ? 64'h4000 : 64'h8000), slot_base + 64'h8000);
+          settle_run($sformatf("ctx_write_err run %0d", run), 1, WR_DBF_PIXEL, 8 + WR_DBF_PIXEL);
+          repeat (20 + $urandom % 200) @(posedge clk);
+        end
+        drain("ctx_write_err");
+        status_check_on = 0;
+        check_clients("ctx_write_err");
+        check_memory("ctx_write_err");
+        check_target("ctx_write_err", 6, 1);
       end
 
       default: begin

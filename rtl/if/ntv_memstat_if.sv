@@ -3,7 +3,8 @@ interface ntv_memstat_if;
   import ntv_pkg::*;
 
   // Error responses: one pulse per job with an error since its last report,
-  // host errors separately. job_busy stays high until that report has gone out.
+  // host errors separately. job_busy of the job and ctx_busy of its context
+  // stay high until that report has gone out.
   logic err_valid;
   ctx_t err_ctx;
   job_t err_job;

@@ -43,7 +43,11 @@ module ntv_mem_check
     input addr_t cpl_base,
     input logic [31:0] cpl_bytes,
     input logic guard_fault,
-    input logic wr_second_beat
+    input logic wr_second_beat,
+    input logic err_valid,
+    input logic err_host,
+    input ctx_t err_ctx,
+    input logic [NUM_CTX-1:0] ctx_busy
 );
 
   // Set by a test that plants an illegal write on purpose
@@ -209,6 +213,13 @@ module ntv_mem_check
   a_write_guard :
   assert property (@(posedge clk) disable iff (!rst_n) guard_fault |-> guard_expected);
 
+  // A context is busy in the cycle before each error report of its jobs
+  for (genvar c = 0; c < NUM_CTX; c++) begin : g_ctx
+    a_ctx_report_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !ctx_busy[c] |=> !(err_valid && !err_host && err_ctx == CTX_W'(c)));
+  end
+
   // Unused inputs
   logic unused;
   assign unused = ^{m_axi_rlast, wr_req_last};
@@ -254,5 +265,9 @@ bind ntv_mem ntv_mem_check u_mem_check (
     .cpl_base(ctxtab.cpl_base),
     .cpl_bytes(ctxtab.cpl_bytes),
     .guard_fault(memstat.guard_fault),
-    .wr_second_beat(u_wr.second_beat)
+    .wr_second_beat(u_wr.second_beat),
+    .err_valid(memstat.err_valid),
+    .err_host(memstat.err_host),
+    .err_ctx(memstat.err_ctx),
+    .ctx_busy(memstat.ctx_busy)
 );

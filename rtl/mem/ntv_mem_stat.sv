@@ -48,6 +48,7 @@ module ntv_mem_stat
   logic [NUM_CTX-1:0][COUNT_W-1:0] ctx_count;
   logic [COUNT_W-1:0] total_count;
   logic [NUM_JOBS-1:0] pending;
+  logic [NUM_CTX-1:0] ctx_reporting;
 
   // Host transactions count only towards idle
   logic rd_up;
@@ -97,7 +98,7 @@ module ntv_mem_stat
           (err_valid && !err_host && err_job == JOB_W'(i));
     end
     for (int i = 0; i < NUM_CTX; i++) begin
-      ctx_busy[i] = (ctx_count[i] != '0);
+      ctx_busy[i] = (ctx_count[i] != '0) || ctx_reporting[i];
     end
   end
   assign idle = (total_count == '0);
@@ -112,6 +113,20 @@ module ntv_mem_stat
   logic [NUM_JOBS-1:0] report;
   logic report_any;
   job_t report_job;
+
+  // A context stays busy until the error reports of its jobs have gone out, so that a fence that
+  // waits for ctx_busy also takes the reports of the transactions it waited for.
+  always_comb begin
+    ctx_reporting = '0;
+    for (int i = 0; i < NUM_JOBS; i++) begin
+      if (pending[i]) begin
+        ctx_reporting[pending_ctx[i]] = 1'b1;
+      end
+    end
+    if (err_valid && !err_host) begin
+      ctx_reporting[err_ctx] = 1'b1;
+    end
+  end
 
   assign rd_job_err = rd_finish_valid && rd_finish_err && !rd_finish_host;
   assign wr_job_err = wr_finish_valid && wr_finish_err && !wr_finish_host;
