@@ -34,6 +34,6 @@ A burst that passes is issued on AW, and its data follows on W in AW order. A bu
 Status
 ------
 
-``ntv_mem_stat`` counts outstanding transactions per job and per context from the cycle after a request (for a write, its first beat) is taken through the cycle in which its client gets the last response. Command fetch and completion writes count only towards ``idle``. Error responses set a pending bit per job, and one pending job (host errors first) is reported on ``memstat.err_valid`` per cycle. Several errors of one job before its report give one report, which is all the host needs to end the job with BUS_ERROR.
+``ntv_mem_stat`` counts outstanding transactions per job and per context from the cycle after a request (for a write, its first beat) is taken through the cycle in which its client gets the last response. For a write that the guard drops, that is the cycle after ``guard_fault`` pulses. Command fetch and completion writes count only towards ``idle``. Error responses set a pending bit per job, and one pending job (host errors first) is reported on ``memstat.err_valid`` per cycle. Several errors of one job before its report give one report, which is all the host needs to end the job with BUS_ERROR.
 
 ``job_busy`` of a job and ``ctx_busy`` of its context stay high while an error of the job has not yet been reported, and during its report cycle. The host therefore cannot retire a job before it has seen its error, and a context fence that waits for ``ctx_busy`` to fall has already taken the report of every transaction it waited for. The bound assertion ``a_ctx_report_busy`` checks that ``ctx_busy`` of the context is high in the cycle before each report.

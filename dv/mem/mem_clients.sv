@@ -164,6 +164,7 @@ module mem_wr_client
   int ctx_fixed = -1;  // context of every burst, random when negative
   int unsigned request_limit = 0;  // bursts of a limited run, none when zero
   longint unsigned last_area_base = 0;  // area of the last burst of a limited run, when set
+  bit last_bad = 0;  // the last burst of a limited run goes to bad_addr
 
   // Results
   int unsigned issued = 0;
@@ -253,6 +254,7 @@ module mem_wr_client
           (pending.size() + 1 < max_outstanding) && ($urandom % 100 >= gap_pct)) begin
         requested++;
         ctx = (ctx_fixed < 0) ? ctx_t'($urandom) : ctx_t'(ctx_fixed);
+        if (requested == request_limit && last_bad) plant_bad = 1;
         current.bad = plant_bad;
         current.ctx = ctx;
         current.addr = plant_bad ? bad_addr :

@@ -771,7 +771,6 @@ module tb_mem;
 
       "guard": begin
         $display("  a write outside its context is dropped and answered with an error");
-        busy_check_on = 0;
         u_dut.u_mem_check.guard_expected = 1;
         run_traffic(1000);
         g_wr[2].u_client.bad_addr  = BAD_ADDR;
@@ -937,6 +936,37 @@ module tb_mem;
         check_clients("ctx_write_err");
         check_memory("ctx_write_err");
         check_target("ctx_write_err", 6, 1);
+      end
+
+      "ctx_guard_drop": begin
+        int rd_ctx[NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 6};
+        int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 5, 6, 7};
+        $display("  the last outstanding write of context 5 is dropped by the write guard");
+        fix_contexts(rd_ctx, wr_ctx);
+        u_dut.u_mem_check.guard_expected = 1;
+        g_wr[WR_MVP_MOTION].u_client.bad_addr = BAD_ADDR;
+        g_wr[WR_MVP_MOTION].u_client.last_bad = 1;
+        g_wr[WR_MVP_MOTION].u_client.max_outstanding = 5;
+        status_check_on = 1;
+        set_clients(1);
+        g_wr[WR_MVP_MOTION].u_client.enable = 0;
+        repeat (300) @(posedge clk);
+        for (int run = 0; run < 4; run++) begin
+          start_run(1, WR_MVP_MOTION, 1 + $urandom % 5, DPB_BASE + 5 * 64'h10_0000, 0);
+          settle_run($sformatf("ctx_guard_drop run %0d", run), 1, WR_MVP_MOTION, 8 + WR_MVP_MOTION);
+          repeat (20 + $urandom % 200) @(posedge clk);
+        end
+        drain("ctx_guard_drop");
+        status_check_on = 0;
+        check_clients("ctx_guard_drop");
+        check_memory("ctx_guard_drop");
+        check(g_wr[WR_MVP_MOTION].u_client.dropped_seen == 4 && target_last_drops == 4, $sformatf(
+              "ctx_guard_drop: every run ended with a dropped write (%0d answered, %0d last)",
+              g_wr[WR_MVP_MOTION].u_client.dropped_seen,
+              target_last_drops
+              ));
+        check(guard_pulses == 4, $sformatf("ctx_guard_drop: 4 guard faults (%0d)", guard_pulses));
+        check_target("ctx_guard_drop", 4, 0);
       end
 
       default: begin

@@ -91,17 +91,46 @@ module ntv_mem_stat
     end
   end
 
+  // The client of a dropped write gets its error response in the cycle after the drop leaves the
+  // counts, so the drop keeps its job and context busy, and idle low, for that cycle.
+  logic drop_answer;
+  logic drop_answer_host;
+  ctx_t drop_answer_ctx;
+  job_t drop_answer_job;
+  logic drop_answer_counted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_answer <= 1'b0;
+      drop_answer_host <= 1'b0;
+    end else begin
+      drop_answer <= wr_drop_valid;
+      drop_answer_host <= wr_drop_host;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (wr_drop_valid) begin
+      drop_answer_ctx <= wr_drop_ctx;
+      drop_answer_job <= wr_drop_job;
+    end
+  end
+
+  assign drop_answer_counted = drop_answer && !drop_answer_host;
+
   // A job stays busy until its error report has gone out, so it cannot retire before the host sees it
   always_comb begin
     for (int i = 0; i < NUM_JOBS; i++) begin
       job_busy[i] = (job_count[i] != '0) || pending[i] ||
+          (drop_answer_counted && drop_answer_job == JOB_W'(i)) ||
           (err_valid && !err_host && err_job == JOB_W'(i));
     end
     for (int i = 0; i < NUM_CTX; i++) begin
-      ctx_busy[i] = (ctx_count[i] != '0) || ctx_reporting[i];
+      ctx_busy[i] = (ctx_count[i] != '0) || ctx_reporting[i] ||
+          (drop_answer_counted && drop_answer_ctx == CTX_W'(i));
     end
   end
-  assign idle = (total_count == '0);
+  assign idle = (total_count == '0) && !drop_answer;
 
   // Collect errors per job so that no report is lost when several arrive together
   logic [NUM_JOBS-1:0] pending_write;
