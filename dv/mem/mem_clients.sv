@@ -162,6 +162,7 @@ module mem_wr_client
   bit plant_bad = 0;  // next burst goes below its area
   longint unsigned bad_addr = 0;
   int ctx_fixed = -1;  // context of every burst, random when negative
+  int job_fixed = -1;  // job of every burst, 8 + CLIENT when negative
   int unsigned request_limit = 0;  // bursts of a limited run, none when zero
   longint unsigned last_area_base = 0;  // area of the last burst of a limited run, when set
   bit last_bad = 0;  // the last burst of a limited run goes to bad_addr
@@ -261,7 +262,7 @@ module mem_wr_client
             ((requested == request_limit && last_area_base != 0) ? last_area_base :
             area_base[ctx]) + longint'(($urandom % area_bursts) * 64);
         plant_bad = 0;
-        current.job = job_t'(8 + CLIENT);
+        current.job = (job_fixed < 0) ? job_t'(8 + CLIENT) : job_t'(job_fixed);
         for (int i = 0; i < 16; i++) current.data[32*i+:32] = $urandom;
         current.strb = ($urandom % 4 == 0) ? {$urandom, $urandom} : '1;
         port.req_valid <= 1'b1;

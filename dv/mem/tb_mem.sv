@@ -184,8 +184,8 @@ module tb_mem;
         end
       end
       for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
-        if (wr_pending(c) > 0 && !memstat.job_busy[8+c]) begin
-          $error("job %0d has writes outstanding but is not busy", 8 + c);
+        if (wr_pending(c) > 0 && !memstat.job_busy[wr_job(c)]) begin
+          $error("job %0d has writes outstanding but is not busy", wr_job(c));
           failures++;
         end
       end
@@ -254,6 +254,19 @@ module tb_mem;
     endcase
   endfunction
 
+  function automatic int unsigned wr_job(int c);
+    int fixed;
+    case (c)
+      0: fixed = g_wr[0].u_client.job_fixed;
+      1: fixed = g_wr[1].u_client.job_fixed;
+      2: fixed = g_wr[2].u_client.job_fixed;
+      3: fixed = g_wr[3].u_client.job_fixed;
+      4: fixed = g_wr[4].u_client.job_fixed;
+      default: fixed = g_wr[5].u_client.job_fixed;
+    endcase
+    return (fixed < 0) ? 8 + c : fixed;
+  endfunction
+
   // Client views by index
   function automatic int unsigned rd_ctx_pending(int c, ctx_t ctx);
     case (c)
@@ -300,10 +313,12 @@ module tb_mem;
     endcase
   endfunction
 
-  // Give every client one context; a job then belongs to exactly one context
+  // Give every client one context and every write client a job. A job then belongs to one
+  // context, and a write client that takes the job of a read client takes its context too.
   int job_ctx[NUM_JOBS];
 
-  task automatic fix_contexts(input int rd_ctx[NUM_RD_CLIENTS], input int wr_ctx[NUM_WR_CLIENTS]);
+  task automatic fix_contexts(input int rd_ctx[NUM_RD_CLIENTS], input int wr_ctx[NUM_WR_CLIENTS],
+                              input int wr_jobs[NUM_WR_CLIENTS]);
     g_rd[0].u_client.ctx_fixed = rd_ctx[0];
     g_rd[1].u_client.ctx_fixed = rd_ctx[1];
     g_rd[2].u_client.ctx_fixed = rd_ctx[2];
@@ -316,9 +331,22 @@ module tb_mem;
     g_wr[3].u_client.ctx_fixed = wr_ctx[3];
     g_wr[4].u_client.ctx_fixed = wr_ctx[4];
     g_wr[5].u_client.ctx_fixed = wr_ctx[5];
+    g_wr[0].u_client.job_fixed = wr_jobs[0];
+    g_wr[1].u_client.job_fixed = wr_jobs[1];
+    g_wr[2].u_client.job_fixed = wr_jobs[2];
+    g_wr[3].u_client.job_fixed = wr_jobs[3];
+    g_wr[4].u_client.job_fixed = wr_jobs[4];
+    g_wr[5].u_client.job_fixed = wr_jobs[5];
     for (int j = 0; j < NUM_JOBS; j++) job_ctx[j] = -1;
     for (int c = 1; c < NUM_RD_CLIENTS; c++) job_ctx[c] = rd_ctx[c];
-    for (int c = 1; c < NUM_WR_CLIENTS; c++) job_ctx[8+c] = wr_ctx[c];
+    for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
+      if (job_ctx[wr_job(c)] >= 0 && job_ctx[wr_job(c)] != wr_ctx[c]) begin
+        $error("write client %0d: job %0d already belongs to context %0d", c, wr_job(c),
+               job_ctx[wr_job(c)]);
+        failures++;
+      end
+      job_ctx[wr_job(c)] = wr_ctx[c];
+    end
   endtask
 
   // Status against the client view. A context or job is busy while it has a transaction taken
@@ -335,6 +363,11 @@ module tb_mem;
   int unsigned target_reports = 0;
   int unsigned target_reports_in_traffic = 0;
   int unsigned target_quiet_in_traffic = 0;
+  bit target_timing = 0;
+  job_t target_timed_job;
+  longint unsigned target_answer_cycle;
+  longint unsigned report_delay_min = 0;
+  longint unsigned report_delay_max = 0;
 
   task automatic status_fail(input string what);
     status_failures++;
@@ -366,7 +399,7 @@ module tb_mem;
       end
       for (int j = 0; j < NUM_JOBS; j++) job_out[j] = 0;
       for (int c = 1; c < NUM_RD_CLIENTS; c++) job_out[c] = rd_pending(c);
-      for (int c = 1; c < NUM_WR_CLIENTS; c++) job_out[8+c] = wr_pending(c);
+      for (int c = 1; c < NUM_WR_CLIENTS; c++) job_out[wr_job(c)] += wr_pending(c);
 
       // Work out which contexts and jobs must be busy
       report   = memstat.err_valid && !memstat.err_host;
@@ -424,6 +457,13 @@ module tb_mem;
 
       // Record what happened to the target context
       if (ctx_out[target_ctx] == 0 && ctx_need[target_ctx]) target_report_waits++;
+      if (report && target_timing && memstat.err_job == target_timed_job) begin
+        longint unsigned delay;
+        delay = u_axi_mem.cycle - target_answer_cycle;
+        if (report_delay_max == 0 || delay < report_delay_min) report_delay_min = delay;
+        if (delay > report_delay_max) report_delay_max = delay;
+        target_timing = 0;
+      end
       if (report && job_ctx[memstat.err_job] == int'(target_ctx)) begin
         target_reports++;
         if (total != 0) target_reports_in_traffic++;
@@ -432,25 +472,36 @@ module tb_mem;
         target_quiet_in_traffic++;
       end
 
-      // Clear the job just reported, then note the errors answered in this cycle
+      // Clear the job just reported, then note the errors answered in this cycle. Time the
+      // report of a last error of the target that no earlier error of its job shares.
       if (report) report_owed[memstat.err_job] = 1'b0;
       for (int c = 1; c < NUM_RD_CLIENTS; c++) begin
         if (rd_answering(c, answer_ctx, answer_job, answer_err)) begin
-          if (answer_err) report_owed[answer_job] = 1'b1;
           if (answer_ctx == ctx_t'(target_ctx) && ctx_out[target_ctx] == 1) begin
             target_lasts++;
             if (answer_err) target_last_errors++;
+            if (answer_err && !report_owed[answer_job]) begin
+              target_timing = 1;
+              target_timed_job = answer_job;
+              target_answer_cycle = u_axi_mem.cycle;
+            end
           end
+          if (answer_err) report_owed[answer_job] = 1'b1;
         end
       end
       for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
         if (wr_answering(c, answer_ctx, answer_job, answer_err, answer_bad)) begin
-          if (answer_err && !answer_bad) report_owed[answer_job] = 1'b1;
           if (answer_ctx == ctx_t'(target_ctx) && ctx_out[target_ctx] == 1) begin
             target_lasts++;
             if (answer_err && !answer_bad) target_last_errors++;
             if (answer_bad) target_last_drops++;
+            if (answer_err && !answer_bad && !report_owed[answer_job]) begin
+              target_timing = 1;
+              target_timed_job = answer_job;
+              target_answer_cycle = u_axi_mem.cycle;
+            end
           end
+          if (answer_err && !answer_bad) report_owed[answer_job] = 1'b1;
         end
       end
     end
@@ -702,6 +753,10 @@ module tb_mem;
 
   // Results of the context cases
   task automatic check_target(input string phase, input int unsigned runs, input bit reports);
+    $display("  %s: context %0d had %0d reports, %0d cycles with only a report to wait for", phase,
+             target_ctx, target_reports, target_report_waits);
+    $display("  %s: last reports of context %0d sent %0d to %0d cycles after their answer", phase,
+             target_ctx, report_delay_min, report_delay_max);
     check(status_failures == 0, $sformatf(
           "%s: busy and idle cover every outstanding transaction and owed report (%0d misses)",
           phase,
@@ -721,6 +776,13 @@ module tb_mem;
           runs
           ));
     if (!reports) return;
+    check(report_delay_max > report_delay_min, $sformatf(
+          "%s: other reports delayed some of context %0d (%0d to %0d cycles after the answer)",
+          phase,
+          target_ctx,
+          report_delay_min,
+          report_delay_max
+          ));
     check(target_report_waits > 0, $sformatf(
           "%s: context %0d waited for reports with nothing outstanding (%0d cycles)",
           phase,
@@ -865,20 +927,27 @@ module tb_mem;
 
       "ctx_read_err": begin
         int rd_ctx[NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 5};
-        int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 3, 6, 7};
+        int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 3, 4, 7};
+        int wr_jobs[NUM_WR_CLIENTS] = '{-1, 1, 2, 3, 4, -1};
         longint unsigned fail_base;
         $display("  the last outstanding read of context 5 fails, among other contexts' traffic");
-        fix_contexts(rd_ctx, wr_ctx);
+        fix_contexts(rd_ctx, wr_ctx, wr_jobs);
         fail_base = READ_BASE + 4 * READ_AREA_BYTES;
+
+        // Fail reads from the fail area up, and every write of the host and of jobs 1 to 4. A write
+        // error of the host or of a lower job can meet the last read error of context 5.
         u_axi_mem.err_range_en = 1;
         u_axi_mem.err_lo = fail_base;
-        u_axi_mem.err_hi = fail_base + READ_AREA_BYTES - 1;
+        u_axi_mem.err_hi = CPL_BASE + 64'hFFF;
         u_axi_mem.err_range_resp = AXI_RESP_SLVERR;
         u_axi_mem.err_range_write_ids = '0;
+        for (int c = 0; c <= 4; c++) u_axi_mem.err_range_write_ids[c] = 1'b1;
         u_axi_mem.r_delay[RD_REFC] = 150;
-
-        // Host errors and job 4 compete with the reports of context 5
         g_rd[RD_HOST_CMD].u_client.area_base = fail_base;
+        g_wr[1].u_client.max_outstanding = 16;
+        g_wr[2].u_client.max_outstanding = 16;
+        g_wr[3].u_client.max_outstanding = 16;
+        g_wr[4].u_client.max_outstanding = 16;
         g_rd[RD_REFC].u_client.max_outstanding = 5;
         g_rd[RD_REFC].u_client.gap_pct = 30;
         status_check_on = 1;
@@ -887,37 +956,39 @@ module tb_mem;
         repeat (300) @(posedge clk);
 
         // Alternate runs that fail throughout with runs whose last read alone fails
-        for (int run = 0; run < 6; run++) begin
+        for (int run = 0; run < 20; run++) begin
           start_run(0, RD_REFC, 1 + $urandom % 6,
-                    (run % 2 == 0) ? READ_BASE + 5 * READ_AREA_BYTES : fail_base, fail_base);
+                    (run % 2 == 0) ? READ_BASE + 2 * READ_AREA_BYTES : fail_base, fail_base);
           settle_run($sformatf("ctx_read_err run %0d", run), 0, RD_REFC, RD_REFC);
           repeat (20 + $urandom % 200) @(posedge clk);
         end
         drain("ctx_read_err");
         status_check_on = 0;
         check_clients("ctx_read_err");
-        check_target("ctx_read_err", 6, 1);
+        check_target("ctx_read_err", 20, 1);
       end
 
       "ctx_write_err": begin
         int rd_ctx[NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 6};
         int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 3, 5, 7};
+        int wr_jobs[NUM_WR_CLIENTS] = '{-1, -1, -1, -1, -1, -1};
         longint unsigned slot_base;
         $display("  the last outstanding write of context 5 fails, among other contexts' traffic");
-        fix_contexts(rd_ctx, wr_ctx);
+        fix_contexts(rd_ctx, wr_ctx, wr_jobs);
         slot_base = DPB_BASE + 5 * 64'h10_0000;
+
+        // Fail every read and the writes of context 5 to its fail area. A read error of the host
+        // or of a lower job can meet the last write error of context 5.
         u_axi_mem.err_range_en = 1;
-        u_axi_mem.err_lo = slot_base + 64'h8000;
+        u_axi_mem.err_lo = READ_BASE;
         u_axi_mem.err_hi = slot_base + 64'h8000 + 32 * 64 - 1;
         u_axi_mem.err_range_resp = AXI_RESP_SLVERR;
-        u_axi_mem.err_range_read_ids = '0;
         u_axi_mem.err_range_write_ids = 1 << WR_DBF_PIXEL;
         u_axi_mem.b_delay[WR_DBF_PIXEL] = 150;
-
-        // Single read and write errors of any job compete with the reports of context 5
-        u_axi_mem.err_nth_read = 300;
-        u_axi_mem.err_nth_write = 200;
-        u_axi_mem.err_nth_resp = AXI_RESP_DECERR;
+        g_rd[1].u_client.max_outstanding = 16;
+        g_rd[2].u_client.max_outstanding = 16;
+        g_rd[3].u_client.max_outstanding = 16;
+        g_rd[4].u_client.max_outstanding = 16;
         g_wr[WR_DBF_PIXEL].u_client.max_outstanding = 5;
         status_check_on = 1;
         set_clients(1);
@@ -925,9 +996,9 @@ module tb_mem;
         repeat (300) @(posedge clk);
 
         // Alternate runs that fail throughout with runs whose last write alone fails
-        for (int run = 0; run < 6; run++) begin
+        for (int run = 0; run < 20; run++) begin
           start_run(1, WR_DBF_PIXEL, 1 + $urandom % 6,
-                    slot_base + ((run % 2 == 0) ? 64'h4000 : 64'h8000), slot_base + 64'h8000);
+                    slot_base + ((run % 2 == 0) ? 64'hC000 : 64'h8000), slot_base + 64'h8000);
           settle_run($sformatf("ctx_write_err run %0d", run), 1, WR_DBF_PIXEL, 8 + WR_DBF_PIXEL);
           repeat (20 + $urandom % 200) @(posedge clk);
         end
@@ -935,14 +1006,15 @@ module tb_mem;
         status_check_on = 0;
         check_clients("ctx_write_err");
         check_memory("ctx_write_err");
-        check_target("ctx_write_err", 6, 1);
+        check_target("ctx_write_err", 20, 1);
       end
 
       "ctx_guard_drop": begin
-        int rd_ctx[NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 6};
-        int wr_ctx[NUM_WR_CLIENTS] = '{0, 1, 2, 5, 6, 7};
+        int rd_ctx [NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 6};
+        int wr_ctx [NUM_WR_CLIENTS] = '{0, 1, 2, 5, 6, 7};
+        int wr_jobs[NUM_WR_CLIENTS] = '{-1, -1, -1, -1, -1, -1};
         $display("  the last outstanding write of context 5 is dropped by the write guard");
-        fix_contexts(rd_ctx, wr_ctx);
+        fix_contexts(rd_ctx, wr_ctx, wr_jobs);
         u_dut.u_mem_check.guard_expected = 1;
         g_wr[WR_MVP_MOTION].u_client.bad_addr = BAD_ADDR;
         g_wr[WR_MVP_MOTION].u_client.last_bad = 1;
