@@ -49,6 +49,10 @@ bit [NUM_CTX-1:0] fe_hold = '0;  // results of these contexts wait
 int unsigned fe_fence_count = 0;
 int unsigned fe_fence_wait = 0;
 int fe_fence_ctx = -1;
+longint unsigned fe_fence_start = 0;  // simulation times of the last fence
+longint unsigned fe_fence_end = 0;
+job_t fe_job_of[longint];  // job number of each tag that reached the front end
+int fe_pics_of[longint];  // PIC entries of a tag, where a case fixes them
 
 function automatic void fe_error(string text);
   $error("front end model: %s", text);
@@ -69,6 +73,7 @@ function automatic void fe_finish(fe_job_t job_info, job_t number);
     JOB_FLUSH: entry.pics = 1 + $urandom % 3;
     default: entry.pics = 0;
   endcase
+  if (fe_pics_of.exists(job_info.tag)) entry.pics = fe_pics_of[job_info.tag];
   fe_pending.push_back(entry);
 endfunction
 
@@ -101,6 +106,7 @@ always @(posedge clk) begin
           end
           fe_cur = expect_job;
           fe_cur_job = stream.job.job;
+          fe_job_of[expect_job.tag] = stream.job.job;
           if (expect_job.kind == JOB_DECODE && expect_job.length > 0) begin
             fe_in_data = 1;
             fe_got = 0;
@@ -224,6 +230,7 @@ always @(posedge clk) begin
       fe_fenced[ctxrst.ctx] = 1'b1;
       fe_fence_count++;
       fe_fence_ctx = int'(ctxrst.ctx);
+      fe_fence_start = $time;
       fe_fence_wait = 0;
       for (int i = fe_pending.size() - 1; i >= 0; i--) begin
         if (fe_pending[i].ctx == int'(ctxrst.ctx)) fe_pending.delete(i);
@@ -241,6 +248,7 @@ always @(posedge clk) begin
     ctxrst.dpb_done <= 1'b0;
     ctxrst.mbsyn_done <= 1'b0;
     ctxrst.be_done <= 1'b0;
+    if (fe_fenced != '0) fe_fence_end = $time;
     fe_fenced = '0;
   end
 end

@@ -221,6 +221,109 @@ always @(negedge clk) begin
       !rd_port[RD_HOST_CMD].req_ready;
 end
 
+// True while the stand-in front end holds the result of a tag
+function automatic bit fe_waiting(input longint tag);
+  foreach (fe_pending[i]) begin
+    if (fe_pending[i].tag == tag) return 1;
+  end
+  return 0;
+endfunction
+
+// Every reference read (or pixel write) of a DECODE of context 1 is answered SLVERR, the last one
+// well after the fence has begun. A DECODE of context 1 written during the fence must run and end
+// OK with its picture, after exactly one fence.
+task automatic bus_error_last(input string phase, input bit writes);
+  longint failing_tag;
+  longint later_tag;
+  int unsigned issued;
+  int unsigned responses;
+  int unsigned errors;
+  int unsigned later_pics;
+  longint unsigned first_start;
+  longint unsigned first_end;
+  bit fenced_at_submit;
+  drv_init(CMD_BASE, 32, CPL_BASE, 32);
+  u_axi_mem.lat_min = 1;
+  u_axi_mem.lat_max = 20;
+  if (writes) u_axi_mem.b_delay[WR_DBF_PIXEL] = 400 + $urandom % 301;
+  else u_axi_mem.r_delay[RD_REFC] = 400 + $urandom % 301;
+  fe_conceal_pct = 0;
+  fork
+    drv_cpl_monitor();
+  join_none
+  h_open(1);
+  h_open(2);
+  while (drv_dones.size() < 2) @(posedge clk);
+
+  // Stream the failing DECODE, and hold its result as a running picture would
+  fe_hold[1] = 1'b1;
+  failing_tag = next_tag;
+  h_decode(1, 700, ST_BUS_ERROR);
+  h_decode(2, 900, ST_OK);
+  while (!fe_waiting(failing_tag)) @(posedge clk);
+
+  // Issue the job's back-end traffic into a failing region until the fence begins
+  back_ctx = ctx_t'(1);
+  back_job = fe_job_of[failing_tag];
+  u_axi_mem.err_range_en = 1;
+  u_axi_mem.err_lo = dpb_of(1);
+  u_axi_mem.err_hi = dpb_of(1) + 64'hF_FFFF;
+  u_axi_mem.err_range_resp = AXI_RESP_SLVERR;
+  u_axi_mem.err_range_read_ids = writes ? '0 : 16'(1 << RD_REFC);
+  u_axi_mem.err_range_write_ids = writes ? 16'(1 << WR_DBF_PIXEL) : '0;
+  issued = 0;
+  while (issued < 16 && !ctxrst.req) begin
+    if (writes) pixel_write(addr_t'(dpb_of(1) + longint'(issued) * 64));
+    else ref_read(addr_t'(dpb_of(1) + longint'(issued) * 64));
+    issued++;
+    repeat (16) @(posedge clk);
+  end
+  $display("  %0d %s issued for tag %0d", issued, writes ? "pixel writes" : "reference reads",
+           failing_tag);
+
+  // Write the next DECODE of context 1 once the first error response is in
+  while ((writes ? pixel_errors : ref_errors) == 0) @(posedge clk);
+  later_tag = next_tag;
+  fe_pics_of[later_tag] = 1;
+  h_decode(1, 500, ST_OK);
+  fenced_at_submit = ctxrst.req && (ctxrst.ctx == ctx_t'(1));
+  h_decode(2, 300, ST_OK);
+
+  // Release the held result once the fence has dropped it
+  while (fe_fence_count == 0) @(posedge clk);
+  first_start = fe_fence_start;
+  while (ctxrst.req) @(posedge clk);
+  first_end = $time;
+  fe_hold[1] = 1'b0;
+  $display("  fence of context 1 from time %0d to %0d, last response at %0d", first_start,
+           first_end, back_last_response);
+
+  wait_done(phase, 400000);
+  responses = writes ? pixel_responses : ref_responses;
+  errors = writes ? pixel_errors : ref_errors;
+  later_pics = 0;
+  foreach (drv_pics[i]) begin
+    if (drv_pics[i].ctx == 1 && drv_pics[i].tag == later_tag) later_pics++;
+  end
+  check(responses == issued && errors == issued, $sformatf(
+        "%s: all %0d transactions answered SLVERR (%0d responses, %0d errors)", phase, issued,
+        responses, errors));
+  check(back_last_response > first_start && back_last_response < first_end, $sformatf(
+        "%s: the fence waited for the last response", phase));
+  check(fenced_at_submit, $sformatf("%s: tag %0d written while the fence waited", phase, later_tag));
+  check(fe_fence_count == 1 && fe_fence_ctx == 1, $sformatf(
+        "%s: one fence, on context 1 (%0d)", phase, fe_fence_count));
+  check(later_pics == 1, $sformatf("%s: tag %0d output its picture (%0d PIC entries)", phase,
+                                 later_tag, later_pics));
+
+  // Close both contexts
+  u_axi_mem.err_range_en = 0;
+  h_simple(JOB_CLOSE, 1, ST_OK);
+  h_simple(JOB_CLOSE, 2, ST_OK);
+  wait_done({phase, " close"}, 100000);
+  check_common(phase);
+endtask
+
 initial begin
   int unsigned run_seed;
   logic [31:0] value;
@@ -492,6 +595,16 @@ initial begin
       check(drv_errors == 0 && fe_errors == 0, "bus_error_late: every DECODE ended BUS_ERROR");
     end
 
+    "bus_error_last_read": begin
+      $display("  SLVERR on the last outstanding reference read of a fenced context");
+      bus_error_last("bus_error_last_read", 1'b0);
+    end
+
+    "bus_error_last_write": begin
+      $display("  SLVERR on the last outstanding pixel write of a fenced context");
+      bus_error_last("bus_error_last_write", 1'b1);
+    end
+
     "fatal_guard": begin
       $display("  a pixel write outside every DPB is dropped and makes the block fatal");
       drv_init(CMD_BASE, 16, CPL_BASE, 16);
@@ -502,10 +615,10 @@ initial begin
       h_decode(0, 300);
       repeat (3000) @(posedge clk);
       u_mem.u_mem_check.guard_expected = 1;
-      stray_write(addr_t'(dpb_of(0) + 64'd18 * 64'h60_0000));
+      pixel_write(addr_t'(dpb_of(0) + 64'd18 * 64'h60_0000));
       fatal_case("fatal_guard", FATAL_WRITE_GUARD);
       drv_monitor_on = 0;
-      check(stray_responses == 1 && stray_errors == 1, "fatal_guard: the stray write got an error response");
+      check(pixel_responses == 1 && pixel_errors == 1, "fatal_guard: the stray write got an error response");
       check(u_axi_mem.mem_read8(dpb_of(0) + 64'd18 * 64'h60_0000) == 8'h00,
             "fatal_guard: the stray write never reached memory");
     end
@@ -744,7 +857,7 @@ initial begin
         repeat (delay) @(posedge clk);
 
         // Context 0 is not open, so the write guard drops this write and sets the fatal status
-        stray_write(addr_t'(dpb_of(0)));
+        pixel_write(addr_t'(dpb_of(0)));
         wait_status((1 << STATUS_IDLE_BIT) | (1 << STATUS_FATAL_BIT), 100000, ok);
         if (!ok) begin
           $display("  fatal at delay %0d: no fatal idle state", delay);
@@ -757,8 +870,8 @@ initial begin
             "fatal_wait: every waiting command read stayed offered (%0d of %0d)", stop_holds,
             stop_waits));
       check(bad_stops == 0, "fatal_wait: every run reached the fatal status and idle");
-      check(stray_responses == 131 && stray_errors == 131, $sformatf(
-            "fatal_wait: every stray write got an error response (%0d)", stray_errors));
+      check(pixel_responses == 131 && pixel_errors == 131, $sformatf(
+            "fatal_wait: every stray write got an error response (%0d)", pixel_errors));
     end
 
     default: begin

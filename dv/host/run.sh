@@ -3,7 +3,7 @@
 set -u
 build="${1:-build/host}"
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-cases="${CASES:-regs basic bad small_rings cpl_full bus_error bus_error_late fatal_guard fatal_cmd fatal_cpl drain reset_mid regs_locked enable_wait fatal_wait}"
+cases="${CASES:-regs basic bad small_rings cpl_full bus_error bus_error_late bus_error_last_read bus_error_last_write fatal_guard fatal_cmd fatal_cpl drain reset_mid regs_locked enable_wait fatal_wait}"
 seeds="${SEEDS:-1 2}"
 jobs="${JOBS:-2}"
 mkdir -p "$build"

@@ -130,7 +130,7 @@ module tb_host;
 
   // Idle clients of the other units
   for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_idle
-    if (c != RD_HOST_CMD && c != RD_HOST_DMA) begin : g_tie
+    if (c != RD_HOST_CMD && c != RD_HOST_DMA && c != RD_REFC) begin : g_tie
       assign rd_port[c].req_valid = 1'b0;
       assign rd_port[c].req_addr  = '0;
       assign rd_port[c].req_ctx   = '0;
@@ -138,44 +138,80 @@ module tb_host;
     end
   end
 
-  // A stray pixel write for the write guard case
-  logic stray_valid = 1'b0;
-  logic stray_last = 1'b0;
-  addr_t stray_addr = '0;
-  int unsigned stray_responses = 0;
-  int unsigned stray_errors = 0;
+  // Stand-in back end: reference reads and pixel writes of one job
+  logic ref_valid = 1'b0;
+  addr_t ref_addr = '0;
+  ctx_t back_ctx = '0;
+  job_t back_job = '0;
+  int unsigned ref_responses = 0;
+  int unsigned ref_errors = 0;
+  longint unsigned back_last_response = 0;
 
-  assign wr_port[WR_DBF_PIXEL].req_valid = stray_valid;
-  assign wr_port[WR_DBF_PIXEL].req_addr  = stray_addr;
-  assign wr_port[WR_DBF_PIXEL].req_ctx   = '0;
-  assign wr_port[WR_DBF_PIXEL].req_job   = '0;
-  assign wr_port[WR_DBF_PIXEL].req_data  = '1;
-  assign wr_port[WR_DBF_PIXEL].req_strb  = '1;
-  assign wr_port[WR_DBF_PIXEL].req_last  = stray_last;
+  assign rd_port[RD_REFC].req_valid = ref_valid;
+  assign rd_port[RD_REFC].req_addr  = ref_addr;
+  assign rd_port[RD_REFC].req_ctx   = back_ctx;
+  assign rd_port[RD_REFC].req_job   = back_job;
 
   always @(posedge clk) begin
-    if (rst_n && wr_port[WR_DBF_PIXEL].rsp_valid) begin
-      stray_responses++;
-      if (wr_port[WR_DBF_PIXEL].rsp_err) stray_errors++;
+    if (rst_n && rd_port[RD_REFC].rsp_valid && rd_port[RD_REFC].rsp_last) begin
+      ref_responses++;
+      back_last_response = $time;
+      if (rd_port[RD_REFC].rsp_err) ref_errors++;
     end
   end
 
-  task automatic stray_write(input addr_t addr);
+  task automatic ref_read(input addr_t addr);
     bit take;
     @(posedge clk);
-    stray_addr  <= addr;
-    stray_valid <= 1'b1;
-    stray_last  <= 1'b0;
+    ref_addr  <= addr;
+    ref_valid <= 1'b1;
+    do begin
+      @(negedge clk);
+      take = rd_port[RD_REFC].req_ready;
+      @(posedge clk);
+    end while (!take);
+    ref_valid <= 1'b0;
+  endtask
+
+  // Pixel writes, also the stray write of the write guard cases
+  logic pixel_valid = 1'b0;
+  logic pixel_last = 1'b0;
+  addr_t pixel_addr = '0;
+  int unsigned pixel_responses = 0;
+  int unsigned pixel_errors = 0;
+
+  assign wr_port[WR_DBF_PIXEL].req_valid = pixel_valid;
+  assign wr_port[WR_DBF_PIXEL].req_addr  = pixel_addr;
+  assign wr_port[WR_DBF_PIXEL].req_ctx   = back_ctx;
+  assign wr_port[WR_DBF_PIXEL].req_job   = back_job;
+  assign wr_port[WR_DBF_PIXEL].req_data  = '1;
+  assign wr_port[WR_DBF_PIXEL].req_strb  = '1;
+  assign wr_port[WR_DBF_PIXEL].req_last  = pixel_last;
+
+  always @(posedge clk) begin
+    if (rst_n && wr_port[WR_DBF_PIXEL].rsp_valid) begin
+      pixel_responses++;
+      back_last_response = $time;
+      if (wr_port[WR_DBF_PIXEL].rsp_err) pixel_errors++;
+    end
+  end
+
+  task automatic pixel_write(input addr_t addr);
+    bit take;
+    @(posedge clk);
+    pixel_addr  <= addr;
+    pixel_valid <= 1'b1;
+    pixel_last  <= 1'b0;
     for (int beat = 0; beat < 2; beat++) begin
       do begin
         @(negedge clk);
         take = wr_port[WR_DBF_PIXEL].req_ready;
         @(posedge clk);
       end while (!take);
-      stray_last <= 1'b1;
+      pixel_last <= 1'b1;
     end
-    stray_valid <= 1'b0;
-    stray_last  <= 1'b0;
+    pixel_valid <= 1'b0;
+    pixel_last  <= 1'b0;
   endtask
 
   for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr_idle

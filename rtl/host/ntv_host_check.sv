@@ -44,10 +44,14 @@ module ntv_host_check
     input logic fence_complete,
     input logic alloc_valid,
     input job_t alloc_job,
+    input logic [7:0] alloc_ctx,
     input logic retire,
     input job_t retire_job,
     input logic [NUM_JOBS-1:0] job_valid_table,
-    input logic [NUM_JOBS-1:0] job_busy
+    input logic [NUM_JOBS-1:0] job_busy,
+    input logic err_valid,
+    input logic err_host,
+    input job_t err_job
 );
 
   // No port takes a transfer in reset
@@ -161,6 +165,32 @@ module ntv_host_check
     retire |-> job_valid_table[retire_job] && (retire_job == expected_retire) &&
     !job_busy[retire_job]);
 
+  // Jobs whose context fence has completed, until their number is allocated again
+  logic [NUM_JOBS-1:0][7:0] job_ctx;
+  logic [NUM_JOBS-1:0] fenced_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      job_ctx <= '0;
+      fenced_done <= '0;
+    end else begin
+      for (int i = 0; i < NUM_JOBS; i++) begin
+        if (alloc_valid && alloc_job == JOB_W'(i)) begin
+          job_ctx[i] <= alloc_ctx;
+          fenced_done[i] <= 1'b0;
+        end else if (fence_complete && job_valid_table[i] && job_ctx[i] == 8'(fence_ctx)) begin
+          fenced_done[i] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // A fence is final: no error report or TIMEOUT of the work it waited for or ended comes after it
+  a_fence_final :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(err_valid && !err_host && fenced_done[err_job]) &&
+    !(job_valid && job_ready && result_status == ST_TIMEOUT && fenced_done[result_job]));
+
 endmodule
 
 bind ntv_host ntv_host_check u_host_check (
@@ -206,8 +236,12 @@ bind ntv_host ntv_host_check u_host_check (
     .fence_complete(u_retire.fence_complete),
     .alloc_valid(u_retire.alloc_valid),
     .alloc_job(u_retire.alloc_job),
+    .alloc_ctx(u_retire.alloc_ctx),
     .retire(u_retire.retire),
     .retire_job(u_retire.head),
     .job_valid_table(u_retire.valid),
-    .job_busy(memstat.job_busy)
+    .job_busy(memstat.job_busy),
+    .err_valid(memstat.err_valid),
+    .err_host(memstat.err_host),
+    .err_job(memstat.err_job)
 );
