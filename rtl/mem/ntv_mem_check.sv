@@ -47,7 +47,17 @@ module ntv_mem_check
     input logic err_valid,
     input logic err_host,
     input ctx_t err_ctx,
-    input logic [NUM_CTX-1:0] ctx_busy
+    input job_t err_job,
+    input logic [NUM_CTX-1:0] ctx_busy,
+    input logic [NUM_JOBS-1:0] job_busy,
+    input logic rd_finish_valid,
+    input logic rd_finish_err,
+    input logic rd_finish_host,
+    input job_t rd_finish_job,
+    input logic wr_finish_valid,
+    input logic wr_finish_err,
+    input logic wr_finish_host,
+    input job_t wr_finish_job
 );
 
   // Set by a test that plants an illegal write on purpose
@@ -220,6 +230,19 @@ module ntv_mem_check
       !ctx_busy[c] |=> !(err_valid && !err_host && err_ctx == CTX_W'(c)));
   end
 
+  // A job is busy from each error response through the cycle of its report
+  for (genvar j = 0; j < NUM_JOBS; j++) begin : g_job
+    a_job_report_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rd_finish_valid && rd_finish_err && !rd_finish_host && rd_finish_job == JOB_W'(j)) ||
+      (wr_finish_valid && wr_finish_err && !wr_finish_host && wr_finish_job == JOB_W'(j)) |=>
+      (job_busy[j] until (err_valid && !err_host && err_job == JOB_W'(j))));
+  end
+
+  a_report_busy :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    err_valid && !err_host |-> job_busy[err_job]);
+
   // Unused inputs
   logic unused;
   assign unused = ^{m_axi_rlast, wr_req_last};
@@ -269,5 +292,15 @@ bind ntv_mem ntv_mem_check u_mem_check (
     .err_valid(memstat.err_valid),
     .err_host(memstat.err_host),
     .err_ctx(memstat.err_ctx),
-    .ctx_busy(memstat.ctx_busy)
+    .err_job(memstat.err_job),
+    .ctx_busy(memstat.ctx_busy),
+    .job_busy(memstat.job_busy),
+    .rd_finish_valid(rd_finish_valid),
+    .rd_finish_err(rd_finish_err),
+    .rd_finish_host(rd_finish_host),
+    .rd_finish_job(rd_finish_job),
+    .wr_finish_valid(wr_finish_valid),
+    .wr_finish_err(wr_finish_err),
+    .wr_finish_host(wr_finish_host),
+    .wr_finish_job(wr_finish_job)
 );
