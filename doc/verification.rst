@@ -1769,13 +1769,30 @@ The depth column is read from the configuration that sby ran.
        arrive only between a ``build_start`` and its commit, and neither a
        build start, an offset nor a commit arrives while a slice activates.
      - Unbounded (``abc pdr``)
+   * - ``memstat_report_cover``, ``memstat_report``
+     - ``ntv_mem_stat`` never sends an error report of a context (``err_valid``
+       without ``err_host``) in the cycle after one in which ``ctx_busy`` of
+       that context was low, and ``job_busy`` of a job stays high from an
+       error response of the job through the cycle in which its report is
+       sent (``doc/mem.rst``). The module is read alone with 16 contexts and
+       16 jobs, from reset with every input free. The harness
+       (``formal/memstat/ntv_mem_stat_formal.sv``) counts the outstanding
+       transactions of each job from the accept, finish and drop inputs and
+       follows the report that each job owes.
+     - Unbounded (``abc pdr``). The cover run reaches a read and a write
+       error report of a context that has had nothing outstanding for two
+       cycles, 4 cycles after reset.
    * - ``cabac_step_sva``, ``fifo_sva``
      - The properties of ``cabac_step`` and of the FIFO proofs as concurrent
        SVA in Verilator, 200,000 random legal states and 20,000 cycles of
        random traffic with resets on five FIFO depths. The ring proof's
        properties are asserted by the ``ntv_mbsyn`` checker in every
        simulation that contains the ring writer (``a_no_overwrite`` in
-       ``top.ring_wrap`` and ``top.ring_wrap_direct``).
+       ``top.ring_wrap`` and ``top.ring_wrap_direct``). The properties of
+       ``memstat_report`` are asserted by ``a_ctx_report_busy``,
+       ``a_job_report_busy`` and ``a_report_busy`` in ``ntv_mem_check`` in
+       every simulation that contains ``ntv_mem`` (``make test-mem``,
+       ``make test-host``, ``make test-top``).
      - Two seeds
 
 The one-port proofs bind a small checker (``formal/oneport``) to the module
@@ -1841,6 +1858,17 @@ harness in 30 minutes. The proof was checked against a fault in a copy of
 ``ntv_mbsyn_ringwr``: with its space test relaxed from more than one free
 word to at least one, the base case fails at step 7, where the ring fills.
 
+The cover run of ``memstat_report`` assumes the rules that ``ntv_mem_rd``,
+``ntv_mem_wr`` and ``ntv_host_retire`` keep, so that its traces are ones the
+memory port can produce: accepts stay below 64 reads and 32 writes, a
+response or a dropped write belongs to a transaction of the same job, host
+flag and context that is still outstanding, and a job keeps its context while
+it has work or an error report outstanding. The proof itself assumes none of
+them. It was checked against faults in a copy of ``ntv_mem_stat``: with
+``ctx_busy`` taken from the outstanding count alone, the proof fails at
+step 3, and without the pending or the outgoing report in ``job_busy``, the
+``job_busy`` assertions fail within 4 steps.
+
 The FIFO harness was checked against faults: every line of
 ``rtl/lib/ntv_fifo.sv`` that the fixed operator list of
 ``scripts/mutate_line.py`` changes was changed in a copy, one at a time, and
@@ -1896,7 +1924,11 @@ elaborate at depth 1 and leaves the logic unchanged at the other depths.
      - 2,854 s, of which 441 s held
      - Not measured
 
-The figures are of one ``make formal`` run on commit ``50dd3c1`` while the
+``memstat_report_cover`` and ``memstat_report`` passed in 6 s and 7 s of
+wall time in a later ``make formal`` run with ``JOBS=2`` (21 of 21 rows
+passed) at a load average of about 9, and are not in the table.
+
+The figures in the table are of one ``make formal`` run on commit ``50dd3c1`` while the
 8-core machine ran at a load average of about 45, so the wall times are
 about ten times the processor times. The processor time is that of the
 proof tools as sby reports it. The ring harness of that commit read all 32
