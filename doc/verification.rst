@@ -414,6 +414,27 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
        pictures, with no TIMEOUT. STATUS.IDLE must rise at the end. A run
        with no DONE for 100,000 cycles ends, naming the oldest waiting
        command.
+   * - ``top.fence_last_read_error``, ``top.fence_last_write_error``
+     - Context 1 decodes the first three access units of
+       ``small_high_cavlc_ip`` (6x4 macroblocks, High profile, 5 slots) and
+       context 2 the 12 of ``tiny_high_cavlc_ip`` (3x2 macroblocks, 4
+       slots), one access unit of each in turn. Reads take 1 to 20 cycles,
+       and reference pixel reads 200 to 700. From 2 macroblocks into the
+       third picture of context 1, a P picture, every reference pixel read
+       into its DPB is answered SLVERR, and the reads issued in the 4,000
+       cycles after the first error take 3,000 cycles more. In the write
+       case every motion write into its DPB is answered SLVERR instead, with
+       its response held back by 2,000 cycles. In both, the last transaction
+       that the fence of context 1 waits for ends with an error. As soon as
+       the first error response has been delivered, the driver writes a
+       DECODE of context 1 with the SPS, the PPS and the IDR picture of the
+       stream, and three DECODE commands with its P pictures. The failing
+       DECODE must end BUS_ERROR and the four written after the error OK,
+       with their four pictures output and equal to ffmpeg and the model.
+       Context 2 must output its 12 pictures, and STATUS.IDLE must rise at
+       the end. The last response of a context 1 transaction before the new
+       DECODE reads its bitstream must be an error, or the case did not
+       reach its condition.
 
 The results below come from one run of ``make test-top-4`` and ``make
 test-top-5`` on the tree that added the cases, each case on seed 31, except
@@ -424,6 +445,11 @@ command ring grew from 16 to 64 entries, and the figures are from that run.
 ``top.fence_saved`` was run again alone with ``dv/top/plan.py`` (seed 31)
 after its failing write moved from a late descriptor response to a pixel
 write.
+The two fence rows whose last transaction fails come from ``dv/top/plan.py``
+on seed 31, and ``make test-top-fence-seeds`` passed all 24 of its runs on
+the same RTL, each with one fence, an error as the last response of
+context 1 and no request of context 1 between the first error and the new
+DECODE.
 
 .. list-table::
    :header-rows: 1
@@ -490,6 +516,21 @@ write.
      - SLVERR on the picture record write of context 1 tag 1201, answered at
        cycle 13,141, 515 cycles after the last pixel write response. Tag 1201
        BUS_ERROR, one fence. Context 2 output 12 of 12 pictures.
+   * - ``top.fence_last_read_error``
+     - passed
+     - SLVERR armed at cycle 14,346, first error delivered at 14,862 and
+       the commands behind it written at 14,863. The last response of
+       context 1, an SLVERR on a reference read, came at 15,228, and tag
+       1600 read its bitstream at 15,243. Tag 1102 BUS_ERROR, one fence,
+       tags 1600 to 1603 OK with 4 of 4 pictures. Context 2 output 12 of 12
+       pictures.
+   * - ``top.fence_last_write_error``
+     - passed
+     - First error on a motion write delivered at cycle 16,417. The last
+       response of context 1, an SLVERR on a motion write, came at 18,317,
+       and tag 1600 read its bitstream at 18,329. Tag 1102 BUS_ERROR, one
+       fence, tags 1600 to 1603 OK with 4 of 4 pictures. Context 2 output
+       12 of 12 pictures.
 
 Enable drain
 ~~~~~~~~~~~~
@@ -2064,15 +2105,17 @@ lists where each check runs.
      - 25 cases in three groups that run side by side (``test-top-1`` to
        ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
        one stream stay in one group, so that its expected pictures are made
-       once. The eleven multi-context cases run in ``test-top-4`` and
+       once. The thirteen multi-context cases run in ``test-top-4`` and
        ``test-top-5``.
      - ``test-top-all`` adds ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_weight_p`` and
        ``top.cavlc_weight_implicit`` (``TOP_LONG_CASES`` in
        ``dv/top/test.mk``), ``top.mbaff_cavlc_temporal``,
        ``top.mbaff_cabac_temporal``, ``top.b_fields`` and
-       ``top.unpaired_field``. ``test-top-long`` runs every stream, and
-       ``test-top-plan-long`` runs ``top.multi16_long``.
+       ``top.unpaired_field``. ``test-top-long`` runs every stream,
+       ``test-top-plan-long`` runs ``top.multi16_long``, and
+       ``test-top-fence-seeds`` runs ``top.fence_last_read_error`` and
+       ``top.fence_last_write_error`` on seeds 1 to 12.
    * - ``test-damage``
      - The directed cases and 12 noise-damaged streams, one per clean
        stream

@@ -73,6 +73,7 @@ module ntv_axi_mem_bfm #(
   int unsigned interleave_pct = 0;  // chance that read data switches to another ID mid-burst
   int unsigned b_delay[NUM_IDS];  // extra write-response delay per ID
   int unsigned r_delay[NUM_IDS];  // extra read latency per ID
+  int unsigned r_delay_span[NUM_IDS];  // further read latency per ID, drawn from 0 to the span
   bit err_range_en = 0;
   longint unsigned err_lo = 0;
   longint unsigned err_hi = 0;
@@ -133,6 +134,7 @@ module ntv_axi_mem_bfm #(
     for (int i = 0; i < NUM_IDS; i++) begin
       b_delay[i] = 0;
       r_delay[i] = 0;
+      r_delay_span[i] = 0;
       beat_of[i] = 0;
     end
     awready = 1'b0;
@@ -342,6 +344,8 @@ module ntv_axi_mem_bfm #(
         txn.addr  = longint'(araddr);
         txn.beats = int'(arlen) + 1;
         txn.due   = cycle + pick_latency() + longint'(r_delay[arid]);
+        // Draw only for a spread ID, so that other runs keep their random sequence
+        if (r_delay_span[arid] != 0) txn.due += longint'($urandom % (r_delay_span[arid] + 1));
         txn.resp  = pick_resp(txn.addr, 0, int'(arid));
         if (read_word_error(txn.addr, txn.beats, int'(arid))) begin
           txn.resp = err_word_resp;

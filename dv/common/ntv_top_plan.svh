@@ -423,6 +423,228 @@ function automatic string plan_recerr_kind();
   return "read";
 endfunction
 
+// Failing DPB region of one context: from a point in one of its pictures every reference read
+// or every pixel write into its DPB is answered SLVERR, until the context's next DECODE, bound
+// from the restart tag on, reads its bitstream
+int plan_region_ctx = -1;
+string plan_region_client;
+bit plan_region_write = 0;
+int unsigned plan_region_id = 0;
+int unsigned plan_region_restart = 0;
+longint plan_region_hit_cycle = -1;
+longint plan_region_boundary = -1;
+
+// Transactions of the context on the bus, and the last response before the boundary
+localparam int unsigned PLAN_AXI_IDS = 1 << AXI_ID_W;
+bit plan_region_reads[PLAN_AXI_IDS][$];
+bit plan_region_writes[PLAN_AXI_IDS][$];
+bit plan_region_read_error[PLAN_AXI_IDS];
+int plan_region_outstanding = 0;
+int unsigned plan_region_requests = 0;
+longint plan_region_last_cycle = -1;
+bit plan_region_last_error = 0;
+string plan_region_last;
+
+function automatic bit plan_region_owns(longint unsigned address);
+  int ctx;
+  ctx = plan_region_ctx;
+  if (plan_slots[ctx] != 0 && address >= plan_dpb[ctx] &&
+      address < plan_dpb[ctx] + longint'(plan_slots[ctx]) * plan_slot_bytes[ctx])
+    return 1;
+  if (plan_ibuf_bytes[ctx] != 0 && address >= plan_ibuf[ctx] &&
+      address < plan_ibuf[ctx] + longint'(plan_ibuf_bytes[ctx]))
+    return 1;
+  foreach (plan_decode_low[i]) begin
+    if (plan_decode_ctx[i] == ctx && address + 64 > plan_decode_low[i] &&
+        address < plan_decode_high[i])
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Bitstream read of a DECODE of the context from the restart tag on
+function automatic bit plan_region_restarted(longint unsigned address);
+  foreach (plan_decode_low[i]) begin
+    if (plan_decode_ctx[i] == plan_region_ctx && plan_decode_tag[i] >= plan_region_restart &&
+        address + 64 > plan_decode_low[i] && address < plan_decode_high[i])
+      return 1;
+  end
+  return 0;
+endfunction
+
+// Note one response of the context
+function automatic void plan_region_response(bit is_write, int unsigned id, bit failed);
+  string kind;
+  string response;
+  kind = "read";
+  if (is_write) kind = "write";
+  response = "OKAY";
+  if (failed) response = "SLVERR";
+  plan_region_outstanding--;
+  if (failed && plan_region_hit_cycle < 0 && is_write == plan_region_write && id == plan_region_id)
+    plan_region_hit_cycle = longint'(cycle);
+  if (plan_region_hit_cycle >= 0 && plan_region_boundary < 0) begin
+    plan_region_last_cycle = longint'(cycle);
+    plan_region_last_error = failed;
+    plan_region_last = $sformatf("%s %s on ID %0d, %0d outstanding", kind, response, id,
+                                 plan_region_outstanding);
+  end
+endfunction
+
+always @(posedge clk) begin
+  if (plan_mode && rst_n && plan_region_ctx >= 0) begin
+    // Count the requests of the context
+    if (m_axi_arvalid && m_axi_arready) begin
+      bit owned;
+      owned = plan_region_owns(longint'(m_axi_araddr));
+      plan_region_reads[m_axi_arid].push_back(owned);
+      if (owned) plan_region_outstanding++;
+      if (int'(m_axi_arid) == RD_HOST_DMA && plan_region_boundary < 0 &&
+          plan_region_restarted(longint'(m_axi_araddr)))
+        plan_region_boundary = longint'(cycle);
+      if (owned && plan_region_hit_cycle >= 0 && plan_region_boundary < 0) plan_region_requests++;
+    end
+    if (m_axi_awvalid && m_axi_awready) begin
+      bit owned;
+      owned = plan_region_owns(longint'(m_axi_awaddr));
+      plan_region_writes[m_axi_awid].push_back(owned);
+      if (owned) plan_region_outstanding++;
+      if (owned && plan_region_hit_cycle >= 0 && plan_region_boundary < 0) plan_region_requests++;
+    end
+
+    // Take the responses, a read at its last beat
+    if (m_axi_rvalid && m_axi_rready && plan_region_reads[m_axi_rid].size() > 0) begin
+      if (m_axi_rresp != 2'b00) plan_region_read_error[m_axi_rid] = 1;
+      if (m_axi_rlast) begin
+        if (plan_region_reads[m_axi_rid].pop_front())
+          plan_region_response(0, int'(m_axi_rid), plan_region_read_error[m_axi_rid]);
+        plan_region_read_error[m_axi_rid] = 0;
+      end
+    end
+    if (m_axi_bvalid && m_axi_bready && plan_region_writes[m_axi_bid].size() > 0) begin
+      if (plan_region_writes[m_axi_bid].pop_front())
+        plan_region_response(1, int'(m_axi_bid), m_axi_bresp != 2'b00);
+    end
+  end
+end
+
+// Arm the region in a picture of the context, hold back the responses around the first error,
+// and disarm at the boundary. A write error has its responses held from the start, because the
+// back end issues no write of the picture after the error.
+task automatic plan_region_error(int ctx, string client, int unsigned picture, int unsigned delay,
+                                 int unsigned late, int unsigned span);
+  int unsigned starts;
+  int unsigned pulses;
+  int unsigned saved_delay;
+  bit start_seen;
+  case (client)
+    "refc_read": plan_region_id = RD_REFC;
+    "pixel_write": begin
+      plan_region_id = WR_DBF_PIXEL;
+      plan_region_write = 1;
+    end
+    "motion_write": begin
+      plan_region_id = WR_MVP_MOTION;
+      plan_region_write = 1;
+    end
+    default: begin
+      fail($sformatf("plan: unknown region client %s", client));
+      return;
+    end
+  endcase
+
+  // Wait for the back end to start the picture, then a number of macroblocks
+  starts = 0;
+  start_seen = 0;
+  while (starts < picture) begin
+    @(posedge clk);
+    if (u_dut.sync.pic_start && !start_seen && int'(u_dut.sync.pic.ctx) == ctx) starts++;
+    start_seen = u_dut.sync.pic_start;
+  end
+  pulses = 0;
+  while (pulses < delay) begin
+    @(posedge clk);
+    if (u_dut.sync.dbf_pulse) pulses++;
+  end
+
+  // Fail every access of the client into the DPB
+  u_axi_mem.err_lo = plan_dpb[ctx];
+  u_axi_mem.err_hi = plan_dpb[ctx] + longint'(plan_slots[ctx]) * plan_slot_bytes[ctx] - 1;
+  u_axi_mem.err_range_resp = 2'b10;
+  u_axi_mem.err_range_read_ids = '0;
+  u_axi_mem.err_range_write_ids = '0;
+  if (plan_region_write) u_axi_mem.err_range_write_ids[plan_region_id] = 1'b1;
+  else u_axi_mem.err_range_read_ids[plan_region_id] = 1'b1;
+  u_axi_mem.err_range_once = 0;
+  u_axi_mem.err_range_en = 1;
+  saved_delay = u_axi_mem.b_delay[plan_region_id];
+  if (plan_region_write) u_axi_mem.b_delay[plan_region_id] = late;
+  $display("tb_top: plan: fence: SLVERR armed on every %s of context %0d into its DPB at cycle %0d, %0d macroblocks into picture %0d",
+           client, ctx, cycle, pulses, picture);
+
+  // Slow the reads issued soon after the first error, so that the fence waits for them
+  while (plan_region_hit_cycle < 0) @(posedge clk);
+  $display("tb_top: plan: fence: first SLVERR on %s of context %0d delivered at cycle %0d",
+           client, ctx, plan_region_hit_cycle);
+  if (!plan_region_write) begin
+    fork
+      begin
+        int unsigned base;
+        base = u_axi_mem.r_delay[plan_region_id];
+        u_axi_mem.r_delay[plan_region_id] = base + late;
+        repeat (span) @(posedge clk);
+        u_axi_mem.r_delay[plan_region_id] = base;
+      end
+    join_none
+  end
+
+  // Heal the region once the next DECODE of the context has started
+  while (plan_region_boundary < 0) @(posedge clk);
+  u_axi_mem.err_range_en = 0;
+  if (plan_region_write) u_axi_mem.b_delay[plan_region_id] = saved_delay;
+  $display("tb_top: plan: fence: tag %0d of context %0d read its bitstream at cycle %0d, the last response of the context before it was a %s at cycle %0d",
+           plan_region_restart, ctx, plan_region_boundary, plan_region_last,
+           plan_region_last_cycle);
+  $display("tb_top: plan: fence: context %0d issued %0d requests between the first error and tag %0d",
+           ctx, plan_region_requests, plan_region_restart);
+endtask
+
+// Hold the command writer until the first error response has been delivered
+task automatic plan_region_wait();
+  longint unsigned since;
+  since = cycle;
+  while (plan_region_hit_cycle < 0 && cycle - since < timeout_cycles) @(posedge clk);
+  if (plan_region_hit_cycle < 0)
+    fail($sformatf("fence: no %s of context %0d was answered SLVERR within %0d cycles",
+                   plan_region_client, plan_region_ctx, timeout_cycles));
+  else
+    $display("tb_top: plan: fence: writing the commands behind the error at cycle %0d", cycle);
+endtask
+
+// The fence must have ended on an error response, and the commands behind it must have run
+function automatic void plan_region_summary();
+  if (plan_region_ctx < 0) return;
+  checks++;
+  if (plan_region_hit_cycle < 0) begin
+    fail($sformatf("fence: no %s of context %0d was answered SLVERR, so the case did not reach its condition",
+                   plan_region_client, plan_region_ctx));
+    return;
+  end
+  if (plan_region_boundary < 0)
+    fail($sformatf("fence: no DECODE of context %0d from tag %0d on read its bitstream",
+                   plan_region_ctx, plan_region_restart));
+  else if (!plan_region_last_error)
+    fail($sformatf("fence: the last response of context %0d before tag %0d started was a %s, not an error, so the case did not reach its condition",
+                   plan_region_ctx, plan_region_restart, plan_region_last));
+  foreach (drv_dones[i]) begin
+    if (drv_dones[i].ctx == plan_region_ctx && drv_dones[i].tag >= plan_region_restart &&
+        drv_dones[i].status != ST_OK)
+      fail($sformatf("fence: context %0d (stream %s) DONE tag=%0d after the fence: expected OK, got %s",
+                     plan_region_ctx, plan_ctx_stream(plan_region_ctx), drv_dones[i].tag,
+                     drv_status_name(drv_dones[i].status)));
+  end
+endfunction
+
 // Let every command retire before the next one is submitted
 task automatic plan_settle();
   while (drv_expect.size() != 0) @(posedge clk);
@@ -897,10 +1119,23 @@ task automatic plan_run();
         u_axi_mem.b_delay[id] = value;
       end
       "rdelay": begin
-        // Read data of one ID held back
-        void'($sscanf(line, "%s %d %d", verb, id, value));
+        // Read data of one ID held back, by a fixed amount and a random span
+        count = $sscanf(line, "%s %d %d %d", verb, id, value, serial);
         u_axi_mem.r_delay[id] = value;
+        if (count == 4) u_axi_mem.r_delay_span[id] = serial;
       end
+      "region_error": begin
+        void'($sscanf(line, "%s %d %s %d %d %d %d %d", verb, ctx, text, serial, value, length, id,
+                      plan_region_restart));
+        plan_region_ctx = ctx;
+        plan_region_client = text;
+        plan_fault_ctx.push_back(ctx);
+        plan_fault_status.push_back(ST_BUS_ERROR);
+        fork
+          plan_region_error(ctx, text, serial, value, length, id);
+        join_none
+      end
+      "wait_error": plan_region_wait();
       "load": begin
         void'($sscanf(line, "%s %s %h", verb, name, address));
         if (u_axi_mem.mem_load_file(address, name) <= 0)
@@ -1131,6 +1366,7 @@ function automatic void plan_summary();
                      drv_status_name(plan_fault_status[f])));
   end
   plan_recerr_summary();
+  plan_region_summary();
   if (plan_saved_ctx >= 0) begin
     checks++;
     if (plan_fence_other[plan_saved_ctx] < 0 || plan_fence_other[plan_saved_ctx] == plan_saved_ctx)

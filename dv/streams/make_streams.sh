@@ -110,6 +110,10 @@ encode tiny_high_cavlc_slices "testsrc2=size=48x32:rate=25,scroll=h=0.04" 3 \
 encode tiny_high_cavlc_ip "testsrc=size=48x32:rate=25,scroll=h=0.03:v=0.02" 12 \
   "keyint=30:ref=2:qp=26:bframes=0:8x8dct=1:cabac=0" -profile:v high
 
+# A larger context beside them for the fences whose last transaction fails
+encode small_high_cavlc_ip "testsrc=size=96x64:rate=25,scroll=h=0.03:v=0.02" 6 \
+  "keyint=30:ref=2:qp=26:bframes=0:8x8dct=1:cabac=0" -profile:v high
+
 # Performance streams: four 1080p High CABAC shards with B pyramid, implicit bi-prediction
 # weights, every partition size and four references, and an all-intra stream at QP 16
 perf="keyint=9:min-keyint=9:scenecut=0:bframes=3:b-adapt=0:b-pyramid=normal:ref=4:weightb=1"

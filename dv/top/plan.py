@@ -78,6 +78,27 @@ def ring_error(kind, response, pictures):
     return spec
 
 
+def fence_last_error(kind):
+    """Context 1 fails during its third picture, a P picture, so that the last transaction its
+    fence waits for ends with an error. From 2 macroblocks into that picture every reference read
+    into its DPB, or every motion write, is answered SLVERR. Reads issued in the 4,000 cycles
+    after the first error take 3,000 cycles more, and failing writes have their responses held
+    back by 2,000 cycles. Once the first error response has been delivered, the driver writes a
+    DECODE of context 1 that starts with parameter sets and an IDR picture, and three P pictures
+    after it. Context 2 decodes one access unit after each unit of context 1."""
+    client = "refc_read" if kind == "read" else "motion_write"
+    late = 3000 if kind == "read" else 2000
+    return {
+        "contexts": [(1, "small_high_cavlc_ip", 3, 5), (2, "tiny_high_cavlc_ip", 0, 4)],
+        "cmd_entries": 16, "cpl_entries": 32,
+        "memory": (1, 20, 70),
+        "rdelay": [(5, 199, 481)],
+        "region_error": (1, client, 3, 2, late, 4000),
+        "after_error": (1, "small_high_cavlc_ip", 4, 5),
+        "hang": 100_000,
+    }
+
+
 # Four 1920x1088 target-1 streams, one access unit of each in turn, for the whole decoder's
 # cycles per macroblock, the context switch gaps and the prediction reads
 PERF_STREAMS = ["perf_1080_pan", "perf_1080_objects", "perf_1080_rotate", "perf_1080_fade"]
@@ -111,6 +132,10 @@ CASES = {
         "cmd_entries": 32, "cpl_entries": 32,
         "watchdog": (9, "itq", 2), "restart": [9], "later_aborted": 9, "burst": 3,
     },
+    # A fence whose last outstanding read, or last outstanding write, ends with an error, and a
+    # DECODE with parameter sets and an IDR picture written while the fence waits
+    "top.fence_last_read_error": lambda: fence_last_error("read"),
+    "top.fence_last_write_error": lambda: fence_last_error("write"),
     # Enable cleared in mid picture with three contexts decoding and commands queued
     "top.drain": lambda: {
         "contexts": [(1, "qcif_cbp_ip", 5, 5), (2, "qcif_main_cabac_ip", 5, 6),
@@ -145,9 +170,11 @@ CASES = {
 }
 
 # Tags: context * 1000 + 100 + access unit; OPEN, FLUSH and CLOSE take 1, 2 and 3, the restart
-# and the reopened stream 500 onwards, and the fatal recovery 700 onwards. A context sent in
-# passes takes context * 1000 + 100 * pass + access unit, with 99 for the FLUSH of a pass.
+# and the reopened stream 500 onwards, the commands written behind a first error response 600
+# onwards, and the fatal recovery 700 onwards. A context sent in passes takes
+# context * 1000 + 100 * pass + access unit, with 99 for the FLUSH of a pass.
 TAG_RESTART = 500
+TAG_BEHIND_ERROR = 600
 TAG_RECOVERY = 700
 
 
@@ -286,6 +313,43 @@ def pass_commands(spec, contexts, build, open_line):
     return [f"load {path} {BUFFER_BASE:#x}"] + lines
 
 
+def after_error_commands(spec, contexts, restart):
+    """Commands of a failing DPB region: the first context's units, each followed by one unit of
+    the other context, then, once the first error response has been delivered, the restart
+    stream's units interleaved in the same way, FLUSH and CLOSE."""
+    first = spec["region_error"][0]
+    other = [ctx for ctx in contexts if ctx != first][0]
+    pending = list(range(len(contexts[other]["ranges"])))
+    lines = []
+
+    def decode(ctx, info, unit, tag, status):
+        start, stop = info["ranges"][unit]
+        lines.append(f"decode {ctx} {info['address'] + start:#x} {stop - start} {tag} {status}")
+
+    def other_unit():
+        if pending:
+            unit = pending.pop(0)
+            decode(other, contexts[other], unit, other * 1000 + 100 + unit, "OK")
+
+    # The last unit before the wait is the picture that fails
+    units = len(contexts[first]["ranges"])
+    for unit in range(units):
+        decode(first, contexts[first], unit, first * 1000 + 100 + unit,
+               "BUS_ERROR" if unit == units - 1 else "OK")
+        other_unit()
+    lines.append("wait_error")
+    for unit in range(len(restart["ranges"])):
+        decode(first, restart, unit, first * 1000 + TAG_BEHIND_ERROR + unit, "OK")
+        other_unit()
+    while pending:
+        other_unit()
+    lines.append(f"flush {other} {other * 1000 + 2} OK")
+    lines.append(f"close {other} {other * 1000 + 3} OK")
+    lines.append(f"flush {first} {first * 1000 + 5} OK")
+    lines.append(f"close {first} {first * 1000 + 3} OK")
+    return lines
+
+
 def write_plan(case, build, model):
     """Write the plan file of one case: streams, bindings, events and commands in ring order."""
     spec = CASES[case]()
@@ -309,6 +373,9 @@ def write_plan(case, build, model):
     contexts = {}
     for ctx, name, units, slots in spec["contexts"]:
         contexts[ctx] = add_stream(name, units, slots)
+    restart = None
+    if "after_error" in spec:
+        restart = add_stream(*spec["after_error"][1:])
     reopen = None
     if "reopen" in spec:
         ctx, name, units, slots = spec["reopen"]
@@ -342,8 +409,8 @@ def write_plan(case, build, model):
         lines.append(f"expect_saved {spec['saved']}")
     for client, cycles in spec.get("bdelay", []):
         lines.append(f"bdelay {client} {cycles}")
-    for client, cycles in spec.get("rdelay", []):
-        lines.append(f"rdelay {client} {cycles}")
+    for entry in spec.get("rdelay", []):
+        lines.append("rdelay " + " ".join(str(value) for value in entry))
     if "later_aborted" in spec:
         lines.append(f"expect_later_aborted {spec['later_aborted']}")
     if "drain" in spec:
@@ -365,9 +432,26 @@ def write_plan(case, build, model):
         lines.append(f"hang {spec['hang']}")
     if "settle" in spec:
         lines.append(f"settle {spec['settle']}")
+    if "region_error" in spec:
+        lines.append("region_error {} {} {} {} {} {} ".format(*spec["region_error"]) +
+                     f"{spec['region_error'][0] * 1000 + TAG_BEHIND_ERROR}")
 
     if "passes" in spec:
         lines.extend(pass_commands(spec, contexts, build, open_line))
+        lines.append("expect_idle")
+        lines.append("end")
+        return finish_plan(case, build, spec, lines, contexts, streams)
+
+    if restart:
+        # Before the fence the failing context may output a prefix of its stream, and after it
+        # every picture of the restart stream
+        first = spec["region_error"][0]
+        for ctx, info in contexts.items():
+            lines.append(f"bind {ctx} {ctx * 1000} {info['id']} {0 if ctx == first else 1}")
+        lines.append(f"bind {first} {first * 1000 + TAG_BEHIND_ERROR} {restart['id']} 1")
+        for ctx, info in contexts.items():
+            lines.append(open_line(ctx, info, ctx * 1000 + 1))
+        lines.extend(after_error_commands(spec, contexts, restart))
         lines.append("expect_idle")
         lines.append("end")
         return finish_plan(case, build, spec, lines, contexts, streams)
@@ -548,6 +632,8 @@ def main():
     parser.add_argument("--model", default=os.environ.get("NTV_MODEL", ""))
     parser.add_argument("--tb", default=os.environ.get("NTV_TB_TOP", ""))
     parser.add_argument("--seed", type=int, default=31)
+    parser.add_argument("--seeds", type=int, default=1,
+                        help="run every case on this many seeds from --seed on")
     parser.add_argument("--prepare-only", action="store_true")
     args = parser.parse_args()
     os.makedirs(args.build, exist_ok=True)
@@ -562,19 +648,23 @@ def main():
         say(f"the testbench '{args.tb}' is missing")
         return 1
     passed = failed = known = 0
-    for case in args.cases:
-        if case not in CASES:
-            say(f"{case}: unknown case")
-            failed += 1
-        elif run_case(case, args.build, args.model, args.tb, args.seed):
-            say(f"{case} passed")
-            passed += 1
-        elif known_issue(case):
-            say(f"{case} failed, listed as a known issue")
-            known += 1
-        else:
-            say(f"{case} failed")
-            failed += 1
+    for seed in range(args.seed, args.seed + args.seeds):
+        # A sweep keeps each seed's runs in a folder of their own
+        build = args.build if args.seeds == 1 else os.path.join(args.build, f"seed{seed}")
+        label = "" if args.seeds == 1 else f" on seed {seed}"
+        for case in args.cases:
+            if case not in CASES:
+                say(f"{case}: unknown case")
+                failed += 1
+            elif run_case(case, build, args.model, args.tb, seed):
+                say(f"{case} passed{label}")
+                passed += 1
+            elif known_issue(case):
+                say(f"{case} failed{label}, listed as a known issue")
+                known += 1
+            else:
+                say(f"{case} failed{label}")
+                failed += 1
     if known:
         say(f"{known} known issues failed as listed")
     say(f"{passed} passed, {failed} failed")

@@ -18,10 +18,12 @@ TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_esca
 	top.mvd_horizontal_cabac
 
 # Multi-context plans of dv/top/plan.py in two more groups: sixteen contexts, fences, the enable
-# drain, fatal errors, the front end watchdog and ring record errors at a picture start
+# drain, fatal errors, the front end watchdog, ring record errors at a picture start and fences
+# whose last transaction fails
 TOP_GROUP_4 := top.multi16 top.drain top.fe_watchdog_bound top.ring_read_slverr top.ring_read_decerr \
 	top.ring_write_slverr
-TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top.fe_watchdog
+TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top.fe_watchdog \
+	top.fence_last_read_error top.fence_last_write_error
 
 .PHONY: test-top test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-plan-long
 test-top: test-top-1 test-top-2 test-top-3 test-top-4 test-top-5
@@ -32,10 +34,16 @@ test-top-4 test-top-5: test-top-%: tb-top model
 test-top-1 test-top-2 test-top-3: test-top-%: tb-top model
 	@CASES="$(TOP_GROUP_$*)" TOP_SKIP="$(TOP_LONG_CASES)" dv/top/run.sh $(BUILD)/top/group$*
 
-LONG_TESTS += test-top-all test-top-long test-top-plan-long
+LONG_TESTS += test-top-all test-top-long test-top-plan-long test-top-fence-seeds
 
 test-top-plan-long: tb-top model
 	@dv/top/plan.py $(BUILD)/top/plan_long top.multi16_long
+
+# The fences whose last transaction fails, on twelve seeds besides the one of make test
+.PHONY: test-top-fence-seeds
+test-top-fence-seeds: tb-top model
+	@dv/top/plan.py --seed 1 --seeds 12 $(BUILD)/top/fence_seeds top.fence_last_read_error \
+		top.fence_last_write_error
 
 test-top-all:
 	@dv/top/run.sh $(BUILD)/top

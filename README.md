@@ -102,7 +102,7 @@ CI must finish within 15 minutes on 8 cores and 60 minutes on 2 cores of an idle
 | `ntv_nal` streams | `test-nal`: its own cases and 19 streams (`NAL_TEST_STREAMS`) | `test-nal-long`: every stream but the 1080p ones |
 | `ntv_mbsyn` streams | `test-mbsyn`: 21 streams (`MBSYN_TEST_STREAMS`) | `test-mbsyn-long`: every stream, the 1080p ones included |
 | Reference model | `test-model`, `test-recon` | |
-| Top level | `test-top`: 36 cases in five groups (frame, field layout, CAVLC and CABAC, I, P and B, direct and weighted prediction, CABAC corner cases, mvd at both ends of the level's vector range, 16 contexts with PAFF and MBAFF streams, a bus-error fence, ring record errors at a picture start, the watchdogs, the enable drain, the command fetch stopped while a read waits and the fatal errors) | `test-top-all`: eight more cases (four direct and weighted, two MBAFF temporal direct, field B pictures and an unpaired field); `test-top-long`: every stream; `test-top-plan-long`: `top.multi16_long` |
+| Top level | `test-top`: 38 cases in five groups (frame, field layout, CAVLC and CABAC, I, P and B, direct and weighted prediction, CABAC corner cases, mvd at both ends of the level's vector range, 16 contexts with PAFF and MBAFF streams, a bus-error fence, fences whose last outstanding read or write fails, ring record errors at a picture start, the watchdogs, the enable drain, the command fetch stopped while a read waits and the fatal errors) | `test-top-all`: eight more cases (four direct and weighted, two MBAFF temporal direct, field B pictures and an unpaired field); `test-top-long`: every stream; `test-top-plan-long`: `top.multi16_long`; `test-top-fence-seeds`: the two fence cases on twelve seeds |
 | Damaged input | `test-damage`: the directed cases, the back end watchdog and 12 noise-damaged streams | `test-damage-20`: 20 damaged streams; `damage`: the 2,000 progressive and 170 interlaced streams; `damage-bus`: error responses on every memory client |
 | Elaboration | `make elab`: every unit and the top wiring | `elab-top-loops`: the whole design flattened |
 | Proofs | `make formal`: every proof of `formal/proofs.tsv` | `formal-cabac`, `formal-mbsyn`: the same proofs from their own scripts |
