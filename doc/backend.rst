@@ -59,6 +59,9 @@ Sync rules
    * - ``flush_timeout``
      - ``ntv_bectl``, with ``flush``
      - ``ntv_dbf``
+   * - ``refc_read_pending``
+     - ``ntv_refc``, from its miss queue
+     - ``ntv_bectl``
 
 ``ntv_refc`` connects through the ``stage`` modport, which carries no pulse, because it runs ahead of the pulse. ``ntv_bectl`` keeps its own copy for the step registers and the watchdog. You can rely on these rules in every stage. "The pulse" below means the stage's own copy.
 
@@ -69,7 +72,7 @@ Sync rules
 * Ready is low during reset.
 * A pulse is decided when every ready is high and either the next macroblock is staged (all its words broadcast) or no word of it has been broadcast yet and ``ntv_bectl`` is waiting for ring data or has reached the end record. The second case is a bubble: step 0 becomes invalid and the macroblocks already in the pipeline move on, so a stalled front end never holds back a macroblock that has all its inputs.
 * ``pic_start`` is high for one cycle before the first pulse of a picture. ``pic`` changes in the same cycle and holds until the next ``pic_start``. Every ``step_valid`` is low at ``pic_start``, and no pulse falls in the same cycle or the next, so every stage has seen ``pic_start`` for a cycle before it can be asked for a ready. ``mvp_ready`` is high at ``pic_start``, because a picture starts only after ``ntv_mvp`` has finished every motion store burst of the picture before (see ``flush`` below). Stages clear their per-picture state on ``pic_start`` (``ntv_refc`` invalidates its cache).
-* ``flush`` is high for one cycle when a picture that has started is abandoned (watchdog, abort record, error response to a ring record read, or context reset). It is raised only from the cycle of the picture's ``pic_start`` until the picture has left the back end, so it can fall in the cycle of ``pic_start``, and the picture then counts as started. ``flush_timeout`` is high with it when the back end gave up on the picture by itself, that is on its watchdog or on a record it cannot parse, with no context reset of the picture's context and no record read error in the same cycle. It is never raised in a pulse cycle (a cause that arises then waits one cycle), and no pulse follows it in the next cycle, so a stage never sees a pulse and ``flush`` together. Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_mvp`` finishes a motion store burst whose first beat it has offered and keeps ``mvp_ready`` low until the burst's last beat is taken. It also keeps a waiting co-located read offered until it is taken, with ``mvp_ready`` low, and drops the read's response. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set, and ``timeout`` set with ``flush_timeout``, once its issued writes have their responses. A flush after ``ntv_dbf`` has reported the picture raises no second report. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, and the motion channels from ``ntv_mvp`` to ``ntv_refc`` and ``ntv_dbf`` drop their valid in the same way, so these are the only handshakes whose valid may fall without a transfer, and only in the flush cycle. Memory requests never do.
+* ``flush`` is high for one cycle when a picture that has started is abandoned (watchdog, abort record, error response to a ring record read, or context reset). It is raised only from the cycle of the picture's ``pic_start`` until the picture has left the back end, so it can fall in the cycle of ``pic_start``, and the picture then counts as started. ``flush_timeout`` is high with it when the back end gave up on the picture by itself, that is on its watchdog or on a record it cannot parse, with no context reset of the picture's context and no record read error in the same cycle. It is never raised in a pulse cycle (a cause that arises then waits one cycle), and no pulse follows it in the next cycle, so a stage never sees a pulse and ``flush`` together. Every ``step_valid`` clears on the same edge. Every stage drops its macroblocks and issues no new write for the picture. Requests already on a memory port complete normally. ``ntv_refc`` drops the block reads that it has queued and not offered, keeps a read that it offers until ``ntv_mem`` takes it, and keeps ``refc_read_pending`` high until then (see Reads of an abandoned picture). ``ntv_mvp`` finishes a motion store burst whose first beat it has offered and keeps ``mvp_ready`` low until the burst's last beat is taken. It also keeps a waiting co-located read offered until it is taken, with ``mvp_ready`` low, and drops the read's response. ``ntv_dbf`` then raises ``ntv_picdone_if`` with ``aborted`` set, and ``timeout`` set with ``flush_timeout``, once its issued writes have their responses. A flush after ``ntv_dbf`` has reported the picture raises no second report. On the flush edge ``ntv_refc`` drops a window beat that ``ntv_inter`` has not taken, while ``ntv_inter`` drops its partial window, and the motion channels from ``ntv_mvp`` to ``ntv_refc`` and ``ntv_dbf`` drop their valid in the same way, so these are the only handshakes whose valid may fall without a transfer, and only in the flush cycle. Memory requests never do.
 * ``last_in_pic`` is set in the control of the macroblock whose address is PicSizeInMbs - 1.
 * The motion writes of ``ntv_mvp`` are acknowledged before the last macroblock of a picture leaves step 1, because ``ntv_mvp`` holds its ready low until then. ``ntv_dbf`` can therefore raise ``ntv_picdone_if`` after its own write responses alone.
 
@@ -148,7 +151,7 @@ ntv_bectl
 
 ``ntv_bectl`` decodes one picture at a time. It starts reading the context's ring at the offset of the picture's queue entry. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
 
-The next picture starts only after four things: the previous picture's end record has been read, every step is empty, ``ntv_picdone_if`` has reported the previous picture, and ``mvp_ready`` is high. A picture whose picture record has not been taken has not started. If a context reset or an error response to a record read meets it then, the back end leaves it at once without ``flush``, and it waits for no report, because no stage has seen the picture and ``ntv_dbf`` reports only pictures that started. The last of these matters only after a flush, when ``ntv_mvp`` may still be finishing a motion store burst that its write port holds. That burst takes its address, context and job from the picture record, so it must be finished before ``pic`` changes. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
+The next picture starts only after five things: the previous picture's end record has been read, every step is empty, ``ntv_picdone_if`` has reported the previous picture, ``mvp_ready`` is high and ``refc_read_pending`` is low. A picture whose picture record has not been taken has not started. If a context reset or an error response to a record read meets it then, the back end leaves it at once without ``flush``, and it waits for no report, because no stage has seen the picture and ``ntv_dbf`` reports only pictures that started. The last two matter only after a flush, when ``ntv_mvp`` may still be finishing a motion store burst that its write port holds and ``ntv_refc`` may still offer a block read. That burst takes its address, context and job from the picture record, so it must be finished before ``pic`` changes. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
 
 Picture queue
 ~~~~~~~~~~~~~
@@ -175,7 +178,7 @@ The read pointer of every context that has no picture in the back end follows th
 
 The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush`` with ``flush_timeout``, so the picture's job ends TIMEOUT. A record whose kind is not expected (an abort record) flushes the picture in the same way. An error response to a ring record read flushes it without ``flush_timeout``, because ``ntv_host`` resets the context for the error. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
 
-During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed, or left without a flush if its picture record has not been taken. ``be_done`` is raised once no picture of the context is in the back end or the queue, and the context's read pointer is then cleared to 0. A flushed picture counts as in the back end until it has been reported done and ``mvp_ready`` is high. ``ntv_mem`` counts a write against its context only from its first beat, so without the wait on ``mvp_ready`` a fence could end while ``ntv_mvp`` still offered the first beat of a motion store burst of the context, and that beat would be written after the context had been cleared (or dropped as a write outside the buffers if the context had been closed). Entries of other contexts keep their order and are decoded as usual.
+During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed, or left without a flush if its picture record has not been taken. ``be_done`` is raised once no picture of the context is in the back end or the queue, and the context's read pointer is then cleared to 0. A flushed picture counts as in the back end until it has been reported done, ``mvp_ready`` is high and ``refc_read_pending`` is low. ``ntv_mem`` counts a write against its context only from its first beat and a read only from the cycle it takes it. Without the wait on ``mvp_ready`` a fence could end while ``ntv_mvp`` still offered the first beat of a motion store burst of the context, and that beat would be written after the context had been cleared (or dropped as a write outside the buffers if the context had been closed). Without the wait on ``refc_read_pending`` a fence could end while ``ntv_refc`` still offered a read of the context's DPB, whose error response would then reach ``ntv_host`` after the fence. The assertion ``a_idle_no_reads`` of ``ntv_bectl_check`` checks that no reference read waits while the back end is idle or a picture starts. Entries of other contexts keep their order and are decoded as usual.
 
 ntv_mvp
 -------
@@ -417,7 +420,7 @@ ntv_refc
 #. The motion queue takes the motion of each macroblock from ``ntv_mvp`` together with the macroblock's partition shapes. The shapes come from the ``BC_MB_HEADER`` word (or the ``BC_CONCEAL`` word), kept by the low three bits of the macroblock address until the motion arrives. The queue holds five macroblocks, more than steps 1 to 4 can hold, so ``ntv_mvp`` never waits for it, and a macroblock whose windows overflow the cache cannot hold back the pulse through ``mvp_ready``. The queue is four entries of flops.
 #. The walk lists the windows in order, with the reference slot and parity from the slice record's list entries, or from the conceal word's ``ref_pic``. It clamps the first and last column and line of each window to the reference picture before any address is formed. It starts the next macroblock once every window of the current one has gone to the tag stage.
 #. The tag stage takes each window through a two-entry intake. As it takes a window it works out the window's block rows, its first page (one multiply per window) and the page row offset of every block row. It then sends the window's lookups in at most two groups of four block rows by two block columns, each group into a two-entry group queue.
-#. The compare stage takes one group per cycle from the group queue. In the cycle a group commits it finds the hits, picks a line for each miss and queues its read. The line state (tag, valid, pin and rank) is written in the next cycle, so no line write hangs on the compare of the same cycle. Where the next group compares a set that is being written, it takes that way's tag from the write stage and never picks it for a miss, because the way holds the block of a window in flight.
+#. The compare stage takes one group per cycle from the group queue. In the cycle a group commits it finds the hits, picks a line for each miss and queues its read with the context and job of the picture. The line state (tag, valid, pin and rank) is written in the next cycle, so no line write hangs on the compare of the same cycle. Where the next group compares a set that is being written, it takes that way's tag from the write stage and never picks it for a miss, because the way holds the block of a window in flight.
 #. A descriptor queue of 128 windows (in a RAM) holds each window with the way of each of its lines.
 #. The serve stage sends the window beats once every line of the beat has its data, and releases the window when ``ntv_inter`` takes its last beat.
 
@@ -460,7 +463,62 @@ Every window gets a number when its last lookup commits, and the serve stage rel
 
 The tags and the line state (valid, ready, window number, hold bit and rank, 16.4 kbit in all) are flops. Every cycle up to eight lookups each read all four ways of a set in a different bank and write them back when the group commits, and each bank's share is 16 x 128 bits, below the 4,096 bits at which the RAM wrappers map an array onto a macro. The window intake (two windows of 247 bits) and the group queue (two groups of 652 bits) are flops as well.
 
-``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage. Reads already queued are still issued and complete, so no line is allocated until their responses have arrived.
+``pic_start`` and ``flush`` clear the tags, pins, queues and serve stage.
+
+Reads of an abandoned picture
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A group commits only when the misses of the group before it have left, so the miss queue holds the misses of one group, and with them one context and job, which are registered when the group commits. A read therefore carries the context and job of the picture that queued it, even when it goes out after ``pic`` has changed.
+
+A clear (``flush`` or ``pic_start``) keeps only a read that is offered and not taken in that cycle, because a read port cannot withdraw a request. The other queued misses are dropped, and so are all of them when the response queue has no room, because nothing is offered then. ``refc_read_pending`` is high while any miss is queued or offered. ``ntv_bectl`` waits for it to fall before it leaves a flushed picture, so neither ``be_done`` nor the next ``pic_start`` can come while a read of the flushed picture waits for the port. Once ``ntv_mem`` has taken the read, it counts the read against the context until its response.
+
+The cache is invalid after the clear, but reads that were taken or kept still fill the lines that their group picked. The tag stage therefore takes no window until every such read has its response and its fill has landed. Until then no line is allocated, so no line of the next picture can receive that data. A later ``pic_start`` restarts the same wait.
+
+The table follows a fence of context 1 with four misses of its picture queued, the first offered to a port that is not ready, and a picture of context 2 queued behind it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - ``ntv_bectl``
+     - ``ntv_refc``
+     - ``ntv_mem``
+   * - F
+     - ``flush``, state to ``ST_DONE_WAIT``
+     - clear: the three misses that are not offered are dropped, the offered one is kept, the tag stage starts to drain
+     - not ready
+   * - F + 1 to T
+     - ``ST_DONE_WAIT`` until the report of ``ntv_dbf``, then ``ST_START``, where it waits for ``refc_read_pending``
+     - offers the read with context 1 and its job, ``refc_read_pending`` high
+     - takes the read in cycle T and counts it against context 1 from then on
+   * - T + 1
+     - sees ``refc_read_pending`` low and moves to ``ST_IDLE``
+     - miss queue empty, still draining
+     -
+   * - T + 2
+     - ``be_done`` for context 1, takes the entry of context 2
+     -
+     - the fence in ``ntv_host`` still waits for the read's response
+   * - later
+     - ``pic_start`` of context 2 once its picture record has been read
+     - clears again and stays draining
+     -
+   * - R
+     -
+     - last beat of the response
+     - context 1 has no read left
+   * - R + 1
+     -
+     - fill of the line that the read's group picked
+     -
+   * - R + 3
+     -
+     - draining ends and the first window of context 2 is taken
+     -
+
+If the port takes the offered read in cycle F, every miss is dropped and ``refc_read_pending`` is low from F + 1. When the 64 responses of the response queue are all outstanding, nothing is offered and every miss is dropped at F. A picture that ends normally has no read queued, because ``ntv_inter`` has taken every window and so every line of the picture has been filled. Reads that ``ntv_mem`` took before the clear are counted against their context from the cycle they were taken, so they hold a fence until their responses, and their fills land during the drain in the same way.
+
+The checker asserts that an offered read keeps its address, context and job until taken (``a_read_stable``), that every queued read carries the context and job of the picture that was current when its group committed (``a_read_owner``), that ``refc_read_pending`` covers every queued or offered read (``a_read_pending``) and that a clear drops every queued miss unless a read is offered and not taken, which it keeps alone (``a_clear_drops``, ``a_clear_keeps_offer``).
 
 Reuse across pictures
 ~~~~~~~~~~~~~~~~~~~~~
@@ -520,7 +578,7 @@ B_Skip and B_Direct_16x16 macroblocks and direct 8x8 sub-macroblocks get their d
 Measured results
 ~~~~~~~~~~~~~~~~
 
-The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. A direct quadrant whose four 4x4 blocks have one motion counts as its 8x8 window, however it is served, so the figure does not depend on the merge. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names. The ``direct`` cases mix B_Skip, B_Direct_16x16 and B_8x8 macroblocks with direct and other sub-macroblocks, with direct_8x8_inference_flag clear (``direct4x4``) or set (``direct8x8``). Shapes and vectors come from the testbench's own generator, seeded by the case, so they are the same whatever the timing of the design.
+The ``test-refc`` testbench checks every window sample against the clamped sample of a model of the slot contents, checks that every 4x4 block of every list gets exactly one luma and one chroma window with its own motion and references, and checks every read address. The random cases include concealed macroblocks, whose reference comes from the conceal word, and vectors up to 4,000 samples outside the picture. Memory accepts three quarters of the requests and answers in order after 5 to 120 cycles. After the last window of a macroblock the testbench takes no window for 0 to 30 cycles, as ``ntv_inter`` does until the next pulse. Read bytes are compared with the samples used, which are the integer windows of every partition. A direct quadrant whose four 4x4 blocks have one motion counts as its 8x8 window, however it is served, so the figure does not depend on the merge. Some cases abandon the picture twice by a flush or a reset, after which the slot contents change, so a line kept past the picture would show. In the ``handover`` cases (frame order, parity-split order, field picture, MBAFF frame and ``direct8x8``) the testbench holds the read port before each flush until a read is offered, starts the next picture 0 to 10 cycles after the flush in the other of two contexts with another job and another DPB, and releases the port 0 to 20 cycles after that. It checks that every read carries the context whose DPB it reads and the job of that context's latest picture, that the only read of the flushed picture after the flush is the one offered at the flush, that this read is taken, that ``refc_read_pending`` is high whenever a read is offered, and that at least one flush found a read offered. The ``mbaff`` cases run an MBAFF frame whose pairs are field or frame pairs at random, with field indices that name both fields of each entry, and compare each field macroblock's windows with the clamped samples of the field it names. The ``direct`` cases mix B_Skip, B_Direct_16x16 and B_8x8 macroblocks with direct and other sub-macroblocks, with direct_8x8_inference_flag clear (``direct4x4``) or set (``direct8x8``). Shapes and vectors come from the testbench's own generator, seeded by the case, so they are the same whatever the timing of the design.
 
 .. list-table::
    :header-rows: 1
@@ -593,5 +651,7 @@ Measured back end control
 The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macroblock on average through stand-in stages that are always ready, with 20 to 150 cycles of read latency. It measures 73 cycles per macroblock, most of which is the drain between pictures of two to fifteen macroblocks. Within a picture a macroblock costs one cycle per record word plus two cycles, because the next macroblock is staged from the pulse cycle on, and two pulses are at least three cycles apart with these stand-in stages.
 
 Cases 11 (watchdog) and 12 (context reset, with pictures of another context queued) keep the stand-in ``mvp_ready`` low for 600 cycles after the flush, as ``ntv_mvp`` does while its write port holds a motion store burst. The testbench fails the case if a picture starts or the fence ends before ``mvp_ready`` rises, or if the back end never waits for it. Before ``ntv_bectl`` waited for ``mvp_ready``, both cases failed on both seeds. The next picture started 116 to 304 cycles after the flush, and in case 12 the fence ended 43 and 178 cycles after it. In that run cases 7, 8 and 10 also failed on some seeds, because their stand-in stages lower the ready for a bubble as well, and a picture started while the stand-in ``ntv_mvp`` was busy with one.
+
+Cases 17 (watchdog) and 18 (context reset, with pictures of another context queued) raise the stand-in ``refc_read_pending`` for 600 cycles from the flush, as ``ntv_refc`` does while the read port holds a read of the flushed picture. The testbench fails the case if a picture starts, or the fence of the flushed picture's context ends, while it is high, or if the back end never stays in ``ST_START`` for it alone.
 
 Cases 14 and 15 run two contexts, and after two pictures of the second context a picture of the first is dropped before it reaches the stages. Case 14 answers the read of its picture record with an error response and fences the context in the next cycle, as ``ntv_host`` does. Case 15 fences the context while the back end waits for that record. Case 16 fences it after a picture of the context has been reported, while its last macroblock still waits in step 6. Every case fails if a flush names a picture that never started, or if ``flush_timeout`` differs from whether the watchdog caused the flush, and cases 14 to 16 also fail if the fence takes more than 2,000 cycles.

@@ -86,6 +86,7 @@ module tb_bectl;
   int publish_lag = 8;  // most cycles from issue to write response
   int stage_cycles = 60;  // most cycles a stand-in stage spends on a macroblock
   int mvp_hold = 0;  // cycles the stand-in ntv_mvp keeps its ready low after a flush
+  int refc_hold = 0;  // cycles the stand-in ntv_refc keeps a read of the flushed picture after a flush
   int hold_pic = -1;  // picture whose end record waits until after a flush
   int flush_cycle = 0;
   bit fast = 0;  // stand-in stages finish at once
@@ -568,6 +569,50 @@ module tb_bectl;
     end
   end
 
+  // Stand-in ntv_refc: a reference read of the flushed picture waits for the read port. Neither
+  // the next picture nor the end of a fence of its context may come before it is taken.
+  int refc_left = 0;
+  int refc_held_starts = 0;
+  int refc_held_fences = 0;
+  int refc_errors = 0;
+  int refc_ctx = -1;
+  bit refc_only = 0;
+
+  assign sync.refc_read_pending = (refc_left != 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refc_left <= 0;
+    end else begin
+      if (sync.flush && refc_hold != 0) begin
+        refc_left <= refc_hold;
+        refc_ctx  <= int'(dut.cur_ctx);
+      end else if (refc_left != 0) begin
+        refc_left <= refc_left - 1;
+      end
+      // Count the cycles in which the back end stays in ST_START for ntv_refc alone
+      refc_only <= (refc_left != 0) && (dut.state == dut.ST_START) && dut.fetch_idle
+          && sync.mvp_ready;
+      if (refc_only && (dut.state == dut.ST_START)) begin
+        refc_held_starts <= refc_held_starts + 1;
+      end
+      if (sync.pic_start && refc_left != 0) begin
+        $display(
+            "bectl: picture start at cycle %0d while ntv_refc holds a read of the flushed picture",
+            cycle);
+        refc_errors <= refc_errors + 1;
+      end
+      if (fence && ctxrst.be_done && refc_left != 0 && refc_ctx == int'(ctxrst.ctx)) begin
+        $display("bectl: fence done at cycle %0d while ntv_refc holds a read of the context",
+                 cycle);
+        refc_errors <= refc_errors + 1;
+      end
+      if (fence && refc_left != 0 && !ctxrst.be_done) begin
+        refc_held_fences <= refc_held_fences + 1;
+      end
+    end
+  end
+
   // Check every broadcast word and every control entering step 0
   bit check_step0 = 0;
   bit wait_done = 0;
@@ -754,6 +799,22 @@ module tb_bectl;
         ring_mask = 'b10_1011;
         fence_limit = 2000;
       end
+      17: begin
+        // Watchdog flush while ntv_refc holds a reference read for 600 cycles
+        stall_step = 4;
+        stall_pic = 1;
+        want_flushes = 1;
+        refc_hold = 600;
+      end
+      18: begin
+        // Context reset while ntv_refc holds a reference read of the context, with pictures of the
+        // other context queued behind it
+        fence_case = 1;
+        want_flushes = 1;
+        pictures = 6;
+        ring_mask = 'b11_1100;
+        refc_hold = 600;
+      end
       16: begin
         // Fence of the first context after its picture was reported, while the steps still drain
         fence_case = 6;
@@ -798,6 +859,15 @@ module tb_bectl;
       errors++;
     end
     errors += mvp_errors;
+    errors += refc_errors;
+    if (refc_hold != 0) begin
+      $display("bectl: %0d cycles waiting for ntv_refc before the next picture, %0d in a fence",
+               refc_held_starts, refc_held_fences);
+      if (refc_held_starts == 0) begin
+        $display("bectl: the back end never waited for ntv_refc after the flush");
+        errors++;
+      end
+    end
     if (mvp_hold != 0) begin
       $display("bectl: %0d cycles waiting for ntv_mvp before the next picture, %0d in a fence",
                held_starts, held_fences);

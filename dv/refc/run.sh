@@ -30,8 +30,9 @@ failed=0
 # motion, 2 sixteen bi-predicted 4x4 partitions per macroblock with random references and
 # vectors, 3 the same partitions with coherent motion in a 1080p stream, 4 the same partitions
 # with every luma window on the same lines of one cache set in up to eight references, 5 B_Skip,
-# B_Direct_16x16 and B_8x8 macroblocks with direct sub-macroblocks in a 1080p stream, and last
-# direct_8x8_inference_flag (1) of the B slice
+# B_Direct_16x16 and B_8x8 macroblocks with direct sub-macroblocks in a 1080p stream, then
+# direct_8x8_inference_flag (1) of the B slice, and last a handover (1): each flush comes with a
+# read offered to a held port, and the next picture is of another context and job
 for run in "random-frame 1 1 0 60 67" "random-field 2 0 0 60 67" "random-frame 3 1 0 60 67" \
            "random-field 4 0 0 60 67" "stream-frame 5 1 1 240 100" "stream-field 6 0 1 240 100" \
            "worst-frame 7 1 2 30 100" "worst-field 8 0 2 30 100" \
@@ -49,11 +50,14 @@ for run in "random-frame 1 1 0 60 67" "random-field 2 0 0 60 67" "random-frame 3
            "direct4x4-frame 30 1 5 240 100 0 0 0 0" "direct8x8-frame 31 1 5 240 100 0 0 0 1" \
            "direct4x4-field 32 0 5 240 100 0 0 0 0" "direct8x8-field 33 0 5 240 100 0 0 0 1" \
            "direct8x8-fieldpic 34 0 5 240 100 0 1 0 1" "direct8x8-mbaff 35 0 5 240 100 0 0 1 1" \
-           "direct8x8-flush 36 1 5 120 67 1 0 0 1"; do
+           "direct8x8-flush 36 1 5 120 67 1 0 0 1" \
+           "handover-frame 37 1 0 60 67 1 0 0 0 1" "handover-field 38 0 0 60 67 1 0 0 0 1" \
+           "handover-fieldpic 39 0 0 60 67 1 1 0 0 1" "handover-mbaff 40 0 0 60 67 1 0 1 0 1" \
+           "handover-direct8x8 41 1 5 120 67 1 0 0 1 1"; do
   set -- $run
   id="refc-$1-seed$2"
   log="$build/$id.log"
-  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} +field_pic=${8:-0} +mbaff=${9:-0} +direct8x8=${10:-0} \
+  timeout 120 "$build/obj/tb_refc" +seed=$2 +frame=$3 +mode=$4 +mbs=$5 +ready=$6 +disrupt=${7:-0} +field_pic=${8:-0} +mbaff=${9:-0} +direct8x8=${10:-0} +handover=${11:-0} \
     +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "refc: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, .* times)' "$log"))"

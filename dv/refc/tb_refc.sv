@@ -3,7 +3,7 @@ module tb_refc;
   import ntv_pkg::*;
 
   localparam int unsigned SLOTS = 8;
-  localparam int unsigned CTX = 3;
+  localparam ctx_t CTX_ID[2] = '{ctx_t'(3), ctx_t'(6)};
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -37,6 +37,7 @@ module tb_refc;
   int gate = 0;  // cycles left before the next macroblock's windows are taken
   int mode = 0;
   int direct_8x8 = 0;  // direct_8x8_inference_flag of the B slice in mode 5
+  int handover = 0;  // a flush holds a read offered and the next picture is of the other context
   int ready_pct = 67;
   int start_addr = 0;
   int disrupt = 0;
@@ -48,6 +49,10 @@ module tb_refc;
   int width_mbs;
   int height_mbs;
   addr_t dpb_base;
+  addr_t ctx_base[2];
+  int pic_ctx = 0;
+  job_t pic_job;
+  job_t ctx_job[2];
   int slot_bytes;
   int pages;
   slot_t list_slot[2][32];
@@ -147,27 +152,79 @@ module tb_refc;
     return adjusted;
   endfunction
 
+  // Context whose slots hold an address, or -1
+  function automatic int owner_of(input addr_t a);
+    int owner;
+    owner = -1;
+    for (int k = 0; k < 2; k++) begin
+      if (a >= ctx_base[k] && a + 64 <= ctx_base[k] + addr_t'(SLOTS) * addr_t'(slot_bytes)
+          && ((a - ctx_base[k]) % addr_t'(slot_bytes)) < addr_t'(pages * 2048))
+        owner = k;
+    end
+    return owner;
+  endfunction
+
+  // Handover: the read offered at the flush, and the reads of the flushed picture taken after it
+  bit hold_port = 0;
+  int stale_ctx = -1;
+  bit stale_offered = 0;
+  addr_t stale_addr;
+  int stale_taken = 0;
+  int stale_flushes = 0;
+
   // Memory: random acceptance and latency, responses in order
   addr_t rd_addr_q[$];
   longint rd_due_q[$];
   int rsp_beat = 0;
 
   always @(posedge clk) begin
-    ref_rd.req_ready <= rst_n && ($urandom_range(0, 3) != 0);
+    ref_rd.req_ready <= rst_n && !hold_port && ($urandom_range(0, 3) != 0);
   end
 
   always @(posedge clk) begin
     ref_rd.rsp_valid <= 1'b0;
     ref_rd.rsp_last  <= 1'b0;
     ref_rd.rsp_err   <= 1'b0;
+    if (rst_n && ref_rd.req_valid && !sync.refc_read_pending)
+      fail("read offered while refc_read_pending is low");
+    if (rst_n && handover != 0 && sync.flush) begin
+      stale_ctx = pic_ctx;
+      stale_offered = ref_rd.req_valid;
+      stale_addr = ref_rd.req_addr;
+      stale_taken = 0;
+      if (ref_rd.req_valid) stale_flushes++;
+      $display("refc: %0d: flush of context %0d job %0d, read %s", cycle, CTX_ID[pic_ctx], pic_job,
+               ref_rd.req_valid ? $sformatf("%h offered", ref_rd.req_addr) : "none offered");
+    end
     if (rst_n && ref_rd.req_valid && ref_rd.req_ready) begin
       addr_t a;
+      int owner;
       a = ref_rd.req_addr;
+      owner = owner_of(a);
       if (a[5:0] != '0) fail($sformatf("unaligned read at %h", a));
-      if (a < dpb_base || a + 64 > dpb_base + addr_t'(SLOTS) * addr_t'(slot_bytes)
-          || ((a - dpb_base) % addr_t'(slot_bytes)) >= addr_t'(pages * 2048))
+      if (owner < 0 || (handover == 0 && owner != 0)) begin
         fail($sformatf("read at %h outside the pictures of the slots", a));
-      if (ref_rd.req_ctx != CTX[3:0]) fail("read context");
+      end else begin
+        // A read carries the context whose slots it reads and the job of that context's picture
+        if (ref_rd.req_ctx != CTX_ID[owner] || ref_rd.req_job != ctx_job[owner])
+          fail($sformatf(
+               "read at %h of context %0d job %0d carries context %0d job %0d",
+               a,
+               CTX_ID[owner],
+               ctx_job[owner],
+               ref_rd.req_ctx,
+               ref_rd.req_job
+               ));
+        // Only the read offered at the flush goes out for the flushed picture
+        if (owner == stale_ctx && owner != pic_ctx) begin
+          stale_taken++;
+          $display("refc: %0d: read %h of the flushed picture taken with context %0d job %0d",
+                   cycle, a, ref_rd.req_ctx, ref_rd.req_job);
+          if (!stale_offered || a != stale_addr || stale_taken > 1)
+            fail($sformatf("read %h of the flushed picture was not the one offered at the flush", a
+                 ));
+        end
+      end
       rd_addr_q.push_back(a);
       rd_due_q.push_back(cycle + longint'($urandom_range(5, 120)));
       read_bytes += 64;
@@ -355,6 +412,9 @@ module tb_refc;
   // Picture start, in the first cycle out of reset when one ends, then the slice lists
   task automatic start_picture();
     sync.pic_start <= 1'b1;
+    sync.pic.ctx   <= CTX_ID[pic_ctx];
+    sync.pic.job   <= pic_job;
+    ctx_job[pic_ctx] = pic_job;
     rst_n <= 1'b1;
     @(posedge clk);
     sync.pic_start <= 1'b0;
@@ -388,6 +448,15 @@ module tb_refc;
   // Abandon the picture in mid-traffic by a flush or a reset; the next picture has new contents
   task automatic disrupt_picture();
     repeat (draw(0, 60)) @(posedge clk);
+    check_stale();
+
+    // Hold the read port until it has a read offered, so that the flush finds misses queued
+    if (handover != 0) begin
+      hold_port = 1;
+      repeat (2) @(posedge clk);
+      for (int k = 0; k < 2000 && !ref_rd.req_valid; k++) @(posedge clk);
+      repeat (draw(0, 3)) @(posedge clk);
+    end
     if (disrupt == 1) begin
       $display("refc: %0d: flush with %0d macroblocks in service", cycle, served.size());
       sync.flush <= 1'b1;
@@ -419,7 +488,25 @@ module tb_refc;
       @(posedge clk);
       if (win.valid) fail("window offered after the picture was abandoned");
     end
+
+    // Start the next picture in the other context with a new job, then release the port
+    if (handover != 0) begin
+      pic_ctx  = 1 - pic_ctx;
+      pic_job  = pic_job + 1'b1;
+      dpb_base = ctx_base[pic_ctx];
+    end
     start_picture();
+    if (handover != 0) begin
+      repeat (draw(0, 20)) @(posedge clk);
+      hold_port = 0;
+    end
+  endtask
+
+  // The read offered at a flush is kept until taken
+  task automatic check_stale();
+    if (stale_ctx >= 0 && stale_offered && stale_taken == 0)
+      fail("the read offered at the flush was never taken");
+    stale_ctx = -1;
   endtask
 
   function automatic mv_t random_mv();
@@ -450,6 +537,7 @@ module tb_refc;
     void'($value$plusargs("ready=%d", ready_pct));
     void'($value$plusargs("disrupt=%d", disrupt));
     void'($value$plusargs("direct8x8=%d", direct_8x8));
+    void'($value$plusargs("handover=%d", handover));
     void'($urandom(seed));
     stimulus_state = stimulus_state ^ longint'(seed);
     width_mbs  = draw(2, 9);
@@ -476,7 +564,11 @@ module tb_refc;
     end
     pages = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2);
     slot_bytes = pages * 2048 + 4096;
-    dpb_base = addr_t'(draw(1, 200)) << 28;
+    // The second context's DPB and the job come from the seed, so the stimulus stays as it was
+    ctx_base[0] = addr_t'(draw(1, 200)) << 28;
+    ctx_base[1] = ctx_base[0] + (addr_t'(1 + seed % 50) << 28);
+    dpb_base = ctx_base[0];
+    pic_job = job_t'(seed);
     recbc.valid = 1'b0;
     covered = '0;
     motion.valid = 1'b0;
@@ -485,7 +577,8 @@ module tb_refc;
     sync.step_valid = '0;
     sync.step_ctrl = '0;
     sync.pic = '0;
-    sync.pic.ctx = CTX[3:0];
+    sync.pic.ctx = CTX_ID[0];
+    sync.pic.job = pic_job;
     sync.pic.width_mbs = 9'(width_mbs);
     sync.pic.height_mbs = 8'(height_mbs);
     sync.pic.frame_mbs_only = frame_order[0];
@@ -493,10 +586,12 @@ module tb_refc;
     sync.pic.chroma_format = 2'd1;
     sync.pic.structure = field_pic == 0 ? FIELD_FRAME : (bottom_pic ? FIELD_BOTTOM : FIELD_TOP);
     ctxtab.entry = '0;
-    ctxtab.entry[CTX].open = 1'b1;
-    ctxtab.entry[CTX].dpb_base = dpb_base;
-    ctxtab.entry[CTX].slot_bytes = 32'(slot_bytes);
-    ctxtab.cpl_base = '0;
+    for (int k = 0; k < 2; k++) begin
+      ctxtab.entry[CTX_ID[k]].open = 1'b1;
+      ctxtab.entry[CTX_ID[k]].dpb_base = ctx_base[k];
+      ctxtab.entry[CTX_ID[k]].slot_bytes = 32'(slot_bytes);
+    end
+    ctxtab.cpl_base  = '0;
     ctxtab.cpl_bytes = '0;
     repeat (5) begin
       @(posedge clk);
@@ -660,6 +755,11 @@ module tb_refc;
       if (mbs_done + dropped == mbs) break;
     end
     if (mbs_done + dropped != mbs) fail($sformatf("%0d of %0d macroblocks served", mbs_done, mbs));
+    check_stale();
+    if (handover != 0) begin
+      $display("refc: %0d of 2 flushes found a read offered", stale_flushes);
+      if (stale_flushes == 0) fail("no flush found a read offered");
+    end
     $display(
         "refc: %0d macroblocks, %0d cycles per macroblock, average latency %0d cycles, read bytes %0d for %0d window samples (%0d.%02d times)",
         mbs_done, mbs_done ? (last_cycle - first_cycle) / mbs_done : 0,

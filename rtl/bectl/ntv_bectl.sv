@@ -475,11 +475,12 @@ module ntv_bectl
             state <= ST_START;
           end
         end
-        // Leave the picture only once ntv_mvp is ready. After a flush it may still be finishing a
-        // motion store burst whose address, context and job come from the picture record, and
-        // ntv_mem counts that burst against its context only from its first beat.
+        // Leave the picture only once ntv_mvp is ready and ntv_refc has no read waiting. After a
+        // flush ntv_mvp may still be finishing a motion store burst whose address, context and
+        // job come from the picture record, ntv_refc may still offer a block read, and ntv_mem
+        // counts either against its context only once it takes it.
         ST_START: begin
-          if (fetch_idle && sync.mvp_ready) begin
+          if (fetch_idle && sync.mvp_ready && !sync.refc_read_pending) begin
             state <= ST_IDLE;
           end
         end

@@ -10,6 +10,8 @@ module ntv_bectl_check
     input logic [SYNC_COPIES-1:0] pulse_copy,
     input logic [SYNC_COPIES-1:0] stage_ready,
     input logic mvp_ready,
+    input logic refc_read_pending,
+    input logic idle,
     input logic pic_start,
     input logic flush,
     input logic flush_timeout,
@@ -73,6 +75,11 @@ module ntv_bectl_check
   a_start_mvp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pic_start |-> mvp_ready);
 
+  // No reference read of an earlier picture waits when the back end is idle or a picture starts,
+  // so a fence never ends ahead of one
+  a_idle_no_reads :
+  assert property (@(posedge clk) disable iff (!rst_n) idle || pic_start |-> !refc_read_pending);
+
   // Macroblock words never share a cycle with a pulse
   a_mb_word_between_pulses :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -129,6 +136,8 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
       sync.mvp_ready, sync.inter_ready, sync.itq_ready, sync.intra_ready, sync.dbf_ready
     }),
     .mvp_ready(sync.mvp_ready),
+    .refc_read_pending(sync.refc_read_pending),
+    .idle(state == ST_IDLE),
     .pic_start(sync.pic_start),
     .flush(flush),
     .flush_timeout(flush_timeout),

@@ -28,6 +28,9 @@ interface ntv_sync_if;
   // Raised with flush when the back end gave up on its own (watchdog or a record it cannot parse)
   logic flush_timeout;
 
+  // ntv_refc holds a reference read that ntv_mem has not taken
+  logic refc_read_pending;
+
   modport ctl(
       output pic_start,
       output pic,
@@ -44,11 +47,19 @@ interface ntv_sync_if;
       input inter_ready,
       input itq_ready,
       input intra_ready,
-      input dbf_ready
+      input dbf_ready,
+      input refc_read_pending
   );
 
   // Stages that run ahead of the pulse (ntv_refc) see no copy of it
-  modport stage(input pic_start, input pic, input step_valid, input step_ctrl, input flush);
+  modport stage(
+      input pic_start,
+      input pic,
+      input step_valid,
+      input step_ctrl,
+      input flush,
+      output refc_read_pending
+  );
 
   modport mvp(
       input pic_start,

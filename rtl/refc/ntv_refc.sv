@@ -563,6 +563,7 @@ module ntv_refc
       .rd_addr(ref_rd.req_addr),
       .rd_ctx(ref_rd.req_ctx),
       .rd_job(ref_rd.req_job),
+      .rd_pending(sync.refc_read_pending),
       .rsp_valid(ref_rd.rsp_valid),
       .rsp_last(ref_rd.rsp_last),
       .rsp_data(ref_rd.rsp_data)

@@ -36,6 +36,7 @@ module ntv_refc_tags
     output addr_t rd_addr,
     output ctx_t  rd_ctx,
     output job_t  rd_job,
+    output logic  rd_pending,
     input  logic  rsp_valid,
     input  logic  rsp_last,
     input  beat_t rsp_data
@@ -511,13 +512,17 @@ module ntv_refc_tags
     end
   end
 
-  // Misses wait here for the read port, so a group commits only when they have left
+  // Misses wait here for the read port, so a group commits only when they have left. The queued
+  // misses are therefore all of the last group to commit, and one context and job serve them.
   logic [LOOKUPS-1:0] miss_valid;
   addr_t [LOOKUPS-1:0] miss_addr;
   logic [LOOKUPS-1:0][BANK_W-1:0] miss_bank;
   logic [LOOKUPS-1:0][LINE_W-1:0] miss_line;
+  ctx_t miss_ctx;
+  job_t miss_job;
   logic [2:0] miss_pick;
   logic rd_take;
+  logic rd_held;
   logic rsp_room;
   logic misses_clear;
 
@@ -532,9 +537,11 @@ module ntv_refc_tags
 
   assign rd_valid = rst_n && (miss_valid != '0) && rsp_room;
   assign rd_addr = miss_addr[miss_pick];
-  assign rd_ctx = ctx;
-  assign rd_job = job;
+  assign rd_ctx = miss_ctx;
+  assign rd_job = miss_job;
   assign rd_take = rd_valid && rd_ready;
+  assign rd_held = rd_valid && !rd_ready;
+  assign rd_pending = (miss_valid != '0);
   assign misses_clear = (miss_valid == '0)
       || (rd_take && ((miss_valid & ~(LOOKUPS'(1) << miss_pick)) == '0));
 
@@ -577,11 +584,15 @@ module ntv_refc_tags
         miss_valid[miss_pick] <= 1'b0;
       end
 
-      // Queued misses still go out on a clear, because a read port cannot withdraw a request
+      // Drop the queued misses on a clear, except one offered to the read port, which cannot
+      // withdraw a request
       if (clear) begin
         desc_valid <= 1'b0;
+        miss_valid <= rd_held ? (LOOKUPS'(1) << miss_pick) : '0;
       end else if (commit) begin
         map <= map_next;
+        miss_ctx <= ctx;
+        miss_job <= job;
         for (int u = 0; u < LOOKUPS; u++) begin
           if (cmp_used[u] && !cmp_hit[u]) begin
             miss_valid[u] <= 1'b1;
@@ -726,7 +737,7 @@ module ntv_refc_tags
     end
   end
 
-  // Reads issued or queued before a clear still return, so no line is handed out until they have
+  // Reads issued or offered before a clear still return, so no line is handed out until they have
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       draining <= 1'b0;
