@@ -30,9 +30,13 @@ module ntv_mem_check
     input logic [NUM_RD_CLIENTS-1:0] rd_req_valid,
     input logic [NUM_RD_CLIENTS-1:0] rd_req_ready,
     input addr_t [NUM_RD_CLIENTS-1:0] rd_req_addr,
+    input ctx_t [NUM_RD_CLIENTS-1:0] rd_req_ctx,
+    input job_t [NUM_RD_CLIENTS-1:0] rd_req_job,
     input logic [NUM_WR_CLIENTS-1:0] wr_req_valid,
     input logic [NUM_WR_CLIENTS-1:0] wr_req_ready,
     input addr_t [NUM_WR_CLIENTS-1:0] wr_req_addr,
+    input ctx_t [NUM_WR_CLIENTS-1:0] wr_req_ctx,
+    input job_t [NUM_WR_CLIENTS-1:0] wr_req_job,
     input logic [NUM_WR_CLIENTS-1:0] wr_req_last,
     input logic [NUM_RD_CLIENTS-1:0] rd_tag_valid,
     input logic [NUM_WR_CLIENTS-1:0] wr_tag_valid,
@@ -71,8 +75,9 @@ module ntv_mem_check
 
   // Readies stay low in the first cycle after reset
   a_reset_first_cycle :
-  assert property (@(posedge clk) $rose(rst_n) |->
-    !m_axi_rready && !m_axi_bready && (rd_req_ready == '0) && (wr_req_ready == '0));
+  assert property (@(posedge clk) $rose(
+      rst_n
+  ) |-> !m_axi_rready && !m_axi_bready && (rd_req_ready == '0) && (wr_req_ready == '0));
 
   // AXI channels hold their payload until taken
   a_ar_stable :
@@ -133,6 +138,10 @@ module ntv_mem_check
     assert property (@(posedge clk) disable iff (!rst_n)
       rd_req_valid[c] && !rd_req_ready[c] |=> rd_req_valid[c] && $stable(
         rd_req_addr[c]
+    ) && $stable(
+        rd_req_ctx[c]
+    ) && $stable(
+        rd_req_job[c]
     ));
   end
 
@@ -141,6 +150,10 @@ module ntv_mem_check
     assert property (@(posedge clk) disable iff (!rst_n)
       wr_req_valid[c] && !wr_req_ready[c] |=> wr_req_valid[c] && $stable(
         wr_req_addr[c]
+    ) && $stable(
+        wr_req_ctx[c]
+    ) && $stable(
+        wr_req_job[c]
     ));
   end
 
@@ -275,9 +288,13 @@ bind ntv_mem ntv_mem_check u_mem_check (
     .rd_req_valid(rd_req_valid),
     .rd_req_ready(rd_req_ready),
     .rd_req_addr(rd_req_addr),
+    .rd_req_ctx(rd_req_ctx),
+    .rd_req_job(rd_req_job),
     .wr_req_valid(wr_req_valid),
     .wr_req_ready(wr_req_ready),
     .wr_req_addr(wr_req_addr),
+    .wr_req_ctx(wr_req_ctx),
+    .wr_req_job(wr_req_job),
     .wr_req_last(wr_req_last),
     .rd_tag_valid(u_rd.tag_out_valid),
     .wr_tag_valid(u_wr.tag_out_valid),
