@@ -301,6 +301,18 @@ These faults were found by tests and by reading after the review. Each had a fai
      - medium
      - ``ntv_bectl`` waits for a report only while one is due for a started picture.
      - ``test-bectl`` case 16.
+   * - Two contexts. During a fence of context 1, every reference read into its DPB is answered SLVERR, and a DECODE of context 1 with an SPS, a PPS and an IDR picture is written during the fence. ``ntv_mem_stat`` counted the last read down one and two cycles before it sent its error report, so ``ctx_busy`` fell, the fence completed, and the report then started a second fence that ended the new DECODE ABORTED. The same happened with an error on the last outstanding write.
+     - high
+     - ``ctx_busy`` of a context stays high while an error report of one of its jobs is pending or being sent, so every report of a transaction that the fence waited for reaches the job table during that fence.
+     - ``test-mem`` cases ``mem.ctx_read_err`` and ``mem.ctx_write_err``, ``test-host`` cases ``host.bus_error_last_read`` and ``host.bus_error_last_write``, ``make test-top`` cases ``top.fence_last_read_error`` and ``top.fence_last_write_error`` (``make test-top-fence-seeds``: 12 seeds each), assertions ``a_ctx_report_busy``, ``a_job_report_busy``, ``a_report_busy`` (``ntv_mem_check``) and ``a_fence_final`` (``ntv_host_check``), and the proof ``memstat_report``.
+   * - A write that the write guard drops is answered to its client one cycle after ``ntv_mem_stat`` counts it down, so in that cycle its job and context were not busy and ``idle`` could be high while the client still waited for the answer.
+     - low
+     - ``ntv_mem_stat`` keeps the job and context busy, and ``idle`` low, through the answer cycle. The drop also sets the fatal status.
+     - ``test-mem`` case ``mem.ctx_guard_drop``, and ``mem.guard`` with its job busy check.
+   * - A picture is flushed while ``ntv_refc`` holds reference reads that ``ntv_mem`` has not taken, and the next picture, of another context, starts. The reads took their context and job from the current picture, so they went out as reads of the new job with addresses in the old context's DPB, a fence of the old context could complete with reads of its DPB still to come, and an error on them was charged to the other context (found by reading, then shown in ``test-refc``).
+     - high
+     - ``ntv_refc`` registers the context and job of its misses when their group commits, drops the misses it has not offered at a flush and keeps an offered read until it is taken. ``ntv_bectl`` leaves a flushed picture only once ``refc_read_pending`` is low, so no fence ends and no picture starts while such a read waits.
+     - ``test-refc`` cases ``refc-handover-frame``, ``-field``, ``-fieldpic``, ``-mbaff`` and ``-direct8x8``, ``test-bectl`` cases 17 and 18, assertions ``a_read_stable``, ``a_read_owner``, ``a_clear_drops``, ``a_clear_keeps_offer`` (``ntv_refc_check``), ``a_idle_no_reads`` (``ntv_bectl_check``), and ``a_rd_req_stable`` and ``a_wr_req_stable`` (``ntv_mem_check``), which now hold the context and job of every waiting request.
 
 
 Neither half waits on the other in a cycle
@@ -340,10 +352,10 @@ Two facts are used throughout. First, the FE hands every record of picture N to 
      - ``ntv_refc`` never waits on the pulse. It allocates lines in window order and ``ntv_inter`` releases them in the same order. A stage that never finishes is flushed by the watchdog after 65,536 cycles.
      - Assertions ``a_pulse_ready`` and ``a_ready_held`` (``ntv_bectl_check``). ``test-damage`` cases ``damage.watchdog_itq`` and ``damage.watchdog_inter``. ``top.long_written_cache_set`` (``make long``).
    * - 5
-     - BE: the report of the picture's last write (``ntv_picdone_if``) before the next picture starts
-     - ``ntv_dbf``, after its own write responses
-     - Memory only. A flushed picture that is never reported is given up after another 65,536 cycles.
-     - ``test-bectl`` cases 1 and 6 (watchdog)
+     - BE: the report of the picture's last write (``ntv_picdone_if``) before the next picture starts, and after a flush the reference reads that ``ntv_refc`` still offers (``refc_read_pending``)
+     - ``ntv_dbf``, after its own write responses, and ``ntv_mem`` taking the offered read
+     - Memory only. A flushed picture that is never reported is given up after another 65,536 cycles. A waiting read is granted within a bounded number of grants to others (row 6).
+     - ``test-bectl`` cases 1 and 6 (watchdog), 17 and 18 (a held reference read), assertion ``a_idle_no_reads`` (``ntv_bectl_check``)
    * - 6
      - Every client: read data and write responses
      - The memory. RREADY and BREADY are high outside reset, because a read is issued only when its client has room for the data.
@@ -376,9 +388,9 @@ Two facts are used throughout. First, the FE hands every record of picture N to 
      - ``make damage-bus`` cases ``damage.buserr_dma_read_slverr`` and ``damage.buserr_dma_read_decerr``, which hung before this rule. Assertions ``a_fence_own_jobs_dropped``, ``a_fence_other_jobs_taken`` (``ntv_dpb_check``) and ``a_evt_hold``.
    * - 12
      - Host: fence completion of a context, then its next command
-     - Every unit dropping the context's work. ``ntv_bectl`` drops its queued entries and flushes its picture, or drops it without a flush if its picture record has not been taken, ``ntv_mbsyn`` drains the data of a dropped slice record, ``ntv_dpb`` rejects its slice events, and every transaction of the context completes (row 6).
+     - Every unit dropping the context's work. ``ntv_bectl`` drops its queued entries and flushes its picture, or drops it without a flush if its picture record has not been taken, ``ntv_mbsyn`` drains the data of a dropped slice record, ``ntv_dpb`` rejects its slice events, ``ntv_refc`` has no read of the context left to offer (row 5), and every transaction of the context completes and its error report, if any, has been sent (row 6).
      - None of these waits for new work of the context, and other contexts go on.
-     - Assertions ``a_fence_held`` (``ntv_host_check``), ``a_fence_empties`` (``ntv_bectl_picq_check``) and ``a_slice_data_taken`` (``ntv_mbsyn_check``). ``test-bectl`` cases 5, 8 and 10. ``make damage-bus``.
+     - Assertions ``a_fence_held`` and ``a_fence_final`` (``ntv_host_check``), ``a_fence_empties`` (``ntv_bectl_picq_check``), ``a_slice_data_taken`` (``ntv_mbsyn_check``) and ``a_ctx_report_busy`` (``ntv_mem_check``). ``test-bectl`` cases 5, 8 and 10. ``make damage-bus``.
 
 Contexts share the queue, the halves and the memory port, and each has its own ring, slots and fence. The queue holds pictures of any context in decode order, so a wait of the FE on the ring space or a slot of context A, while the BE holds a picture of context B, is released when the BE finishes B's picture (rows 1, 2 and 7) and takes A's. A fence of A removes only A's entries and flushes only A's picture (``test-bectl`` cases 8 and 10, where the other context's picture is in the BE or waits behind). Row 11 was the one link across contexts that could close a cycle, when a fence of A stopped ``ntv_dpb`` from taking the job events of B. A fence now drops A's events and takes B's, so no link of one context waits on the fence of another.
 

@@ -157,8 +157,14 @@ Weaknesses
      - A full ``ntv_fifo`` takes no word even in a cycle that pops, so a FIFO that must take a word every cycle needs one place more. ``make test-mvp`` now compiles ``ntv_fifo_check``, so the properties of the ``ntv_mvp`` list queue and co-located tag queue are checked in the unit test as well as in the top-level builds.
    * - Picture queue entry without a picture record
      - A picture queue entry whose first ring word is not a picture record takes ``ntv_bectl`` from waiting for the picture record straight to the next entry, with no flush and no report, and its job then waits for a fence of its context. Only a failed ring write can cause this today, and that write starts the fence. A ring word corrupted in memory without an error response would leave the job waiting (found by reading, no test).
-   * - Context and job fields under a waiting read
-     - ``ntv_refc_tags`` takes the context and job of its reads from ``sync.pic``, and ``ntv_bectl_fetch`` loads its context and job at a picture start while a record read may be waiting for its grant. The valid and the address hold, and only the address is asserted, so a context or job field could change under a waiting read. Whether this can happen was not checked (found by reading).
+   * - A job result in the cycle after a fence
+     - ``ntv_dpb`` loads its result register in the cycle in which ``dpb_done`` rises, so a result of a job of the fenced context can be presented one cycle after the fence completes. ``ntv_host`` ignores it, because the fence has already ended the job. A TIMEOUT result in that cycle would be ignored in the same way but flagged by ``a_fence_final``. No run has reached it (found by reading).
+   * - Pixel write errors at the end of a fence
+     - ``top.fence_last_write_error`` fails the co-located motion writes (ID 3). A first version that failed the pixel writes (ID 4) instead did not reproduce the second fence on the RTL before the mend, on its one seed. Why was not examined.
+   * - Writes of ``ntv_dbf`` after a given-up picture
+     - A pixel burst that ``ntv_dbf`` still offers when ``ntv_bectl`` gives up a flushed picture without its report (after 65,536 cycles) is written after the fence, under the next picture's record. It needs a write channel held for 65,536 cycles (found by reading).
+   * - Mutant copies with another build folder
+     - ``scripts/run_mutants.sh`` leaves only ``./build`` out of each copy of the tree, so with ``BUILD`` set to another folder inside the tree every copy also copies that folder. CI uses ``build``.
    * - Coefficient ring lap in ``ntv_itq``
      - No test reaches an unread quad from the previous lap sitting at the address being gathered, which needs more than 252 words in the ring. Records of at most 48 words never reach it, so it guards only against damaged records.
    * - MBAFF corner in the model
