@@ -784,6 +784,74 @@ CASES = ("baseline", "poc1", "main_b", "high_cqm", "damaged", "damaged_sps", "tw
 CASES += ("damaged_poc_split",)
 
 
+# ---- Picture manager results at a context fence ----------------------------------------------------------------
+# This block adds the fence_result case. It keeps to itself so that it merges apart from the other cases.
+
+FENCE_RESULT_DELAY = 20000
+
+
+def fence_result_jobs(build):
+    """Four pictures of context 0 and six of context 1 in turn, then a FLUSH of context 1 and one of context 0,
+    with job numbers that are not reused, because the slow back end reports pictures long after their jobs
+    have ended."""
+    streams = {0: nal_run.make_stream(build, "baseline"), 1: nal_run.make_stream(build, "main_b")}
+    per_ctx = {0: nal_run.au_jobs(nal_run.all_nals(streams[0]), 0, 1, 100)[:4],
+               1: nal_run.au_jobs(nal_run.all_nals(streams[1]), 1, 8, 200)[:6]}
+    jobs = [nal_run.open_job(0, 0), nal_run.open_job(1, 7)]
+    for k in range(6):
+        for c in (0, 1):
+            if k < len(per_ctx[c]):
+                jobs.append(per_ctx[c][k])
+    jobs += [(JOB_FLUSH, 1, 0, 0, b""), (JOB_FLUSH, 0, 0, 0, b"")]
+    return [(kind, ctx, k, k + 1, data) for k, (kind, ctx, _, _, data) in enumerate(jobs)]
+
+
+def run_fence_result(build, sim, seed):
+    """Context 1 is reset once its FLUSH has ended while the FLUSH's PIC entries still wait for a slow back
+    end. The fence drops those entries, and the FLUSH then has nothing left to wait for, in the cycle in
+    which dpb_done rises. No result of a context 1 job may come after the fence, and context 0 must decode
+    and output as without it."""
+    jobs = fence_result_jobs(build)
+    expected = run_model(build, "fence_result", jobs)
+    delay = f"{FENCE_RESULT_DELAY}"
+    got = simulate(build, sim, "fence_result", seed, jobs, model_slice_mbs(expected, jobs),
+                   fence_at=5 * FENCE_RESULT_DELAY, fence_ctx=1,
+                   extra=(f"+be_delay_min={delay}", f"+be_delay_max={delay}"))
+    errors = []
+    if got["fences"] != 1:
+        errors.append(f"{got['fences']} fences completed, expected 1")
+    errors += compare(jobs, expected, got, {0})
+
+    # The fence must come after the last record of context 1 and drop some of its PIC entries
+    log = open(os.path.join(build, f"fence_result.s{seed}.log")).read().splitlines()
+    at = next((n for n, line in enumerate(log) if line.startswith("FENCE ctx=1")), len(log))
+    if any(line.startswith("RECW ctx=1") for line in log[at:]):
+        errors.append("records of context 1 after its fence, so the fence came too early")
+    want = sum(1 for p in expected["pics"] if int(p["ctx"]) == 1)
+    have = sum(1 for p in got["pics"] if int(p["ctx"]) == 1)
+    if have >= want:
+        errors.append(f"{have} of {want} PIC entries of context 1 written, so the fence dropped none")
+
+    # No result of a context 1 job after the fence
+    ctx1_jobs = {j[2] for j in jobs if j[1] == 1}
+    for line in log[at:]:
+        if line.startswith("DONE ") and int(line.split("job=")[1].split()[0]) in ctx1_jobs:
+            errors.append(f"result of a context 1 job after the fence: {line}")
+    return errors
+
+
+CASES += ("fence_result",)
+run_case_without_fence_result = run_case
+
+
+def run_case(build, sim, name, seed):  # noqa: F811
+    if name == "fence_result":
+        return run_fence_result(build, sim, seed)
+    return run_case_without_fence_result(build, sim, name, seed)
+
+# ---- End of the picture manager fence block -----------------------------------------------------------------------
+
+
 def main():
     build = sys.argv[1]
     only = sys.argv[2:]

@@ -366,8 +366,13 @@ module ntv_dpb
 
   // Context reset: clear the context once the manager is idle and its PIC entries are dropped. A
   // fenced job event holds it off for one cycle, so ntv_nal sees the fence on the job it starts and
-  // drops that job too.
-  assign ctxrst.dpb_done = ctxrst.req && (state == M_IDLE) && !out_queued[ctxrst.ctx] && !fence_job;
+  // drops that job too. A result of the context that is already offered is taken first, because a
+  // valid is never withdrawn and it must not outlast the fence.
+  logic result_fenced;
+  ctx_t result_owner;
+  assign result_fenced = cmpl.job_valid && (result_owner == ctxrst.ctx);
+  assign ctxrst.dpb_done = ctxrst.req && (state == M_IDLE) && !out_queued[ctxrst.ctx] && !fence_job &&
+      !result_fenced;
 
   // Job accounting
   logic slice_refused;
@@ -414,6 +419,7 @@ module ntv_dpb
       .fence_ctx(ctxrst.ctx),
       .fence_done(ctxrst.dpb_done),
       .abandoned(abandoned),
+      .result_owner(result_owner),
       .result_valid(cmpl.job_valid),
       .result_ready(cmpl.job_ready),
       .result_job(cmpl.job),

@@ -17,6 +17,7 @@ module ntv_dpb_check
     input logic word_ready,
     input logic recw_valid,
     input logic recw_ready,
+    input ctx_t recw_ctx,
     input beat_t recw_data,
     input logic recw_first,
     input logic recw_last,
@@ -26,8 +27,10 @@ module ntv_dpb_check
     input logic job_valid,
     input logic job_ready,
     input job_t job,
+    input ctx_t job_owner,
     input logic desc_valid,
     input logic desc_ready,
+    input ctx_t desc_ctx,
     input addr_t desc_addr,
     input logic desc_last,
     input logic alloc,
@@ -174,6 +177,31 @@ module ntv_dpb_check
   a_no_dropped_pic :
   assert property (@(posedge clk) disable iff (!rst_n) pic_valid && !pic_offered |-> !pic_valid_dropped);
 
+  // Once dpb_done has risen, nothing of the fenced context is offered while the fence is held, and
+  // no result of it follows in the cycle after the fence
+  logic fence_done_seen;
+  logic fence_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fence_req) begin
+      fence_done_seen <= 1'b0;
+    end else if (fence_done) begin
+      fence_done_seen <= 1'b1;
+    end
+  end
+
+  assign fence_quiet = fence_done || (fence_req && fence_done_seen);
+
+  a_fence_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_quiet |-> !(recw_valid && (recw_ctx == fence_ctx)) &&
+    !(desc_valid && (desc_ctx == fence_ctx)) && !(pic_valid && (pic.ctx == 8'(fence_ctx))) &&
+    !(job_valid && (job_owner == fence_ctx)));
+
+  a_fence_no_late_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_quiet |=> !(job_valid && (job_owner == $past(fence_ctx))));
+
   // A picture report names a picture its job started, unless a fence has already ended the job
   a_report_started :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -216,6 +244,7 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .word_ready(evt.word_ready),
     .recw_valid(recw.valid),
     .recw_ready(recw.ready),
+    .recw_ctx(recw.ctx),
     .recw_data(recw.data),
     .recw_first(recw.first),
     .recw_last(recw.last),
@@ -225,8 +254,10 @@ bind ntv_dpb ntv_dpb_check u_dpb_check (
     .job_valid(cmpl.job_valid),
     .job_ready(cmpl.job_ready),
     .job(cmpl.job),
+    .job_owner(u_jobs.owner[cmpl.job]),
     .desc_valid(desc_wr.req_valid),
     .desc_ready(desc_wr.req_ready),
+    .desc_ctx(desc_wr.req_ctx),
     .desc_addr(desc_wr.req_addr),
     .desc_last(desc_wr.req_last),
     .alloc((state == M_ALLOC) && scan_fresh && free_found),

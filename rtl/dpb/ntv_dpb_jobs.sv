@@ -29,6 +29,7 @@ module ntv_dpb_jobs
     input ctx_t fence_ctx,
     input logic fence_done,
     output logic [NUM_CTX-1:0] abandoned,
+    output ctx_t result_owner,
 
     // Results to ntv_host
     output logic result_valid,
@@ -130,7 +131,8 @@ module ntv_dpb_jobs
   end
 
   // Results of the jobs of an abandoned context wait for its fence, which ends them ABORTED, all but
-  // the one marked for TIMEOUT
+  // the one marked for TIMEOUT. No result of the reset context is loaded while dpb_done is high,
+  // because the fence can complete in that cycle and the host has already ended those jobs.
   logic result_found;
   job_t result_pick;
   always_comb begin
@@ -138,7 +140,7 @@ module ntv_dpb_jobs
     result_pick  = '0;
     for (int j = NUM_JOBS - 1; j >= 0; j--) begin
       if (active[j] && done[j] && (pics[j] == '0) && (outs[j] == '0) &&
-          !(abandoned[owner[j]] && !job_timeout[j])) begin
+          !(abandoned[owner[j]] && !job_timeout[j]) && !(fence_done && (owner[j] == fence_ctx))) begin
         result_found = 1'b1;
         result_pick  = job_t'(j);
       end
@@ -161,6 +163,7 @@ module ntv_dpb_jobs
       (job_unsupported[result_job] ? ST_UNSUPPORTED :
        ((job_concealed[result_job] || (bad[result_job] != '0)) ? ST_CONCEALED : ST_OK));
   assign result_slices = slices[result_job];
+  assign result_owner = owner[result_job];
   assign result_bad = bad[result_job];
 
   // Fields the accounting does not use
