@@ -26,6 +26,8 @@ module ntv_host_check
     input logic dma_req_valid,
     input logic dma_req_ready,
     input addr_t dma_req_addr,
+    input ctx_t dma_req_ctx,
+    input job_t dma_req_job,
     input logic cpl_req_valid,
     input logic cpl_req_ready,
     input addr_t cpl_req_addr,
@@ -45,6 +47,8 @@ module ntv_host_check
     input logic alloc_valid,
     input job_t alloc_job,
     input logic [7:0] alloc_ctx,
+    input logic alloc_bad,
+    input logic [NUM_CTX-1:0] ctx_fenced,
     input logic retire,
     input job_t retire_job,
     input logic [NUM_JOBS-1:0] job_valid_table,
@@ -191,6 +195,41 @@ module ntv_host_check
     !(err_valid && !err_host && fenced_done[err_job]) &&
     !(job_valid && job_ready && result_status == ST_TIMEOUT && fenced_done[result_job]));
 
+  // Nothing of a fenced job is offered after its fence: no result, no job beat and no bitstream read
+  a_fence_no_late_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(job_valid && fenced_done[result_job]) &&
+    !(stream_valid && stream_is_job && fenced_done[stream_job.job]) &&
+    !(dma_req_valid && fenced_done[dma_req_job]));
+
+  // No command of a fenced context starts, and its fence ends with no bitstream read of it offered
+  a_fence_no_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_valid && !alloc_bad |-> !ctx_fenced[ctx_t'(alloc_ctx)]);
+
+  a_fence_stream_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_complete |-> !(dma_req_valid && (dma_req_ctx == fence_ctx)));
+
+  // After the first cycle of a fence, a PIC entry of its context is offered only if it was offered
+  // before
+  logic pic_offered;
+  logic fence_req_last;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pic_offered <= 1'b0;
+      fence_req_last <= 1'b0;
+    end else begin
+      pic_offered <= pic_valid && !pic_ready;
+      fence_req_last <= fence_req;
+    end
+  end
+
+  a_fence_pic_offered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_req && fence_req_last && pic_valid && (pic.ctx == 8'(fence_ctx)) |-> pic_offered);
+
 endmodule
 
 bind ntv_host ntv_host_check u_host_check (
@@ -218,6 +257,8 @@ bind ntv_host ntv_host_check u_host_check (
     .dma_req_valid(dma_rd.req_valid),
     .dma_req_ready(dma_rd.req_ready),
     .dma_req_addr(dma_rd.req_addr),
+    .dma_req_ctx(dma_rd.req_ctx),
+    .dma_req_job(dma_rd.req_job),
     .cpl_req_valid(cpl_wr.req_valid),
     .cpl_req_ready(cpl_wr.req_ready),
     .cpl_req_addr(cpl_wr.req_addr),
@@ -237,6 +278,8 @@ bind ntv_host ntv_host_check u_host_check (
     .alloc_valid(u_retire.alloc_valid),
     .alloc_job(u_retire.alloc_job),
     .alloc_ctx(u_retire.alloc_ctx),
+    .alloc_bad(u_retire.alloc_bad),
+    .ctx_fenced(u_retire.ctx_fenced),
     .retire(u_retire.retire),
     .retire_job(u_retire.head),
     .job_valid_table(u_retire.valid),
