@@ -9,6 +9,7 @@ module ntv_mbsyn_check
     input logic wr_valid,
     input logic wr_ready,
     input addr_t wr_addr,
+    input ctx_t wr_ctx,
     input beat_t wr_data,
     input strb_t wr_strb,
     input logic wr_last,
@@ -19,7 +20,10 @@ module ntv_mbsyn_check
     input logic res_ready,
     input slice_result_t res_result,
     input logic rst_req,
+    input ctx_t rst_ctx,
     input logic rst_done,
+    input logic decoder_busy,
+    input ctx_t slice_ctx,
     input logic cabac_init_valid,
     input logic cabac_init_ready,
     input logic cabac_req_valid,
@@ -74,6 +78,30 @@ module ntv_mbsyn_check
   a_done_with_request :
   assert property (@(posedge clk) disable iff (!rst_n) rst_done |-> rst_req);
 
+  // Once mbsyn_done has risen, nothing of the fenced context is offered or decoded while the fence is
+  // held, and no slice outcome of it follows in the cycle after the fence
+  logic fence_done_seen;
+  logic fence_quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !rst_req) begin
+      fence_done_seen <= 1'b0;
+    end else if (rst_done) begin
+      fence_done_seen <= 1'b1;
+    end
+  end
+
+  assign fence_quiet = rst_done || (rst_req && fence_done_seen);
+
+  a_fence_quiet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_quiet |-> !(wr_valid && (wr_ctx == rst_ctx)) && !(picq_valid && (picq_entry.ctx == rst_ctx)) &&
+    !(res_valid && (res_result.ctx == rst_ctx)) && !(decoder_busy && (slice_ctx == rst_ctx)));
+
+  a_fence_no_late_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_quiet |=> !(res_valid && (res_result.ctx == $past(rst_ctx))));
+
   // Every slice record that ends at the intake, taken or dropped by a fence, starts the bit reader.
   // The front end sends the slice's data either way, and only a started reader takes it.
   a_slice_data_taken :
@@ -107,6 +135,7 @@ bind ntv_mbsyn ntv_mbsyn_check u_mbsyn_check (
     .wr_valid(rec_wr.req_valid),
     .wr_ready(rec_wr.req_ready),
     .wr_addr(rec_wr.req_addr),
+    .wr_ctx(rec_wr.req_ctx),
     .wr_data(rec_wr.req_data),
     .wr_strb(rec_wr.req_strb),
     .wr_last(rec_wr.req_last),
@@ -117,7 +146,10 @@ bind ntv_mbsyn ntv_mbsyn_check u_mbsyn_check (
     .res_ready(slice_res.ready),
     .res_result(slice_res.result),
     .rst_req(ctxrst.req),
+    .rst_ctx(ctxrst.ctx),
     .rst_done(ctxrst.mbsyn_done),
+    .decoder_busy(decoder_busy),
+    .slice_ctx(slice_ctx),
     .cabac_init_valid(cabac.init_valid),
     .cabac_init_ready(cabac.init_ready),
     .cabac_req_valid(cabac.req_valid),
