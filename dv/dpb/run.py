@@ -785,7 +785,7 @@ CASES += ("damaged_poc_split",)
 
 
 # ---- Picture manager results at a context fence ----------------------------------------------------------------
-# This block adds the fence_result case. It keeps to itself so that it merges apart from the other cases.
+# This block adds the fence_result and fence_end cases. It keeps to itself so that it merges apart from the other cases.
 
 FENCE_RESULT_DELAY = 20000
 
@@ -840,14 +840,34 @@ def run_fence_result(build, sim, seed):
     return errors
 
 
-CASES += ("fence_result",)
-run_case_without_fence_result = run_case
+def run_fence_end(build, sim, seed):
+    """Context 1 is reset while the manager ends one of its pictures, before the picture's descriptor
+    write. The write is dropped with the picture (assertion a_fence_no_new_desc), and context 0 must
+    decode and output as without the reset."""
+    jobs = two_ctx_jobs(build)
+    expected = run_model(build, "two_ctx", jobs)
+    got = simulate(build, sim, "fence_end", seed, jobs, model_slice_mbs(expected, jobs), fence_ctx=1,
+                   extra=("+fence_end",))
+    errors = []
+    log = open(os.path.join(build, f"fence_end.s{seed}.log")).read()
+    if "FENCE_IN_END" not in log:
+        errors.append("context 1 never ended a picture, so the fence was not raised")
+    if got["fences"] != 1:
+        errors.append(f"{got['fences']} fences completed, expected 1")
+    errors += compare(jobs, expected, got, {0})
+    return errors
+
+
+CASES += ("fence_result", "fence_end")
+run_case_without_fence_block = run_case
 
 
 def run_case(build, sim, name, seed):  # noqa: F811
     if name == "fence_result":
         return run_fence_result(build, sim, seed)
-    return run_case_without_fence_result(build, sim, name, seed)
+    if name == "fence_end":
+        return run_fence_end(build, sim, seed)
+    return run_case_without_fence_block(build, sim, name, seed)
 
 # ---- End of the picture manager fence block -----------------------------------------------------------------------
 

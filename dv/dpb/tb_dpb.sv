@@ -72,6 +72,7 @@ module tb_dpb;
   int fence_ctx;
   int fences;
   bit fence_alloc;
+  bit fence_end;
   int be_delay_min;
   int be_delay_max;
 
@@ -102,6 +103,12 @@ module tb_dpb;
       ctxrst.req <= 1'b1;
       ctxrst.ctx <= ctx_t'(fence_ctx);
       $fdisplay(log_fd, "FENCE_IN_ALLOC ctx=%0d", fence_ctx);
+    end else if (fence_end && fences == 0 && !ctxrst.req && u_dpb.state.name() == "M_MARK" &&
+                 int'(u_dpb.ctx) == fence_ctx) begin
+      // Fence the context while its picture ends, before the descriptor write
+      ctxrst.req <= 1'b1;
+      ctxrst.ctx <= ctx_t'(fence_ctx);
+      $fdisplay(log_fd, "FENCE_IN_END ctx=%0d", fence_ctx);
     end
   end
 
@@ -512,6 +519,7 @@ module tb_dpb;
     cycle = 0;
     early_pics = 0;
     fence_alloc = $test$plusargs("fence_alloc");
+    fence_end = $test$plusargs("fence_end");
     void'($urandom(seed));
     log_fd = $fopen(log_name, "w");
     read_stimulus();
@@ -537,7 +545,7 @@ module tb_dpb;
       end
       begin
         // With a fence the reset context's job in progress has no result, so wait for quiet
-        if (fence_at > 0 || fences > 0 || fence_alloc || abort_ctx >= 0) begin
+        if (fence_at > 0 || fences > 0 || fence_alloc || fence_end || abort_ctx >= 0) begin
           int quiet;
           quiet = 0;
           while (quiet < 30000) begin

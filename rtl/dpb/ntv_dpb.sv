@@ -93,6 +93,8 @@ module ntv_dpb
   out_entry_t out_head;
   logic poc_done;
   logic desc_first_sent;
+  logic desc_skipped;
+  logic fence_own;
   logic desc_sent;
   logic desc_done;
   ctx_t desc_done_ctx;
@@ -285,6 +287,8 @@ module ntv_dpb
       .pic_serial(pic_serial),
       .entry(table_q[pic_entry]),
       .desc_wr(desc_wr),
+      .fence_own(fence_own),
+      .skipped(desc_skipped),
       .first_sent(desc_first_sent),
       .sent(desc_sent),
       .done(desc_done),
@@ -329,7 +333,6 @@ module ntv_dpb
 
   // Verdict on every good slice event; it never waits for data of that slice
   logic overlap;
-  logic fence_own;
   logic verdict_due;
   assign overlap = 17'(srec.first_mb) < expected_mb;
   assign fence_own = ctxrst.req && (ctxrst.ctx == ctx);
@@ -747,7 +750,10 @@ module ntv_dpb
           end
         end
         M_DESC0: begin
-          if (desc_first_sent) begin
+          if (desc_skipped) begin
+            pic_open <= 1'b0;
+            state <= after_end;
+          end else if (desc_first_sent) begin
             state <= M_DESC1;
           end
         end

@@ -198,6 +198,21 @@ module ntv_dpb_check
     !(desc_valid && (desc_ctx == fence_ctx)) && !(pic_valid && (pic.ctx == 8'(fence_ctx))) &&
     !(job_valid && (job_owner == fence_ctx)));
 
+  // A descriptor write of the fenced context starts only before the fence
+  logic desc_offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc_offered <= 1'b0;
+    end else begin
+      desc_offered <= desc_valid && !desc_ready && !desc_last;
+    end
+  end
+
+  a_fence_no_new_desc :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_req && desc_valid && !desc_last && (desc_ctx == fence_ctx) |-> desc_offered);
+
   a_fence_no_late_result :
   assert property (@(posedge clk) disable iff (!rst_n)
     fence_quiet |=> !(job_valid && (job_owner == $past(fence_ctx))));

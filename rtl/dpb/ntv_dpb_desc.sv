@@ -17,6 +17,10 @@ module ntv_dpb_desc
     input dpb_entry_t entry,
     ntv_mem_wr_if.client desc_wr,
 
+    // Context under a fence: a write not yet offered is skipped
+    input  logic fence_own,
+    output logic skipped,
+
     // First and last beat taken, and responses
     output logic first_sent,
     output logic sent,
@@ -94,9 +98,21 @@ module ntv_dpb_desc
     desc.serial = pic_serial;
   end
 
-  // A descriptor write starts only with room to track its response
+  // A descriptor write starts only with room to track its response. The picture of a context under a
+  // fence is dropped without its descriptor, unless the write is already offered.
   logic fifo_in_ready;
-  assign desc_wr.req_valid = ((state == M_DESC0) && fifo_in_ready) || (state == M_DESC1);
+  logic offered;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered <= 1'b0;
+    end else begin
+      offered <= (state == M_DESC0) && desc_wr.req_valid && !desc_wr.req_ready;
+    end
+  end
+
+  assign skipped = (state == M_DESC0) && fence_own && !offered;
+  assign desc_wr.req_valid = ((state == M_DESC0) && fifo_in_ready && !skipped) || (state == M_DESC1);
   assign desc_wr.req_addr = centry.dpb_base + addr_t'(32'(pic_slot) * centry.slot_bytes) +
       addr_t'(pic.seq.slot_bytes_needed) - addr_t'(DESC_BYTES);
   assign desc_wr.req_ctx = ctx;
