@@ -487,6 +487,22 @@ A wait of the reset context for slice results, for the end of a picture or for
 a free slot is given up first, because the fence drops the work it waits for.
 A slice record already taken has its remaining record words drained.
 
+The fence can complete in the cycle in which ``dpb_done`` rises, so no result
+of the reset context is loaded into the result register while ``dpb_done`` is
+high, and ``dpb_done`` stays low while a result of the context is offered to
+``ntv_host``. A result of a job of the reset context is therefore either taken
+during the fence or never presented. A picture of the reset context that the
+manager is ending when the fence arrives finishes its end sequence without
+writes. ``ntv_mbsyn`` drops its records, the output queue drops its PIC
+entries, and its descriptor write is skipped unless it was already offered.
+
+Once ``dpb_done`` has risen and while the fence is held, the bound checker
+asserts that no record, descriptor write, PIC entry or result of the reset
+context is offered (``a_fence_quiet``), and that no result of it follows in the
+cycle after the fence (``a_fence_no_late_result``). It also asserts that no
+descriptor write of the reset context starts during the fence
+(``a_fence_no_new_desc``).
+
 While the fence is held, ``ntv_dpb`` takes every job event (JOB_START or
 JOB_END) of the reset context at once and drops it, so that job never starts
 and never reports, and ``ntv_host`` ends it. The fence can wait for stream

@@ -42,7 +42,11 @@ Context reset fence
 
 An error response on a job (``memstat.err_valid`` without ``err_host``) marks the job BUS_ERROR and queues its context for a fence. A TIMEOUT result from ``ntv_dpb`` does the same. One fence runs at a time. ``ctxrst.req`` is held with ``ctxrst.ctx`` until ``nal_done``, ``dpb_done``, ``mbsyn_done`` and ``be_done`` are all high, ``memstat.ctx_busy`` for the context is clear and the stream engine is not sending a job of the context. The dispatcher does not start a command of a queued or fenced context. When the fence completes, every job of the context that ``ntv_dpb`` has not reported ends ABORTED (BUS_ERROR for the failing job) and the request drops for at least one cycle. Units must keep accepting stream beats of a fenced context while they drop them, because the DECODE that failed may still be streaming.
 
-``ntv_mem`` sends the error report of a response one or two cycles after it counts the response down, and ``ctx_busy`` stays high until the reports of the context have been sent. Every report of a transaction that the fence waited for therefore reaches the job table while the fence is active. It marks its job BUS_ERROR and does not queue the context again, so an error on the last outstanding read or write of the context cannot start a second fence. A result that ``ntv_dpb`` presents after the fence for a job that the fence has ended is ignored, because the job has already finished. A command of the context that was fetched during the fence starts after it and runs normally. The checker assertion ``a_fence_final`` keeps a flag per job number, set at fence completion for every job of the context in the table and cleared when the number is allocated again, and fails if an error report or a TIMEOUT result names a flagged job.
+``ntv_mem`` sends the error report of a response one or two cycles after it counts the response down, and ``ctx_busy`` stays high until the reports of the context have been sent. Every report of a transaction that the fence waited for therefore reaches the job table while the fence is active. It marks its job BUS_ERROR and does not queue the context again, so an error on the last outstanding read or write of the context cannot start a second fence. A result of a job of the context that ``ntv_dpb`` presents during the fence is taken, and it ends the job with its own status unless the fence has already ended it. ``ntv_dpb`` presents no result of a job of the context after the fence. A command of the context that was fetched during the fence starts after it and runs normally.
+
+The checker keeps a flag per job number, set at fence completion for every job of the context in the table and cleared when the number is allocated again. ``a_fence_final`` fails if an error report or a TIMEOUT result names a flagged job, and ``a_fence_no_late_work`` fails if any result, job beat or bitstream read of a flagged job is offered. ``a_fence_no_dispatch`` checks that no command of a queued or fenced context is allocated, ``a_fence_stream_drained`` that a fence completes with no bitstream read of its context offered, and ``a_fence_pic_offered`` that after the first cycle of a fence a PIC entry of its context is offered only if it was already offered in the cycle before.
+
+The stream engine does not look at the fence. A DECODE of the context that it had started before the fence is read to the end of its buffer, and the fence waits for it, so the fence of a large DECODE lasts as long as reading the rest of its buffer.
 
 Drain
 -----
