@@ -215,7 +215,9 @@ module ntv_dpb_check
 
   a_fence_no_late_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fence_quiet |=> !(job_valid && (job_owner == $past(fence_ctx))));
+    fence_quiet |=> !(job_valid && (job_owner == $past(
+      fence_ctx
+  ))));
 
   // A picture report names a picture its job started, unless a fence has already ended the job
   a_report_started :

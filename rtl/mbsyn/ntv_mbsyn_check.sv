@@ -100,7 +100,9 @@ module ntv_mbsyn_check
 
   a_fence_no_late_result :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fence_quiet |=> !(res_valid && (res_result.ctx == $past(rst_ctx))));
+    fence_quiet |=> !(res_valid && (res_result.ctx == $past(
+      rst_ctx
+  ))));
 
   // Every slice record that ends at the intake, taken or dropped by a fence, starts the bit reader.
   // The front end sends the slice's data either way, and only a started reader takes it.
