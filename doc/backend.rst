@@ -62,6 +62,9 @@ Sync rules
    * - ``refc_read_pending``
      - ``ntv_refc``, from its miss queue
      - ``ntv_bectl``
+   * - ``mvp_read_pending``
+     - ``ntv_mvp``, from its co-located entry queue
+     - ``ntv_bectl``
 
 ``ntv_refc`` connects through the ``stage`` modport, which carries no pulse, because it runs ahead of the pulse. ``ntv_bectl`` keeps its own copy for the step registers and the watchdog. You can rely on these rules in every stage. "The pulse" below means the stage's own copy.
 
@@ -151,7 +154,7 @@ ntv_bectl
 
 ``ntv_bectl`` decodes one picture at a time. It starts reading the context's ring at the offset of the picture's queue entry. The ring of a context spans ibuf + 0x40000 to ibuf + ibuf length, and its length must be a multiple of 64 bytes. Reads are 64-byte bursts. A burst is issued when its first needed word lies below the write pointer of ``ntv_ring_if``, and a word at or beyond the write pointer is dropped from the response and read again later. The prefetch buffer holds 64 words in a RAM, and a burst is issued only when the buffer has room for it, so up to 32 bursts are in flight. The read pointer of the context moves as each word leaves the prefetch buffer.
 
-The next picture starts only after five things: the previous picture's end record has been read, every step is empty, ``ntv_picdone_if`` has reported the previous picture, ``mvp_ready`` is high and ``refc_read_pending`` is low. A picture whose picture record has not been taken has not started. If a context reset or an error response to a record read meets it then, the back end leaves it at once without ``flush``, and it waits for no report, because no stage has seen the picture and ``ntv_dbf`` reports only pictures that started. The last two matter only after a flush, when ``ntv_mvp`` may still be finishing a motion store burst that its write port holds and ``ntv_refc`` may still offer a block read. That burst takes its address, context and job from the picture record, so it must be finished before ``pic`` changes. Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
+The next picture starts only after six things: the previous picture's end record has been read, every step is empty, ``ntv_picdone_if`` has reported the previous picture, ``mvp_ready`` is high, and ``mvp_read_pending`` and ``refc_read_pending`` are low. A picture whose picture record has not been taken has not started. If a context reset or an error response to a record read meets it then, the back end leaves it at once without ``flush``, and it waits for no report, because no stage has seen the picture and ``ntv_dbf`` reports only pictures that started. ``mvp_ready`` and ``refc_read_pending`` matter only after a flush, when ``ntv_mvp`` may still be finishing a motion store burst that its write port holds and ``ntv_refc`` may still offer a block read. That burst takes its address, context and job from the picture record, so it must be finished before ``pic`` changes. ``mvp_read_pending`` matters also at the normal end of a picture, when a B slice record with no macroblock after it has started an early co-located read (see Co-located read). Words already fetched beyond the end record are discarded, and the next picture reads its ring again from its own offset.
 
 Picture queue
 ~~~~~~~~~~~~~
@@ -176,9 +179,9 @@ An entry is taken only when its offset lies in the published span of its ring, f
 
 The read pointer of every context that has no picture in the back end follows the write pointer, but never past the offset of that context's oldest queued entry. The words it passes belong to pictures that have ended, because an entry is pushed with the first word of its picture. This matters after a flush, which leaves the read pointer in mid picture while the front end still writes the rest of that picture. Without it, the front end can wait for ring space that is never freed, and the next entry of the context could be taken while the end of the flushed picture is still in flight. The rule applies to every context, and not only to the last one decoded, because the back end can take a picture of another context in the first idle cycle after a flush, while the flushed context still has words in flight.
 
-The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush`` with ``flush_timeout``, so the picture's job ends TIMEOUT. A record whose kind is not expected (an abort record) flushes the picture in the same way. An error response to a ring record read flushes it without ``flush_timeout``, because ``ntv_host`` resets the context for the error. Cycles spent waiting for ring records are not counted. If the report of a flushed picture does not come within another 65,536 cycles, the next picture starts without it.
+The watchdog counts cycles in which a step holds a macroblock and some stage is not ready, and cycles spent waiting for ``ntv_picdone_if``. It restarts on every pulse and every picture done. After 65,536 cycles it raises ``flush`` with ``flush_timeout``, so the picture's job ends TIMEOUT. A record whose kind is not expected (an abort record) flushes the picture in the same way. An error response to a ring record read flushes it without ``flush_timeout``, because ``ntv_host`` resets the context for the error. Cycles spent waiting for ring records are not counted, and neither are cycles spent waiting for the report of a flushed picture. That report can take as long as the write port holds a pixel burst of the picture, because ``ntv_dbf`` sends it only once every write it issued has its response, and the back end waits for it however long it takes. Starting the next picture without it would let the held burst go out after the fence with the context and job of the next picture.
 
-During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed, or left without a flush if its picture record has not been taken. ``be_done`` is raised once no picture of the context is in the back end or the queue, and the context's read pointer is then cleared to 0. A flushed picture counts as in the back end until it has been reported done, ``mvp_ready`` is high and ``refc_read_pending`` is low. ``ntv_mem`` counts a write against its context only from its first beat and a read only from the cycle it takes it. Without the wait on ``mvp_ready`` a fence could end while ``ntv_mvp`` still offered the first beat of a motion store burst of the context, and that beat would be written after the context had been cleared (or dropped as a write outside the buffers if the context had been closed). Without the wait on ``refc_read_pending`` a fence could end while ``ntv_refc`` still offered a read of the context's DPB, whose error response would then reach ``ntv_host`` after the fence. The assertion ``a_idle_no_reads`` of ``ntv_bectl_check`` checks that no reference read waits while the back end is idle or a picture starts. Entries of other contexts keep their order and are decoded as usual.
+During a context reset (``ntv_ctxrst_if``), the queued entries of that context are dropped and a picture of that context already in the back end is flushed, or left without a flush if its picture record has not been taken. ``be_done`` is raised once no picture of the context is in the back end or the queue, and the context's read pointer is then cleared to 0. A picture counts as in the back end until it has been reported done (after a flush as well), its ring reads have their responses, ``mvp_ready`` is high, and ``mvp_read_pending`` and ``refc_read_pending`` are low. No unit of the back end then offers or still has to issue a request of the context: ring record reads, co-located reads, motion store writes, reference reads, and pixel and error map writes. ``ntv_mem`` counts a write against its context only from its first beat and a read only from the cycle it takes it. Without the wait on ``mvp_ready`` a fence could end while ``ntv_mvp`` still offered the first beat of a motion store burst of the context, and that beat would be written after the context had been cleared (or dropped as a write outside the buffers if the context had been closed). Without the wait on ``refc_read_pending`` a fence could end while ``ntv_refc`` still offered a read of the context's DPB, whose error response would then reach ``ntv_host`` after the fence. The assertion ``a_idle_no_reads`` of ``ntv_bectl_check`` checks that no reference or co-located read waits while the back end is idle or a picture starts, and ``a_fence_no_read`` that no ring record read of the fenced context is offered while ``be_done`` is high. In the top-level builds ``ntv_be_fence_check`` asserts the same for every memory request of the back end (``a_fence_ring_read``, ``a_fence_col_read``, ``a_fence_ref_read``, ``a_fence_motion_write``, ``a_fence_pixel_write``) for as long as the fence request is held. Entries of other contexts keep their order and are decoded as usual.
 
 ntv_mvp
 -------
@@ -331,6 +334,8 @@ Step 1 loads a co-located entry only when all four beats are in.
 
 ``pic_start`` and ``flush`` clear the entry queue. A burst that is offered on ``col_rd`` and not taken in that cycle cannot be withdrawn, so its address, context and job are copied into a holding register, which offers it until ``ntv_mem`` takes it. The new picture issues nothing before that, and ``mvp_ready`` stays low while the held burst waits, because ``ntv_mem`` counts a read against its context only once it is taken and ``ntv_bectl`` waits for ``mvp_ready`` before it ends a context reset. The responses of every burst issued or offered before the clear are counted and dropped, so none is written into the buffer of the new picture. The picture does not wait for them, because the tag queue keeps their order. The checker asserts that a waiting read holds its address, context and job across a clear (``a_col_stable``) and that a held read has its tag place and keeps ``mvp_ready`` low (``a_col_held_room``).
 
+An early read whose B slice record is the last record of the picture has no macroblock after it, so it can still wait for the port, or have bursts left to issue, after the last macroblock has left step 1 and ``mvp_ready`` has risen. ``mvp_read_pending`` is therefore high while any burst is offered, queued for issue or in the two address stages, and ``ntv_bectl`` waits for it to fall before it leaves any picture. The bursts then go out with the context and job of their own picture, before the next ``pic_start`` and before ``be_done``. The checker asserts that every offered read is pending (``a_col_pending``) and that none is pending when a picture starts (``a_start_no_read``).
+
 Missing co-located picture
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -382,7 +387,7 @@ Implicit weights are not derived here.
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. The ``held`` and ``heldfirst`` cases flush every picture after the first during a motion store burst and hold the write port for 400 cycles, from the cycle after the burst's first beat (``held``) or with the first beat offered and not taken (``heldfirst``). The testbench fails the case if ``mvp_ready`` rises or the burst is withdrawn while the port is held, and starts the next picture as soon as ``mvp_ready`` is high. The ``colheld`` cases hold the co-located read port at each flush point, broadcast the next macroblock so that its read waits, flush, and keep the port held for 400 cycles. They fail if the read is withdrawn or ``mvp_ready`` rises while it waits. The ``colflight`` cases flush in the cycle after the first burst of an entry is taken, with the port held for 40 cycles so that the next burst waits. Both start the next picture as soon as ``mvp_ready`` is high, so the responses of the flushed picture arrive while the next one runs, print how many flushes found a read waiting and a response due, and fail if none did. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. In the ``mbaff`` cases an MBAFF frame with a pair split by a conceal run is never RefPicList1[0]. The ``split`` cases run sixteen pictures as the ``mbaff`` cases do, but slices of MBAFF frames end after a top macroblock one time in two, such frames can be RefPicList1[0] and are picked for it three times in four, and three slices in four use temporal direct. They print how many direct macroblocks had a co-located pair with a decoded field top macroblock and a concealed bottom one, and fail if there was none. Each case prints how many list table and co-located buffer reads were held back by a write.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. The ``held`` and ``heldfirst`` cases flush every picture after the first during a motion store burst and hold the write port for 400 cycles, from the cycle after the burst's first beat (``held``) or with the first beat offered and not taken (``heldfirst``). The testbench fails the case if ``mvp_ready`` rises or the burst is withdrawn while the port is held, and starts the next picture as soon as ``mvp_ready`` is high. The ``colheld`` cases hold the co-located read port at each flush point, broadcast the next macroblock so that its read waits, flush, and keep the port held for 400 cycles. They fail if the read is withdrawn or ``mvp_ready`` rises while it waits. The ``colflight`` cases flush in the cycle after the first burst of an entry is taken, with the port held for 40 cycles so that the next burst waits. Both start the next picture as soon as ``mvp_ready`` is high, so the responses of the flushed picture arrive while the next one runs, print how many flushes found a read waiting and a response due, and fail if none did. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. In the ``mbaff`` cases an MBAFF frame with a pair split by a conceal run is never RefPicList1[0]. The ``split`` cases run sixteen pictures as the ``mbaff`` cases do, but slices of MBAFF frames end after a top macroblock one time in two, such frames can be RefPicList1[0] and are picked for it three times in four, and three slices in four use temporal direct. They print how many direct macroblocks had a co-located pair with a decoded field top macroblock and a concealed bottom one, and fail if there was none. The ``tail`` cases make every slice a B slice and end every picture with a copy of its last slice record, in the next slice slot and with no macroblock after it, while the co-located read port is held for 300 cycles. They fail if no trailing slice raised a read. In every case the testbench starts the next picture only once ``mvp_ready`` is high and ``mvp_read_pending`` is low, as ``ntv_bectl`` does, and fails if a co-located read is offered between that point and the next ``pic_start``. Before ``mvp_read_pending`` existed the three ``tail`` cases failed on this check, because the early read of the trailing slice waited for the port after ``mvp_ready`` had risen. Each case prints how many list table and co-located buffer reads were held back by a write.
 
 In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 
@@ -653,5 +658,9 @@ The ``test-bectl`` testbench (case 4) runs small pictures with 18 words per macr
 Cases 11 (watchdog) and 12 (context reset, with pictures of another context queued) keep the stand-in ``mvp_ready`` low for 600 cycles after the flush, as ``ntv_mvp`` does while its write port holds a motion store burst. The testbench fails the case if a picture starts or the fence ends before ``mvp_ready`` rises, or if the back end never waits for it. Before ``ntv_bectl`` waited for ``mvp_ready``, both cases failed on both seeds. The next picture started 116 to 304 cycles after the flush, and in case 12 the fence ended 43 and 178 cycles after it. In that run cases 7, 8 and 10 also failed on some seeds, because their stand-in stages lower the ready for a bubble as well, and a picture started while the stand-in ``ntv_mvp`` was busy with one.
 
 Cases 17 (watchdog) and 18 (context reset, with pictures of another context queued) raise the stand-in ``refc_read_pending`` for 600 cycles from the flush, as ``ntv_refc`` does while the read port holds a read of the flushed picture. The testbench fails the case if a picture starts, or the fence of the flushed picture's context ends, while it is high, or if the back end never stays in ``ST_START`` for it alone.
+
+Cases 19 (watchdog) and 20 (context reset, with pictures of another context queued) make the stand-in ``ntv_dbf`` report the flushed picture 70,000 cycles after the flush, as ``ntv_dbf`` does while the write port holds a pixel burst of the picture. The testbench fails the case if a picture starts before the report, or if the fence of the picture's context ends before it. Both cases failed on both seeds while the back end gave up the report after 65,536 cycles: the next picture started before the report, and in case 20 the fence ended about 65,000 cycles after it began.
+
+Cases 21 and 22 raise the stand-in ``mvp_read_pending`` for 300 cycles after the last macroblock of every picture, as ``ntv_mvp`` does while an early co-located read of a trailing slice waits for the port. Case 22 also fences the first context while it is high. The testbench fails the case if a picture starts, or the fence of the picture's context ends, while it is high, or if the back end never stays in ``ST_START`` for it. Before ``ntv_bectl`` waited for ``mvp_read_pending`` both cases failed on both seeds on ``a_idle_no_reads``.
 
 Cases 14 and 15 run two contexts, and after two pictures of the second context a picture of the first is dropped before it reaches the stages. Case 14 answers the read of its picture record with an error response and fences the context in the next cycle, as ``ntv_host`` does. Case 15 fences the context while the back end waits for that record. Case 16 fences it after a picture of the context has been reported, while its last macroblock still waits in step 6. Every case fails if a flush names a picture that never started, or if ``flush_timeout`` differs from whether the watchdog caused the flush, and cases 14 to 16 also fail if the fence takes more than 2,000 cycles.

@@ -416,7 +416,7 @@ Every write is one 64-byte burst of two beats in the layout of the DPB slot. A f
 Testbench
 ~~~~~~~~~
 
-``make test-dbf`` draws random pictures: frame pictures in both layouts, field pictures of either parity, and MBAFF frames of 1 to 3 pair rows and 1 to 6 pair columns whose pairs are field or frame pairs at random. Macroblocks are intra, I_PCM, inter or skipped, some with the 8x8 transform, and slices take ``disable_deblocking`` 0, 1 or 2. Concealed macroblocks come as whole pairs in MBAFF frames, with a random ``field`` bit, except in cases 14 and 15 (``+pair_mix=40``), where each macroblock of an MBAFF frame is concealed on its own with a 40% chance. These two cases draw every mix of the pair kind table (a concealed bottom macroblock under a field and under a frame top macroblock, a concealed pair, and a concealed top macroblock over a field and over a frame bottom macroblock), print how many pairs of each they drew, and fail if one is missing. The expected picture is deblocked with the reference model's edge filter (``ntv_deblock_edge``) under the edge and strength rules of the model's ``deblock_mbaff_mb``, with the pair kind and the concealment rules above. Every byte must be written once per picture, with its expected value, and the whole slot and error map are compared again after the picture. In MBAFF frames every luma and chroma line of every pair is also checked to have been written. Cases 5 and 11 flush in mid picture and case 6 resets in mid picture. Cases 12 and 13 draw pictures up to 40 macroblocks wide, so that the error map spans several 64-byte chunks. Case 16 (``+width=63``) draws every picture 63 macroblocks wide, half of them MBAFF frames and the others field or frame pictures in parity order. In an MBAFF frame or a field picture of that width, the error-map entry after a last column is exactly 64 entries on, the boundary at which a collector must start a new chunk. Cases 17 and 18 (``+idle_flush``) also flush with no picture open before each picture and fail if a report follows. They flush one picture in the cycle of its ``pic_start`` (``+start_flush_pic``), which must be reported aborted with ``errmb`` 0 and its own job and serial number. Flushes set ``flush_timeout`` at random, and the report's ``timeout`` must follow it.
+``make test-dbf`` draws random pictures: frame pictures in both layouts, field pictures of either parity, and MBAFF frames of 1 to 3 pair rows and 1 to 6 pair columns whose pairs are field or frame pairs at random. Macroblocks are intra, I_PCM, inter or skipped, some with the 8x8 transform, and slices take ``disable_deblocking`` 0, 1 or 2. Concealed macroblocks come as whole pairs in MBAFF frames, with a random ``field`` bit, except in cases 14 and 15 (``+pair_mix=40``), where each macroblock of an MBAFF frame is concealed on its own with a 40% chance. These two cases draw every mix of the pair kind table (a concealed bottom macroblock under a field and under a frame top macroblock, a concealed pair, and a concealed top macroblock over a field and over a frame bottom macroblock), print how many pairs of each they drew, and fail if one is missing. The expected picture is deblocked with the reference model's edge filter (``ntv_deblock_edge``) under the edge and strength rules of the model's ``deblock_mbaff_mb``, with the pair kind and the concealment rules above. Every byte must be written once per picture, with its expected value, and the whole slot and error map are compared again after the picture. In MBAFF frames every luma and chroma line of every pair is also checked to have been written. Cases 5 and 11 flush in mid picture and case 6 resets in mid picture. Cases 12 and 13 draw pictures up to 40 macroblocks wide, so that the error map spans several 64-byte chunks. Case 16 (``+width=63``) draws every picture 63 macroblocks wide, half of them MBAFF frames and the others field or frame pictures in parity order. In an MBAFF frame or a field picture of that width, the error-map entry after a last column is exactly 64 entries on, the boundary at which a collector must start a new chunk. Cases 17 and 18 (``+idle_flush``) also flush with no picture open before each picture and fail if a report follows. They flush one picture in the cycle of its ``pic_start`` (``+start_flush_pic``), which must be reported aborted with ``errmb`` 0 and its own job and serial number. Flushes set ``flush_timeout`` at random, and the report's ``timeout`` must follow it. Cases 19 and 20 (``+hold_flush=70000``, the second in MBAFF frames) hold the write port from a burst offered at the flush for 70,000 cycles. They fail if the burst is withdrawn or changes its address, context or job while held, if the picture is reported before the burst is taken and answered, or if no flush found a burst to hold. ``ntv_bectl`` relies on this when it waits for the report of a flushed picture before it leaves it, and the checker asserts that no picture starts while a write of ``ntv_dbf`` is offered or unanswered (``a_start_writes_done``). These cases also pass on the design before that wait was added, because the wait is in ``ntv_bectl``.
 
 ntv_inter
 ---------

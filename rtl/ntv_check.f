@@ -6,6 +6,7 @@ rtl/lib/ntv_fifo_check.sv
 -f rtl/mbsyn/ntv_mbsyn_check.f
 -f rtl/dpb/ntv_dpb_check.f
 -f rtl/bectl/ntv_bectl_check.f
+rtl/bectl/ntv_be_fence_check.sv
 -f rtl/mvp/ntv_mvp_check.f
 -f rtl/refc/ntv_refc_check.f
 -f rtl/inter/ntv_inter_check.f

@@ -33,11 +33,14 @@ failed=0
 # 14 error response to the first record read of a picture and 15 context reset while the back end
 # waits for a picture's first record, both after pictures of the other context,
 # 16 context reset after a picture's report while its last steps drain,
-# 17 watchdog and 18 context reset while ntv_refc holds a reference read of the flushed picture
+# 17 watchdog and 18 context reset while ntv_refc holds a reference read of the flushed picture,
+# 19 watchdog and 20 context reset while ntv_dbf takes 70,000 cycles to report the flushed picture,
+# 21 co-located read pending after every picture and 22 context reset while one is pending
 for run in "0 1" "0 2" "0 3" "1 1" "2 1" "3 1" "3 2" "4 1" "5 1" "5 2" "6 1" "6 2" \
     "13 1" "13 2" "13 3" "14 1" "14 2" "14 3" "15 1" "15 2" "15 3" "16 1" "16 2" "16 3" \
     "7 1" "7 2" "8 1" "8 2" "8 3" "9 1" "9 2" "10 1" "10 2" "11 1" "11 2" "12 1" "12 2" \
-    "17 1" "17 2" "18 1" "18 2"; do
+    "17 1" "17 2" "18 1" "18 2" \
+    "19 1" "19 2" "20 1" "20 2" "21 1" "21 2" "22 1" "22 2"; do
   set -- $run
   id="bectl-case$1-seed$2"
   log="$build/$id.log"

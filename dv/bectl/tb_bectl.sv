@@ -87,6 +87,8 @@ module tb_bectl;
   int stage_cycles = 60;  // most cycles a stand-in stage spends on a macroblock
   int mvp_hold = 0;  // cycles the stand-in ntv_mvp keeps its ready low after a flush
   int refc_hold = 0;  // cycles the stand-in ntv_refc keeps a read of the flushed picture after a flush
+  int mvp_tail = 0;  // cycles the stand-in ntv_mvp keeps a co-located read pending after a picture
+  int report_hold = 0;  // cycles the stand-in ntv_dbf takes to report a flushed picture
   int hold_pic = -1;  // picture whose end record waits until after a flush
   int flush_cycle = 0;
   bit fast = 0;  // stand-in stages finish at once
@@ -175,6 +177,10 @@ module tb_bectl;
         // After the report of a picture of the context, while the last steps still drain
         fence_start = be_started && reported && (be_pic >= 0) && (tb_pic_ring(be_pic) == 0)
             && (dut.state == dut.ST_DRAIN);
+      end else if (fence_case == 7) begin
+        // After the report of a picture of the context, while ntv_mvp still has a read pending
+        fence_start = be_started && reported && (be_pic >= 0) && (tb_pic_ring(be_pic) == 0)
+            && (dut.state == dut.ST_START) && (mvp_tail_left != 0);
       end else if (fence_case == 5) begin
         // As ntv_host does after a ring write error, while the back end waits for the record
         fence_start = (be_pic == unpublished_pic) && (dut.state == dut.ST_PIC) && (waited_first > 40);
@@ -521,7 +527,8 @@ module tb_bectl;
       end
       if (!(reported && !sync.pic_start) && done_delay < 0 && ((sync.step_valid[6]
           && sync.step_ctrl[6].last_in_pic && stage_ready[6]) || sync.flush)) begin
-        done_delay <= report_now ? 0 : int'($urandom % 200);
+        done_delay <= report_now ? 0 : (sync.flush && report_hold != 0) ? report_hold
+            : int'($urandom % 200);
         report_aborted <= sync.flush;
         report_timeout <= sync.flush && sync.flush_timeout;
       end else if (done_delay == 0) begin
@@ -609,6 +616,63 @@ module tb_bectl;
       end
       if (fence && refc_left != 0 && !ctxrst.be_done) begin
         refc_held_fences <= refc_held_fences + 1;
+      end
+    end
+  end
+
+  // Stand-in ntv_mvp: an early co-located read of a slice that ends the picture stays pending after
+  // the picture's last macroblock. Neither the next picture nor the end of a fence of its context
+  // may come before it is taken.
+  int mvp_tail_left = 0;
+  int mvp_tail_ctx = -1;
+  int tail_starts = 0;
+  int tail_fences = 0;
+  int tail_errors = 0;
+
+  assign sync.mvp_read_pending = (mvp_tail_left != 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mvp_tail_left <= 0;
+    end else begin
+      if (mvp_tail != 0 && !dut.flushed && (dut.state == dut.ST_DRAIN)) begin
+        mvp_tail_left <= mvp_tail;
+        mvp_tail_ctx  <= int'(dut.cur_ctx);
+      end else if (mvp_tail_left != 0) begin
+        mvp_tail_left <= mvp_tail_left - 1;
+      end
+      if ((mvp_tail_left != 0) && (dut.state == dut.ST_START) && dut.fetch_idle && sync.mvp_ready
+          && !sync.refc_read_pending) begin
+        tail_starts <= tail_starts + 1;
+      end
+      if (sync.pic_start && mvp_tail_left != 0) begin
+        $display("bectl: picture start at cycle %0d while ntv_mvp has a co-located read pending",
+                 cycle);
+        tail_errors <= tail_errors + 1;
+      end
+      if (fence && ctxrst.be_done && mvp_tail_left != 0 && mvp_tail_ctx == int'(ctxrst.ctx)) begin
+        $display("bectl: fence done at cycle %0d while ntv_mvp has a co-located read of the context",
+                 cycle);
+        tail_errors <= tail_errors + 1;
+      end
+      if (fence && mvp_tail_left != 0 && !ctxrst.be_done) begin
+        tail_fences <= tail_fences + 1;
+      end
+    end
+  end
+
+  // Stand-in ntv_dbf writes of a flushed picture: the fence of its context may not end before
+  // the report, because the report comes only once every write has its response
+  int dbf_fence_errors = 0;
+  int dbf_held_fences = 0;
+  always_ff @(posedge clk) begin
+    if (rst_n && fence && be_pic >= 0 && tb_pic_ring(be_pic) == 0 && be_started && !reported) begin
+      if (ctxrst.be_done) begin
+        $display("bectl: fence done at cycle %0d before ntv_dbf reported a picture of the context",
+                 cycle);
+        dbf_fence_errors <= dbf_fence_errors + 1;
+      end else begin
+        dbf_held_fences <= dbf_held_fences + 1;
       end
     end
   end
@@ -815,6 +879,37 @@ module tb_bectl;
         ring_mask = 'b11_1100;
         refc_hold = 600;
       end
+      19: begin
+        // Watchdog flush while ntv_dbf holds the report for 70,000 cycles, as it does while the
+        // write port holds a pixel burst of the flushed picture
+        stall_step = 4;
+        stall_pic = 1;
+        want_flushes = 1;
+        report_hold = 70000;
+      end
+      20: begin
+        // Context reset while ntv_dbf holds the report for 70,000 cycles, with pictures of the
+        // other context queued behind it
+        fence_case = 1;
+        want_flushes = 1;
+        pictures = 6;
+        ring_mask = 'b11_1100;
+        report_hold = 70000;
+      end
+      21: begin
+        // ntv_mvp keeps a co-located read pending for 300 cycles after every picture
+        pictures = 6;
+        ring_mask = 'b10_1010;
+        mvp_tail = 300;
+      end
+      22: begin
+        // Context reset after a picture's report while ntv_mvp still has a co-located read of it
+        // pending, with pictures of the other context queued behind it
+        fence_case = 7;
+        pictures = 6;
+        ring_mask = 'b11_1100;
+        mvp_tail = 300;
+      end
       16: begin
         // Fence of the first context after its picture was reported, while the steps still drain
         fence_case = 6;
@@ -860,6 +955,24 @@ module tb_bectl;
     end
     errors += mvp_errors;
     errors += refc_errors;
+    errors += tail_errors;
+    errors += dbf_fence_errors;
+    if (mvp_tail != 0) begin
+      $display("bectl: %0d cycles waiting for a co-located read before the next picture, %0d in a fence",
+               tail_starts, tail_fences);
+      if (tail_starts == 0) begin
+        $display("bectl: the back end never waited for a co-located read after a picture");
+        errors++;
+      end
+    end
+    if (report_hold != 0) begin
+      $display("bectl: %0d cycles of a fence waiting for the report of a flushed picture",
+               dbf_held_fences);
+      if (fence_case != 0 && dbf_held_fences < report_hold / 2) begin
+        $display("bectl: the fence did not wait for the report of the flushed picture");
+        errors++;
+      end
+    end
     if (refc_hold != 0) begin
       $display("bectl: %0d cycles waiting for ntv_refc before the next picture, %0d in a fence",
                refc_held_starts, refc_held_fences);

@@ -42,6 +42,8 @@ cases=(
   "dbf_w63_s16 16 +pics=6 +mbaff=50 +field=100 +width=63"
   "dbf_idle_flush_s17 17 +pics=5 +idle_flush +start_flush_pic=2 +flush_pic=3"
   "dbf_idle_flush_s18 18 +pics=5 +idle_flush +start_flush_pic=0 +mbaff=50"
+  "dbf_held_flush_s19 19 +pics=4 +flush_pic=1 +hold_flush=70000 +ready=20"
+  "dbf_held_flush_s20 20 +pics=4 +flush_pic=1 +hold_flush=70000 +ready=20 +mbaff=100"
 )
 
 passed=0

@@ -36,6 +36,11 @@ module tb_dbf;
   int   ready_percent;
   int   force_disable;
   int   flush_pic;
+  int   hold_flush;  // cycles the write port holds a burst offered at the flush
+  bit   hold_port = 1'b0;
+  bit   held_open = 1'b0;  // the held burst has not been taken yet
+  logic [39:0] held_burst_addr;
+  int   held_flushes = 0;
   int   reset_pic;
   int   start_flush_pic;
   bit   idle_flush;
@@ -163,10 +168,14 @@ module tb_dbf;
       pending_rsp.delete();
     end else begin
       if (pix_wr.req_valid && pix_wr.req_ready && !beat && flush_cycle >= 0 && cycle > flush_cycle + 1) begin
-        $display("ERROR: new burst at %h after the flush", pix_wr.req_addr);
-        errors++;
+        if (held_open && pix_wr.req_addr == held_burst_addr) begin
+          held_open = 1'b0;
+        end else begin
+          $display("ERROR: new burst at %h after the flush", pix_wr.req_addr);
+          errors++;
+        end
       end
-      pix_wr.req_ready <= $urandom_range(0, 99) < ready_percent;
+      pix_wr.req_ready <= !hold_port && ($urandom_range(0, 99) < ready_percent);
       if (pix_wr.req_valid && pix_wr.req_ready) begin
         logic [39:0] base;
         base = pix_wr.req_addr + (beat ? 40'd32 : 40'd0);
@@ -668,6 +677,7 @@ module tb_dbf;
     if (!$value$plusargs("ready=%d", ready_percent)) ready_percent = 70;
     if (!$value$plusargs("disable=%d", force_disable)) force_disable = -1;
     if (!$value$plusargs("flush_pic=%d", flush_pic)) flush_pic = -1;
+    if (!$value$plusargs("hold_flush=%d", hold_flush)) hold_flush = 0;
     if (!$value$plusargs("reset_pic=%d", reset_pic)) reset_pic = -1;
     if (!$value$plusargs("start_flush_pic=%d", start_flush_pic)) start_flush_pic = -1;
     idle_flush = $test$plusargs("idle_flush");
@@ -825,6 +835,11 @@ module tb_dbf;
           bit timeout;
           $display("tb_dbf: flush at macroblock %0d", addr);
           repeat ($urandom_range(0, 60)) @(negedge clk);
+          // Hold the write port from a burst offered at the flush, as the interconnect can
+          if (hold_flush != 0) begin
+            for (int t = 0; t < 400 && !pix_wr.req_valid; t++) @(negedge clk);
+            hold_port = pix_wr.req_valid;
+          end
           timeout = 1'($urandom_range(0, 1));
           sync.flush  = 1'b1;
           sync.flush_timeout = timeout;
@@ -834,6 +849,35 @@ module tb_dbf;
           sync.flush_timeout = 1'b0;
           sync.step_valid = '0;
           foreach (step_id[k]) step_id[k] = -1;
+          // The held burst stays offered as it was, and the picture is not reported meanwhile,
+          // because the back end waits for that report before the fence of its context ends
+          if (hold_port) begin
+            logic [39:0] held_addr;
+            ctx_t held_ctx;
+            job_t held_job;
+            held_addr = pix_wr.req_addr;
+            held_burst_addr = pix_wr.req_addr;
+            held_open = 1'b1;
+            held_ctx = pix_wr.req_ctx;
+            held_job = pix_wr.req_job;
+            for (int t = 0; t < hold_flush; t++) begin
+              @(negedge clk);
+              if (!pix_wr.req_valid || pix_wr.req_addr != held_addr || pix_wr.req_ctx != held_ctx
+                  || pix_wr.req_job != held_job) begin
+                $display("ERROR: burst withdrawn or changed while the port held it after the flush");
+                errors++;
+                break;
+              end
+              if (picdone_seen != done_before) begin
+                $display("ERROR: picture reported while a burst of it waited for the port");
+                errors++;
+                break;
+              end
+            end
+            hold_port = 1'b0;
+            held_flushes++;
+            $display("tb_dbf: write port held for %0d cycles after the flush", hold_flush);
+          end
           while (picdone_seen == done_before) @(negedge clk);
           if (!picdone_info.aborted || picdone_info.timeout != timeout || picdone_info.job != 4'(p)) begin
             $display("ERROR: picture done after a flush: aborted %0d, timeout %0d for %0d, job %0d",
@@ -926,6 +970,10 @@ module tb_dbf;
           errors++;
         end
       end
+    end
+    if (hold_flush != 0 && held_flushes == 0) begin
+      $display("ERROR: no flush found a burst to hold");
+      errors++;
     end
     $display("tb_dbf: %0d pictures run, %0d errors", num_pics, errors);
     if (errors == 0) $display("RESULT: PASS");

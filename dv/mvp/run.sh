@@ -33,7 +33,9 @@ failed=0
 # first (heldfirst), and start the next picture as soon as ntv_mvp is ready. The colheld cases hold the
 # co-located read port for 400 cycles across each flush, with a read waiting, and the colflight cases
 # flush in the cycle after the first burst of an entry is taken and hold the port for 40 cycles. Both
-# start the next picture as soon as ntv_mvp is ready.
+# start the next picture as soon as ntv_mvp is ready. The tail cases end every picture with a copy
+# of its last slice record and no macroblock after it, with the co-located read port held for 300
+# cycles, and start the next picture once ntv_mvp is ready with no co-located read pending.
 for run in "clean 1 0 0 0 0" "clean 2 0 0 0 0" "flush 3 1 0 0 0" "flush 4 1 0 0 0" "reset 5 2 0 0 0" \
     "reset 6 2 0 0 0" "period 7 0 150 0 0" "period 8 0 150 0 0" "period 9 0 100 0 0" \
     "period 11 0 100 0 0" "colerror 12 0 0 1 0" "colerror 14 0 0 1 0" "mixed 21 0 0 0 0" \
@@ -46,7 +48,8 @@ for run in "clean 1 0 0 0 0" "clean 2 0 0 0 0" "flush 3 1 0 0 0" "flush 4 1 0 0 
     "wide 53 0 0 0 0 256" "wide 54 1 0 0 1 256" "split 56 0 0 0 0" "split 57 0 100 0 0" \
     "split 61 0 150 0 0" "held 4 1 0 0 0" "held 22 1 0 0 0" "heldfirst 5 1 0 0 0" \
     "heldfirst 43 1 0 0 0" "colheld 3 1 0 0 0" "colheld 22 1 0 0 0" "colheld 31 1 0 0 1" \
-    "colheld 43 1 0 0 0" "colflight 4 1 0 0 0" "colflight 22 1 0 0 0" "colflight 43 1 0 0 0"; do
+    "colheld 43 1 0 0 0" "colflight 4 1 0 0 0" "colflight 22 1 0 0 0" "colflight 43 1 0 0 0" \
+    "tail 10 0 0 0 1" "tail 24 0 0 0 1" "tail 44 0 0 0 1"; do
   set -- $run
   wide="${7:-0}"
   id="mvp-$1-seed$2"
@@ -69,12 +72,14 @@ for run in "clean 1 0 0 0 0" "clean 2 0 0 0 0" "flush 3 1 0 0 0" "flush 4 1 0 0 
   col_hold=0
   [ "$1" = colheld ] && col_hold=1
   [ "$1" = colflight ] && col_hold=2
+  tail=0
+  [ "$1" = tail ] && tail=1
   echo "test-mvp: running $id"
   timeout 300 "$build/obj/tb_mvp" +seed=$2 +pictures=$pictures +disrupt=$3 +period=$4 +col_error=$5 +b_conceal=$6 \
-    +wide=$wide +split_col=$split +wr_hold=$hold +hold_first=$first +col_hold=$col_hold +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
+    +wide=$wide +split_col=$split +wr_hold=$hold +hold_first=$first +col_hold=$col_hold +tail=$tail +verilator+rand+reset+2 +verilator+seed+$2 > "$log" 2>&1
   if grep -q "mvp: seed $2 passed" "$log" && ! grep -q "%Error\|Assertion failed" "$log"; then
     echo "$id: passed ($(grep -o '[0-9]* macroblocks, average [0-9]* cycles, worst [0-9]* cycles' "$log" | head -1))"
-    grep "mvp: direct\|mvp: temporal concealed\|mvp: B_8x8\|co-located reads\|mvp: run of\|mvp: early\|mvp: port waits\|mvp: MBAFF\|mvp: flushes with" "$log" | sed "s/^mvp: /  /"
+    grep "mvp: trailing\|mvp: direct\|mvp: temporal concealed\|mvp: B_8x8\|co-located reads\|mvp: run of\|mvp: early\|mvp: port waits\|mvp: MBAFF\|mvp: flushes with" "$log" | sed "s/^mvp: /  /"
     passed=$((passed + 1))
   elif grep -qx "$id.*" dv/xfail.txt 2>/dev/null; then
     echo "$id: known issue"

@@ -116,6 +116,11 @@ module tb_mvp;
   int held_bursts = 0;
   int col_hold = 0;
   bit hold_reads = 1'b0;
+  int tail = 0;
+  int tail_hold_left = 0;
+  int tail_slices = 0;
+  int tail_waits = 0;
+  bit pic_closed = 1'b0;
   int flush_read_waiting = 0;
   int flush_read_in_flight = 0;
   bit flush_found_read = 1'b0;
@@ -192,6 +197,21 @@ module tb_mvp;
         void'(col_addr_q.pop_front());
       end
     end
+  end
+
+  // Release the read port held behind a trailing slice
+  always @(posedge clk) begin
+    if (tail_hold_left > 0) begin
+      tail_hold_left--;
+      if (tail_hold_left == 0) hold_reads = 1'b0;
+    end
+  end
+
+  // A picture is done for the back end once ntv_mvp is ready with no co-located read pending. No
+  // read may be offered from then until the next picture starts, or a fence could end ahead of it.
+  always @(posedge clk) begin
+    if (rst_n && pic_closed && col_rd.req_valid)
+      fail("co-located read offered after ntv_mvp reported the picture done");
   end
 
   // Count flushes that find a co-located read waiting or a response due
@@ -425,6 +445,7 @@ module tb_mvp;
     void'($value$plusargs("wr_hold=%d", wr_hold));
     void'($value$plusargs("hold_first=%d", hold_first));
     void'($value$plusargs("col_hold=%d", col_hold));
+    void'($value$plusargs("tail=%d", tail));
     tb_mvp_col_errors(col_error);
     tb_mvp_b_conceal(b_conceal);
     if ($value$plusargs("mbaff_direct=%d", mbaff_direct)) tb_mvp_mbaff_direct(mbaff_direct);
@@ -472,6 +493,7 @@ module tb_mvp;
       // The first picture after a reset starts in the first cycle out of reset
       sync.pic <= pic;
       sync.pic_start <= 1'b1;
+      pic_closed = 1'b0;
       if (release_reset) rst_n <= 1'b1;
       release_reset = 1'b0;
       disrupted = 1'b0;
@@ -597,13 +619,55 @@ module tb_mvp;
           break;
         end
       end
+      // End the picture with the last slice record again, in the next slot, with no macroblock
+      // after it and the read port held, so that its early co-located read outlives the picture
+      if (tail != 0 && !disrupted && !release_reset) begin
+        int first_mb;
+        int first_word;
+        int kind, index, slot, last;
+        bit [255:0] data;
+        first_mb = -1;
+        for (int m = 0; m < n; m++) begin
+          for (int w = 0; w < tb_mvp_word_count(m); w++) begin
+            tb_mvp_word(m, w, kind, index, slot, last, data);
+            if (bc_kind_e'(kind) == BC_SLICE && index == 0) begin
+              first_mb = m;
+              first_word = w;
+            end
+          end
+        end
+        if (first_mb >= 0) begin
+          hold_reads = 1'b1;
+          tail_hold_left = 300;
+          for (int w = first_word; w < tb_mvp_word_count(first_mb); w++) begin
+            tb_mvp_word(first_mb, w, kind, index, slot, last, data);
+            if (bc_kind_e'(kind) != BC_SLICE) break;
+            recbc.valid <= 1'b1;
+            recbc.kind <= BC_SLICE;
+            recbc.index <= 6'(index);
+            recbc.slice_slot <= 3'(slot + 1);
+            recbc.last <= last[0];
+            recbc.data <= data;
+            @(posedge clk);
+          end
+          recbc.valid <= 1'b0;
+          repeat (4) @(posedge clk);
+          #1;
+          if (col_rd.req_valid) tail_slices++;
+        end
+      end
       if (!release_reset) begin
         longint wait_start;
         wait_start = cycle;
-        while (!sync.mvp_ready) begin
+        // Wait as ntv_bectl does before the next picture or the end of a fence
+        #1;
+        if (sync.mvp_ready && sync.mvp_read_pending) tail_waits++;
+        while (!sync.mvp_ready || sync.mvp_read_pending) begin
           wait_ready_limit(wait_start);
           @(posedge clk);
+          #1;
         end
+        pic_closed = 1'b1;
       end
       // After a held burst the next picture starts as soon as ntv_mvp is ready, as ntv_bectl does
       if ((wr_hold != 0 || col_hold != 0) && disrupted && disrupt == 1) begin
@@ -635,6 +699,11 @@ module tb_mvp;
         "mvp: direct derivations %0d spatial, %0d temporal, %0d with co-located motion, %0d of it from a frame into a field, %0d from a field into a frame",
         direct_spatial, direct_temporal, direct_col_used, direct_frame_to_field,
         direct_field_to_frame);
+    if (tail != 0) begin
+      $display("mvp: trailing slices with a co-located read waiting: %0d, pictures that waited for one: %0d",
+               tail_slices, tail_waits);
+      if (tail_slices == 0) fail("no trailing slice raised a co-located read");
+    end
     $display("mvp: early reads for the first macroblock of a slice: %0d confirmed, %0d orphaned",
              early_confirmed, early_orphaned);
     $display("mvp: port waits: %0d list table reads, %0d co-located buffer reads", list_port_waits,

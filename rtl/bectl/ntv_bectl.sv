@@ -470,17 +470,22 @@ module ntv_bectl
             state <= ST_DONE_WAIT;
           end
         end
+        // Wait for the report of a flushed picture as well, however long it takes, because
+        // ntv_dbf sends it only once every write it issued has its response. A burst that the
+        // write port holds would otherwise go out after the fence under the next picture.
         ST_DONE_WAIT: begin
-          if (picdone.valid || !report_due || (flushed && watchdog_fire)) begin
+          if (picdone.valid || !report_due) begin
             state <= ST_START;
           end
         end
-        // Leave the picture only once ntv_mvp is ready and ntv_refc has no read waiting. After a
-        // flush ntv_mvp may still be finishing a motion store burst whose address, context and
-        // job come from the picture record, ntv_refc may still offer a block read, and ntv_mem
-        // counts either against its context only once it takes it.
+        // Leave the picture only once ntv_mvp is ready and neither ntv_mvp nor ntv_refc has a
+        // read waiting. After a flush ntv_mvp may still be finishing a motion store burst whose
+        // address, context and job come from the picture record, an early co-located read of a
+        // slice that ends the picture may still wait, ntv_refc may still offer a block read, and
+        // ntv_mem counts each against its context only once it takes it.
         ST_START: begin
-          if (fetch_idle && sync.mvp_ready && !sync.refc_read_pending) begin
+          if (fetch_idle && sync.mvp_ready && !sync.mvp_read_pending
+              && !sync.refc_read_pending) begin
             state <= ST_IDLE;
           end
         end
@@ -646,7 +651,7 @@ module ntv_bectl
   always_ff @(posedge clk) begin
     if (!rst_n || pulse || pic_start || flush || picdone.valid || (state == ST_IDLE)) begin
       watchdog <= '0;
-    end else if ((any_valid && !all_ready) || (state == ST_DONE_WAIT)) begin
+    end else if ((any_valid && !all_ready) || ((state == ST_DONE_WAIT) && !flushed)) begin
       watchdog <= watchdog + 1'b1;
     end
   end

@@ -11,6 +11,7 @@ module ntv_bectl_check
     input logic [SYNC_COPIES-1:0] stage_ready,
     input logic mvp_ready,
     input logic refc_read_pending,
+    input logic mvp_read_pending,
     input logic idle,
     input logic pic_start,
     input logic flush,
@@ -28,6 +29,10 @@ module ntv_bectl_check
     input logic rd_req_valid,
     input logic rd_req_ready,
     input addr_t rd_req_addr,
+    input ctx_t rd_req_ctx,
+    input logic fence_req,
+    input ctx_t fence_ctx,
+    input logic be_done,
     input logic picq_ready,
     input logic staged,
     input logic fetch_start,
@@ -75,10 +80,16 @@ module ntv_bectl_check
   a_start_mvp_ready :
   assert property (@(posedge clk) disable iff (!rst_n) pic_start |-> mvp_ready);
 
-  // No reference read of an earlier picture waits when the back end is idle or a picture starts,
-  // so a fence never ends ahead of one
+  // No reference or co-located read of an earlier picture waits when the back end is idle or a
+  // picture starts, so a fence never ends ahead of one
   a_idle_no_reads :
-  assert property (@(posedge clk) disable iff (!rst_n) idle || pic_start |-> !refc_read_pending);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    idle || pic_start |-> !refc_read_pending && !mvp_read_pending);
+
+  // No ring record read of the fenced context is offered once the back end is done with it
+  a_fence_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_req && be_done |-> !(rd_req_valid && (rd_req_ctx == fence_ctx)));
 
   // Macroblock words never share a cycle with a pulse
   a_mb_word_between_pulses :
@@ -137,6 +148,7 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     }),
     .mvp_ready(sync.mvp_ready),
     .refc_read_pending(sync.refc_read_pending),
+    .mvp_read_pending(sync.mvp_read_pending),
     .idle(state == ST_IDLE),
     .pic_start(sync.pic_start),
     .flush(flush),
@@ -154,6 +166,10 @@ bind ntv_bectl ntv_bectl_check u_bectl_check (
     .rd_req_valid(rec_rd.req_valid),
     .rd_req_ready(rec_rd.req_ready),
     .rd_req_addr(rec_rd.req_addr),
+    .rd_req_ctx(rec_rd.req_ctx),
+    .fence_req(ctxrst.req),
+    .fence_ctx(ctxrst.ctx),
+    .be_done(be_done),
     .picq_ready(picq.ready),
     .staged(staged),
     .fetch_start(fetch_start),

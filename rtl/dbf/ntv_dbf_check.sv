@@ -23,6 +23,8 @@ module ntv_dbf_check
     input logic rsp_valid,
     input logic picdone,
     input logic pic_open,
+    input logic pic_start,
+    input logic write_idle,
     input logic picdone_aborted,
     input logic picdone_timeout,
     input logic line_rd_en,
@@ -61,6 +63,11 @@ module ntv_dbf_check
   // A report names a picture that started and has not been reported
   a_report_open :
   assert property (@(posedge clk) disable iff (!rst_n) picdone |-> pic_open);
+
+  // A picture starts only once every write of the picture before has been taken and answered,
+  // so no burst goes out under the next picture's context and job
+  a_start_writes_done :
+  assert property (@(posedge clk) disable iff (!rst_n) pic_start |-> write_idle && !req_valid);
 
   a_report_timeout :
   assert property (@(posedge clk) disable iff (!rst_n) picdone && picdone_timeout |-> picdone_aborted);
@@ -183,6 +190,8 @@ bind ntv_dbf ntv_dbf_check u_dbf_check (
     .rsp_valid(pix_wr.rsp_valid),
     .picdone(picdone.valid),
     .pic_open(pic_open),
+    .pic_start(sync.pic_start),
+    .write_idle(write_idle),
     .picdone_aborted(picdone.info.aborted),
     .picdone_timeout(picdone.info.timeout),
     .line_rd_en(line_rd_en),

@@ -31,6 +31,9 @@ interface ntv_sync_if;
   // ntv_refc holds a reference read that ntv_mem has not taken
   logic refc_read_pending;
 
+  // ntv_mvp has a co-located read that ntv_mem has not taken
+  logic mvp_read_pending;
+
   modport ctl(
       output pic_start,
       output pic,
@@ -48,7 +51,8 @@ interface ntv_sync_if;
       input itq_ready,
       input intra_ready,
       input dbf_ready,
-      input refc_read_pending
+      input refc_read_pending,
+      input mvp_read_pending
   );
 
   // Stages that run ahead of the pulse (ntv_refc) see no copy of it
@@ -68,7 +72,8 @@ interface ntv_sync_if;
       input step_valid,
       input step_ctrl,
       input flush,
-      output mvp_ready
+      output mvp_ready,
+      output mvp_read_pending
   );
 
   modport inter(

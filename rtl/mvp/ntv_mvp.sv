@@ -317,6 +317,7 @@ module ntv_mvp
   logic col_ready;
   logic col_waiting;
   logic col_read_held;
+  logic col_read_pending;
   logic col_loaded;
   logic col_use;
   logic col_frame;
@@ -345,6 +346,7 @@ module ntv_mvp
       .head_ready(col_ready),
       .head_waiting(col_waiting),
       .read_held(col_read_held),
+      .read_pending(col_read_pending),
       .loaded(col_loaded),
       .col_use(col_use),
       .col_frame(col_frame),
@@ -687,6 +689,7 @@ module ntv_mvp
   // Stay not ready while a read of a cleared picture waits, because ntv_mem counts it against its
   // context only once taken and a fence must see it
   assign sync.mvp_ready = rst_n && ready && !col_read_held;
+  assign sync.mvp_read_pending = rst_n && col_read_pending;
 
   // Fields that other stages use
   logic unused;

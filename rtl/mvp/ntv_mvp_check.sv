@@ -31,6 +31,7 @@ module ntv_mvp_check
     input ctx_t col_ctx,
     input job_t col_job,
     input logic col_held,
+    input logic col_pending,
     input logic col_tag_room,
     input logic col_rsp_valid,
     input logic [3:0] col_alloc,
@@ -182,6 +183,14 @@ module ntv_mvp_check
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pic_start |-> !wr_valid);
 
+  // Every offered co-located read is reported pending, and none of the picture before is left
+  // when a picture starts, so a fence that waits for the report sees every read of its context
+  a_col_pending :
+  assert property (@(posedge clk) disable iff (!rst_n) col_valid |-> col_pending);
+
+  a_start_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n) pic_start |-> !col_pending);
+
   // Motion writes stay inside the slot
   a_wr_in_slot :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -267,6 +276,7 @@ bind ntv_mvp ntv_mvp_check u_mvp_check (
     .col_ctx(col_rd.req_ctx),
     .col_job(col_rd.req_job),
     .col_held(u_col.held_valid),
+    .col_pending(sync.mvp_read_pending),
     .col_tag_room(u_col.tag_in_ready),
     .col_rsp_valid(col_rd.rsp_valid),
     .col_alloc(u_col.alloc_ptr),

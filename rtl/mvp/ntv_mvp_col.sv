@@ -20,6 +20,7 @@ module ntv_mvp_col
     output logic head_ready,
     output logic head_waiting,
     output logic read_held,
+    output logic read_pending,
     output logic loaded,
     output logic col_use,
     output logic col_frame,
@@ -287,6 +288,11 @@ module ntv_mvp_col
 
   assign held_fire = held_valid && col_rd.req_ready;
   assign read_held = held_valid;
+
+  // Report every read that is offered or still to be issued. An early read whose slice ends the
+  // picture is issued after the last macroblock has left step 1, so mvp_ready cannot cover it.
+  assign read_pending = col_rd.req_valid || (issue_pending && entry_needs[issue_entry])
+      || (a1_valid && a1_needs) || (a2_valid && a2_needs);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
