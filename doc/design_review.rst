@@ -352,10 +352,10 @@ Two facts are used throughout. First, the FE hands every record of picture N to 
      - ``ntv_refc`` never waits on the pulse. It allocates lines in window order and ``ntv_inter`` releases them in the same order. A stage that never finishes is flushed by the watchdog after 65,536 cycles.
      - Assertions ``a_pulse_ready`` and ``a_ready_held`` (``ntv_bectl_check``). ``test-damage`` cases ``damage.watchdog_itq`` and ``damage.watchdog_inter``. ``top.long_written_cache_set`` (``make long``).
    * - 5
-     - BE: the report of the picture's last write (``ntv_picdone_if``) before the next picture starts, and after a flush the reference reads that ``ntv_refc`` still offers (``refc_read_pending``)
-     - ``ntv_dbf``, after its own write responses, and ``ntv_mem`` taking the offered read
-     - Memory only. A flushed picture that is never reported is given up after another 65,536 cycles. A waiting read is granted within a bounded number of grants to others (row 6).
-     - ``test-bectl`` cases 1 and 6 (watchdog), 17 and 18 (a held reference read), assertion ``a_idle_no_reads`` (``ntv_bectl_check``)
+     - BE: the report of the picture's last write (``ntv_picdone_if``) before the next picture starts, the co-located reads that ``ntv_mvp`` still has to issue (``mvp_read_pending``), and after a flush the reference reads that ``ntv_refc`` still offers (``refc_read_pending``)
+     - ``ntv_dbf``, after its own write responses, and ``ntv_mem`` taking the offered reads
+     - Memory only. The report of a flushed picture waits only for the write port and the write responses of ``ntv_dbf``. A waiting read is granted within a bounded number of grants to others (row 6).
+     - ``test-bectl`` cases 1 and 6 (watchdog), 17 and 18 (a held reference read), 19 and 20 (a late report of a flushed picture), 21 and 22 (a pending co-located read), assertion ``a_idle_no_reads`` (``ntv_bectl_check``)
    * - 6
      - Every client: read data and write responses
      - The memory. RREADY and BREADY are high outside reset, because a read is issued only when its client has room for the data.

@@ -163,8 +163,6 @@ Weaknesses
      - ``ntv_dpb`` loads its result register in the cycle in which ``dpb_done`` rises, so a result of a job of the fenced context can be presented one cycle after the fence completes. ``ntv_host`` ignores it, because the fence has already ended the job. A TIMEOUT result in that cycle would be ignored in the same way but flagged by ``a_fence_final``. No run has reached it (found by reading).
    * - Pixel write errors at the end of a fence
      - ``top.fence_last_write_error`` fails the co-located motion writes (ID 3). A first version that failed the pixel writes (ID 4) instead did not reproduce the second fence on the RTL before the mend, on its one seed. Why was not examined.
-   * - Writes of ``ntv_dbf`` after a given-up picture
-     - A pixel burst that ``ntv_dbf`` still offers when ``ntv_bectl`` gives up a flushed picture without its report (after 65,536 cycles) is written after the fence, under the next picture's record. It needs a write channel held for 65,536 cycles (found by reading).
    * - Mutant copies with another build folder
      - ``scripts/run_mutants.sh`` leaves only ``./build`` out of each copy of the tree, so with ``BUILD`` set to another folder inside the tree every copy also copies that folder. CI uses ``build``.
    * - Coefficient ring lap in ``ntv_itq``
