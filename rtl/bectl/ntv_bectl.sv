@@ -647,11 +647,12 @@ module ntv_bectl
     end
   end
 
-  // Watchdog counts only while a stage holds a macroblock and is not done
+  // Watchdog counts only while a stage holds a macroblock and is not done, and never while the
+  // report of a flushed picture is awaited
   always_ff @(posedge clk) begin
-    if (!rst_n || pulse || pic_start || flush || picdone.valid || (state == ST_IDLE)) begin
+    if (!rst_n || pulse || pic_start || flush || picdone.valid || (state == ST_IDLE) || flushed) begin
       watchdog <= '0;
-    end else if ((any_valid && !all_ready) || ((state == ST_DONE_WAIT) && !flushed)) begin
+    end else if ((any_valid && !all_ready) || (state == ST_DONE_WAIT)) begin
       watchdog <= watchdog + 1'b1;
     end
   end
