@@ -602,6 +602,24 @@ without a slice record in front of it. Every case runs on two seeds.
 differ from the reference model are listed in ``dv/xfail.txt``, each with its
 reason.
 
+The stand-in host runs a context reset fence as ``ntv_host`` does. It raises
+the fence on a case's trigger or on an error response to a write of a
+context that is not under a fence, holds the stream before the next command
+of a context under a fence (and every command behind it), and ends the fence
+only when ``nal_done``, ``dpb_done`` and ``mbsyn_done`` are high, no read or
+write of the context taken by the memory stand-in is without its response
+(a write counts from its first beat), and no stream beat of a job of the
+context is left to send. The stand-in macroblock decoder gives ``mbsyn_done``
+only while it holds no slice record or slice data of the context. At the end
+of a fence every unfinished job of the context gets an ABORTED result. From
+then on, any event, parameter set read or write, ring record, slice data word
+or error response of a job that the fence ended is logged as ``LATE`` and
+fails the case. The memory stand-in can delay read responses
+(``rd_latency``), hold the write port for ``wr_gap`` cycles after each burst,
+as when other clients hold it, delay write responses (``wr_latency``) and
+answer the writes of one context in one address range with an error
+(``err_ctx``, ``err_low``, ``err_high``).
+
 ======================  ==========================================================
 case                    content
 ======================  ==========================================================
@@ -697,4 +715,34 @@ damaged_poc_split       high_cqm with POC 10 in the second slice of the first
                         non-reference picture, which then starts a picture of
                         its own in the same job, and its third slice cut inside
                         the header, so a bad slice ends the job
+fence_slice_header      short_slices (below) with read responses after 300
+                        cycles; context 1 is reset while a slice header of it
+                        waits for its parameter sets and its stream is done
+fence_slice_event       short_slices; the reset comes while a slice event of
+                        context 1 is offered
+fence_slice_data        short_slices; the reset comes while slice data of
+                        context 1 is offered
+fence_sps_write         two_ctx with the SEI of context 1 moved between its SPS
+                        and PPS, every write into context 1's SPS records
+                        answered with an error and the write port held 300
+                        cycles after each burst; the first error resets the
+                        context during the SPS record write
+fence_pps_write         as fence_sps_write for the PPS records of two_ctx
+fence_ahead_wait        short_slices with a 6,000-byte filler job of context 2
+                        before the last job of context 1 and read responses
+                        after 300 cycles; context 1 is reset while its lookahead
+                        job waits for the scan of context 2 to drain
+fence_load_wait         short_slices with the write port held 300 cycles after
+                        each burst; context 1 is reset while its parameter set
+                        load waits for earlier writes
 ======================  ==========================================================
+
+``short_slices`` is baseline on context 0 with its PPS in every job, and main_b
+on context 1 with every job after the first cut to the first 48 bytes of each
+slice, two context 0 jobs between context 1 jobs. The PPS repeats move context
+1's parameter sets out of the on-chip copies, so its slices load them. The
+fence cases pass when the fence completes (once, or once per failing job in
+the error cases), nothing of a job it ended is ``LATE``, and context 0 matches
+the model. Each slice result of these cases takes the model's macroblock count
+of the next slice of its own context, because the fence drops slices of
+context 1.

@@ -241,13 +241,66 @@ alpha and beta offsets              -6 to 6
 Context reset
 -------------
 
-On a context reset request for the context of the job in progress, the parser
+``nal_done`` tells ``ntv_host`` that ``ntv_nal`` holds no work of the
+context under reset. It is given once all of the following hold, and it
+follows them by one cycle:
+
+* no job of the context is in the parser, counted from its stream job beat to
+  its JOB_END item, and no stream job beat of the context is offered,
+* the lookahead holds no scan, read or waiting job of the context,
+* the parameter set writer holds no record of the context and no copy back of
+  it is due,
+* no parameter set load of the context is waiting or running,
+* the context's parameter set state was cleared in that cycle.
+
+So ``nal_done`` covers every slice, event, record word and slice data word of
+the context's jobs, and every read and write that ``ntv_nal`` can still issue
+for it. A transaction that has been taken by ``ntv_mem`` is covered from then
+on by the context's busy flag in ``ntv_mem``.
+
+While the fence is held for the context of the job in progress, the parser
 stops committing parameter sets, skips the job's remaining NAL units and does
-not report its JOB_END. A slice already in progress is finished, because its
-event and data handshakes cannot be withdrawn, and it goes out with
-``end_mb_valid`` 0 because the lookahead of the context is flushed.
-``nal_done`` is raised once the context's parameter set state is cleared and
-every lookahead read of the context has returned.
+not report its JOB_END. A slice already started is finished, because its
+event and data handshakes cannot be withdrawn. Its event goes out with
+``end_mb_valid`` 0, because the lookahead is flushed, and ``ntv_dpb`` rejects
+it. Later jobs of the context that are already in the stream are dropped in
+the same way.
+
+The other parts act as follows when the fence names their context:
+
+==================  ===========================================================
+part                action
+==================  ===========================================================
+record writer       Finishes the burst it has offered to ``ps_wr`` (a valid
+                    request must be held until it is taken) and drops the rest
+                    of the record. A record of the context is not started.
+copy back           Is not started.
+loader              Leaves its wait for earlier writes without a read. A
+                    running load issues no further read, takes the responses
+                    of the reads it has issued and marks no entry valid, so
+                    the slice activation fails.
+lookahead           Is flushed. A job of the context that waits for the
+                    previous scan to drain is dropped.
+==================  ===========================================================
+
+A record cut short in memory is never read again. The fence clears the
+context's stored flags, so a record is loaded only after a later parameter set
+of the same id has been committed and written in full (a load waits for every
+earlier write to have its response). The on-chip copies of the context are
+invalidated by the same clear.
+
+A JOB_END item waits until the record writer has issued every burst of the
+job, so every transaction of a job is counted in ``ntv_mem`` before the job
+can retire. A JOB_END also drops a lookahead job that is still waiting to
+start.
+
+``ntv_nal_check`` asserts that, once ``nal_done`` has been given and while the
+fence is held, no event, slice, read or write of the context is offered
+(``a_fence_no_event``, ``a_fence_no_slice``, ``a_fence_no_read`` and
+``a_fence_no_write``). ``ntv_nal_store_check`` asserts that a load of a fenced
+context never starts, issues no read that was not already offered and marks no
+entry valid (``a_fence_no_load``, ``a_fence_load_stops``), and that the
+writer offers no new burst of a fenced context (``a_fence_no_burst``).
 
 Verification
 ------------
@@ -300,4 +353,5 @@ header_errors  40 Main CABAC pictures in which 32 slices break one range rule of
 ``make coverage`` does.
 
 All runs pass. The context reset fence is run by the ``ntv_dpb`` test (case
-fence). Field pictures and MBAFF streams have not been run.
+fence and the ``fence_*`` cases listed in ``dpb.rst``). Field pictures and
+MBAFF streams have not been run.

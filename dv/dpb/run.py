@@ -259,7 +259,7 @@ def simulate(build, sim, case, seed, jobs, mbs, fence_at=0, fence_ctx=0, slots=1
     log = os.path.join(build, f"{case}.s{seed}.log")
     nc.write_stim(stim, jobs)
     with open(mbs_path, "w") as f:
-        f.write("\n".join(str(c) for c in mbs) + "\n")
+        f.write("\n".join(f"C {c[0]} {c[1]}" if isinstance(c, tuple) else str(c) for c in mbs) + "\n")
     run = subprocess.run([sim, f"+stim={stim}", f"+mbs={mbs_path}", f"+log={log}", f"+seed={seed}",
                           f"+fence_at={fence_at}", f"+fence_ctx={fence_ctx}", f"+slots={slots}",
                           "+verilator+rand+reset+2", f"+verilator+seed+{seed}", *extra],
@@ -870,6 +870,138 @@ def run_case(build, sim, name, seed):  # noqa: F811
     return run_case_without_fence_block(build, sim, name, seed)
 
 # ---- End of the picture manager fence block -----------------------------------------------------------------------
+
+
+# ---- Front end fence windows ------------------------------------------------------------------------------------
+# This block adds the fence_* cases of ntv_nal. It keeps to itself so that it merges apart from the other cases.
+
+# A fence at a point where ntv_nal still holds work of the context. The case
+# passes when the fence completes once, no event, read, write, record or slice data of a job it
+# ended comes after it, and context 0 decodes as without it.
+SPS_RECORDS = (0, 0x10000)
+PPS_RECORDS = (0x10000, 0x30000)
+FILLER_BYTES = 6000
+SHORT_SLICE_BYTES = 48
+
+
+def sei_first_jobs(build):
+    """two_ctx with the SEI of context 1's first access unit moved between its SPS and PPS."""
+    jobs = two_ctx_jobs(build)
+    out = []
+    moved = False
+    for kind, ctx, job, tag, data in jobs:
+        if kind == JOB_DECODE and ctx == 1 and not moved:
+            nals = [n for n in nc.split_annexb(data) if n]
+            types = [n[0] & 31 for n in nals]
+            if 6 in types and 7 in types:
+                sei = nals.pop(types.index(6))
+                nals.insert(types.index(7) + 1, sei)
+                data = nc.annexb(nals)
+                moved = True
+        out.append((kind, ctx, job, tag, data))
+    return out
+
+
+def short_slice_jobs(build, filler_ctx=None):
+    """Context 0 baseline with its PPS in every job, and context 1 main_b with every job after the
+    first cut to its slices' first bytes, two context 0 jobs between context 1 jobs. The PPS repeats
+    move context 1's parameter sets out of the on-chip copies, so its slices load them, and the short
+    jobs leave the stream idle while their slice headers are parsed. With filler_ctx, a job of that
+    context with one long filler NAL unit goes before the last context 1 job, which is followed only by
+    the FLUSH commands."""
+    base = nal_run.au_jobs(nal_run.all_nals(nal_run.make_stream(build, "baseline")), 0, 1, 100)
+    pps = next(n for n in nal_run.all_nals(nal_run.make_stream(build, "baseline")) if n[0] & 31 == 8)
+    ctx0 = []
+    for k, (kind, ctx, job, tag, data) in enumerate(base):
+        nals = [n for n in nc.split_annexb(data) if n]
+        if k > 0:
+            nals = [pps] + nals
+        ctx0.append((kind, ctx, job, tag, nc.annexb(nals)))
+    ctx1 = []
+    for k, (kind, ctx, job, tag, data) in enumerate(
+            nal_run.au_jobs(nal_run.all_nals(nal_run.make_stream(build, "main_b")), 1, 8, 200)):
+        if k > 0:
+            nals = [n[:SHORT_SLICE_BYTES] for n in nc.split_annexb(data) if n and (n[0] & 31) in nc.VCL_TYPES]
+            data = nc.annexb(nals)
+        ctx1.append((kind, ctx, job, tag, data))
+    filler = bytes([0x0C]) + b"\xff" * FILLER_BYTES + b"\x80"
+    jobs = [nal_run.open_job(0, 0), nal_run.open_job(1, 7)]
+    if filler_ctx is not None:
+        jobs.append(nal_run.open_job(filler_ctx, 0))
+    jobs.append(ctx1[0])
+    for k in range(1, len(ctx1)):
+        jobs += ctx0[2 * k - 2:2 * k]
+        if filler_ctx is not None and k == len(ctx1) - 1:
+            jobs += ctx0[2 * k:]
+            jobs.append((JOB_DECODE, filler_ctx, 0, 400 + k, nc.annexb([filler])))
+        jobs.append(ctx1[k])
+    if filler_ctx is None:
+        jobs += ctx0[2 * len(ctx1) - 2:]
+    jobs += [(JOB_FLUSH, 0, 0, 0, b""), (JOB_FLUSH, 1, 0, 0, b"")]
+    return numbered(jobs)
+
+
+# Stimulus and testbench settings of each fence window case
+FENCE_CASES = {
+    "fence_slice_header": ("short", ["+fence_on=slice_header", "+rd_latency=300"]),
+    "fence_slice_event": ("short", ["+fence_on=slice_event"]),
+    "fence_slice_data": ("short", ["+fence_on=slice_data"]),
+    "fence_sps_write": ("sei_first", ["+err_ctx=1", f"+err_low={SPS_RECORDS[0]}", f"+err_high={SPS_RECORDS[1]}",
+                                      "+wr_gap=300", "+wr_latency=20"]),
+    "fence_pps_write": ("two_ctx", ["+err_ctx=1", f"+err_low={PPS_RECORDS[0]}", f"+err_high={PPS_RECORDS[1]}",
+                                    "+wr_gap=300", "+wr_latency=20"]),
+    "fence_ahead_wait": ("filler", ["+fence_on=ahead_wait", "+rd_latency=300"]),
+    "fence_load_wait": ("short", ["+fence_on=load_wait", "+wr_gap=300"]),
+}
+
+
+def run_fence_window(build, sim, name, seed):
+    stimulus, extra = FENCE_CASES[name]
+    if stimulus == "short":
+        jobs = short_slice_jobs(build)
+    elif stimulus == "filler":
+        jobs = short_slice_jobs(build, filler_ctx=2)
+    elif stimulus == "sei_first":
+        jobs = sei_first_jobs(build)
+    else:
+        jobs = two_ctx_jobs(build)
+    expected = run_model(build, f"{name}_model", jobs)
+    got = simulate(build, sim, name, seed, jobs, model_slice_mbs_by_ctx(expected, jobs), fence_ctx=1, extra=extra)
+    log = open(os.path.join(build, f"{name}.s{seed}.log")).read().split("\n")
+    errors = []
+    if not any(line.startswith(("FENCE_AT ", "WRITE_ERROR ")) for line in log):
+        errors.append("the fence point was never reached")
+    # An error case fences again for every later job that writes into the failing records
+    if got["fences"] < 1 or ("+err_ctx=1" not in extra and got["fences"] != 1):
+        errors.append(f"{got['fences']} fences completed, expected {'at least ' if '+err_ctx=1' in extra else ''}1")
+    late = [line for line in log if line.startswith("LATE ")]
+    if late:
+        errors.append(f"{len(late)} cycles of work of a fenced job after its fence, first: {late[0]}")
+    errors += compare(jobs, expected, got, {0})
+    return errors
+
+
+
+def model_slice_mbs_by_ctx(expected, jobs):
+    """model_slice_mbs as (context, count) pairs, so that each slice result takes the next count of
+    its own context whatever slices of other contexts a fence drops."""
+    out = []
+    for kind, ctx, _, _, data in jobs:
+        if kind == JOB_DECODE:
+            out += [ctx] * sum(1 for n in nc.split_annexb(data) if n and (n[0] & 31) in nc.VCL_TYPES)
+    return list(zip(out, model_slice_mbs(expected, jobs)))
+
+
+CASES += tuple(FENCE_CASES)
+run_case_without_nal_fence_block = run_case
+
+
+def run_case(build, sim, name, seed):  # noqa: F811
+    if name in FENCE_CASES:
+        return run_fence_window(build, sim, name, seed)
+    return run_case_without_nal_fence_block(build, sim, name, seed)
+
+# ---- End of the front end fence block ----------------------------------------------------------------------------
 
 
 def main():

@@ -84,16 +84,83 @@ module tb_dpb;
   bit abort_timeout;
   int abort_fence_delay;
   int abort_reports;
-  assign ctxrst.mbsyn_done = ctxrst.req;
+  // Work that a context fence waits for, as ntv_host sees it: transactions taken by the memory
+  // port and not yet answered, and a stream job whose beats are not all taken
+  int mem_busy[NUM_CTX];
+  bit stream_busy;
+  int stream_ctx;
+  bit bits_active;
+  int bits_ctx;
+  int bits_job;
+  int rec_ctx_q[$];
+  int rec_job_q[$];
+  bit fence_error[NUM_CTX];
+  bit fence_complete;
+  string fence_on;
+  bit fence_triggered;
+
+  // Slice whose data is on the bits channel: the one under way, or the oldest record without data
+  bit data_known;
+  int data_ctx;
+  int data_job;
+  always_comb begin
+    data_known = bits_active || rec_ctx_q.size() != 0;
+    data_ctx   = bits_active ? bits_ctx : (rec_ctx_q.size() != 0 ? rec_ctx_q[0] : -1);
+    data_job   = bits_active ? bits_job : (rec_job_q.size() != 0 ? rec_job_q[0] : -1);
+  end
+
+  // The stand-in macroblock decoder is done when it holds no slice of the context
+  always_comb begin
+    ctxrst.mbsyn_done = ctxrst.req && !(bits_active && bits_ctx == int'(ctxrst.ctx));
+    foreach (rec_ctx_q[i]) begin
+      if (rec_ctx_q[i] == int'(ctxrst.ctx)) ctxrst.mbsyn_done = 1'b0;
+    end
+  end
   assign ctxrst.be_done = ctxrst.req;
+  assign fence_complete = ctxrst.req && ctxrst.nal_done && ctxrst.dpb_done && ctxrst.mbsyn_done &&
+      ctxrst.be_done && mem_busy[ctxrst.ctx] == 0 && !(stream_busy && stream_ctx == int'(ctxrst.ctx));
+
+  // Jobs that a completed fence has ended, until their number is given out again, and the context
+  // of every job without a result
+  bit fenced_job [int];
+  int running_job[int];
+  int late_work;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctxrst.req <= 1'b0;
       ctxrst.ctx <= '0;
-    end else if (ctxrst.req && ctxrst.nal_done && ctxrst.dpb_done) begin
+    end else if (fence_complete) begin
       ctxrst.req <= 1'b0;
       fences++;
-      $fdisplay(log_fd, "FENCE ctx=%0d", ctxrst.ctx);
+      fence_error[ctxrst.ctx] = 1'b0;
+      foreach (started_job[key]) begin
+        if (key >> 8 == int'(ctxrst.ctx)) fenced_job[key] = 1'b1;
+      end
+      // The fence ends every unfinished job of the context, as ntv_host does
+      foreach (running_job[job]) begin
+        if (running_job[job] == int'(ctxrst.ctx)) begin
+          $fdisplay(log_fd, "DONE job=%0d status=%0d slices=0 bad=0 fenced=1", job, ST_ABORTED);
+          running_job.delete(job);
+        end
+      end
+      $fdisplay(log_fd, "FENCE ctx=%0d cycle=%0d", ctxrst.ctx, cycle);
+    end else if (!ctxrst.req && fence_error.or() != 0) begin
+      // An error response outside a fence of its context fences that context
+      for (int c = 0; c < NUM_CTX; c++) begin
+        if (fence_error[c] && !ctxrst.req) begin
+          ctxrst.req <= 1'b1;
+          ctxrst.ctx <= ctx_t'(c);
+          $fdisplay(log_fd, "FENCE_ERROR ctx=%0d cycle=%0d", c, cycle);
+          break;
+        end
+      end
+    end else if (fence_on != "" && !fence_triggered && !ctxrst.req && fence_point()) begin
+      fence_triggered = 1'b1;
+      ctxrst.req <= 1'b1;
+      ctxrst.ctx <= ctx_t'(fence_ctx);
+      $fdisplay(log_fd, "FENCE_AT %s ctx=%0d cycle=%0d writer_busy=%0d", fence_on, fence_ctx,
+                cycle, u_nal.u_store.wr_busy);
     end else if (fence_at > 0 && --fence_at == 0) begin
       ctxrst.req <= 1'b1;
       ctxrst.ctx <= ctx_t'(fence_ctx);
@@ -112,6 +179,58 @@ module tb_dpb;
     end
   end
 
+  // Points in ntv_nal at which a case fences fence_ctx
+  function automatic bit fence_point();
+    case (fence_on)
+      "slice_header":
+      return u_nal.state.name() == "T_SLICE" && int'(u_nal.cur_job.ctx) == fence_ctx &&
+          !(u_nal.u_slice.state.name() inside {"H_IDLE", "H_EVENT", "H_VERDICT", "H_WORDS", "H_DATA", "H_DONE"}) &&
+          !(stream_busy && stream_ctx == fence_ctx);
+      "slice_event":
+      return u_nal.slice_evt_valid && int'(u_nal.cur_job.ctx) == fence_ctx && !(evt.valid && evt.ready);
+      "slice_data": return bits.valid && data_known && data_ctx == fence_ctx;
+      "ahead_wait":
+      return u_nal.u_ahead.pending && int'(u_nal.u_ahead.pending_ctx) == fence_ctx &&
+          u_nal.u_ahead.state.name() != "A_IDLE" && int'(u_nal.u_ahead.job_ctx) != fence_ctx;
+      "load_wait":
+      return u_nal.u_store.ld_state.name() == "LD_WAIT" && int'(u_nal.u_store.act_ctx) == fence_ctx;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  // Work of a job that a completed fence ended
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (evt.valid && fenced_job.exists(int'(evt.job.ctx) << 8 | int'(evt.job.job))) begin
+        $fdisplay(log_fd, "LATE event ctx=%0d job=%0d kind=%0d", evt.job.ctx, evt.job.job,
+                  evt.kind);
+        late_work++;
+      end
+      if (ps_rd.req_valid && fenced_job.exists(
+              int'(ps_rd.req_ctx) << 8 | int'(ps_rd.req_job)
+          )) begin
+        $fdisplay(log_fd, "LATE read ctx=%0d job=%0d addr=%0h", ps_rd.req_ctx, ps_rd.req_job,
+                  ps_rd.req_addr);
+        late_work++;
+      end
+      if (ps_wr.req_valid && fenced_job.exists(
+              int'(ps_wr.req_ctx) << 8 | int'(ps_wr.req_job)
+          )) begin
+        $fdisplay(log_fd, "LATE write ctx=%0d job=%0d addr=%0h", ps_wr.req_ctx, ps_wr.req_job,
+                  ps_wr.req_addr);
+        late_work++;
+      end
+      if (recw.valid && fenced_job.exists(int'(recw.ctx) << 8 | int'(recw.job))) begin
+        $fdisplay(log_fd, "LATE record ctx=%0d job=%0d", recw.ctx, recw.job);
+        late_work++;
+      end
+      if (bits.valid && data_known && fenced_job.exists(data_ctx << 8 | data_job)) begin
+        $fdisplay(log_fd, "LATE data ctx=%0d job=%0d", data_ctx, data_job);
+        late_work++;
+      end
+    end
+  end
+
   // Random backpressure, drawn away from the sampling edge
   logic lucky_a;
   logic lucky_b;
@@ -122,12 +241,27 @@ module tb_dpb;
     lucky_c <= ($urandom_range(0, 99) < 70);
   end
 
-  // Parameter set memory
+  // Parameter set memory. Reads are answered in order after rd_latency cycles. After each write
+  // burst the port is held by other clients for wr_gap cycles. Writes of err_ctx between err_low and
+  // err_high above its ibuf base are answered with an error.
   beat_t mem[addr_t];
   addr_t rd_queue[$];
+  int rd_queue_ctx[$];
+  longint rd_due[$];
   int rd_beat;
-  assign ps_rd.req_ready   = rst_n && (rd_queue.size() < 4) && lucky_a;
-  assign ps_wr.req_ready   = rst_n && lucky_b;
+  int rd_latency;
+  int wr_gap;
+  int wr_gap_left;
+  int err_ctx;
+  longint err_low;
+  longint err_high;
+  int wr_rsp_ctx[$];
+  int wr_rsp_job[$];
+  bit wr_rsp_err[$];
+  longint wr_rsp_due[$];
+  int wr_latency;
+  assign ps_rd.req_ready   = rst_n && (rd_queue.size() < (rd_latency > 0 ? 16 : 4)) && lucky_a;
+  assign ps_wr.req_ready   = rst_n && lucky_b && wr_gap_left == 0;
   assign desc_wr.req_ready = rst_n && lucky_c;
   int desc_writes;
 
@@ -150,8 +284,13 @@ module tb_dpb;
     desc_wr.rsp_valid <= 1'b0;
     desc_wr.rsp_err <= 1'b0;
     if (rst_n) begin
-      if (ps_rd.req_valid && ps_rd.req_ready) rd_queue.push_back(ps_rd.req_addr);
-      if (rd_queue.size() != 0) begin
+      if (ps_rd.req_valid && ps_rd.req_ready) begin
+        rd_queue.push_back(ps_rd.req_addr);
+        rd_queue_ctx.push_back(int'(ps_rd.req_ctx));
+        rd_due.push_back(cycle + longint'(rd_latency));
+        mem_busy[ps_rd.req_ctx]++;
+      end
+      if (rd_queue.size() != 0 && rd_due[0] <= cycle) begin
         addr_t a;
         a = rd_queue[0] + addr_t'(32 * rd_beat);
         ps_rd.rsp_valid <= 1'b1;
@@ -159,14 +298,47 @@ module tb_dpb;
         ps_rd.rsp_last  <= (rd_beat == 1);
         if (rd_beat == 1) begin
           rd_beat = 0;
+          mem_busy[rd_queue_ctx[0]]--;
           void'(rd_queue.pop_front());
+          void'(rd_queue_ctx.pop_front());
+          void'(rd_due.pop_front());
         end else begin
           rd_beat = 1;
         end
       end
+      if (wr_gap_left > 0) wr_gap_left--;
       if (ps_wr.req_valid && ps_wr.req_ready) begin
         mem[ps_wr.req_addr+addr_t'(ps_wr.req_last?32 : 0)] = ps_wr.req_data;
-        if (ps_wr.req_last) ps_wr.rsp_valid <= 1'b1;
+        // A write counts from its first beat
+        if (!ps_wr.req_last) mem_busy[ps_wr.req_ctx]++;
+        if (ps_wr.req_last) begin
+          longint offset;
+          offset = longint'(ps_wr.req_addr - ctxtab.entry[ps_wr.req_ctx].ibuf_base);
+          wr_rsp_ctx.push_back(int'(ps_wr.req_ctx));
+          wr_rsp_job.push_back(int'(ps_wr.req_job));
+          wr_rsp_err.push_back(
+              int'(ps_wr.req_ctx) == err_ctx && offset >= err_low && offset < err_high);
+          wr_rsp_due.push_back(cycle + longint'(wr_latency));
+          wr_gap_left = wr_gap;
+        end
+      end
+      if (wr_rsp_due.size() != 0 && wr_rsp_due[0] <= cycle) begin
+        ps_wr.rsp_valid <= 1'b1;
+        ps_wr.rsp_err   <= wr_rsp_err[0];
+        mem_busy[wr_rsp_ctx[0]]--;
+        if (wr_rsp_err[0]) begin
+          $fdisplay(log_fd, "WRITE_ERROR ctx=%0d job=%0d cycle=%0d", wr_rsp_ctx[0], wr_rsp_job[0],
+                    cycle);
+          if (fenced_job.exists(wr_rsp_ctx[0] << 8 | wr_rsp_job[0])) begin
+            $fdisplay(log_fd, "LATE error ctx=%0d job=%0d", wr_rsp_ctx[0], wr_rsp_job[0]);
+            late_work++;
+          end
+          if (!(ctxrst.req && int'(ctxrst.ctx) == wr_rsp_ctx[0])) fence_error[wr_rsp_ctx[0]] = 1'b1;
+        end
+        void'(wr_rsp_ctx.pop_front());
+        void'(wr_rsp_job.pop_front());
+        void'(wr_rsp_err.pop_front());
+        void'(wr_rsp_due.pop_front());
       end
       if (desc_wr.req_valid && desc_wr.req_ready && !desc_wr.req_last) begin
         pic_desc_t d;
@@ -212,6 +384,7 @@ module tb_dpb;
 
   job_rec_t jobs[$];
   int slice_mbs[$];
+  int slice_mbs_ctx[$];
 
   // DECODE buffers in memory for the lookahead reads, at varying byte offsets
   task automatic place_jobs();
@@ -265,11 +438,21 @@ module tb_dpb;
     place_jobs();
     fd = $fopen(mbs_name, "r");
     if (fd == 0) $fatal(1, "cannot open %s", mbs_name);
+    // A line "C ctx count" gives the count of the next slice of that context only
     while (!$feof(
         fd
     )) begin
+      string line;
+      int c;
       int v;
-      if ($fscanf(fd, "%d", v) == 1) slice_mbs.push_back(v);
+      if ($fgets(line, fd) <= 1) continue;
+      if (line.substr(0, 0) == "C" && $sscanf(line, "C %d %d", c, v) == 2) begin
+        slice_mbs_ctx.push_back(c);
+        slice_mbs.push_back(v);
+      end else if ($sscanf(line, "%d", v) == 1) begin
+        slice_mbs_ctx.push_back(-1);
+        slice_mbs.push_back(v);
+      end
     end
     $fclose(fd);
   endtask
@@ -289,10 +472,24 @@ module tb_dpb;
     stream.valid = 1'b0;
   endtask
 
+  // Jobs given to the stream, by context and job number
+  bit started_job[int];
+
   task automatic drive_jobs();
     @(negedge clk);
     foreach (jobs[i]) begin
       int pos;
+      int key;
+      // Commands of a context under a fence wait, and so do the ones behind them
+      while (ctxrst.req && int'(ctxrst.ctx) == int'(jobs[i].desc.ctx) || fence_error[jobs[i].desc.ctx]) begin
+        @(negedge clk);
+      end
+      key = int'(jobs[i].desc.ctx) << 8 | int'(jobs[i].desc.job);
+      fenced_job.delete(key);
+      started_job[key] = 1'b1;
+      running_job[int'(jobs[i].desc.job)] = int'(jobs[i].desc.ctx);
+      stream_busy = 1'b1;
+      stream_ctx = int'(jobs[i].desc.ctx);
       send_beat(1'b1, jobs[i].desc, '0, 0, 1'b0);
       pos = 0;
       while (pos < jobs[i].data.size()) begin
@@ -305,6 +502,7 @@ module tb_dpb;
         send_beat(1'b0, '0, d, n, pos + n == jobs[i].data.size());
         pos += n;
       end
+      stream_busy = 1'b0;
     end
   endtask
 
@@ -396,13 +594,20 @@ module tb_dpb;
   always @(posedge clk) begin
     if (rst_n && recw.valid && recw.ready && recw.first && recw.data[7:0] == 8'(REC_SLICE)) begin
       records_waiting++;
+      rec_ctx_q.push_back(int'(recw.ctx));
+      rec_job_q.push_back(int'(recw.job));
     end
     if (rst_n && bits.valid && bits.ready && bits.first) begin
       if (records_waiting == 0) begin
         $fdisplay(log_fd, "ORPHAN data without a slice record");
       end else begin
         records_waiting--;
+        bits_ctx = rec_ctx_q.pop_front();
+        bits_job = rec_job_q.pop_front();
       end
+    end
+    if (rst_n && bits.valid && bits.ready) begin
+      bits_active = !bits.last;
     end
   end
 
@@ -412,15 +617,30 @@ module tb_dpb;
     slice_res.valid <= 1'b0;
     if (rst_n && bits.valid && bits.ready && bits.last) bits_done++;
     if (rst_n && bits_done > 0 && result_first.size() > 0 && !slice_res.valid) begin
+      int pick;
+      int count;
+      // Take the next count in order, or the next one of the result's context
+      pick = slice_index;
+      for (int i = slice_index; i < slice_mbs.size(); i++) begin
+        if (slice_mbs_ctx[i] < 0 || slice_mbs_ctx[i] == int'(result_ctx[0])) begin
+          pick = i;
+          break;
+        end
+      end
+      count = pick < slice_mbs.size() ? slice_mbs[pick] : 0;
+      if (pick < slice_mbs.size() && slice_mbs_ctx[pick] >= 0) begin
+        slice_mbs.delete(pick);
+        slice_mbs_ctx.delete(pick);
+      end else begin
+        slice_index++;
+      end
       slice_res.valid <= 1'b1;
       slice_res.result.ctx <= result_ctx.pop_front();
       slice_res.result.job <= result_job.pop_front();
       // A negative count -(n + 1) reports a bad slice of n macroblocks
-      slice_res.result.bad <= slice_mbs[slice_index] < 0;
+      slice_res.result.bad <= count < 0;
       slice_res.result.first_mb <= mb_addr_t'(result_first.pop_front());
-      slice_res.result.mb_count <= 17'(slice_mbs[slice_index] < 0 ? -slice_mbs[slice_index] - 1 :
-                                       slice_mbs[slice_index]);
-      slice_index++;
+      slice_res.result.mb_count <= 17'(count < 0 ? -count - 1 : count);
       bits_done--;
     end
   end
@@ -488,6 +708,7 @@ module tb_dpb;
         $fdisplay(log_fd, "DONE job=%0d status=%0d slices=%0d bad=%0d", cmpl.job, cmpl.status,
                   cmpl.slices, cmpl.bad_slices);
         dones++;
+        running_job.delete(int'(cmpl.job));
         // A TIMEOUT result fences its context, as ntv_host does
         if (cmpl.status == ST_TIMEOUT && abort_ctx >= 0) begin
           fence_ctx = abort_ctx;
@@ -520,6 +741,18 @@ module tb_dpb;
     early_pics = 0;
     fence_alloc = $test$plusargs("fence_alloc");
     fence_end = $test$plusargs("fence_end");
+    if (!$value$plusargs("fence_on=%s", fence_on)) fence_on = "";
+    if (!$value$plusargs("rd_latency=%d", rd_latency)) rd_latency = 0;
+    if (!$value$plusargs("wr_latency=%d", wr_latency)) wr_latency = 0;
+    if (!$value$plusargs("wr_gap=%d", wr_gap)) wr_gap = 0;
+    if (!$value$plusargs("err_ctx=%d", err_ctx)) err_ctx = -1;
+    if (!$value$plusargs("err_low=%d", err_low)) err_low = 0;
+    if (!$value$plusargs("err_high=%d", err_high)) err_high = 0;
+    wr_gap_left = 0;
+    late_work = 0;
+    fence_triggered = 1'b0;
+    stream_busy = 1'b0;
+    bits_active = 1'b0;
     void'($urandom(seed));
     log_fd = $fopen(log_name, "w");
     read_stimulus();
@@ -545,7 +778,8 @@ module tb_dpb;
       end
       begin
         // With a fence the reset context's job in progress has no result, so wait for quiet
-        if (fence_at > 0 || fences > 0 || fence_alloc || fence_end || abort_ctx >= 0) begin
+        if (fence_at > 0 || fences > 0 || fence_alloc || fence_end || abort_ctx >= 0 || fence_on != "" ||
+            err_ctx >= 0) begin
           int quiet;
           quiet = 0;
           while (quiet < 30000) begin
@@ -557,7 +791,8 @@ module tb_dpb;
           wait (dones == jobs.size());
         end
         repeat (100) @(posedge clk);
-        $fdisplay(log_fd, "FINISH descriptors=%0d", desc_writes);
+        $fdisplay(log_fd, "FINISH descriptors=%0d late=%0d triggered=%0d", desc_writes, late_work,
+                  fence_triggered);
         $fclose(log_fd);
         $finish;
       end

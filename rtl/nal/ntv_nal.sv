@@ -156,7 +156,8 @@ module ntv_nal
   );
 
   // Commits of a context being reset are dropped
-  assign commit = ps_commit && !dropping;
+  logic fence_here;
+  assign commit = ps_commit && !dropping && !fence_here;
 
   // Slice header parser
   logic slice_start;
@@ -226,6 +227,7 @@ module ntv_nal
 
   // Parameter set store
   logic clear_req;
+  logic store_fence_busy;
 
   ntv_mem_rd_if store_rd ();
 
@@ -267,6 +269,9 @@ module ntv_nal
       .act_lists(act_lists),
       .clear_req(clear_req),
       .clear_ctx(clear_ctx),
+      .fence(ctxrst.req),
+      .fence_ctx(ctxrst.ctx),
+      .fence_busy(store_fence_busy),
       .poc_offset_req(evt.poc_offset_req),
       .poc_offset_index(evt.poc_offset_index),
       .poc_offset(evt.poc_offset)
@@ -275,8 +280,7 @@ module ntv_nal
   // Slice header lookahead over the DECODE buffer
   logic  ahead_start;
   logic  ahead_flush;
-  logic  ahead_busy;
-  ctx_t  ahead_busy_ctx;
+  logic  ahead_fence_busy;
   logic  ahead_rd_valid;
   logic  ahead_rd_ready;
   addr_t ahead_rd_addr;
@@ -296,8 +300,8 @@ module ntv_nal
       .start_ctx(job_item.job.ctx),
       .start_job(job_item.job.job),
       .flush(ahead_flush),
-      .busy(ahead_busy),
-      .busy_ctx(ahead_busy_ctx),
+      .fence_ctx(ctxrst.ctx),
+      .fence_busy(ahead_fence_busy),
       .rd_req_valid(ahead_rd_valid),
       .rd_req_ready(ahead_rd_ready),
       .rd_req_addr(ahead_rd_addr),
@@ -420,9 +424,12 @@ module ntv_nal
       ((header[4:0] == NAL_SLICE) || (header[4:0] == NAL_IDR));
   assign nal_next = (state == T_NEXT);
 
-  // Job events
+  // Job events. A job ends only after its parameter set writer has issued every burst, so that
+  // every transaction of the job is counted before the job can retire.
   logic job_evt;
+  logic job_end_wait;
   assign job_evt = (state == T_JOB);
+  assign job_end_wait = job_evt && (job_item.kind == ITEM_JOB_END) && commit_busy;
 
   always_comb begin
     evt.valid = 1'b0;
@@ -434,7 +441,7 @@ module ntv_nal
     evt.slice_rec.end_mb = peek_end_mb;
     evt.bad = slice_bad;
     if (job_evt) begin
-      evt.valid = !job_evt_drop;
+      evt.valid = !job_evt_drop && !job_end_wait;
       evt.kind  = (job_item.kind == ITEM_JOB) ? FE_EVT_JOB_START : FE_EVT_JOB_END;
       evt.job   = (job_item.kind == ITEM_JOB) ? job_item.job : cur_job;
       evt.bad   = 1'b0;
@@ -447,7 +454,7 @@ module ntv_nal
   // The end of a job dropped by a context reset is not reported
   assign slice_evt_ready = evt.ready && peek_valid;
   assign slice_taken = slice_evt_valid && slice_evt_ready;
-  assign job_ready = job_evt && (evt.ready || job_evt_drop);
+  assign job_ready = job_evt && !job_end_wait && (evt.ready || job_evt_drop);
   assign evt.word_valid = slice_word_valid;
   assign evt.word_index = slice_word_index;
   assign evt.word_data = slice_word_data;
@@ -468,7 +475,6 @@ module ntv_nal
   assign data_bits.ready = bits.ready;
 
   // Context reset fence
-  logic fence_here;
   assign fence_here = ctxrst.req && job_open && (cur_job.ctx == ctxrst.ctx);
   logic open_close_taken;
   assign open_close_taken = job_evt && job_valid && (job_item.kind == ITEM_JOB) &&
@@ -484,12 +490,37 @@ module ntv_nal
   assign ahead_start = job_ready && (job_item.kind == ITEM_JOB) && (job_item.job.kind == JOB_DECODE) &&
       (job_item.job.length != '0);
 
+  // Jobs of each context from their stream item to their end
+  localparam int unsigned HELD_W = 4;
+  logic [NUM_CTX-1:0][HELD_W-1:0] jobs_held;
+  logic job_in;
+  logic job_out;
+  assign job_in  = stream.valid && stream.ready && stream.is_job;
+  assign job_out = job_ready && (job_item.kind == ITEM_JOB_END);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      jobs_held <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CTX; c++) begin
+        jobs_held[c] <= jobs_held[c] + HELD_W'(job_in && (stream.job.ctx == ctx_t'(c))) -
+            HELD_W'(job_out && (cur_job.ctx == ctx_t'(c)));
+      end
+    end
+  end
+
+  // Done once nothing of the context is left: no job item or job, no lookahead read, no record write
+  // or load, and its parameter set state cleared in this cycle
+  logic fence_idle;
+  assign fence_idle = (jobs_held[ctxrst.ctx] == '0) &&
+      !(stream.valid && stream.is_job && (stream.job.ctx == ctxrst.ctx)) && !ahead_fence_busy &&
+      !store_fence_busy && clear_req && (clear_ctx == ctxrst.ctx);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctxrst.nal_done <= 1'b0;
     end else begin
-      ctxrst.nal_done <= ctxrst.req && (!fence_here || dropping) &&
-          !(ahead_busy && (ahead_busy_ctx == ctxrst.ctx));
+      ctxrst.nal_done <= ctxrst.req && fence_idle;
     end
   end
 

@@ -13,8 +13,10 @@ module ntv_nal_ahead
     input ctx_t start_ctx,
     input job_t start_job,
     input logic flush,
-    output logic busy,
-    output ctx_t busy_ctx,
+
+    // Work of a fenced context: its scan, its reads in flight or its job waiting to start
+    input  ctx_t fence_ctx,
+    output logic fence_busy,
 
     // Bitstream reads
     output logic  rd_req_valid,
@@ -259,8 +261,7 @@ module ntv_nal_ahead
     end
   end
 
-  assign busy = (state != A_IDLE) || pending;
-  assign busy_ctx = (state != A_IDLE) ? job_ctx : pending_ctx;
+  assign fence_busy = ((state != A_IDLE) && (job_ctx == fence_ctx)) || (pending && (pending_ctx == fence_ctx));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -284,7 +285,11 @@ module ntv_nal_ahead
         reads_left <= reads_left - 1'b1;
       end
 
-      // Job to start once the previous one is drained
+      // Job to start once the previous one is drained. A flush without a new job drops the waiting
+      // one, because its job has ended or its context is being reset.
+      if (flush && !start) begin
+        pending <= 1'b0;
+      end
       if (start) begin
         pending <= 1'b1;
         pending_addr <= start_addr;
@@ -295,7 +300,7 @@ module ntv_nal_ahead
 
       case (state)
         A_IDLE: begin
-          if (pending && !start) begin
+          if (pending && !start && !flush) begin
             pending <= 1'b0;
             job_start <= pending_addr;
             job_end <= pending_addr + addr_t'(pending_length);

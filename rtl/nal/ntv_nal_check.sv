@@ -23,7 +23,19 @@ module ntv_nal_check
     input logic wr_valid,
     input logic wr_ready,
     input addr_t wr_addr,
-    input logic wr_last
+    input logic wr_last,
+    input ctx_t evt_ctx,
+    input logic slice_busy,
+    input ctx_t slice_ctx,
+    input ctx_t rd_ctx,
+    input ctx_t wr_ctx,
+    input logic fence_req,
+    input ctx_t fence_ctx,
+    input logic fence_done,
+    input logic job_in,
+    input logic job_in_full,
+    input logic job_out,
+    input logic job_out_empty
 );
 
   // Nothing is accepted in reset
@@ -94,6 +106,41 @@ module ntv_nal_check
       wr_addr
   ));
 
+  // The per-context job counts neither wrap nor underflow
+  a_jobs_held_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !(job_in && job_in_full) && !(job_out && job_out_empty));
+
+  // Once nal_done is given, nothing of the fenced context is offered until the fence ends
+  logic fence_done_seen;
+  logic fence_over;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !fence_req) begin
+      fence_done_seen <= 1'b0;
+    end else if (fence_done) begin
+      fence_done_seen <= 1'b1;
+    end
+  end
+
+  assign fence_over = fence_req && (fence_done || fence_done_seen);
+
+  a_fence_no_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_over |-> !(evt_valid && (evt_ctx == fence_ctx)));
+
+  a_fence_no_slice :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_over |-> !(slice_busy && (slice_ctx == fence_ctx)));
+
+  a_fence_no_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_over |-> !(rd_valid && (rd_ctx == fence_ctx)));
+
+  a_fence_no_write :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    fence_over |-> !(wr_valid && (wr_ctx == fence_ctx)));
+
 endmodule
 
 bind ntv_nal ntv_nal_check u_nal_check (
@@ -118,5 +165,17 @@ bind ntv_nal ntv_nal_check u_nal_check (
     .wr_valid(ps_wr.req_valid),
     .wr_ready(ps_wr.req_ready),
     .wr_addr(ps_wr.req_addr),
-    .wr_last(ps_wr.req_last)
+    .wr_last(ps_wr.req_last),
+    .evt_ctx(evt.job.ctx),
+    .slice_busy(state == T_SLICE),
+    .slice_ctx(cur_job.ctx),
+    .rd_ctx(ps_rd.req_ctx),
+    .wr_ctx(ps_wr.req_ctx),
+    .fence_req(ctxrst.req),
+    .fence_ctx(ctxrst.ctx),
+    .fence_done(ctxrst.nal_done),
+    .job_in(job_in),
+    .job_in_full(jobs_held[stream.job.ctx] == '1),
+    .job_out(job_out),
+    .job_out_empty(jobs_held[cur_job.ctx] == '0)
 );

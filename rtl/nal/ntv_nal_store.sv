@@ -47,6 +47,11 @@ module ntv_nal_store
     input logic clear_req,
     input ctx_t clear_ctx,
 
+    // Context reset fence
+    input  logic fence,
+    input  ctx_t fence_ctx,
+    output logic fence_busy,
+
     // POC type 1 table of the active SPS
     input logic poc_offset_req,
     input logic [7:0] poc_offset_index,
@@ -84,6 +89,7 @@ module ntv_nal_store
   logic ld_start_pps;
   logic wr_start;
   logic wr_busy;
+  ctx_t wr_busy_ctx;
   logic wr_drained;
   logic wr_entry;
   logic wr_ram_read;
@@ -154,7 +160,10 @@ module ntv_nal_store
   logic ld_entry;
   addr_t ld_base;
   logic [4:0] ld_req_count;
+  logic [4:0] ld_rsp_count;
   logic [5:0] ld_rsp_word;
+  logic ld_held;
+  logic ld_last;
 
   // Activation state
   typedef enum logic [2:0] {
@@ -175,6 +184,10 @@ module ntv_nal_store
   logic act_good;
   logic act_unsup;
   logic act_loaded;
+  logic act_fenced;
+
+  // A fence of the slice's context stops its activation and load
+  assign act_fenced = fence && (fence_ctx == act_ctx);
 
   localparam list_set_t FLAT_SET = {LIST_WORDS{{32{8'd16}}}};
 
@@ -418,7 +431,7 @@ module ntv_nal_store
             sps_lists[ld_entry][ld_rsp_word-6'(PS_WORD_LISTS)] <= ps_rd.rsp_data;
           end
         end
-        if (ps_rd.rsp_last && (ld_rsp_word == 6'd63 || (ld_pps && ld_rsp_word == 6'd9))) begin
+        if (ld_last && !act_fenced) begin
           if (ld_pps) begin
             pps_valid[ld_entry] <= 1'b1;
             pps_ctx[ld_entry]   <= act_ctx;
@@ -446,7 +459,8 @@ module ntv_nal_store
             act_pps_entry <= pps_hit_entry;
             act_loaded <= 1'b0;
             act_state <= ACT_SETUP;
-          end else if (!pps_stored[act_ctx][act_pps_id] || (act_loaded && ld_state == LD_IDLE)) begin
+          end else if (!pps_stored[act_ctx][act_pps_id] ||
+                       ((act_loaded || act_fenced) && ld_state == LD_IDLE)) begin
             act_state <= ACT_DONE;
           end else if (ld_start) begin
             act_loaded <= 1'b1;
@@ -464,7 +478,7 @@ module ntv_nal_store
             act_sps_entry <= sps_hit_entry;
             act_state <= ACT_RESOLVE;
           end else if ((!act_need_alt && !sps_stored[act_ctx][act_sps_id]) ||
-                       (act_loaded && ld_state == LD_IDLE)) begin
+                       ((act_loaded || act_fenced) && ld_state == LD_IDLE)) begin
             act_state <= ACT_DONE;
           end else if (ld_start) begin
             act_loaded <= 1'b1;
@@ -548,10 +562,14 @@ module ntv_nal_store
   addr_t ibuf_base;
   assign ibuf_base = ctxtab.entry[act_ctx].ibuf_base;
   assign ld_start_pps = (act_state == ACT_PPS) && !pps_hit && pps_stored[act_ctx][act_pps_id];
-  assign ld_start = (ld_state == LD_IDLE) && !act_copy_back && !act_loaded && (ld_start_pps ||
+  assign ld_start = (ld_state == LD_IDLE) && !act_copy_back && !act_loaded && !act_fenced && (ld_start_pps ||
       ((act_state == ACT_SPS) && !sps_hit && (act_need_alt || sps_stored[act_ctx][act_sps_id])));
 
-  assign ps_rd.req_valid = (ld_state == LD_RUN) && (ld_req_count != (ld_pps ? 5'(PPS_BURSTS) : 5'(SPS_BURSTS)));
+  // A fenced load issues no further read, but a read already offered stays until it is taken
+  assign ps_rd.req_valid = (ld_state == LD_RUN) && (ld_req_count != (ld_pps ? 5'(PPS_BURSTS) : 5'(SPS_BURSTS))) &&
+      (!act_fenced || ld_held);
+  assign ld_last = (ld_state == LD_RUN) && ps_rd.rsp_valid && ps_rd.rsp_last &&
+      (ld_rsp_word == 6'd63 || (ld_pps && ld_rsp_word == 6'd9));
   assign ps_rd.req_addr = ld_base + addr_t'({ps_burst_word(ld_req_count), 5'b00000});
   assign ps_rd.req_ctx = act_ctx;
   assign ps_rd.req_job = act_job;
@@ -560,10 +578,14 @@ module ntv_nal_store
     if (!rst_n) begin
       ld_state <= LD_IDLE;
       ld_req_count <= '0;
+      ld_rsp_count <= '0;
       ld_rsp_word <= '0;
       ld_pps <= 1'b0;
       ld_entry <= 1'b0;
+      ld_held <= 1'b0;
     end else begin
+      ld_held <= ps_rd.req_valid && !ps_rd.req_ready;
+
       case (ld_state)
         LD_IDLE: begin
           if (ld_start) begin
@@ -581,8 +603,11 @@ module ntv_nal_store
         end
         LD_WAIT: begin
           ld_req_count <= '0;
+          ld_rsp_count <= '0;
           ld_rsp_word  <= '0;
-          if (wr_drained) begin
+          if (act_fenced) begin
+            ld_state <= LD_IDLE;
+          end else if (wr_drained) begin
             ld_state <= LD_RUN;
           end
         end
@@ -592,9 +617,14 @@ module ntv_nal_store
           end
           if (ps_rd.rsp_valid) begin
             ld_rsp_word <= (ld_rsp_word == 6'd9) ? 6'(SPS_WORD_OFFSETS) : ld_rsp_word + 6'd1;
-            if (ps_rd.rsp_last && (ld_rsp_word == 6'd63 || (ld_pps && ld_rsp_word == 6'd9))) begin
-              ld_state <= LD_IDLE;
-            end
+          end
+          if (ps_rd.rsp_valid && ps_rd.rsp_last) begin
+            ld_rsp_count <= ld_rsp_count + 5'd1;
+          end
+
+          // A fenced load ends once every read it issued has returned, and marks nothing valid
+          if (ld_last || (act_fenced && !ps_rd.req_valid && (ld_rsp_count == ld_req_count))) begin
+            ld_state <= LD_IDLE;
           end
         end
       endcase
@@ -606,6 +636,10 @@ module ntv_nal_store
   addr_t wr_dest;
   assign wr_start = commit && (build_is_pps || !commit_same);
   assign wr_start_copy = act_copy_back;
+
+  // Work of the fenced context: a record write, a copy back to come or a load
+  assign fence_busy = (wr_busy && (wr_busy_ctx == fence_ctx)) || (act_copy_back && (act_ctx == fence_ctx)) ||
+      ((ld_state != LD_IDLE) && (act_ctx == fence_ctx));
 
   always_comb begin
     addr_t base;
@@ -634,7 +668,10 @@ module ntv_nal_store
       .start_ctx(wr_start ? commit_ctx : act_ctx),
       .start_job(wr_start ? commit_job : act_job),
       .busy(wr_busy),
+      .busy_ctx(wr_busy_ctx),
       .drained(wr_drained),
+      .fence(fence),
+      .fence_ctx(fence_ctx),
       .entry(wr_entry),
       .entry_pps(pps_fields[wr_entry]),
       .entry_pps_lists(pps_lists[wr_entry]),

@@ -9,7 +9,16 @@ module ntv_nal_store_check (
     input logic build_pps,
     input logic offset_wr,
     input logic commit,
-    input logic act_busy
+    input logic act_busy,
+    input logic act_fenced,
+    input logic ld_start,
+    input logic ld_wait,
+    input logic ld_run,
+    input logic ld_last,
+    input logic rd_valid,
+    input logic rd_ready,
+    input logic wr_valid,
+    input logic wr_fenced
 );
 
   // Each entry has one port, so a read never meets a write of the same entry
@@ -42,6 +51,33 @@ module ntv_nal_store_check (
     (build_start |-> !act_busy && !offset_wr && !commit) and
       ((offset_wr || commit) |-> build_live && !act_busy) and (offset_wr |-> build_sps));
 
+  // A load of a fenced context never starts, leaves its wait for the writer only to stop, offers no
+  // read that was not already offered, and marks no entry valid
+  logic rd_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_held <= 1'b0;
+    end else begin
+      rd_held <= rd_valid && !rd_ready;
+    end
+  end
+
+  a_fence_no_load :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_fenced |-> !ld_start && !(ld_run && rd_valid && !rd_held) && !(ld_run && ld_last));
+
+  a_fence_load_stops :
+  assert property (@(posedge clk) disable iff (!rst_n) act_fenced && ld_wait |=> !ld_run);
+
+  // The writer offers no new burst of a context whose fence has been up for a cycle
+  a_fence_no_burst :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      wr_fenced
+  ) && wr_fenced && wr_valid |-> $past(
+      wr_valid
+  ));
+
 endmodule
 
 bind ntv_nal_store ntv_nal_store_check u_store_check (
@@ -54,5 +90,14 @@ bind ntv_nal_store ntv_nal_store_check u_store_check (
     .build_pps(build_pps),
     .offset_wr(offset_wr),
     .commit(commit),
-    .act_busy(act_req || (act_state != ACT_IDLE))
+    .act_busy(act_req || (act_state != ACT_IDLE)),
+    .act_fenced(act_fenced),
+    .ld_start(ld_start),
+    .ld_wait(ld_state == LD_WAIT),
+    .ld_run(ld_state == LD_RUN),
+    .ld_last(ld_last),
+    .rd_valid(ps_rd.req_valid),
+    .rd_ready(ps_rd.req_ready),
+    .wr_valid(ps_wr.req_valid),
+    .wr_fenced(fence && (ps_wr.req_ctx == fence_ctx))
 );

@@ -17,7 +17,12 @@ module ntv_nal_store_wr
     input ctx_t start_ctx,
     input job_t start_job,
     output logic busy,
+    output ctx_t busy_ctx,
     output logic drained,
+
+    // Context reset fence
+    input logic fence,
+    input ctx_t fence_ctx,
 
     // Entry being written
     output logic entry,
@@ -53,8 +58,15 @@ module ntv_nal_store_wr
   logic [WORD_W-1:0] wr_word1;
   logic [5:0] wr_outstanding;
   logic read_done;
+  logic start_fenced;
+  logic stop;
 
   assign busy = (wr_state != WR_IDLE);
+  assign busy_ctx = wr_ctx;
+
+  // A record of a fenced context ends after the burst already offered to the port
+  assign start_fenced = fence && (start_ctx == fence_ctx);
+  assign stop = fence && (wr_ctx == fence_ctx);
   assign drained = (wr_outstanding == '0) && (wr_state == WR_IDLE);
 
   // Record word of a parsed entry
@@ -76,7 +88,7 @@ module ntv_nal_store_wr
   assign wr_word = ps_burst_word(wr_burst);
 
   // Offset words of an SPS come from the RAM
-  assign ram_read = !ram_blocked && !wr_pps && (wr_burst >= 5'd5) &&
+  assign ram_read = !ram_blocked && !stop && !wr_pps && (wr_burst >= 5'd5) &&
       (((wr_state == WR_PREP) && !read_done) || ((wr_state == WR_FETCH0) && !read_done));
   assign ram_word = (wr_state == WR_FETCH0) ? wr_word[4:0] + 5'd1 : wr_word[4:0];
 
@@ -92,7 +104,7 @@ module ntv_nal_store_wr
       case (wr_state)
         WR_IDLE: begin
           wr_burst <= '0;
-          if (start) begin
+          if (start && !start_fenced) begin
             wr_pps   <= start_pps;
             entry    <= start_entry;
             wr_base  <= start_base;
@@ -102,7 +114,10 @@ module ntv_nal_store_wr
           end
         end
         WR_PREP: begin
-          if (wr_burst < 5'd5 || wr_pps) begin
+          if (stop) begin
+            read_done <= 1'b0;
+            wr_state  <= WR_IDLE;
+          end else if (wr_burst < 5'd5 || wr_pps) begin
             if (wr_pps) begin
               wr_word0 <= record_word(1'b1, wr_word, '0, '0, entry_pps, entry_pps_lists);
               wr_word1 <= record_word(1'b1, wr_word + 6'd1, '0, '0, entry_pps, entry_pps_lists);
@@ -123,7 +138,10 @@ module ntv_nal_store_wr
         end
         WR_FETCH0: begin
           // The two offset words of a burst come out of the RAM one at a time
-          if (read_done) begin
+          if (stop) begin
+            read_done <= 1'b0;
+            wr_state  <= WR_IDLE;
+          end else if (read_done) begin
             wr_word1 <= ram_rd_data;
             read_done <= 1'b0;
             wr_state <= WR_BEAT0;
@@ -138,7 +156,7 @@ module ntv_nal_store_wr
         end
         default: begin
           if (ps_wr.req_ready) begin
-            if (wr_burst == (wr_pps ? 5'(PPS_BURSTS - 1) : 5'(SPS_BURSTS - 1))) begin
+            if (stop || (wr_burst == (wr_pps ? 5'(PPS_BURSTS - 1) : 5'(SPS_BURSTS - 1)))) begin
               wr_state <= WR_IDLE;
             end else begin
               wr_burst <= wr_burst + 5'd1;
