@@ -904,6 +904,13 @@ every context. It asserts:
 The completion monitor of the testbench checks the same order and statuses
 from the completion ring, as software sees it.
 
+``rtl/top/ntv_top_check.sv`` is bound into ``ntv_top`` in every build that
+reads ``rtl/ntv_check.f``. Its assertion ``a_fence_no_request`` fails when a
+memory client other than command fetch and completion writes offers a request
+of a job that belonged to a context when the fence of that context completed,
+from that cycle until the job number is allocated again. The message names
+the client, the context and the job.
+
 The ports do not name the context of a write, so the checker accepts a write
 that falls in the buffers of any open context of the right kind. With several
 contexts open, a write of one context into another open context's buffers is
@@ -1815,8 +1822,10 @@ The depth column is read from the configuration that sby ran.
        without ``err_host``) in the cycle after one in which ``ctx_busy`` of
        that context was low, and ``job_busy`` of a job stays high from an
        error response of the job through the cycle in which its report is
-       sent (``doc/mem.rst``). The module is read alone with 16 contexts and
-       16 jobs, from reset with every input free. The harness
+       sent, and ``ctx_busy`` and ``job_busy`` are high in the cycle after a
+       request of the context or job is offered (``doc/mem.rst``). The
+       module is read alone with 16 contexts and 16 jobs, from reset with
+       every input free. The harness
        (``formal/memstat/ntv_mem_stat_formal.sv``) counts the outstanding
        transactions of each job from the accept, finish and drop inputs and
        follows the report that each job owes.
@@ -1831,7 +1840,8 @@ The depth column is read from the configuration that sby ran.
        simulation that contains the ring writer (``a_no_overwrite`` in
        ``top.ring_wrap`` and ``top.ring_wrap_direct``). The properties of
        ``memstat_report`` are asserted by ``a_ctx_report_busy``,
-       ``a_job_report_busy`` and ``a_report_busy`` in ``ntv_mem_check`` in
+       ``a_job_report_busy``, ``a_report_busy``, ``a_rd_offer_busy`` and
+       ``a_wr_offer_busy`` in ``ntv_mem_check`` in
        every simulation that contains ``ntv_mem`` (``make test-mem``,
        ``make test-host``, ``make test-top``).
      - Two seeds

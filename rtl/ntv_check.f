@@ -12,3 +12,4 @@ rtl/lib/ntv_fifo_check.sv
 -f rtl/itq/ntv_itq_check.f
 -f rtl/intra/ntv_intra_check.f
 -f rtl/dbf/ntv_dbf_check.f
+rtl/top/ntv_top_check.sv

@@ -3,7 +3,7 @@
 set -u
 build="${1:-build/mem}"
 root="$(cd "$(dirname "$0")/../.." && pwd)"
-cases="traffic guard hold reset_drain reset_mid err_report ctx_read_err ctx_write_err ctx_guard_drop"
+cases="traffic guard hold reset_drain reset_mid err_report ctx_read_err ctx_write_err ctx_guard_drop wait_read wait_write"
 seeds="${SEEDS:-1 2}"
 jobs="${JOBS:-2}"
 mkdir -p "$build"

@@ -349,6 +349,94 @@ module tb_mem;
     end
   endtask
 
+  // Request views by client
+  logic [NUM_RD_CLIENTS-1:0] rd_offer;
+  logic [NUM_RD_CLIENTS-1:0] rd_taken;
+  ctx_t [NUM_RD_CLIENTS-1:0] rd_offer_ctx;
+  job_t [NUM_RD_CLIENTS-1:0] rd_offer_job;
+  logic [NUM_WR_CLIENTS-1:0] wr_offer;
+  logic [NUM_WR_CLIENTS-1:0] wr_taken;
+  ctx_t [NUM_WR_CLIENTS-1:0] wr_offer_ctx;
+  job_t [NUM_WR_CLIENTS-1:0] wr_offer_job;
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_view
+    assign rd_offer[c] = rd_port[c].req_valid;
+    assign rd_taken[c] = rd_port[c].req_ready;
+    assign rd_offer_ctx[c] = rd_port[c].req_ctx;
+    assign rd_offer_job[c] = rd_port[c].req_job;
+  end
+
+  for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr_view
+    assign wr_offer[c] = wr_port[c].req_valid;
+    assign wr_taken[c] = wr_port[c].req_ready;
+    assign wr_offer_ctx[c] = wr_port[c].req_ctx;
+    assign wr_offer_job[c] = wr_port[c].req_job;
+  end
+
+  // A request that a client other than command fetch and completion writes offers in one cycle
+  // keeps its context and job busy in the next, whether it still waits then or has been taken.
+  // Count the cycles in which the watched client waits with its request.
+  bit offer_check_on = 0;
+  int unsigned offer_failures = 0;
+  int unsigned offer_waits = 0;
+  bit watch_write = 0;
+  int unsigned watch_client = 0;
+  logic [NUM_RD_CLIENTS-1:0] rd_offer_last = '0;
+  ctx_t [NUM_RD_CLIENTS-1:0] rd_ctx_last;
+  job_t [NUM_RD_CLIENTS-1:0] rd_job_last;
+  logic [NUM_WR_CLIENTS-1:0] wr_offer_last = '0;
+  ctx_t [NUM_WR_CLIENTS-1:0] wr_ctx_last;
+  job_t [NUM_WR_CLIENTS-1:0] wr_job_last;
+
+  task automatic offer_fail(input string what);
+    offer_failures++;
+    if (offer_failures <= 10) $display("  FAIL cycle %0d: %s", u_axi_mem.cycle, what);
+  endtask
+
+  always @(negedge clk) begin
+    if (!rst_n || !offer_check_on) begin
+      rd_offer_last = '0;
+      wr_offer_last = '0;
+    end else begin
+      for (int c = 1; c < NUM_RD_CLIENTS; c++) begin
+        if (rd_offer_last[c] && !(memstat.ctx_busy[rd_ctx_last[c]] &&
+                                  memstat.job_busy[rd_job_last[c]])) begin
+          offer_fail($sformatf(
+                     "read client %0d offered context %0d, job %0d, now ctx_busy %0b job_busy %0b",
+                     c,
+                     rd_ctx_last[c],
+                     rd_job_last[c],
+                     memstat.ctx_busy[rd_ctx_last[c]],
+                     memstat.job_busy[rd_job_last[c]]
+                     ));
+        end
+      end
+      for (int c = 1; c < NUM_WR_CLIENTS; c++) begin
+        if (wr_offer_last[c] && !(memstat.ctx_busy[wr_ctx_last[c]] &&
+                                  memstat.job_busy[wr_job_last[c]])) begin
+          offer_fail($sformatf(
+                     "write client %0d offered context %0d, job %0d, now ctx_busy %0b job_busy %0b",
+                     c,
+                     wr_ctx_last[c],
+                     wr_job_last[c],
+                     memstat.ctx_busy[wr_ctx_last[c]],
+                     memstat.job_busy[wr_job_last[c]]
+                     ));
+        end
+      end
+      if (watch_write ? (wr_offer[watch_client] && !wr_taken[watch_client]) :
+          (rd_offer[watch_client] && !rd_taken[watch_client])) begin
+        offer_waits++;
+      end
+      rd_offer_last = rd_offer;
+      rd_ctx_last   = rd_offer_ctx;
+      rd_job_last   = rd_offer_job;
+      wr_offer_last = wr_offer;
+      wr_ctx_last   = wr_offer_ctx;
+      wr_job_last   = wr_offer_job;
+    end
+  end
+
   // Status against the client view. A context or job is busy while it has a transaction taken
   // and not yet answered to its client, while an error answered to a client waits for its
   // report, and in the report cycle. The port is not idle while any transaction is outstanding.
@@ -684,6 +772,37 @@ module tb_mem;
     g_wr[5].u_client.err_jobs = '0;
   endtask
 
+  // Requests of the watched client offered or taken and not yet answered
+  function automatic int unsigned watch_outstanding();
+    if (watch_write) return g_wr[WR_DPB_DESC].u_client.outstanding();
+    return g_rd[RD_MVP_COL].u_client.outstanding();
+  endfunction
+
+  // Wait for the request of the watched client to be answered, then for its context and job to
+  // go quiet
+  task automatic settle_watch(input string phase, input int unsigned ctx, input int unsigned job);
+    int unsigned waited;
+    waited = 0;
+    while (watch_outstanding() != 0 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(watch_outstanding() == 0, $sformatf(
+          "%s: the waiting request was taken and answered", phase));
+    waited = 0;
+    while ((memstat.ctx_busy[ctx] || memstat.job_busy[job]) && waited < 64) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(!memstat.ctx_busy[ctx] && !memstat.job_busy[job], $sformatf(
+          "%s: context %0d and job %0d go quiet after the answer (%0d cycles)",
+          phase,
+          ctx,
+          job,
+          waited
+          ));
+  endtask
+
   // Limited runs of the one client that serves the target context
   function automatic bit run_done(input bit is_write, input int client);
     if (!is_write) begin
@@ -1007,6 +1126,96 @@ module tb_mem;
         check_clients("ctx_write_err");
         check_memory("ctx_write_err");
         check_target("ctx_write_err", 20, 1);
+      end
+
+      "wait_read": begin
+        int rd_ctx [NUM_RD_CLIENTS] = '{0, 1, 2, 3, 9, 5};
+        int wr_ctx [NUM_WR_CLIENTS] = '{0, 1, 2, 3, 4, 7};
+        int wr_jobs[NUM_WR_CLIENTS] = '{-1, -1, -1, -1, -1, -1};
+        $display("  a read of context 9, job 4 waits behind ntv_refc reads until taken");
+        fix_contexts(rd_ctx, wr_ctx, wr_jobs);
+        status_check_on = 1;
+        offer_check_on = 1;
+        watch_write = 0;
+        watch_client = RD_MVP_COL;
+
+        // Fill the address queue with ntv_refc reads while AR is stalled
+        u_axi_mem.ready_pct = 0;
+        g_rd[RD_REFC].u_client.enable = 1;
+        repeat (50) @(posedge clk);
+        g_rd[RD_MVP_COL].u_client.request_limit = 1;
+        g_rd[RD_MVP_COL].u_client.requested = 0;
+        g_rd[RD_MVP_COL].u_client.gap_pct = 0;
+        g_rd[RD_MVP_COL].u_client.enable = 1;
+        repeat (300) @(posedge clk);
+        $display("  wait_read: the read waited %0d cycles", offer_waits);
+        check(rd_offer[RD_MVP_COL] && offer_waits >= 250, $sformatf(
+              "wait_read: the read waits for the port (%0d cycles)", offer_waits));
+        check(memstat.ctx_busy[9] && memstat.job_busy[4],
+              "wait_read: context 9 and job 4 busy while the read waits");
+
+        // Release AR and let the read through
+        g_rd[RD_REFC].u_client.enable = 0;
+        u_axi_mem.ready_pct = 70;
+        settle_watch("wait_read", 9, 4);
+        drain("wait_read");
+        offer_check_on  = 0;
+        status_check_on = 0;
+        check_clients("wait_read");
+        check(offer_failures == 0, $sformatf(
+              "wait_read: every offered request kept its context and job busy (%0d misses)",
+              offer_failures
+              ));
+        check(status_failures == 0, $sformatf(
+              "wait_read: busy covers every taken request until answered (%0d misses)",
+              status_failures
+              ));
+      end
+
+      "wait_write": begin
+        int rd_ctx [NUM_RD_CLIENTS] = '{0, 1, 2, 3, 4, 6};
+        int wr_ctx [NUM_WR_CLIENTS] = '{0, 1, 2, 3, 4, 10};
+        int wr_jobs[NUM_WR_CLIENTS] = '{-1, -1, -1, -1, -1, -1};
+        $display("  a write of context 10, job 13 waits while ntv_dbf holds the write port");
+        fix_contexts(rd_ctx, wr_ctx, wr_jobs);
+        status_check_on = 1;
+        offer_check_on = 1;
+        watch_write = 1;
+        watch_client = WR_DPB_DESC;
+
+        // Fill the beat store with ntv_dbf bursts while AW and W are stalled
+        u_axi_mem.ready_pct = 0;
+        g_wr[WR_DBF_PIXEL].u_client.enable = 1;
+        repeat (50) @(posedge clk);
+        g_wr[WR_DPB_DESC].u_client.request_limit = 1;
+        g_wr[WR_DPB_DESC].u_client.requested = 0;
+        g_wr[WR_DPB_DESC].u_client.gap_pct = 0;
+        g_wr[WR_DPB_DESC].u_client.enable = 1;
+        repeat (300) @(posedge clk);
+        $display("  wait_write: the write waited %0d cycles, ntv_dbf has %0d bursts taken",
+                 offer_waits, g_wr[WR_DBF_PIXEL].u_client.pending.size());
+        check(wr_offer[WR_DPB_DESC] && offer_waits >= 250, $sformatf(
+              "wait_write: the write waits for the port (%0d cycles)", offer_waits));
+        check(memstat.ctx_busy[10] && memstat.job_busy[13],
+              "wait_write: context 10 and job 13 busy while the write waits");
+
+        // Release AW and W and let the write through
+        g_wr[WR_DBF_PIXEL].u_client.enable = 0;
+        u_axi_mem.ready_pct = 70;
+        settle_watch("wait_write", 10, 13);
+        drain("wait_write");
+        offer_check_on  = 0;
+        status_check_on = 0;
+        check_clients("wait_write");
+        check_memory("wait_write");
+        check(offer_failures == 0, $sformatf(
+              "wait_write: every offered request kept its context and job busy (%0d misses)",
+              offer_failures
+              ));
+        check(status_failures == 0, $sformatf(
+              "wait_write: busy covers every taken request until answered (%0d misses)",
+              status_failures
+              ));
       end
 
       "ctx_guard_drop": begin

@@ -31,7 +31,9 @@ module ntv_mem_stat_formal
     input logic wr_drop_valid,
     input ctx_t wr_drop_ctx,
     input job_t wr_drop_job,
-    input logic wr_drop_host
+    input logic wr_drop_host,
+    input logic [NUM_CTX-1:0] offer_ctx,
+    input logic [NUM_JOBS-1:0] offer_job
 );
 
   logic err_valid;
@@ -68,6 +70,8 @@ module ntv_mem_stat_formal
       .wr_drop_ctx(wr_drop_ctx),
       .wr_drop_job(wr_drop_job),
       .wr_drop_host(wr_drop_host),
+      .offer_ctx(offer_ctx),
+      .offer_job(offer_job),
       .err_valid(err_valid),
       .err_ctx(err_ctx),
       .err_job(err_job),
@@ -228,7 +232,7 @@ module ntv_mem_stat_formal
     end
   end
 
-  // Remember last cycle's busy flags and which contexts had nothing outstanding
+  // Remember last cycle's busy flags, offers and the contexts that had nothing outstanding
   logic [NUM_CTX-1:0] ctx_quiet;
   logic [NUM_CTX-1:0] ctx_busy_last;
   logic [NUM_CTX-1:0] ctx_quiet_last;
@@ -242,13 +246,20 @@ module ntv_mem_stat_formal
     end
   end
 
+  logic [ NUM_CTX-1:0] offer_ctx_last;
+  logic [NUM_JOBS-1:0] offer_job_last;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ctx_busy_last  <= '0;
       ctx_quiet_last <= '0;
+      offer_ctx_last <= '0;
+      offer_job_last <= '0;
     end else begin
       ctx_busy_last  <= ctx_busy;
       ctx_quiet_last <= ctx_quiet;
+      offer_ctx_last <= offer_ctx;
+      offer_job_last <= offer_job;
     end
   end
 
@@ -263,6 +274,10 @@ module ntv_mem_stat_formal
       // Keep a job busy while it owes an error report and while the report is sent
       assert ((owed & ~job_busy) == '0);
       assert ((job_report & ~job_busy) == '0);
+
+      // Keep a context and a job busy in the cycle after a request of theirs is offered
+      assert ((offer_ctx_last & ~ctx_busy) == '0);
+      assert ((offer_job_last & ~job_busy) == '0);
     end
   end
 

@@ -318,6 +318,27 @@ module ntv_mem
       .guard_fault(memstat.guard_fault)
   );
 
+  // Decode the requests offered by every client except command fetch and completion writes
+  logic [ NUM_CTX-1:0] offer_ctx;
+  logic [NUM_JOBS-1:0] offer_job;
+
+  always_comb begin
+    offer_ctx = '0;
+    offer_job = '0;
+    for (int c = 0; c < NUM_RD_CLIENTS; c++) begin
+      if (c != RD_HOST_CMD && rd_req_valid[c]) begin
+        offer_ctx[rd_req_ctx[c]] = 1'b1;
+        offer_job[rd_req_job[c]] = 1'b1;
+      end
+    end
+    for (int c = 0; c < NUM_WR_CLIENTS; c++) begin
+      if (c != WR_HOST_CPL && wr_req_valid[c]) begin
+        offer_ctx[wr_req_ctx[c]] = 1'b1;
+        offer_job[wr_req_job[c]] = 1'b1;
+      end
+    end
+  end
+
   // Outstanding counts and error reports
   ntv_mem_stat u_stat (
       .clk(clk),
@@ -344,6 +365,8 @@ module ntv_mem
       .wr_drop_ctx(wr_drop_ctx),
       .wr_drop_job(wr_drop_job),
       .wr_drop_host(wr_drop_host),
+      .offer_ctx(offer_ctx),
+      .offer_job(offer_job),
       .err_valid(memstat.err_valid),
       .err_ctx(memstat.err_ctx),
       .err_job(memstat.err_job),

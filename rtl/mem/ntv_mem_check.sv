@@ -157,6 +157,44 @@ module ntv_mem_check
     ));
   end
 
+  // An offered request keeps its context and job busy from the next cycle, waiting or counted
+  logic [NUM_RD_CLIENTS-1:0] rd_offered;
+  ctx_t [NUM_RD_CLIENTS-1:0] rd_offered_ctx;
+  job_t [NUM_RD_CLIENTS-1:0] rd_offered_job;
+  logic [NUM_WR_CLIENTS-1:0] wr_offered;
+  ctx_t [NUM_WR_CLIENTS-1:0] wr_offered_ctx;
+  job_t [NUM_WR_CLIENTS-1:0] wr_offered_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_offered <= '0;
+      wr_offered <= '0;
+    end else begin
+      rd_offered <= rd_req_valid;
+      wr_offered <= wr_req_valid;
+    end
+    rd_offered_ctx <= rd_req_ctx;
+    rd_offered_job <= rd_req_job;
+    wr_offered_ctx <= wr_req_ctx;
+    wr_offered_job <= wr_req_job;
+  end
+
+  for (genvar c = 0; c < NUM_RD_CLIENTS; c++) begin : g_rd_offer
+    if (c != RD_HOST_CMD) begin : g_counted
+      a_rd_offer_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        rd_offered[c] |-> ctx_busy[rd_offered_ctx[c]] && job_busy[rd_offered_job[c]]);
+    end
+  end
+
+  for (genvar c = 0; c < NUM_WR_CLIENTS; c++) begin : g_wr_offer
+    if (c != WR_HOST_CPL) begin : g_counted
+      a_wr_offer_busy :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        wr_offered[c] |-> ctx_busy[wr_offered_ctx[c]] && job_busy[wr_offered_job[c]]);
+    end
+  end
+
   // A waiting client is granted within a bounded number of grants to others
   localparam int unsigned RD_WAIT_LIMIT = 14;
   localparam int unsigned WR_WAIT_LIMIT = 5;
@@ -258,7 +296,16 @@ module ntv_mem_check
 
   // Unused inputs
   logic unused;
-  assign unused = ^{m_axi_rlast, wr_req_last};
+  assign unused = ^{
+    m_axi_rlast,
+    wr_req_last,
+    rd_offered[RD_HOST_CMD],
+    rd_offered_ctx[RD_HOST_CMD],
+    rd_offered_job[RD_HOST_CMD],
+    wr_offered[WR_HOST_CPL],
+    wr_offered_ctx[WR_HOST_CPL],
+    wr_offered_job[WR_HOST_CPL]
+  };
 
 endmodule
 

@@ -31,6 +31,10 @@ module ntv_mem_stat
     input job_t wr_drop_job,
     input logic wr_drop_host,
 
+    // Requests offered by the clients that count
+    input logic [ NUM_CTX-1:0] offer_ctx,
+    input logic [NUM_JOBS-1:0] offer_job,
+
     // Status
     output logic err_valid,
     output ctx_t err_ctx,
@@ -118,15 +122,31 @@ module ntv_mem_stat
 
   assign drop_answer_counted = drop_answer && !drop_answer_host;
 
+  // Register the offers, so that the client request path ends here and the busy path into
+  // ntv_host keeps its depth. A request is covered from its second cycle, in which it either
+  // still waits or is already counted.
+  logic [ NUM_CTX-1:0] offered_ctx;
+  logic [NUM_JOBS-1:0] offered_job;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      offered_ctx <= '0;
+      offered_job <= '0;
+    end else begin
+      offered_ctx <= offer_ctx;
+      offered_job <= offer_job;
+    end
+  end
+
   // A job stays busy until its error report has gone out, so it cannot retire before the host sees it
   always_comb begin
     for (int i = 0; i < NUM_JOBS; i++) begin
-      job_busy[i] = (job_count[i] != '0) || pending[i] ||
+      job_busy[i] = (job_count[i] != '0) || pending[i] || offered_job[i] ||
           (drop_answer_counted && drop_answer_job == JOB_W'(i)) ||
           (err_valid && !err_host && err_job == JOB_W'(i));
     end
     for (int i = 0; i < NUM_CTX; i++) begin
-      ctx_busy[i] = (ctx_count[i] != '0) || ctx_reporting[i] ||
+      ctx_busy[i] = (ctx_count[i] != '0) || ctx_reporting[i] || offered_ctx[i] ||
           (drop_answer_counted && drop_answer_ctx == CTX_W'(i));
     end
   end
