@@ -38,6 +38,6 @@ Status
 
 ``ctx_busy`` of a context and ``job_busy`` of a job are also high in every cycle that follows a cycle in which a client offers a request of that context or job. Command fetch and completion writes are not counted here either. A request that waits for the port, because another client holds the write port, the address queue or the beat store is full, or 64 reads are outstanding, therefore keeps its context and job busy from its second cycle on, and the count takes over in the cycle after it is taken. A context fence and the retire of a job thus also wait for requests that have not reached the bus. The offers are decoded in ``ntv_mem`` and registered in ``ntv_mem_stat``, so the client request path ends at a register and the path from ``ctx_busy`` and ``job_busy`` into ``ntv_host`` keeps its depth. No combinational loop can form through a client whose request depends on the busy flags or on the fence. A request is not covered in the first cycle in which it is offered, so a unit must not raise a request of a context in the cycle in which the fence of that context completes. The bound assertions ``a_rd_offer_busy`` and ``a_wr_offer_busy`` check the coverage for every counted client, and ``a_fence_no_request`` of ``ntv_top_check`` checks that no request of a fenced job is offered from the cycle in which its fence completes until the job number is allocated again.
 
-``memstat.hold`` blocks only requests that no job in the table is waiting for. ``ntv_host`` sets it one cycle after it has drained. With the enable cleared, that needs an empty job table, so no retire is left, and hold falls again when you set the enable. After a fatal error, it needs every job in the table to be finished with ``job_busy`` low, so a request of a job in the table is taken before hold rises. A request that hold blocks can therefore only belong to a job that has already retired. With the enable cleared it keeps the fence of its context open until the enable is set and the request is taken. After a fatal error it can keep a fence open until reset, but nothing is dispatched after a fatal error, so nothing waits for that fence. ``idle`` counts transactions only, so such a request does not hold it low.
+``memstat.hold`` stops new requests, and ``ntv_host`` sets it one cycle after it has drained. With the enable cleared, a drain needs an empty job table, so no retire is left to wait, and hold falls again when you set the enable. After a fatal error, a drain needs every job in the table to be finished with ``job_busy`` low, so a waiting request of a job in the table is taken before hold rises, and retire has stopped anyway. A request that hold blocks therefore belongs to a job that has already finished or retired. It keeps the fence of its context open until you set the enable again, or after a fatal error until reset, when nothing is dispatched and nothing waits for the fence. ``idle`` counts transactions only, so such a request does not keep it low.
 
 ``job_busy`` of a job and ``ctx_busy`` of its context stay high while an error of the job has not yet been reported, and during its report cycle. The host therefore cannot retire a job before it has seen its error, and a context fence that waits for ``ctx_busy`` to fall has already taken the report of every transaction it waited for. The bound assertion ``a_ctx_report_busy`` checks that ``ctx_busy`` of the context is high in the cycle before each report.
