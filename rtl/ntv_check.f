@@ -13,3 +13,4 @@ rtl/bectl/ntv_be_fence_check.sv
 -f rtl/itq/ntv_itq_check.f
 -f rtl/intra/ntv_intra_check.f
 -f rtl/dbf/ntv_dbf_check.f
+rtl/top/ntv_top_check.sv
