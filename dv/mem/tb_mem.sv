@@ -1074,8 +1074,10 @@ module tb_mem;
         g_rd[RD_REFC].u_client.enable = 0;
         repeat (300) @(posedge clk);
 
-        // Alternate runs that fail throughout with runs whose last read alone fails
-        for (int run = 0; run < 20; run++) begin
+        // Alternate runs that fail throughout with runs whose last read alone fails. Go on past 20
+        // runs until another report has delayed one of context 5, at most 80 runs.
+        for (int run = 0; (run < 20) || ((run < 80) && (report_delay_max == report_delay_min));
+             run++) begin
           start_run(0, RD_REFC, 1 + $urandom % 6,
                     (run % 2 == 0) ? READ_BASE + 2 * READ_AREA_BYTES : fail_base, fail_base);
           settle_run($sformatf("ctx_read_err run %0d", run), 0, RD_REFC, RD_REFC);
