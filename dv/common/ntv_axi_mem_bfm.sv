@@ -69,7 +69,11 @@ module ntv_axi_mem_bfm #(
   int unsigned lat_min = 100;
   int unsigned lat_max = 140;
   int unsigned ready_pct = 70;  // chance that a ready is high in a cycle
+  int aw_ready_pct = -1;  // AWREADY and WREADY chances of their own; -1 follows ready_pct
+  int w_ready_pct = -1;
   int unsigned valid_pct = 80;  // chance that a waiting response is offered in a cycle
+  int b_valid_pct = -1;  // the same for write responses; -1 follows valid_pct
+  int b_latency = -1;  // fixed write response latency after the last beat; -1 draws it
   int unsigned interleave_pct = 0;  // chance that read data switches to another ID mid-burst
   int unsigned b_delay[NUM_IDS];  // extra write-response delay per ID
   int unsigned r_delay[NUM_IDS];  // extra read latency per ID
@@ -374,8 +378,8 @@ module ntv_axi_mem_bfm #(
       if (wvalid && wready) begin
         w_queue.push_back('{data: wdata, strb: wstrb, last: wlast});
       end
-      awready <= chance(ready_pct);
-      wready  <= chance(ready_pct);
+      awready <= chance(aw_ready_pct >= 0 ? aw_ready_pct : ready_pct);
+      wready  <= chance(w_ready_pct >= 0 ? w_ready_pct : ready_pct);
 
       // Commit writes whose data is complete
       while (aw_queue.size() > 0 && w_queue.size() >= aw_queue[0].beats) begin
@@ -389,7 +393,9 @@ module ntv_axi_mem_bfm #(
           extra = longint'(err_word_delay);
         end
         commit_write(txn);
-        txn.due = cycle + pick_latency() + longint'(b_delay[id]) + extra;
+        // A fixed latency draws nothing, so it leaves the random sequence of other knobs alone
+        if (b_latency >= 0) txn.due = cycle + longint'(b_latency) + longint'(b_delay[id]) + extra;
+        else txn.due = cycle + pick_latency() + longint'(b_delay[id]) + extra;
         b_queue[id].push_back(txn);
       end
 
@@ -404,7 +410,7 @@ module ntv_axi_mem_bfm #(
         for (int i = 0; i < NUM_IDS; i++) begin
           if (b_queue[i].size() > 0 && b_queue[i][0].due <= cycle) ready_ids.push_back(i);
         end
-        if (ready_ids.size() > 0 && chance(valid_pct)) begin
+        if (ready_ids.size() > 0 && chance(b_valid_pct >= 0 ? b_valid_pct : valid_pct)) begin
           int unsigned pick;
           pick = ready_ids[$urandom%ready_ids.size()];
           bvalid <= 1'b1;

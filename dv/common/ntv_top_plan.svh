@@ -21,8 +21,9 @@ frame_t plan_ffmpeg[PLAN_STREAMS][$];
 frame_t plan_model[PLAN_STREAMS][$];
 
 // Bindings per context: from a tag on, PIC entries show one stream from its first picture.
-// Whole is 1 when every picture must be output, 0 when a prefix may be, and 2 when every
-// picture must be output unless the binding holds the job of a ring record error.
+// Whole is 1 when every picture must be output, 0 when a prefix may be, 2 when every picture
+// must be output unless the binding holds the job of a ring record error, and 3 when no picture
+// may be output.
 int unsigned plan_bind_tag[NUM_CTX][$];
 int plan_bind_stream[NUM_CTX][$];
 int plan_bind_whole[NUM_CTX][$];
@@ -110,6 +111,7 @@ int plan_record_ctx = -1;
 bit plan_fence_seen = 0;
 int plan_fence_other[NUM_CTX];
 int unsigned plan_fences = 0;
+int unsigned plan_ctx_fences[NUM_CTX];
 
 function automatic int plan_ctx_of_ring(longint unsigned address);
   for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
@@ -127,6 +129,7 @@ always @(posedge clk) begin
     plan_fence_seen <= u_dut.ctxrst.req;
     if (u_dut.ctxrst.req && !plan_fence_seen) begin
       plan_fences++;
+      plan_ctx_fences[u_dut.ctxrst.ctx]++;
       plan_fence_other[u_dut.ctxrst.ctx] = plan_record_ctx;
       $display("tb_top: plan: fence of context %0d begins at cycle %0d, the front end last wrote records of context %0d",
                u_dut.ctxrst.ctx, cycle, plan_record_ctx);
@@ -166,6 +169,12 @@ function automatic void plan_check_pic(longint unsigned entry);
   end
   stream = plan_bind_stream[ctx][binding];
   index = plan_bind_pics[ctx][binding];
+  if (plan_bind_whole[ctx][binding] == 3) begin
+    plan_bind_pics[ctx][binding]++;
+    fail($sformatf("PIC ctx=%0d tag=%0d slot=%0d poc=%0d: no picture of this command may be output",
+                   ctx, tag, slot, poc));
+    return;
+  end
   plan_bind_pics[ctx][binding]++;
   plan_ctx_pics[ctx]++;
   label = $sformatf("context %0d picture %0d (tag %0d, slot %0d, poc %0d)", ctx, index, tag, slot,
@@ -995,6 +1004,115 @@ function automatic int plan_status(string name);
   endcase
 endfunction
 
+// Fence rounds: in each round one context fails, and a DECODE of it (tag 100 * round + 2) is
+// written as soon as the first error response of the context has been delivered. Writes of the
+// context into a stale region, a parameter set record that only the failing command carries,
+// must not be issued once that DECODE has started after the fence.
+int plan_round = 0;
+int plan_round_ctx = -1;
+longint plan_round_start = -1;
+longint plan_round_error = -1;
+int unsigned plan_round_errors = 0;
+int unsigned plan_round_fences = 0;
+int unsigned plan_round_restarts = 0;
+bit plan_round_restarted = 0;
+int unsigned plan_round_failed = 0;
+int unsigned plan_round_w_ready = 0;
+int unsigned plan_round_aw_ready = 0;
+longint unsigned plan_stale_low[$];
+longint unsigned plan_stale_high[$];
+int unsigned plan_stale_writes = 0;
+
+always @(posedge clk) begin
+  if (plan_mode && rst_n && plan_round_ctx >= 0 &&
+      u_dut.u_tb_bus_check.fence_restart_tag[plan_round_ctx] == longint'(100 * plan_round + 2))
+    plan_round_restarted = 1;
+  if (plan_mode && rst_n && plan_round_ctx >= 0 && m_axi_awvalid && m_axi_awready &&
+      u_dut.u_tb_bus_check.fence_restart_tag[plan_round_ctx] == longint'(100 * plan_round + 2))
+      begin
+    foreach (plan_stale_low[i]) begin
+      if (longint'(m_axi_awaddr) + 64 > plan_stale_low[i] &&
+          longint'(m_axi_awaddr) <= plan_stale_high[i]) begin
+        plan_stale_writes++;
+        fail($sformatf("round %0d: write of ID %0d to 0x%0h, a parameter set record of the fenced command of context %0d, issued at cycle %0d after the next command started",
+                       plan_round, m_axi_awid, m_axi_awaddr, plan_round_ctx, cycle));
+      end
+    end
+  end
+end
+
+// Start a round: draw the write channel readies
+task automatic plan_round_begin(int number, int ctx, int unsigned w_low, int unsigned w_high,
+                                int unsigned aw_first, int unsigned aw_second);
+  plan_round = number;
+  plan_round_ctx = ctx;
+  plan_round_start = longint'(cycle);
+  plan_round_error = -1;
+  plan_round_errors = u_dut.u_tb_bus_check.context_errors[ctx];
+  plan_round_fences = plan_ctx_fences[ctx];
+  plan_round_restarts = u_dut.u_tb_bus_check.fence_restarts[ctx];
+  plan_round_restarted = 0;
+  plan_round_w_ready = w_low + $urandom % (w_high - w_low + 1);
+  plan_round_aw_ready = $urandom % 2 ? aw_first : aw_second;
+  u_axi_mem.w_ready_pct = int'(plan_round_w_ready);
+  u_axi_mem.aw_ready_pct = int'(plan_round_aw_ready);
+  $display("tb_top: plan: round %0d begins at cycle %0d, WREADY %0d %%, AWREADY %0d %%", number,
+           cycle, plan_round_w_ready, plan_round_aw_ready);
+endtask
+
+// Hold the command writer until an error response of the round's context has been delivered
+task automatic plan_round_wait_error();
+  longint unsigned since;
+  since = cycle;
+  while (u_dut.u_tb_bus_check.context_errors[plan_round_ctx] == plan_round_errors &&
+         cycle - since < timeout_cycles)
+    @(posedge clk);
+  if (u_dut.u_tb_bus_check.context_errors[plan_round_ctx] == plan_round_errors) begin
+    fail($sformatf("round %0d: no error response of context %0d within %0d cycles", plan_round,
+                   plan_round_ctx, timeout_cycles));
+    return;
+  end
+  plan_round_error = longint'(cycle);
+  $display("tb_top: plan: round %0d: first error response of context %0d delivered at cycle %0d",
+           plan_round, plan_round_ctx, cycle);
+endtask
+
+// End a round once every command has retired: one fence, one start after it, no stale write
+task automatic plan_round_end();
+  int unsigned fences;
+  int unsigned restarts;
+  int unsigned stale;
+  string statuses;
+  longint unsigned since;
+  since = cycle;
+  while (drv_expect.size() != 0 && cycle - since < timeout_cycles) @(posedge clk);
+  repeat (2 * drv_poll_cycles + drv_min_gap) @(posedge clk);
+  fences = plan_ctx_fences[plan_round_ctx] - plan_round_fences;
+  restarts = u_dut.u_tb_bus_check.fence_restarts[plan_round_ctx] - plan_round_restarts;
+  stale = plan_stale_writes;
+  statuses = "";
+  foreach (drv_dones[i]) begin
+    if (drv_dones[i].ctx == plan_round_ctx && drv_dones[i].tag / 100 == plan_round)
+      statuses = {statuses, $sformatf(" %0d %s", drv_dones[i].tag,
+                                      drv_status_name(drv_dones[i].status))};
+  end
+  checks++;
+  $display("tb_top: plan: round %0d ends at cycle %0d: context %0d%s, %0d fences, %0d errors, %0d commands started after the fence",
+           plan_round, cycle, plan_round_ctx, statuses, fences,
+           u_dut.u_tb_bus_check.context_errors[plan_round_ctx] - plan_round_errors, restarts);
+  if (drv_expect.size() != 0) begin
+    fail($sformatf("round %0d: %0d commands not retired after %0d cycles", plan_round,
+                   drv_expect.size(), timeout_cycles));
+    plan_round_failed++;
+  end else if (fences != 1 || !plan_round_restarted || plan_stale_writes != 0) begin
+    fail($sformatf("round %0d: context %0d was fenced %0d times, tag %0d started after the fence %0d times and %0d stale writes were issued, expected 1, 1 and 0",
+                   plan_round, plan_round_ctx, fences, 100 * plan_round + 2, plan_round_restarted,
+                   stale));
+    plan_round_failed++;
+  end
+  plan_stale_writes = 0;
+endtask
+
 // Run the plan file line by line
 task automatic plan_run();
   int fd;
@@ -1030,6 +1148,7 @@ task automatic plan_run();
     plan_ibuf_bytes[c] = 0;
     plan_fence_other[c] = -2;
     plan_ctx_pics[c] = 0;
+    plan_ctx_fences[c] = 0;
   end
   while ($fgets(line, fd) > 0) begin
     if ($sscanf(line, "%s", verb) != 1) continue;
@@ -1136,6 +1255,36 @@ task automatic plan_run();
         join_none
       end
       "wait_error": plan_region_wait();
+      "round": begin
+        void'($sscanf(line, "%s %d %d %d %d %d %d", verb, serial, ctx, value, length, id, tag));
+        plan_round_begin(int'(serial), ctx, value, length, id, tag);
+      end
+      "wait_round_error": plan_round_wait_error();
+      "round_end": plan_round_end();
+      "stale": begin
+        void'($sscanf(line, "%s %h %h", verb, address, ibuf));
+        plan_stale_low.push_back(address);
+        plan_stale_high.push_back(ibuf);
+      end
+      "write_memory": begin
+        // Write responses after a fixed latency, and their valid chance
+        void'($sscanf(line, "%s %d %d", verb, serial, value));
+        u_axi_mem.b_latency = int'(serial);
+        u_axi_mem.b_valid_pct = int'(value);
+      end
+      "error_range": begin
+        // A region whose accesses of one ID are answered SLVERR for the whole run
+        void'($sscanf(line, "%s %s %d %h %h", verb, text, id, address, ibuf));
+        u_axi_mem.err_lo = address;
+        u_axi_mem.err_hi = ibuf;
+        u_axi_mem.err_range_resp = 2'b10;
+        u_axi_mem.err_range_read_ids = '0;
+        u_axi_mem.err_range_write_ids = '0;
+        if (text == "write") u_axi_mem.err_range_write_ids[id] = 1'b1;
+        else u_axi_mem.err_range_read_ids[id] = 1'b1;
+        u_axi_mem.err_range_once = 0;
+        u_axi_mem.err_range_en = 1;
+      end
       "load": begin
         void'($sscanf(line, "%s %s %h", verb, name, address));
         if (u_axi_mem.mem_load_file(address, name) <= 0)
@@ -1308,6 +1457,11 @@ function automatic void plan_summary();
            plan_recerr_tag >= longint'(plan_bind_tag[ctx][b]) &&
            (b + 1 == plan_bind_tag[ctx].size() || plan_recerr_tag < longint'(plan_bind_tag[ctx][b+1]))));
       checks++;
+      if (plan_bind_whole[ctx][b] == 3) begin
+        $display("tb_top: plan: context %0d from tag %0d: %0d pictures output, none allowed", ctx,
+                 plan_bind_tag[ctx][b], plan_bind_pics[ctx][b]);
+        continue;
+      end
       $display("tb_top: plan: context %0d from tag %0d: %0d of %0d pictures output%s", ctx,
                plan_bind_tag[ctx][b], plan_bind_pics[ctx][b], plan_stream_frames[stream],
                whole ? "" : " (a prefix may be output)");
@@ -1367,6 +1521,8 @@ function automatic void plan_summary();
   end
   plan_recerr_summary();
   plan_region_summary();
+  if (plan_round > 0)
+    $display("tb_top: plan: rounds: %0d of %0d failed", plan_round_failed, plan_round);
   if (plan_saved_ctx >= 0) begin
     checks++;
     if (plan_fence_other[plan_saved_ctx] < 0 || plan_fence_other[plan_saved_ctx] == plan_saved_ctx)

@@ -114,6 +114,67 @@ encode tiny_high_cavlc_ip "testsrc=size=48x32:rate=25,scroll=h=0.03:v=0.02" 12 \
 encode small_high_cavlc_ip "testsrc=size=96x64:rate=25,scroll=h=0.03:v=0.02" 6 \
   "keyint=30:ref=2:qp=26:bframes=0:8x8dct=1:cabac=0" -profile:v high
 
+# Parameter set fences: context 1 sends SPS 5 and PPS 5 with one IDR picture of 3x2 macroblocks,
+# eight times, with an SEI of user data between the SPS and the PPS that grows from 100 to 400
+# bytes, or without it, or only the two parameter sets. The restart unit uses SPS 12 and PPS 12.
+# An 8x6 macroblock IDR and P pair keeps the write port busy beside them.
+encode fence_ps_source "testsrc=size=48x32:rate=25,scroll=h=0.05" 8 \
+  "keyint=1:qp=26:bframes=0:8x8dct=1:cabac=0:sps-id=5" -profile:v high
+encode fence_ps_restart "testsrc2=size=48x32:rate=25" 1 \
+  "keyint=1:qp=26:bframes=0:8x8dct=1:cabac=0:sps-id=12" -profile:v high
+encode medium_high_cavlc_ip "testsrc2=size=128x96:rate=25,scroll=h=0.02" 2 \
+  "keyint=30:ref=1:qp=26:bframes=0:8x8dct=1:cabac=0" -profile:v high
+python3 - "$out" <<'SPLIT'
+import sys
+
+folder = sys.argv[1]
+
+
+def units_of(path):
+    """NAL units of an Annex B file, each with its start code, grouped at every SPS."""
+    data = open(path, "rb").read()
+    starts = []
+    i = data.find(b"\x00\x00\x01")
+    while i >= 0:
+        starts.append(i - 1 if i > 0 and data[i - 1] == 0 else i)
+        i = data.find(b"\x00\x00\x01", i + 3)
+    nals = [data[begin:end] for begin, end in zip(starts, starts[1:] + [len(data)])]
+    groups = []
+    for nal in nals:
+        kind = nal[nal.index(b"\x01") + 1] & 31
+        if kind == 7 or not groups:
+            groups.append([])
+        if kind != 6:
+            groups[-1].append((kind, nal))
+    return groups
+
+
+# Write one user data unregistered SEI of the given payload size, free of emulation prevention
+def sei(size):
+    text = (b"parameter set fence " * 40)[:size - 16]
+    payload = bytes(range(0x41, 0x51)) + text
+    header = b"\x05" + b"\xff" * (size // 255) + bytes([size % 255])
+    return b"\x00\x00\x00\x01\x06" + header + payload + b"\x80"
+
+
+source = units_of(f"{folder}/fence_ps_source.264")
+with_sei = bytearray()
+plain = bytearray()
+for number, unit in enumerate(source):
+    size = 100 + 300 * number // (len(source) - 1)
+    for kind, nal in unit:
+        with_sei += nal
+        plain += nal
+        if kind == 7:
+            with_sei += sei(size)
+open(f"{folder}/fence_ps_sei.264", "wb").write(with_sei)
+open(f"{folder}/fence_ps_plain.264", "wb").write(plain)
+open(f"{folder}/fence_ps_only.264", "wb").write(b"".join(nal for kind, nal in source[0] if kind in (7, 8)))
+restart = units_of(f"{folder}/fence_ps_restart.264")
+open(f"{folder}/fence_ps_restart.264", "wb").write(b"".join(nal for kind, nal in restart[0]))
+SPLIT
+rm "$out/fence_ps_source.264"
+
 # Performance streams: four 1080p High CABAC shards with B pyramid, implicit bi-prediction
 # weights, every partition size and four references, and an all-intra stream at QP 16
 perf="keyint=9:min-keyint=9:scenecut=0:bframes=3:b-adapt=0:b-pyramid=normal:ref=4:weightb=1"

@@ -27,7 +27,12 @@ module ntv_tb_bus_check
     input logic m_axi_rready,
     input logic [AXI_ID_W-1:0] m_axi_rid,
     input logic [AXI_DATA_W-1:0] m_axi_rdata,
-    input logic m_axi_rlast
+    input logic [1:0] m_axi_rresp,
+    input logic m_axi_rlast,
+    input logic m_axi_bvalid,
+    input logic m_axi_bready,
+    input logic [AXI_ID_W-1:0] m_axi_bid,
+    input logic [1:0] m_axi_bresp
 );
 
   localparam longint unsigned ADDRESS_LIMIT = 64'h100_0000_0000;
@@ -47,6 +52,9 @@ module ntv_tb_bus_check
     int unsigned tag;
     bit refused;
     int unsigned generation;  // OPEN count of the context when the command was fetched
+    longint unsigned address;
+    longint unsigned length;
+    longint unsigned fetched_cycle;
   } command_t;
 
   // Ring placement from the register writes
@@ -69,6 +77,7 @@ module ntv_tb_bus_check
   int unsigned retired = 0;
   int unsigned fetched = 0;
   int unsigned fetch_requests = 0;
+  longint unsigned now = 0;
 
   function automatic void report(string message);
     errors++;
@@ -136,6 +145,9 @@ module ntv_tb_bus_check
       endcase
     end
     command.generation = ctx < NUM_CTX ? open_count[ctx] : 0;
+    command.address = addr0;
+    command.length = len0;
+    command.fetched_cycle = now;
     if (commands.size() == 0) oldest_age = 0;
     commands.push_back(command);
     fetched++;
@@ -284,6 +296,155 @@ module ntv_tb_bus_check
           take_done(m_axi_wdata);
         if (m_axi_wlast) void'(write_ids.pop_front());
       end
+    end
+  end
+
+  // Context fence: the next command of a context starts only after every transaction of the
+  // context has its response. The fence begins at the first error response of the context, and
+  // a DECODE of the context fetched after that error starts after the fence, so its first read
+  // of its own bitstream must find no transaction of the context outstanding.
+  localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
+
+  typedef struct {
+    int ctx;
+    longint unsigned address;
+    longint unsigned issued;
+    bit is_write;
+  } pending_t;
+
+  pending_t pending_reads[NUM_IDS][$];
+  pending_t pending_writes[NUM_IDS][$];
+  bit read_failed[NUM_IDS];
+  longint fence_error_cycle[NUM_CTX];
+  int unsigned context_errors[NUM_CTX];
+  int unsigned fence_restarts[NUM_CTX];
+  longint fence_restart_cycle[NUM_CTX];
+  longint fence_restart_tag[NUM_CTX];
+  int unsigned stale_transactions = 0;
+
+  initial begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      fence_error_cycle[ctx] = -1;
+      fence_restart_cycle[ctx] = -1;
+      fence_restart_tag[ctx] = -1;
+      context_errors[ctx] = 0;
+      fence_restarts[ctx] = 0;
+    end
+  end
+
+  // Context of a burst from the buffers of the open contexts and the DECODEs not yet retired
+  function automatic int owner(longint unsigned address, bit is_write);
+    longint unsigned last;
+    last = address + longint'(BURST_BYTES);
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      if (!buffers[ctx].open) continue;
+      if (address < buffers[ctx].ibuf_base + buffers[ctx].ibuf_bytes &&
+          last > buffers[ctx].ibuf_base)
+        return ctx;
+      if (address < buffers[ctx].dpb_base + buffers[ctx].dpb_bytes && last > buffers[ctx].dpb_base)
+        return ctx;
+    end
+    if (!is_write) begin
+      foreach (commands[i]) begin
+        if (commands[i].opcode == int'(OP_DECODE) && !commands[i].refused &&
+            address < commands[i].address + commands[i].length &&
+            last > commands[i].address)
+          return commands[i].ctx;
+      end
+    end
+    return -1;
+  endfunction
+
+  // A DECODE of the context, fetched after its first error, whose bitstream this read covers
+  function automatic int restarted_decode(int ctx, longint unsigned address);
+    longint unsigned last;
+    last = address + longint'(BURST_BYTES);
+    foreach (commands[i]) begin
+      if (commands[i].opcode == int'(OP_DECODE) && !commands[i].refused &&
+          commands[i].ctx == ctx && commands[i].fetched_cycle > longint'(fence_error_cycle[ctx]) &&
+          address < commands[i].address + commands[i].length && last > commands[i].address)
+        return i;
+    end
+    return -1;
+  endfunction
+
+  // Report every transaction of the context that is still outstanding
+  function automatic void check_fence_done(int ctx, int command, longint unsigned address);
+    int unsigned left;
+    left = 0;
+    for (int id = 0; id < NUM_IDS; id++) begin
+      foreach (pending_reads[id][i]) begin
+        if (pending_reads[id][i].ctx != ctx) continue;
+        left++;
+        if (left <= 4)
+          report($sformatf("context %0d: read of ID %0d at 0x%0h, issued at cycle %0d, still outstanding when DECODE tag=%0d (fetched after the error at cycle %0d) read its bitstream at 0x%0h, cycle %0d",
+                           ctx, id, pending_reads[id][i].address, pending_reads[id][i].issued,
+                           commands[command].tag, fence_error_cycle[ctx], address, now));
+      end
+      foreach (pending_writes[id][i]) begin
+        if (pending_writes[id][i].ctx != ctx) continue;
+        left++;
+        if (left <= 4)
+          report($sformatf("context %0d: write of ID %0d at 0x%0h, issued at cycle %0d, still outstanding when DECODE tag=%0d (fetched after the error at cycle %0d) read its bitstream at 0x%0h, cycle %0d",
+                           ctx, id, pending_writes[id][i].address, pending_writes[id][i].issued,
+                           commands[command].tag, fence_error_cycle[ctx], address, now));
+      end
+    end
+    stale_transactions += left;
+  endfunction
+
+  // Note the first error response of a context
+  function automatic void take_response(pending_t entry, bit failed);
+    if (!failed || entry.ctx < 0) return;
+    context_errors[entry.ctx]++;
+    if (fence_error_cycle[entry.ctx] < 0) fence_error_cycle[entry.ctx] = longint'(now);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int id = 0; id < NUM_IDS; id++) begin
+        pending_reads[id].delete();
+        pending_writes[id].delete();
+        read_failed[id] = 0;
+      end
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) fence_error_cycle[ctx] = -1;
+    end else begin
+      now++;
+
+      // Requests, with the start of a command after a fence
+      if (m_axi_arvalid && m_axi_arready) begin
+        int ctx;
+        ctx = owner(longint'(m_axi_araddr), 0);
+        if (ctx >= 0 && fence_error_cycle[ctx] >= 0) begin
+          int command;
+          command = restarted_decode(ctx, longint'(m_axi_araddr));
+          if (command >= 0) begin
+            check_fence_done(ctx, command, longint'(m_axi_araddr));
+            fence_error_cycle[ctx] = -1;
+            fence_restarts[ctx]++;
+            fence_restart_cycle[ctx] = longint'(now);
+            fence_restart_tag[ctx] = longint'(commands[command].tag);
+          end
+        end
+        pending_reads[m_axi_arid].push_back('{ctx: ctx, address: longint'(m_axi_araddr),
+                                             issued: now, is_write: 0});
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        pending_writes[m_axi_awid].push_back('{ctx: owner(longint'(m_axi_awaddr), 1),
+                                              address: longint'(m_axi_awaddr), issued: now,
+                                              is_write: 1});
+      end
+
+      // Responses, a read at its last beat
+      if (m_axi_rvalid && m_axi_rready && pending_reads[m_axi_rid].size() > 0) begin
+        if (m_axi_rresp != 2'b00) read_failed[m_axi_rid] = 1;
+        if (m_axi_rlast) begin
+          take_response(pending_reads[m_axi_rid].pop_front(), read_failed[m_axi_rid]);
+          read_failed[m_axi_rid] = 0;
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready && pending_writes[m_axi_bid].size() > 0)
+        take_response(pending_writes[m_axi_bid].pop_front(), m_axi_bresp != 2'b00);
     end
   end
 

@@ -1683,7 +1683,12 @@ module ntv_top_tb;
       .m_axi_rready(m_axi_rready),
       .m_axi_rid(m_axi_rid),
       .m_axi_rdata(m_axi_rdata),
-      .m_axi_rlast(m_axi_rlast)
+      .m_axi_rresp(m_axi_rresp),
+      .m_axi_rlast(m_axi_rlast),
+      .m_axi_bvalid(m_axi_bvalid),
+      .m_axi_bready(m_axi_bready),
+      .m_axi_bid(m_axi_bid),
+      .m_axi_bresp(m_axi_bresp)
   );
 
   // Damaged input: one DECODE per access unit from a job list, and every output picture written

@@ -99,6 +99,21 @@ def fence_last_error(kind):
     }
 
 
+def ps_fence(failing):
+    """Eight rounds in which context 1 (3x2 macroblocks, 5 slots) fails on its parameter set
+    store while context 2 (8x6 macroblocks, 4 slots) decodes two pictures. Every write into the
+    SPS record of id 5 is answered SLVERR. A round writes a DECODE of context 2, then a DECODE of
+    context 1 that starts with SPS 5, and once the first error response of context 1 has been
+    delivered, a DECODE with SPS 12, PPS 12 and an IDR picture and a FLUSH of context 1."""
+    return {
+        "contexts": [(1, "fence_ps_restart", 0, 5), (2, "medium_high_cavlc_ip", 0, 4)],
+        "cmd_entries": 16, "cpl_entries": 32,
+        "memory": (1, 20, 100),
+        "ps_rounds": (failing, 8, 5, 5),
+        "hang": 100_000,
+    }
+
+
 # Four 1920x1088 target-1 streams, one access unit of each in turn, for the whole decoder's
 # cycles per macroblock, the context switch gaps and the prediction reads
 PERF_STREAMS = ["perf_1080_pan", "perf_1080_objects", "perf_1080_rotate", "perf_1080_fade"]
@@ -136,6 +151,11 @@ CASES = {
     # DECODE with parameter sets and an IDR picture written while the fence waits
     "top.fence_last_read_error": lambda: fence_last_error("read"),
     "top.fence_last_write_error": lambda: fence_last_error("write"),
+    # A fence that begins while the failing command's parameter set writes still wait for the
+    # write port: with an SEI between the SPS and the PPS, without it, and with no picture
+    "top.fence_ps_write_error": lambda: ps_fence("fence_ps_sei"),
+    "top.fence_ps_write_plain": lambda: ps_fence("fence_ps_plain"),
+    "top.fence_ps_only": lambda: ps_fence("fence_ps_only"),
     # Enable cleared in mid picture with three contexts decoding and commands queued
     "top.drain": lambda: {
         "contexts": [(1, "qcif_cbp_ip", 5, 5), (2, "qcif_main_cabac_ip", 5, 6),
@@ -350,6 +370,49 @@ def after_error_commands(spec, contexts, restart):
     return lines
 
 
+def ps_round_commands(spec, contexts, build, open_line):
+    """Bindings and commands of the parameter set fence rounds. The failing access units are
+    loaded as one buffer, and round r decodes unit r - 1 (the only unit when there is one).
+    Context 1 takes tags 100 * r + 1 to 3, context 2 tag 2000 + r."""
+    failing, rounds, sps_id, pps_id = spec["ps_rounds"]
+    data = open(os.path.join(CASES_DIR, failing + ".264"), "rb").read()
+    _, _, ranges = check.access_units(data)
+    path = os.path.join(build, failing + ".264")
+    with open(path, "wb") as f:
+        f.write(data)
+    fenced, other = 1, 2
+    restart, busy = contexts[fenced], contexts[other]
+    ibuf = IBUF_BASE + fenced * IBUF_BYTES
+    sps = ibuf + sps_id * 2048
+    pps = ibuf + 0x1_0000 + pps_id * 512
+    lines = [f"load {path} {BUFFER_BASE:#x}",
+             "write_memory 0 100",
+             f"error_range write 1 {sps:#x} {sps + 2047:#x}",
+             f"stale {sps:#x} {sps + 2047:#x}",
+             f"stale {pps:#x} {pps + 511:#x}"]
+    for number in range(1, rounds + 1):
+        lines.append(f"bind {fenced} {100 * number + 1} {restart['id']} 3")
+        lines.append(f"bind {fenced} {100 * number + 2} {restart['id']} 1")
+        lines.append(f"bind {other} {2000 + number} {busy['id']} 1")
+    for ctx, info in contexts.items():
+        lines.append(open_line(ctx, info, ctx))
+    for number in range(1, rounds + 1):
+        start, stop = ranges[min(number, len(ranges)) - 1]
+        lines.append(f"round {number} {fenced} 60 75 70 100")
+        lines.append(f"decode {other} {busy['address']:#x} {busy['length']} {2000 + number} OK")
+        lines.append(f"decode {fenced} {BUFFER_BASE + start:#x} {stop - start} {100 * number + 1} "
+                     "BUS_ERROR")
+        lines.append("wait_round_error")
+        lines.append(f"decode {fenced} {restart['address']:#x} {restart['length']} "
+                     f"{100 * number + 2} OK")
+        lines.append(f"flush {fenced} {100 * number + 3} OK")
+        lines.append("round_end")
+    lines.append(f"flush {other} 2900 OK")
+    lines.append(f"close {other} 2901 OK")
+    lines.append(f"close {fenced} 1900 OK")
+    return lines
+
+
 def write_plan(case, build, model):
     """Write the plan file of one case: streams, bindings, events and commands in ring order."""
     spec = CASES[case]()
@@ -435,6 +498,12 @@ def write_plan(case, build, model):
     if "region_error" in spec:
         lines.append("region_error {} {} {} {} {} {} ".format(*spec["region_error"]) +
                      f"{spec['region_error'][0] * 1000 + TAG_BEHIND_ERROR}")
+
+    if "ps_rounds" in spec:
+        lines.extend(ps_round_commands(spec, contexts, build, open_line))
+        lines.append("expect_idle")
+        lines.append("end")
+        return finish_plan(case, build, spec, lines, contexts, streams)
 
     if "passes" in spec:
         lines.extend(pass_commands(spec, contexts, build, open_line))
@@ -612,7 +681,7 @@ def run_case(case, build, model, tb, seed):
     if spec.get("perf") and not perf_report(case, text, windows):
         return 0
     for line in text.splitlines():
-        if re.match(r"tb_top: (plan: (context \d+:|context \d+ from|\d+ pictures|fence|ring error|idle)|drain|fatal|stage)",
+        if re.match(r"tb_top: (plan: (context \d+:|context \d+ from|\d+ pictures|fence|ring error|idle|round)|drain|fatal|stage)",
                     line) or line.startswith("tb_top: plan: picture abandoned"):
             say(f"{case}: {line[len('tb_top: '):]}")
     # An assertion or a checker error fails the case even when the testbench reports a pass

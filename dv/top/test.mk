@@ -25,10 +25,16 @@ TOP_GROUP_4 := top.multi16 top.drain top.fe_watchdog_bound top.ring_read_slverr 
 TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top.fe_watchdog \
 	top.fence_last_read_error top.fence_last_write_error
 
-.PHONY: test-top test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-plan-long
-test-top: test-top-1 test-top-2 test-top-3 test-top-4 test-top-5
+# Fences that must stay final while the failing command's own work still waits for the memory
+# port behind another context: eight rounds each
+TOP_FENCE_CASES := top.fence_ps_write_error top.fence_ps_write_plain top.fence_ps_only
+TOP_GROUP_6 := $(TOP_FENCE_CASES)
 
-test-top-4 test-top-5: test-top-%: tb-top model
+.PHONY: test-top test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-6 \
+	test-top-plan-long
+test-top: test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-6
+
+test-top-4 test-top-5 test-top-6: test-top-%: tb-top model
 	@dv/top/plan.py $(BUILD)/top/group$* $(TOP_GROUP_$*)
 
 test-top-1 test-top-2 test-top-3: test-top-%: tb-top model
@@ -39,11 +45,15 @@ LONG_TESTS += test-top-all test-top-long test-top-plan-long test-top-fence-seeds
 test-top-plan-long: tb-top model
 	@dv/top/plan.py $(BUILD)/top/plan_long top.multi16_long
 
-# The fences whose last transaction fails, on twelve seeds besides the one of make test
+# The fences whose last transaction fails on twelve seeds, and the other fence cases on sixteen,
+# besides the one of make test
 .PHONY: test-top-fence-seeds
 test-top-fence-seeds: tb-top model
-	@dv/top/plan.py --seed 1 --seeds 12 $(BUILD)/top/fence_seeds top.fence_last_read_error \
-		top.fence_last_write_error
+	@status=0; \
+	dv/top/plan.py --seed 1 --seeds 12 $(BUILD)/top/fence_seeds top.fence_last_read_error \
+		top.fence_last_write_error || status=1; \
+	dv/top/plan.py --seed 1 --seeds 16 $(BUILD)/top/fence_seeds_16 $(TOP_FENCE_CASES) || status=1; \
+	exit $$status
 
 test-top-all:
 	@dv/top/run.sh $(BUILD)/top
