@@ -335,8 +335,8 @@ slot must equal the next picture of the bound stream in ffmpeg's decode and in
 the model's, and its error map and descriptor must be clean. Every DONE must
 carry the status in the plan, in ring order, and the bus checker described
 under Bus invariants runs throughout. Run the cases with
-``make test-top-4`` and ``make test-top-5``, or by name with ``dv/top/plan.py <build folder>
-<case> ...`` after ``make tb-top model``.
+``make test-top-4``, ``make test-top-5`` and ``make test-top-6``, or by name with
+``dv/top/plan.py <build folder> <case> ...`` after ``make tb-top model``.
 
 A fenced context may output, before its fence, only pictures equal to the
 first pictures of its stream, in order. Exactly one of its jobs ends
@@ -435,6 +435,38 @@ again without CLOSE and OPEN, and every picture must equal ffmpeg's.
        the end. The last response of a context 1 transaction before the new
        DECODE reads its bitstream must be an error, or the case did not
        reach its condition.
+   * - ``top.fence_ps_write_error``
+     - Fence rounds (see Fence rounds below) in which every write into the
+       SPS 5 record of context 1 is answered SLVERR. The failing DECODE
+       holds SPS 5, an SEI of user data unregistered, PPS 5 and an IDR
+       picture (``fence_ps_sei``, the SEI growing from 100 bytes in round 1
+       to 400 bytes in round 8).
+   * - ``top.fence_ps_write_plain``
+     - The same without the SEI (``fence_ps_plain``).
+   * - ``top.fence_ps_only``
+     - The same with a failing DECODE that holds only SPS 5 and PPS 5, an
+       access unit whose picture was lost (``fence_ps_only``).
+   * - ``top.fence_slice_header``
+     - Fence rounds with ``fence_ps_plain``, in which the second bitstream
+       burst of the failing DECODE is answered SLVERR, 30 cycles late in
+       round 1 and 90 cycles later in each round after it, so that the
+       fence begins at another point of the SPS, PPS and slice header work
+       in every round.
+   * - ``top.fence_lookahead_wait``
+     - Fence rounds with ``fence_ps_plain``, in which the first bitstream
+       burst of the failing DECODE is answered SLVERR, 0 to 70 cycles late.
+       The buffer of context 2 ends with a 6,000-byte filler data NAL unit,
+       and parameter set reads (ID 2, which the slice end lookahead uses)
+       take 150 to 450 cycles more, so the lookahead of context 2 still
+       reads when context 1 fails.
+   * - ``top.fence_ps_load_wait``
+     - Fence rounds with ``fence_ps_plain`` split in two DECODE commands of
+       context 1: SPS 5 and PPS 5 (tag 100 times the round, which must end
+       OK), then the IDR picture alone, which fails. Between them context 2
+       sends a DECODE with its own SPS and PPS only, so its parameter set
+       writes wait for the write port while the IDR picture of context 1
+       loads SPS 5 and PPS 5 from the store, and every read of the SPS 5
+       record is answered SLVERR.
 
 The results below come from one run of ``make test-top-4`` and ``make
 test-top-5`` on the tree that added the cases, each case on seed 31, except
@@ -531,6 +563,77 @@ DECODE.
        and tag 1600 read its bitstream at 18,329. Tag 1102 BUS_ERROR, one
        fence, tags 1600 to 1603 OK with 4 of 4 pictures. Context 2 output
        12 of 12 pictures.
+
+Fence rounds
+~~~~~~~~~~~~
+
+The fence round cases check that a fence is final while work of the failing
+command still waits for the memory port behind another context. Context 1
+(3x2 macroblocks, High profile, 5 slots) and context 2 (``medium_high_cavlc_ip``,
+8x6 macroblocks, 4 slots) are open. Reads are answered in 1 to 20 cycles and
+every write one cycle after its last beat. Each case runs eight rounds, and
+each round draws WREADY high in 60 to 75 % of the cycles and AWREADY in 70 or
+100 %. A round writes these commands:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Command
+     - Expected
+   * - DECODE of context 2, tag 2000 + round
+     - OK, with its IDR and P pictures output and equal to ffmpeg and the
+       model
+   * - DECODE of context 1, tag 100 x round + 1, which fails
+     - BUS_ERROR and no PIC entry
+   * - DECODE of context 1 with SPS 12, PPS 12 and an IDR picture
+       (``fence_ps_restart``), tag 100 x round + 2, written as soon as the
+       first error response of context 1 has been delivered
+     - OK, with its picture output by the FLUSH and equal to ffmpeg and the
+       model
+   * - FLUSH of context 1, tag 100 x round + 3
+     - OK
+
+The round ends when every command has retired. Context 1 must then have been
+fenced exactly once in the round, and the DECODE with SPS 12 must have
+started after the fence. No read or write of the SPS 5 or PPS 5 record of
+context 1 may be issued after that DECODE has read its bitstream, because only
+the failing command carries those ids. The bus checker's fence checks (see
+Bus invariants) run throughout. Each round prints, from the ports, how many
+bitstream reads, parameter set store reads and intermediate buffer writes of
+context 1 were issued between the first error and the next command, which
+shows whether work of the failing command went on during the fence.
+
+Each case was run on this tree, where ``ntv_nal`` does not yet finish the work
+of a fenced context before it reports the fence done (see the known issues),
+on seed 31 and on seeds 1 to 16:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Result
+   * - ``top.fence_ps_write_error``
+     - Failed on seed 31 (rounds 4 and 8) and on 11 of the 16 seeds (1, 2,
+       5, 6, 8, 9, 10, 12, 14, 15, 16). In each failing round SPS 5 record
+       writes of the failing command were issued after the restart DECODE
+       had read its bitstream, were answered SLVERR and fenced context 1 a
+       second time, so the restart DECODE ended ABORTED and its picture was
+       not output. ``a_fence_final`` of ``ntv_host_check`` fired too.
+   * - ``top.fence_ps_write_plain``
+     - Passed on seed 31 and on all 16 seeds, so without the SEI no round
+       reached a record write after the fence.
+   * - ``top.fence_ps_only``
+     - Failed on seed 31 (rounds 3 and 6) and on 12 of the 16 seeds (2 to 9,
+       11, 12, 13, 16), in the same way. On seed 31 the bus checker also
+       found an SPS 5 record write still outstanding when the restart DECODE
+       read its bitstream.
+   * - ``top.fence_slice_header``, ``top.fence_lookahead_wait``,
+       ``top.fence_ps_load_wait``
+     - Passed on seed 31. These cases aim at the other windows of the same
+       fault, but the ports do not show whether a round opened its window,
+       and no round of them has shown a late transaction or a second fence.
 
 Enable drain
 ~~~~~~~~~~~~
@@ -899,7 +1002,16 @@ every context. It asserts:
   byte and tag, so every command retires exactly once and in ring order, and
   it carries BAD_COMMAND exactly when the command breaks a refusal rule,
 * the oldest command retires within the cycle bound (``+job_cycles``, 2,000,000
-  unless set).
+  unless set),
+* a context fence is final. The checker attributes every read and write to a
+  context by its address (the context's intermediate buffer and DPB, and the
+  bitstream of its DECODE commands that have not retired). The first error
+  response of a context begins its fence, and the first read of the
+  bitstream of a DECODE of the context whose entry was read after that error
+  marks the next command, which may start only after the fence. At that read
+  no transaction of the context may be outstanding, and from then on no read
+  may touch the bitstream of a DECODE that the fence ended, unless a command
+  that is still running also covers that burst.
 
 The completion monitor of the testbench checks the same order and statuses
 from the completion ring, as software sees it.
@@ -2137,8 +2249,8 @@ lists where each check runs.
      - 25 cases in three groups that run side by side (``test-top-1`` to
        ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
        one stream stay in one group, so that its expected pictures are made
-       once. The thirteen multi-context cases run in ``test-top-4`` and
-       ``test-top-5``.
+       once. The nineteen multi-context cases run in ``test-top-4`` to
+       ``test-top-6``.
      - ``test-top-all`` adds ``top.cavlc_direct_temporal``,
        ``top.cabac_direct_spatial``, ``top.cabac_weight_p`` and
        ``top.cavlc_weight_implicit`` (``TOP_LONG_CASES`` in
@@ -2147,7 +2259,8 @@ lists where each check runs.
        ``top.unpaired_field``. ``test-top-long`` runs every stream,
        ``test-top-plan-long`` runs ``top.multi16_long``, and
        ``test-top-fence-seeds`` runs ``top.fence_last_read_error`` and
-       ``top.fence_last_write_error`` on seeds 1 to 12.
+       ``top.fence_last_write_error`` on seeds 1 to 12 and the six fence
+       round cases on seeds 1 to 16.
    * - ``test-damage``
      - The directed cases and 12 noise-damaged streams, one per clean
        stream

@@ -1007,7 +1007,7 @@ endfunction
 // Fence rounds: in each round one context fails, and a DECODE of it (tag 100 * round + 2) is
 // written as soon as the first error response of the context has been delivered. Writes of the
 // context into a stale region, a parameter set record that only the failing command carries,
-// must not be issued once that DECODE has started after the fence.
+// must not be issued once that DECODE has started after the fence, and neither may reads of it.
 int plan_round = 0;
 int plan_round_ctx = -1;
 longint plan_round_start = -1;
@@ -1022,6 +1022,29 @@ int unsigned plan_round_aw_ready = 0;
 longint unsigned plan_stale_low[$];
 longint unsigned plan_stale_high[$];
 int unsigned plan_stale_writes = 0;
+int unsigned plan_after_stream_reads = 0;
+int unsigned plan_after_store_reads = 0;
+int unsigned plan_after_writes = 0;
+longint unsigned plan_round_low = 0;
+longint unsigned plan_round_high = 0;
+
+// Work of the round's context seen at the ports after its first error, until the next command
+always @(posedge clk) begin
+  if (plan_mode && rst_n && plan_round_ctx >= 0 && plan_round_error >= 0 &&
+      u_dut.u_tb_bus_check.fence_restart_tag[plan_round_ctx] != longint'(100 * plan_round + 2))
+      begin
+    if (m_axi_arvalid && m_axi_arready) begin
+      if (longint'(m_axi_araddr) + 64 > plan_round_low && longint'(m_axi_araddr) < plan_round_high)
+        plan_after_stream_reads++;
+      if (longint'(m_axi_araddr) >= plan_ibuf[plan_round_ctx] &&
+          longint'(m_axi_araddr) < plan_ibuf[plan_round_ctx] + longint'(IBUF_RING_OFFSET))
+        plan_after_store_reads++;
+    end
+    if (m_axi_awvalid && m_axi_awready && longint'(m_axi_awaddr) >= plan_ibuf[plan_round_ctx] &&
+        longint'(m_axi_awaddr) < plan_ibuf[plan_round_ctx] + longint'(plan_ibuf_bytes[plan_round_ctx]))
+      plan_after_writes++;
+  end
+end
 
 always @(posedge clk) begin
   if (plan_mode && rst_n && plan_round_ctx >= 0 &&
@@ -1039,6 +1062,18 @@ always @(posedge clk) begin
       end
     end
   end
+  if (plan_mode && rst_n && plan_round_ctx >= 0 && m_axi_arvalid && m_axi_arready &&
+      u_dut.u_tb_bus_check.fence_restart_tag[plan_round_ctx] == longint'(100 * plan_round + 2))
+      begin
+    foreach (plan_stale_low[i]) begin
+      if (longint'(m_axi_araddr) + 64 > plan_stale_low[i] &&
+          longint'(m_axi_araddr) <= plan_stale_high[i]) begin
+        plan_stale_writes++;
+        fail($sformatf("round %0d: read of ID %0d at 0x%0h, a parameter set record of the fenced command of context %0d, issued at cycle %0d after the next command started",
+                       plan_round, m_axi_arid, m_axi_araddr, plan_round_ctx, cycle));
+      end
+    end
+  end
 end
 
 // Start a round: draw the write channel readies
@@ -1052,6 +1087,9 @@ task automatic plan_round_begin(int number, int ctx, int unsigned w_low, int uns
   plan_round_fences = plan_ctx_fences[ctx];
   plan_round_restarts = u_dut.u_tb_bus_check.fence_restarts[ctx];
   plan_round_restarted = 0;
+  plan_after_stream_reads = 0;
+  plan_after_store_reads = 0;
+  plan_after_writes = 0;
   plan_round_w_ready = w_low + $urandom % (w_high - w_low + 1);
   plan_round_aw_ready = $urandom % 2 ? aw_first : aw_second;
   u_axi_mem.w_ready_pct = int'(plan_round_w_ready);
@@ -1100,6 +1138,9 @@ task automatic plan_round_end();
   $display("tb_top: plan: round %0d ends at cycle %0d: context %0d%s, %0d fences, %0d errors, %0d commands started after the fence",
            plan_round, cycle, plan_round_ctx, statuses, fences,
            u_dut.u_tb_bus_check.context_errors[plan_round_ctx] - plan_round_errors, restarts);
+  $display("tb_top: plan: round %0d: between the first error and the next command, %0d reads of the failing bitstream, %0d parameter set store reads and %0d intermediate buffer writes of context %0d",
+           plan_round, plan_after_stream_reads, plan_after_store_reads, plan_after_writes,
+           plan_round_ctx);
   if (drv_expect.size() != 0) begin
     fail($sformatf("round %0d: %0d commands not retired after %0d cycles", plan_round,
                    drv_expect.size(), timeout_cycles));
@@ -1260,6 +1301,21 @@ task automatic plan_run();
         plan_round_begin(int'(serial), ctx, value, length, id, tag);
       end
       "wait_round_error": plan_round_wait_error();
+      "round_buffer": void'($sscanf(line, "%s %h %h", verb, plan_round_low, plan_round_high));
+      "dma_error": begin
+        // Fail the first bitstream read that covers one 32-byte word, its response held back
+        void'($sscanf(line, "%s %h %d", verb, address, value));
+        u_axi_mem.err_word_lo = address;
+        u_axi_mem.err_word_hi = address;
+        u_axi_mem.err_word_mask = '0;
+        u_axi_mem.err_word_value = '0;
+        u_axi_mem.err_word_resp = 2'b10;
+        u_axi_mem.err_word_read_ids = '0;
+        u_axi_mem.err_word_write_ids = '0;
+        u_axi_mem.err_word_read_ids[RD_HOST_DMA] = 1'b1;
+        u_axi_mem.err_word_delay = value;
+        u_axi_mem.err_word_en = 1;
+      end
       "round_end": plan_round_end();
       "stale": begin
         void'($sscanf(line, "%s %h %h", verb, address, ibuf));

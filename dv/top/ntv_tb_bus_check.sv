@@ -149,6 +149,7 @@ module ntv_tb_bus_check
     command.length = len0;
     command.fetched_cycle = now;
     if (commands.size() == 0) oldest_age = 0;
+    reuse_stale(command);
     commands.push_back(command);
     fetched++;
   endfunction
@@ -322,6 +323,12 @@ module ntv_tb_bus_check
   longint fence_restart_tag[NUM_CTX];
   int unsigned stale_transactions = 0;
 
+  // Bitstream buffers of the commands that a fence ended, which no read may touch after the
+  // next command of the context has started
+  longint unsigned stale_low[NUM_CTX][$];
+  longint unsigned stale_high[NUM_CTX][$];
+  int unsigned stale_tag[NUM_CTX][$];
+
   initial begin
     for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
       fence_error_cycle[ctx] = -1;
@@ -393,6 +400,68 @@ module ntv_tb_bus_check
     stale_transactions += left;
   endfunction
 
+  // Keep the buffers of the DECODEs fetched before the error that the new command does not share
+  function automatic void mark_stale(int ctx, int command);
+    stale_low[ctx].delete();
+    stale_high[ctx].delete();
+    stale_tag[ctx].delete();
+    foreach (commands[i]) begin
+      if (commands[i].opcode == int'(OP_DECODE) && !commands[i].refused && commands[i].ctx == ctx &&
+          commands[i].fetched_cycle <= longint'(fence_error_cycle[ctx]) &&
+          commands[i].length != 0 &&
+          (commands[i].address >= commands[command].address + commands[command].length ||
+           commands[i].address + commands[i].length <= commands[command].address)) begin
+        stale_low[ctx].push_back(commands[i].address);
+        stale_high[ctx].push_back(commands[i].address + commands[i].length);
+        stale_tag[ctx].push_back(commands[i].tag);
+      end
+    end
+  endfunction
+
+  // A read of a fenced command's bitstream after the next command has started. A burst that
+  // also covers the buffer of a command still running is that command's read.
+  function automatic bit live_buffer(longint unsigned address);
+    foreach (commands[c]) begin
+      bit stale;
+      if (commands[c].opcode != int'(OP_DECODE) || commands[c].refused ||
+          commands[c].ctx >= NUM_CTX || address >= commands[c].address + commands[c].length ||
+          address + longint'(BURST_BYTES) <= commands[c].address)
+        continue;
+      stale = 0;
+      foreach (stale_tag[commands[c].ctx][i])
+        if (stale_tag[commands[c].ctx][i] == commands[c].tag) stale = 1;
+      if (!stale) return 1;
+    end
+    return 0;
+  endfunction
+
+  function automatic void check_stale_read(longint unsigned address);
+    if (live_buffer(address)) return;
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      foreach (stale_low[ctx][i]) begin
+        if (address < stale_high[ctx][i] && address + longint'(BURST_BYTES) > stale_low[ctx][i]) begin
+          stale_transactions++;
+          report($sformatf("context %0d: read at 0x%0h, cycle %0d, of the bitstream of DECODE tag=%0d, which the fence ended, after the next command started at cycle %0d",
+                           ctx, address, now, stale_tag[ctx][i], fence_restart_cycle[ctx]));
+        end
+      end
+    end
+  endfunction
+
+  // Forget the stale buffers that a newly fetched DECODE of the context reads again
+  function automatic void reuse_stale(command_t command);
+    if (command.opcode != int'(OP_DECODE) || command.refused || command.ctx >= NUM_CTX) return;
+    for (int i = stale_low[command.ctx].size() - 1; i >= 0; i--) begin
+      if (command.address / BURST_BYTES * BURST_BYTES < stale_high[command.ctx][i] &&
+          command.address + command.length + longint'(BURST_BYTES) > stale_low[command.ctx][i])
+          begin
+        stale_low[command.ctx].delete(i);
+        stale_high[command.ctx].delete(i);
+        stale_tag[command.ctx].delete(i);
+      end
+    end
+  endfunction
+
   // Note the first error response of a context
   function automatic void take_response(pending_t entry, bit failed);
     if (!failed || entry.ctx < 0) return;
@@ -407,19 +476,26 @@ module ntv_tb_bus_check
         pending_writes[id].delete();
         read_failed[id] = 0;
       end
-      for (int ctx = 0; ctx < NUM_CTX; ctx++) fence_error_cycle[ctx] = -1;
+      for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+        fence_error_cycle[ctx] = -1;
+        stale_low[ctx].delete();
+        stale_high[ctx].delete();
+        stale_tag[ctx].delete();
+      end
     end else begin
       now++;
 
       // Requests, with the start of a command after a fence
       if (m_axi_arvalid && m_axi_arready) begin
         int ctx;
+        check_stale_read(longint'(m_axi_araddr));
         ctx = owner(longint'(m_axi_araddr), 0);
         if (ctx >= 0 && fence_error_cycle[ctx] >= 0) begin
           int command;
           command = restarted_decode(ctx, longint'(m_axi_araddr));
           if (command >= 0) begin
             check_fence_done(ctx, command, longint'(m_axi_araddr));
+            mark_stale(ctx, command);
             fence_error_cycle[ctx] = -1;
             fence_restarts[ctx]++;
             fence_restart_cycle[ctx] = longint'(now);

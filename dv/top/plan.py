@@ -99,19 +99,24 @@ def fence_last_error(kind):
     }
 
 
-def ps_fence(failing):
-    """Eight rounds in which context 1 (3x2 macroblocks, 5 slots) fails on its parameter set
-    store while context 2 (8x6 macroblocks, 4 slots) decodes two pictures. Every write into the
-    SPS record of id 5 is answered SLVERR. A round writes a DECODE of context 2, then a DECODE of
-    context 1 that starts with SPS 5, and once the first error response of context 1 has been
-    delivered, a DECODE with SPS 12, PPS 12 and an IDR picture and a FLUSH of context 1."""
-    return {
+def ps_fence(failing, error="ps_write", **extra):
+    """Eight rounds in which context 1 (3x2 macroblocks, 5 slots) fails while context 2 (8x6
+    macroblocks, 4 slots) decodes two pictures. A round writes a DECODE of context 2, then a
+    DECODE of context 1 that starts with SPS 5 and PPS 5, and once the first error response of
+    context 1 has been delivered, a DECODE with SPS 12, PPS 12 and an IDR picture and a FLUSH of
+    context 1. The error is on every write into the SPS record of id 5 (ps_write), on every
+    read of it (ps_read), or on one bitstream read of the failing DECODE (dma), whose burst and
+    extra response delay per round the case gives."""
+    spec = {
         "contexts": [(1, "fence_ps_restart", 0, 5), (2, "medium_high_cavlc_ip", 0, 4)],
         "cmd_entries": 16, "cpl_entries": 32,
         "memory": (1, 20, 100),
         "ps_rounds": (failing, 8, 5, 5),
+        "ps_error": error,
         "hang": 100_000,
     }
+    spec.update(extra)
+    return spec
 
 
 # Four 1920x1088 target-1 streams, one access unit of each in turn, for the whole decoder's
@@ -156,6 +161,20 @@ CASES = {
     "top.fence_ps_write_error": lambda: ps_fence("fence_ps_sei"),
     "top.fence_ps_write_plain": lambda: ps_fence("fence_ps_plain"),
     "top.fence_ps_only": lambda: ps_fence("fence_ps_only"),
+    # The other windows of the same kind: a bitstream read error while the slice header of the
+    # failing command waits for its parameter sets, swept over the rounds; a bitstream read error
+    # at the start of the failing command while the lookahead of context 2 still reads filler
+    # data through slow parameter set reads; and a parameter set read error while context 2's
+    # own parameter set writes, sent just before, wait for the write port. There context 1 sends
+    # SPS 5 and PPS 5 in a DECODE of their own (tag 100 * round), so that the IDR picture of the
+    # failing DECODE must load them from the store.
+    "top.fence_slice_header": lambda: ps_fence(
+        "fence_ps_plain", "dma", dma=(1, [30 + 90 * k for k in range(8)])),
+    "top.fence_lookahead_wait": lambda: ps_fence(
+        "fence_ps_plain", "dma", dma=(0, [10 * k for k in range(8)]), filler=6000,
+        rdelay=[(2, 150, 300)]),
+    "top.fence_ps_load_wait": lambda: ps_fence("fence_ps_plain", "ps_read", busy_ps=True,
+                                               split_ps=True),
     # Enable cleared in mid picture with three contexts decoding and commands queued
     "top.drain": lambda: {
         "contexts": [(1, "qcif_cbp_ip", 5, 5), (2, "qcif_main_cabac_ip", 5, 6),
@@ -377,19 +396,41 @@ def ps_round_commands(spec, contexts, build, open_line):
     failing, rounds, sps_id, pps_id = spec["ps_rounds"]
     data = open(os.path.join(CASES_DIR, failing + ".264"), "rb").read()
     _, _, ranges = check.access_units(data)
-    path = os.path.join(build, failing + ".264")
-    with open(path, "wb") as f:
-        f.write(data)
     fenced, other = 1, 2
     restart, busy = contexts[fenced], contexts[other]
+
+    # Context 2's buffer, with a filler data NAL unit after it, and its parameter sets alone
+    busy_address, busy_length = busy["address"], busy["length"]
+    blob = bytearray(data)
+    blob.extend(bytes(-len(blob) % 64 + 64))
+    if spec.get("filler"):
+        stream = open(busy["path"], "rb").read()
+        busy_address, busy_length = BUFFER_BASE + len(blob), len(stream) + spec["filler"] + 6
+        blob.extend(stream + b"\x00\x00\x01\x0c" + b"\xff" * spec["filler"] + b"\x80\x00")
+        blob.extend(bytes(-len(blob) % 64 + 64))
+    ps_address = ps_length = 0
+    if spec.get("busy_ps"):
+        stream = open(busy["path"], "rb").read()
+        nals, units, _ = check.access_units(stream)
+        first_other = next(nal for nal in units[0] if nal.type not in (7, 8))
+        ps_address, ps_length = BUFFER_BASE + len(blob), first_other.begin - 3
+        blob.extend(stream[:ps_length])
+        blob.extend(bytes(-len(blob) % 64 + 64))
+    path = os.path.join(build, "buffers.bin")
+    with open(path, "wb") as f:
+        f.write(blob)
+
     ibuf = IBUF_BASE + fenced * IBUF_BYTES
     sps = ibuf + sps_id * 2048
     pps = ibuf + 0x1_0000 + pps_id * 512
-    lines = [f"load {path} {BUFFER_BASE:#x}",
-             "write_memory 0 100",
-             f"error_range write 1 {sps:#x} {sps + 2047:#x}",
-             f"stale {sps:#x} {sps + 2047:#x}",
-             f"stale {pps:#x} {pps + 511:#x}"]
+    lines = [f"load {path} {BUFFER_BASE:#x}", "write_memory 0 100"]
+    if spec["ps_error"] == "ps_write":
+        lines.append(f"error_range write 1 {sps:#x} {sps + 2047:#x}")
+    elif spec["ps_error"] == "ps_read":
+        lines.append(f"error_range read 2 {sps:#x} {sps + 2047:#x}")
+    for entry in spec.get("rdelay", []):
+        lines.append("rdelay " + " ".join(str(value) for value in entry))
+    lines.extend([f"stale {sps:#x} {sps + 2047:#x}", f"stale {pps:#x} {pps + 511:#x}"])
     for number in range(1, rounds + 1):
         lines.append(f"bind {fenced} {100 * number + 1} {restart['id']} 3")
         lines.append(f"bind {fenced} {100 * number + 2} {restart['id']} 1")
@@ -399,7 +440,21 @@ def ps_round_commands(spec, contexts, build, open_line):
     for number in range(1, rounds + 1):
         start, stop = ranges[min(number, len(ranges)) - 1]
         lines.append(f"round {number} {fenced} 60 75 70 100")
-        lines.append(f"decode {other} {busy['address']:#x} {busy['length']} {2000 + number} OK")
+        lines.append(f"round_buffer {BUFFER_BASE + start:#x} {BUFFER_BASE + stop:#x}")
+        lines.append(f"decode {other} {busy_address:#x} {busy_length} {2000 + number} OK")
+        if ps_length:
+            lines.append(f"decode {other} {ps_address:#x} {ps_length} {2100 + number} OK")
+        if spec.get("split_ps"):
+            nals, units, _ = check.access_units(data[start:stop])
+            slice_begin = start + next(nal for nal in units[0] if nal.vcl).begin - 3
+            lines.insert(-1 if not ps_length else -2,
+                         f"decode {fenced} {BUFFER_BASE + start:#x} {slice_begin - start} "
+                         f"{100 * number} OK")
+            start = slice_begin
+        if spec["ps_error"] == "dma":
+            burst, delays = spec["dma"]
+            word = (BUFFER_BASE + start) // 64 * 64 + 64 * burst
+            lines.append(f"dma_error {word:#x} {delays[number - 1]}")
         lines.append(f"decode {fenced} {BUFFER_BASE + start:#x} {stop - start} {100 * number + 1} "
                      "BUS_ERROR")
         lines.append("wait_round_error")
