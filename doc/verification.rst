@@ -1010,8 +1010,11 @@ every context. It asserts:
   bitstream of a DECODE of the context whose entry was read after that error
   marks the next command, which may start only after the fence. At that read
   no transaction of the context may be outstanding, and from then on no read
-  may touch the bitstream of a DECODE that the fence ended, unless a command
-  that is still running also covers that burst.
+  may touch the bitstream of a DECODE that had read it before the error
+  (such a DECODE is ended by the fence), unless a command that is still
+  running also covers that burst. A DECODE read before the error that had
+  not yet read its bitstream may start on either side of the fence, so while
+  one exists only the transactions issued before the error count.
 
 The completion monitor of the testbench checks the same order and statuses
 from the completion ring, as software sees it.

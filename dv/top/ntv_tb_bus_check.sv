@@ -55,6 +55,7 @@ module ntv_tb_bus_check
     longint unsigned address;
     longint unsigned length;
     longint unsigned fetched_cycle;
+    longint first_read;  // first read of the bitstream, -1 before it
   } command_t;
 
   // Ring placement from the register writes
@@ -148,6 +149,7 @@ module ntv_tb_bus_check
     command.address = addr0;
     command.length = len0;
     command.fetched_cycle = now;
+    command.first_read = -1;
     if (commands.size() == 0) oldest_age = 0;
     reuse_stale(command);
     commands.push_back(command);
@@ -303,7 +305,9 @@ module ntv_tb_bus_check
   // Context fence: the next command of a context starts only after every transaction of the
   // context has its response. The fence begins at the first error response of the context, and
   // a DECODE of the context fetched after that error starts after the fence, so its first read
-  // of its own bitstream must find no transaction of the context outstanding.
+  // of its own bitstream must find no transaction of the context outstanding. A DECODE fetched
+  // before the error that had not read its bitstream by then may start before or after the
+  // fence, so while one exists only the transactions issued before the error are checked.
   localparam int unsigned NUM_IDS = 1 << AXI_ID_W;
 
   typedef struct {
@@ -378,10 +382,18 @@ module ntv_tb_bus_check
   // Report every transaction of the context that is still outstanding
   function automatic void check_fence_done(int ctx, int command, longint unsigned address);
     int unsigned left;
+    longint unsigned bound;
     left = 0;
+    bound = now;
+    foreach (commands[i]) begin
+      if (commands[i].opcode == int'(OP_DECODE) && !commands[i].refused &&
+          commands[i].ctx == ctx && commands[i].fetched_cycle <= longint'(fence_error_cycle[ctx]) &&
+          (commands[i].first_read < 0 || commands[i].first_read > fence_error_cycle[ctx]))
+        bound = longint'(fence_error_cycle[ctx]);
+    end
     for (int id = 0; id < NUM_IDS; id++) begin
       foreach (pending_reads[id][i]) begin
-        if (pending_reads[id][i].ctx != ctx) continue;
+        if (pending_reads[id][i].ctx != ctx || pending_reads[id][i].issued > bound) continue;
         left++;
         if (left <= 4)
           report($sformatf("context %0d: read of ID %0d at 0x%0h, issued at cycle %0d, still outstanding when DECODE tag=%0d (fetched after the error at cycle %0d) read its bitstream at 0x%0h, cycle %0d",
@@ -389,7 +401,7 @@ module ntv_tb_bus_check
                            commands[command].tag, fence_error_cycle[ctx], address, now));
       end
       foreach (pending_writes[id][i]) begin
-        if (pending_writes[id][i].ctx != ctx) continue;
+        if (pending_writes[id][i].ctx != ctx || pending_writes[id][i].issued > bound) continue;
         left++;
         if (left <= 4)
           report($sformatf("context %0d: write of ID %0d at 0x%0h, issued at cycle %0d, still outstanding when DECODE tag=%0d (fetched after the error at cycle %0d) read its bitstream at 0x%0h, cycle %0d",
@@ -400,14 +412,15 @@ module ntv_tb_bus_check
     stale_transactions += left;
   endfunction
 
-  // Keep the buffers of the DECODEs fetched before the error that the new command does not share
+  // Keep the buffers of the DECODEs that had read their bitstream before the error, which the
+  // fence ends, where the new command does not share them
   function automatic void mark_stale(int ctx, int command);
     stale_low[ctx].delete();
     stale_high[ctx].delete();
     stale_tag[ctx].delete();
     foreach (commands[i]) begin
       if (commands[i].opcode == int'(OP_DECODE) && !commands[i].refused && commands[i].ctx == ctx &&
-          commands[i].fetched_cycle <= longint'(fence_error_cycle[ctx]) &&
+          commands[i].first_read >= 0 && commands[i].first_read <= fence_error_cycle[ctx] &&
           commands[i].length != 0 &&
           (commands[i].address >= commands[command].address + commands[command].length ||
            commands[i].address + commands[i].length <= commands[command].address)) begin
@@ -489,6 +502,15 @@ module ntv_tb_bus_check
       if (m_axi_arvalid && m_axi_arready) begin
         int ctx;
         check_stale_read(longint'(m_axi_araddr));
+        // A burst shared by two buffers counts for the older command
+        foreach (commands[i]) begin
+          if (commands[i].opcode == int'(OP_DECODE) && !commands[i].refused &&
+              longint'(m_axi_araddr) < commands[i].address + commands[i].length &&
+              longint'(m_axi_araddr) + longint'(BURST_BYTES) > commands[i].address) begin
+            if (commands[i].first_read < 0) commands[i].first_read = longint'(now);
+            break;
+          end
+        end
         ctx = owner(longint'(m_axi_araddr), 0);
         if (ctx >= 0 && fence_error_cycle[ctx] >= 0) begin
           int command;
