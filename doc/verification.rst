@@ -631,9 +631,12 @@ on seed 31 and on seeds 1 to 16:
        read its bitstream.
    * - ``top.fence_slice_header``, ``top.fence_lookahead_wait``,
        ``top.fence_ps_load_wait``
-     - Passed on seed 31. These cases aim at the other windows of the same
-       fault, but the ports do not show whether a round opened its window,
-       and no round of them has shown a late transaction or a second fence.
+     - Passed on seed 31 and on all 16 seeds. These cases aim at the other
+       windows of the same fault, but the ports do not show whether a round
+       opened its window, and no round of them has shown a late transaction
+       or a second fence. Bitstream and parameter set store reads of
+       context 1 went on after the first error in every round (2 to 17 per
+       round on seed 31), all of them before the next command started.
 
 Enable drain
 ~~~~~~~~~~~~

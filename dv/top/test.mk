@@ -27,7 +27,8 @@ TOP_GROUP_5 := top.fence_saved top.timeout_later top.fatal_cpl top.fatal_cmd top
 
 # Fences that must stay final while the failing command's own work still waits for the memory
 # port behind another context: eight rounds each
-TOP_FENCE_CASES := top.fence_ps_write_error top.fence_ps_write_plain top.fence_ps_only
+TOP_FENCE_CASES := top.fence_ps_write_error top.fence_ps_write_plain top.fence_ps_only \
+	top.fence_slice_header top.fence_lookahead_wait top.fence_ps_load_wait
 TOP_GROUP_6 := $(TOP_FENCE_CASES)
 
 .PHONY: test-top test-top-1 test-top-2 test-top-3 test-top-4 test-top-5 test-top-6 \
