@@ -1146,6 +1146,78 @@ The damage run also reaches values out of range, reads past the end of the NAL
 unit and CABAC slices that decode past the first macroblock of the next slice
 (design review case 13) in every round.
 
+Failing memory regions
+~~~~~~~~~~~~~~~~~~~~~~
+
+``make damage-bus-region`` (outside CI, about 15 minutes on two workers)
+probes the context fence with a memory region that fails for a while rather
+than with one error response. Contexts 5 and 9 decode the whole stream beside
+context 2, which has four old jobs, one access unit each, the last two back to
+back in the ring so that its front end runs one picture ahead. From the moment
+the back end starts the context's third picture, every burst of one client of
+context 2 into its region is answered SLVERR or DECERR. The parameter set
+clients fail from the start instead, because the stream writes and reads its
+parameter sets at its first slice only. When you see the first error
+response, the testbench writes a DECODE of the whole stream (parameter sets
+and an IDR picture first) from a new copy, then a FLUSH. The region keeps
+failing until the first data beat of the next command of the context that
+starts after the fence, and then it stops failing. Until that beat the command
+has no byte of its stream, so every burst that the region fails belongs to the
+jobs the fence ends. To give old requests that still wait for the port time to
+meet the failing region, stream reads take 3,000 extra cycles of latency from
+the first error until that beat. The bitstream client is the exception. Each
+old job reads its access unit from a buffer of its own, the buffers of the
+jobs read before the first error fail for ever, and a job that starts after
+the fence reads a buffer that does not fail.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Client
+     - Region of context 2
+   * - ``dma_read``
+     - Stream buffers of the old jobs read before the first error
+   * - ``ps_read``, ``ps_write``
+     - Parameter set store (PPS records alone on seeds 3 and 4)
+   * - ``ring_read``, ``ring_write``
+     - Syntax ring
+   * - ``col_read``, ``refc_read``, ``motion_write``, ``desc_write``
+     - DPB, bursts of the client's ID
+   * - ``pixel_write``
+     - DPB, pages of every slot
+   * - ``emap_write``
+     - DPB, error map of every slot
+
+Each client runs four times: seed 1 with SLVERR and seed 3 with DECERR on
+``qcif_cavlc_ip``, and seed 2 with DECERR and seed 4 with SLVERR on
+``qcif_cabac_ipb_direct`` (co-located reads use that stream on every seed).
+Seeds 3 and 4 also start the region 5,000 and 2,500 cycles later and lower
+the memory's ready chance to 40% and 30%. Cases are named
+``damage.region_<client>_<response>_<stream>_s<seed>``. Command fetch and
+completion writes belong to no context, and an error on them is fatal, so
+they have no region case (``top.fatal_cmd``, ``top.fatal_cpl`` and
+``top.fatal_fetch`` cover them). ``make test-damage`` runs three of the cases:
+``refc_read`` and ``pixel_write`` on seed 1 and ``ring_write`` on seed 2.
+
+A case fails unless all of the following hold:
+
+* Of the old jobs that started before the fence, exactly one ends BUS_ERROR,
+  those after it end ABORTED and those before it OK or ABORTED. An old job
+  whose stream is first read after the fence has started runs normally and must
+  not end BUS_ERROR, ABORTED or TIMEOUT.
+* The DECODE and FLUSH written after the first error and the CLOSE end OK, and
+  every picture of that DECODE equals the model's.
+* Context 2 is fenced exactly once, counted on the context reset interface.
+* When the fence ends, no burst into a buffer of context 2 is outstanding, and
+  no such burst of the old jobs is issued after it until the first data beat
+  of the next command. When the next command reads its stream, none is
+  outstanding either.
+* Contexts 5 and 9 end every job OK with every picture equal to ffmpeg's, the
+  pictures that context 2 outputs for its old jobs equal ffmpeg's, every
+  command retires once in ring order, and the bus checker sees no write
+  outside the buffers of its job.
+
 Results
 ~~~~~~~
 

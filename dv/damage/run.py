@@ -127,6 +127,19 @@ BUS_CLIENTS = ["dma_read", "ps_read", "ring_read", "col_read", "refc_read",
                "ps_write", "ring_write", "motion_write", "pixel_write", "desc_write"]
 BUS_RESPONSES = {"slverr": 2, "decerr": 3}
 
+# Failing-region cases: the bus-error clients with the error map apart from the pixels, each on
+# fixed seeds, streams and responses. Command fetch and completion writes belong to no context,
+# and an error on them is fatal, so they have no region case.
+REGION_CLIENTS = ["dma_read", "ps_read", "ps_write", "ring_write", "ring_read", "col_read",
+                  "motion_write", "refc_read", "pixel_write", "emap_write", "desc_write"]
+REGION_RUNS = [("qcif_cavlc_ip", 1, "slverr"), ("qcif_cabac_ipb_direct", 2, "decerr"),
+               ("qcif_cavlc_ip", 3, "decerr"), ("qcif_cabac_ipb_direct", 4, "slverr")]
+# Seeds 3 and 4 start the region later, fail the PPS records alone on the parameter set clients,
+# and lower the memory's ready chance from 70% so that requests wait longer for the port
+REGION_SEED_OPTIONS = {3: ["+region_delay=5000", "+region_ready=40"],
+                       4: ["+region_delay=2500", "+region_ready=30"]}
+REGION_SHORT = [("refc_read", 0), ("ring_write", 1), ("pixel_write", 0)]
+
 # Back end watchdog cases: the stage whose ready the testbench holds low
 WATCHDOG_STAGES = ["itq", "inter"]
 
@@ -220,8 +233,10 @@ def prepare_clean(build, entry, model):
     if len(tags) != len(expected):
         raise RuntimeError(f"{name}: the model outputs {len(tags)} pictures, ffmpeg {len(expected)}")
     say(f"damage: clean stream {name}, {len(units)} access units, {len(data)} bytes")
+    model_frames = read_frames(os.path.join(folder, "output_ctx2.yuv"), frame_bytes)
     return {"name": name, "width": width, "height": height, "data": data, "path": stream,
-            "expected": dict(zip(tags, expected)), "order": tags, "slots": SLOTS, "agree": None}
+            "expected": dict(zip(tags, expected)), "order": tags, "slots": SLOTS, "agree": None,
+            "model_frames": model_frames}
 
 
 def prepare_written(build, entry, model):
@@ -488,11 +503,15 @@ def run_case(build, tb, model, clean, index, seed, method, keep, directed=None):
     return result
 
 
-def run_buserr(build, tb, clean, client, response, keep):
+def run_buserr(build, tb, clean, client, response, keep, region_seed=None):
     """Three contexts decode one clean stream, and one burst of one client of context 2 fails,
-    or with response None, one back end stage of context 2 stalls until the watchdog fires."""
+    or with response None, one back end stage of context 2 stalls until the watchdog fires.
+    With a region seed, the client's region of context 2 fails and a new DECODE follows."""
     watchdog = response is None
+    region = region_seed is not None
     case_id = f"damage.{client}" if watchdog else f"damage.buserr_{client}_{response}"
+    if region:
+        case_id = f"damage.region_{client}_{response}_{clean['name']}_s{region_seed}"
     folder = os.path.join(build, "runs", case_id)
     os.makedirs(folder, exist_ok=True)
     width, height = clean["width"], clean["height"]
@@ -507,8 +526,11 @@ def run_buserr(build, tb, clean, client, response, keep):
                 f.write(f"{start} {stop - start} {100 + k}\n")
         job_cycles = JOB_CYCLES_BASE + JOB_CYCLES_PER_MB * pic_mbs
         tb_log = os.path.join(folder, "tb.log")
-        status = run([tb, "+verilator+error+limit+100000", "+verilator+rand+reset+2", "+verilator+seed+7",
-                      "+test=buserr", f"+stream={clean['path']}", f"+jobs={os.path.join(folder, 'jobs.txt')}",
+        status = run([tb, "+verilator+error+limit+100000", "+verilator+rand+reset+2",
+                      f"+verilator+seed+{region_seed if region else 7}", "+test=buserr"] + (
+                      ["+err_region"] + REGION_SEED_OPTIONS.get(region_seed, []) if region else []) + (
+                      ["+region_pps"] if region and region_seed in REGION_SEED_OPTIONS and
+                       client.startswith("ps_") else []) + [ f"+stream={clean['path']}", f"+jobs={os.path.join(folder, 'jobs.txt')}",
                       f"+dump={os.path.join(folder, 'dut.txt')}", f"+width={width}", f"+height={height}",
                       f"+err_client={client}", f"+err_resp={BUS_RESPONSES.get(response, 2)}",
                       f"+job_cycles={job_cycles}", f"+timeout={job_cycles * 4 * (len(ranges) + 6)}"],
@@ -523,6 +545,10 @@ def run_buserr(build, tb, clean, client, response, keep):
             result["failures"].append("the testbench did not finish")
         result["retired"] = "RESULT: " in log and "not retired" not in log and "watchdog:" not in log
         result["inside"] = "outside" not in log
+        if region:
+            result["first"] = next((line.strip() for line in log.splitlines() if failure_line(line)), "")
+            result["notes"] = [line.split("tb_top: region: ", 1)[1].strip() for line in log.splitlines()
+                               if "tb_top: region: " in line and "tb_top: ERROR" not in line]
 
         # The other contexts and the reopened context must give every picture exactly
         pictures = check.read_dump(os.path.join(folder, "dut.txt"))
@@ -539,9 +565,11 @@ def run_buserr(build, tb, clean, client, response, keep):
                 else:
                     result["misses"].append(f"context {ctx} picture tag {p['tag']} differs from ffmpeg")
         # Every picture the watchdog case's context outputs before its CLOSE must be a clean
-        # one, so the abandoned picture and pictures predicted from it are never output
-        if watchdog:
-            before = [p for p in pictures if p["ctx"] == 2 and p["tag"] < 2999]
+        # one, so the abandoned picture and pictures predicted from it are never output. The
+        # same holds for the old jobs of a region case.
+        again_tag = 2500 if region else 2999
+        if watchdog or region:
+            before = [p for p in pictures if p["ctx"] == 2 and p["tag"] < again_tag]
             say(f"damage: {case_id}: context 2 output {len(before)} pictures before its CLOSE")
             for p in before:
                 result["checked"] += 1
@@ -550,15 +578,20 @@ def run_buserr(build, tb, clean, client, response, keep):
                 else:
                     result["misses"].append(f"context 2 picture tag {p['tag']} before its CLOSE "
                                             f"differs from ffmpeg")
-        again = [p for p in pictures if p["ctx"] == 2 and p["tag"] == 2999]
-        if len(again) != len(in_order):
-            result["failures"].append(f"the reopened context output {len(again)} pictures, ffmpeg has {len(in_order)}")
+        # The reopened context, or the DECODE written during the fence, against the model
+        again = [p for p in pictures if p["ctx"] == 2 and p["tag"] == again_tag]
+        want = clean["model_frames"] if region else in_order
+        label = "the new DECODE" if region else "the reopened context"
+        if len(again) != len(want):
+            result["failures"].append(f"{label} output {len(again)} pictures, "
+                                      f"{'the model' if region else 'ffmpeg'} has {len(want)}")
         for i, p in enumerate(again):
             result["checked"] += 1
-            if i < len(in_order) and p.get("yuv") == in_order[i]:
+            if i < len(want) and p.get("yuv") == want[i]:
                 result["matched"] += 1
             else:
-                result["misses"].append(f"reopened context picture {i} differs from ffmpeg")
+                result["misses"].append(f"{label}: picture {i} differs from the "
+                                        f"{'model' if region else 'ffmpeg'}")
         result["pictures"] = len(pictures)
         result["model_equal"] = len(pictures)
         result["model_pictures"] = len(pictures)
@@ -581,6 +614,10 @@ def main():
     parser.add_argument("--directed", action="store_true", help="run the directed cases as well")
     parser.add_argument("--buserr", action="store_true", help="run the bus-error cases as well")
     parser.add_argument("--watchdog", action="store_true", help="run the back end watchdog cases as well")
+    parser.add_argument("--region", action="store_true",
+                        help="run the failing-region cases of every client on every seed as well")
+    parser.add_argument("--region-short", action="store_true",
+                        help="run the few failing-region cases of make test-damage as well")
     parser.add_argument("--strict", action="store_true",
                         help="fail a case on any miss or model difference, as make test does")
     parser.add_argument("--every", type=int, default=1,
@@ -618,7 +655,7 @@ def main():
         for entry in INTERLACED:
             if entry[0] in wanted:
                 by_name[entry[0]] = prepare_interlaced(build, entry, model)
-    if args.buserr:
+    if args.buserr or args.region or args.region_short:
         for entry in BUS_EXTRA:
             by_name[entry[0]] = prepare_clean(build, entry, model)
 
@@ -683,6 +720,16 @@ def main():
             futures += [pool.submit(run_buserr, build, tb, by_name[BUS_STREAM.get(client, "qcif_cavlc_ip")],
                                     client, response, args.keep)
                         for client in BUS_CLIENTS for response in BUS_RESPONSES]
+        # Failing regions, the co-located reads on the stream with direct macroblocks only
+        regions = []
+        if args.region:
+            regions = [(client, run_entry) for client in REGION_CLIENTS for run_entry in REGION_RUNS]
+        elif args.region_short:
+            regions = [(client, REGION_RUNS[k]) for client, k in REGION_SHORT]
+        for client, (stream, seed, response) in regions:
+            stream = BUS_STREAM.get(client, stream)
+            futures.append(pool.submit(run_buserr, build, tb, by_name[stream], client, response, args.keep,
+                                       seed))
         if args.watchdog:
             futures += [pool.submit(run_buserr, build, tb, by_name["qcif_cavlc_ip"], f"watchdog_{stage}", None,
                                     args.keep) for stage in WATCHDOG_STAGES]
@@ -731,6 +778,10 @@ def main():
                 end_mb_cases += 1
             if r.get("done"):
                 say(f"damage: {r['id']}: {r['done']}")
+            for note in r.get("notes", []):
+                say(f"damage: {r['id']}: {note}")
+            if r.get("first"):
+                say(f"damage: {r['id']}: first failure: {r['first']}")
             bad = bool(r["failures"]) or (args.strict and (r["misses"] or r["model_equal"] != r["pictures"]
                                                            or r["pictures"] != r.get("model_pictures", 0)
                                                            or r["ring"] or r.get("done")))

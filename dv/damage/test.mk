@@ -1,10 +1,10 @@
 TESTS += test-damage
-LONG_TESTS += damage damage-bus
+LONG_TESTS += damage damage-bus damage-bus-region
 
-# The directed cases, the back end watchdog and one noise-damaged copy of each clean stream,
-# every miss and model difference a failure
+# The directed cases, the back end watchdog, three failing-region cases and one noise-damaged
+# copy of each clean stream, every miss and model difference a failure
 test-damage:
-	@dv/damage/run.sh $(BUILD)/damage --count 12 --directed --watchdog --strict
+	@dv/damage/run.sh $(BUILD)/damage --count 12 --directed --watchdog --region-short --strict
 
 # Twenty damaged streams with the directed and watchdog cases
 LONG_TESTS += test-damage-20
@@ -22,3 +22,7 @@ damage:
 # SLVERR and DECERR on every memory client of one of three decoding contexts
 damage-bus:
 	@JOBS=$(DAMAGE_JOBS) dv/damage/run.sh $(BUILD)/damage-bus --count 0 --buserr --watchdog --strict
+
+# Failing memory regions on every memory client of one of three decoding contexts, four runs each
+damage-bus-region:
+	@JOBS=$(DAMAGE_JOBS) dv/damage/run.sh $(BUILD)/damage-bus-region --count 0 --region --strict

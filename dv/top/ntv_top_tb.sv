@@ -1881,6 +1881,7 @@ module ntv_top_tb;
     if (!$value$plusargs("dump=%s", dump_path)) dump_path = "";
     if (!$value$plusargs("err_client=%s", err_client)) err_client = "";
     void'($value$plusargs("err_resp=%d", err_resp));
+    region_mode = $test$plusargs("err_region");
     fd = $fopen(jobs_path, "r");
     dump_fd = $fopen(dump_path, "w");
     if (fd == 0 || dump_fd == 0) begin
@@ -1895,6 +1896,10 @@ module ntv_top_tb;
     $fclose(fd);
     for (int i = 0; i < length; i++)
       u_axi_mem.mem_write8(BUSERR_STREAM + longint'(i), u_axi_mem.mem_read8(STREAM_BASE + longint'(i)));
+    if (region_mode) begin
+      region_commands(length, offsets, sizes, tags);
+      return;
+    end
 
     // Three contexts, one access unit of each in turn
     cmd_open(CTX, dpb_of(CTX), SLOTS, slot_bytes, ibuf_of(CTX), IBUF_BYTES, 2001, ST_OK);
@@ -1927,6 +1932,10 @@ module ntv_top_tb;
     int errors_seen;
     int aborted;
     int expected;
+    if (region_mode) begin
+      region_summary();
+      return;
+    end
     expected = (err_client == "watchdog_itq" || err_client == "watchdog_inter") ? ST_TIMEOUT :
         ST_BUS_ERROR;
     errors_seen = 0;
@@ -1944,6 +1953,396 @@ module ntv_top_tb;
                      drv_status_name(expected)));
     $display("tb_top: buserr: %0d %s and %0d ABORTED jobs of context %0d", errors_seen,
              drv_status_name(expected), aborted, CTX);
+  endfunction
+
+  // Failing regions (+err_region): every burst of the chosen client of context 2 into its region
+  // is answered with the error response while the region fails, as a failing memory would. The
+  // region fails from the back end's third picture of context 2 (parameter set writes from the
+  // start) until the first data beat of the next command of the context that starts after the
+  // fence. Until that beat the command has no byte of its stream, so every burst failed in
+  // between belongs to the jobs that the fence ends. The bitstream client is the exception. It
+  // fails on the buffers of the jobs read before the first error for ever, and a job started
+  // after the fence reads another buffer. Each old job reads its access unit from a buffer of
+  // its own, one megabyte apart, so that a stream burst names its job.
+  localparam longint unsigned REGION_STREAM = STREAM_BASE + 64'h200_0000;
+  localparam int unsigned REGION_JOB_SHIFT = 20;
+  localparam int unsigned REGION_OLD_JOBS = 4;
+  localparam int unsigned REGION_DMA_HOLD = 3000;
+  localparam int unsigned REGION_NEW_TAG = 2500;
+  bit region_mode = 0;
+  bit region_open = 0;
+  bit region_write = 0;
+  int unsigned region_id = 0;
+  longint unsigned region_low = 0;
+  longint unsigned region_high = 0;
+  int unsigned region_length = 0;
+
+  // Seed options: a later start, the PPS records alone, and the memory's ready chance
+  localparam int unsigned PPS_STORE_OFFSET = 32'h1_0000;
+  int unsigned region_delay = 0;
+  bit region_pps_only = 0;
+
+  // Part of each slot that fails: 1 pages only, 2 error map only, 0 all of it
+  int unsigned region_slot_part = 0;
+  int unsigned region_failed = 0;
+  int unsigned region_stale = 0;
+  longint unsigned region_armed_cycle = 0;
+  longint unsigned region_error_cycle = 0;
+  longint unsigned region_start_cycle = 0;
+  longint unsigned region_close_cycle = 0;
+
+  // Fences of context 2, seen on the context reset interface
+  int unsigned region_fences = 0;
+  longint unsigned fence_start_cycle = 0;
+  longint unsigned fence_end_cycle = 0;
+  bit fence_req_last = 0;
+  int unsigned fence_ctx_last = 0;
+
+  // Stream buffer that the next command of the context reads: an old job's number or NEW_BLOCK
+  localparam int NEW_BLOCK = 99;
+  int region_start_block = -1;
+  int region_last_block = -1;
+  longint unsigned old_first_read[REGION_OLD_JOBS];
+
+  // Outstanding bursts per ID, each marked with whether it touches context 2's buffers
+  bit read_of_ctx[1<<AXI_ID_W][$];
+  bit write_of_ctx[1<<AXI_ID_W][$];
+  int dma_blocks[$];
+  int unsigned ctx_outstanding = 0;
+
+  // Old job of a stream burst of context 2, NEW_BLOCK for the new DECODE, -1 for none
+  function automatic int stream_block(longint unsigned address);
+    if (address + 64 > REGION_STREAM && address < REGION_STREAM + longint'(region_length) + 64)
+      return NEW_BLOCK;
+    if (address < BUSERR_STREAM) return -1;
+    if (address >= BUSERR_STREAM + (longint'(REGION_OLD_JOBS) << REGION_JOB_SHIFT)) return -1;
+    return int'((address - BUSERR_STREAM) >> REGION_JOB_SHIFT);
+  endfunction
+
+  function automatic bit region_hit(longint unsigned address);
+    int unsigned in_slot;
+    int unsigned map_offset;
+    if (address + 63 < region_low || address > region_high) return 0;
+    if (region_slot_part == 0) return 1;
+    in_slot = int'((address - dpb_of(CTX)) % longint'(slot_bytes));
+    map_offset = ((width_mbs + 1) / 2) * ((height_mbs + 1) / 2) * PAGE_BYTES;
+    return region_slot_part == 1 ? in_slot < map_offset : in_slot >= map_offset;
+  endfunction
+
+  function automatic bit of_context(longint unsigned address);
+    int block;
+    block = stream_block(address);
+    return (address >= ibuf_of(CTX) && address < ibuf_of(CTX) + longint'(IBUF_BYTES)) ||
+        (address >= dpb_of(CTX) && address < dpb_of(CTX) + longint'(SLOTS) * slot_bytes) ||
+        (block >= 0 && block != NEW_BLOCK && block != region_start_block);
+  endfunction
+
+  // Point the memory model's error range at the offered burst of the client, if it fails. The
+  // address is stable from the previous edge, and the model picks the response at the next.
+  always @(negedge clk) begin
+    longint unsigned address;
+    bit offered;
+    if (region_mode) begin
+      offered = region_write ? m_axi_awvalid && int'(m_axi_awid) == region_id :
+          m_axi_arvalid && int'(m_axi_arid) == region_id;
+      address = region_write ? longint'(m_axi_awaddr) : longint'(m_axi_araddr);
+      u_axi_mem.err_lo = address;
+      u_axi_mem.err_hi = address;
+      u_axi_mem.err_range_en = region_open && offered && region_hit(address);
+    end
+  end
+
+  // Note a burst of the old jobs that comes after the next command has started
+  function automatic void region_stale_burst(string kind, int unsigned id, longint unsigned address);
+    region_stale++;
+    fail($sformatf("region: %s of ID %0d at 0x%0h for context %0d after its next command started, cycle %0d",
+                   kind, id, address, CTX, cycle));
+  endfunction
+
+  // Find the first stream burst of a command that starts after the fence
+  function automatic void region_stream_read(longint unsigned address);
+    int block;
+    block = stream_block(address);
+    if (block < 0) return;
+    if (block != NEW_BLOCK && old_first_read[block] == 0) old_first_read[block] = cycle;
+    if (region_error_cycle == 0) begin
+      if (block != NEW_BLOCK && block > region_last_block) region_last_block = block;
+      return;
+    end
+    if (region_start_cycle != 0 || (block != NEW_BLOCK && block <= region_last_block)) return;
+    region_start_cycle = cycle;
+    region_start_block = block;
+    $display("tb_top: region: the next command of context %0d reads its stream (%s) at cycle %0d, %0d bursts of the context outstanding",
+             CTX, block == NEW_BLOCK ? "new DECODE" : $sformatf("old job %0d", block), cycle,
+             ctx_outstanding);
+    if (ctx_outstanding != 0)
+      fail($sformatf("region: the next command of context %0d started with %0d of its bursts outstanding",
+                     CTX, ctx_outstanding));
+  endfunction
+
+  // Track bursts of context 2, the first error and the first data of the next command
+  always @(posedge clk) begin
+    bit mine;
+    if (region_mode && rst_n) begin
+      if (m_axi_arvalid && m_axi_arready) begin
+        if (int'(m_axi_arid) == RD_HOST_DMA) begin
+          region_stream_read(longint'(m_axi_araddr));
+          dma_blocks.push_back(stream_block(longint'(m_axi_araddr)));
+        end
+        mine = of_context(longint'(m_axi_araddr));
+        read_of_ctx[m_axi_arid].push_back(mine);
+        if (mine && (region_start_cycle != 0 || fence_end_cycle != 0) && region_close_cycle == 0)
+          region_stale_burst("read", int'(m_axi_arid), longint'(m_axi_araddr));
+        if (mine) ctx_outstanding++;
+      end
+      if (m_axi_awvalid && m_axi_awready) begin
+        mine = of_context(longint'(m_axi_awaddr));
+        write_of_ctx[m_axi_awid].push_back(mine);
+        if (mine && (region_start_cycle != 0 || fence_end_cycle != 0) && region_close_cycle == 0)
+          region_stale_burst("write", int'(m_axi_awid), longint'(m_axi_awaddr));
+        if (mine) ctx_outstanding++;
+      end
+
+      // Read data: the first beat of the next command's stream ends the failing region
+      if (m_axi_rvalid && m_axi_rready) begin
+        if (int'(m_axi_rid) == RD_HOST_DMA && dma_blocks.size() > 0 && region_start_cycle != 0 &&
+            dma_blocks[0] == region_start_block && region_close_cycle == 0) begin
+          region_close_cycle = cycle;
+          if (err_client != "dma_read") region_open = 0;
+          u_axi_mem.r_delay[RD_HOST_DMA] = 0;
+          $display("tb_top: region: first data of the next command at cycle %0d, region %s", cycle,
+                   region_open ? "still fails" : "stops failing");
+        end
+        if (m_axi_rlast) begin
+          if (m_axi_rresp != 2'b00) region_error(int'(m_axi_rid), 0);
+          if (read_of_ctx[m_axi_rid].size() > 0 && read_of_ctx[m_axi_rid].pop_front())
+            ctx_outstanding--;
+          if (int'(m_axi_rid) == RD_HOST_DMA && dma_blocks.size() > 0) void'(dma_blocks.pop_front());
+        end
+      end
+      if (m_axi_bvalid && m_axi_bready) begin
+        if (m_axi_bresp != 2'b00) region_error(int'(m_axi_bid), 1);
+        if (write_of_ctx[m_axi_bid].size() > 0 && write_of_ctx[m_axi_bid].pop_front())
+          ctx_outstanding--;
+      end
+
+      // Count the fences of the context; the first must end with none of its bursts outstanding
+      if (u_dut.ctxrst.req && !fence_req_last && int'(u_dut.ctxrst.ctx) == CTX) begin
+        region_fences++;
+        if (fence_start_cycle == 0) fence_start_cycle = cycle;
+        $display("tb_top: region: fence %0d of context %0d begins at cycle %0d", region_fences, CTX,
+                 cycle);
+      end
+      if (!u_dut.ctxrst.req && fence_req_last && fence_ctx_last == CTX && fence_end_cycle == 0) begin
+        fence_end_cycle = cycle;
+        $display("tb_top: region: fence of context %0d ends at cycle %0d with %0d of its bursts outstanding",
+                 CTX, cycle, ctx_outstanding);
+        if (ctx_outstanding != 0)
+          fail($sformatf("region: the fence of context %0d ended with %0d of its bursts outstanding",
+                         CTX, ctx_outstanding));
+      end
+      fence_req_last = u_dut.ctxrst.req;
+      fence_ctx_last = int'(u_dut.ctxrst.ctx);
+    end
+  end
+
+  // Count a failed burst. The first one narrows a failing stream to the jobs read so far and
+  // holds back stream data for a while, so that old requests still waiting for the port meet a
+  // failing region.
+  function automatic void region_error(int unsigned id, bit is_write);
+    region_failed++;
+    if (region_error_cycle != 0) return;
+    region_error_cycle = cycle;
+    u_axi_mem.r_delay[RD_HOST_DMA] = REGION_DMA_HOLD;
+    if (err_client == "dma_read")
+      region_high = BUSERR_STREAM + (longint'(region_last_block + 1) << REGION_JOB_SHIFT) - 1;
+    $display("tb_top: region: first error response (%s ID %0d) at cycle %0d, old jobs up to %0d have read their stream",
+             is_write ? "write" : "read", id, cycle, region_last_block);
+  endfunction
+
+  task automatic region_inject();
+    region_low = dpb_of(CTX);
+    region_high = dpb_of(CTX) + longint'(SLOTS) * slot_bytes - 1;
+    region_slot_part = 0;
+    region_write = 0;
+    case (err_client)
+      "dma_read": begin
+        region_id = RD_HOST_DMA;
+        region_low = BUSERR_STREAM;
+        region_high = BUSERR_STREAM + (longint'(REGION_OLD_JOBS) << REGION_JOB_SHIFT) - 1;
+      end
+      "ps_read", "ps_write": begin
+        region_id = err_client == "ps_read" ? RD_NAL_PS : WR_NAL_PS;
+        region_write = err_client == "ps_write";
+        region_low = ibuf_of(CTX) + (region_pps_only ? longint'(PPS_STORE_OFFSET) : 0);
+        region_high = ibuf_of(CTX) + longint'(IBUF_RING_OFFSET) - 1;
+      end
+      "ring_read", "ring_write": begin
+        region_id = err_client == "ring_read" ? RD_BECTL_REC : WR_MBSYN_REC;
+        region_write = err_client == "ring_write";
+        region_low = ibuf_of(CTX) + longint'(IBUF_RING_OFFSET);
+        region_high = ibuf_of(CTX) + longint'(IBUF_BYTES) - 1;
+      end
+      "col_read": region_id = RD_MVP_COL;
+      "refc_read": region_id = RD_REFC;
+      "motion_write": begin
+        region_id = WR_MVP_MOTION;
+        region_write = 1;
+      end
+      "pixel_write", "emap_write": begin
+        region_id = WR_DBF_PIXEL;
+        region_write = 1;
+        region_slot_part = err_client == "pixel_write" ? 1 : 2;
+      end
+      "desc_write": begin
+        region_id = WR_DPB_DESC;
+        region_write = 1;
+      end
+      default: begin
+        fail($sformatf("unknown +err_client=%s for a failing region", err_client));
+        return;
+      end
+    endcase
+
+    // Wait for the back end to start the third picture of the context under test. Parameter
+    // sets are written and read back at the first slice of the stream only, because the other
+    // pictures repeat them unchanged.
+    if (err_client != "ps_write" && err_client != "ps_read") begin
+      do @(posedge clk);
+      while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == CTX &&
+               u_dut.sync.pic.serial >= 3));
+    end
+    repeat (region_delay) @(posedge clk);
+    u_axi_mem.err_range_resp = 2'(err_resp);
+    u_axi_mem.err_range_read_ids = '0;
+    u_axi_mem.err_range_write_ids = '0;
+    if (region_write) u_axi_mem.err_range_write_ids[region_id] = 1'b1;
+    else u_axi_mem.err_range_read_ids[region_id] = 1'b1;
+    u_axi_mem.err_range_once = 0;
+    region_open = 1;
+    region_armed_cycle = cycle;
+    buserr_cycle = int'(cycle);
+    $display("tb_top: region: %s of context %0d fails with response %0d from cycle %0d", err_client,
+             CTX, err_resp, cycle);
+  endtask
+
+  function automatic bit old_jobs_pending();
+    foreach (drv_expect[i]) if (drv_expect[i].ctx == CTX) return 1;
+    return 0;
+  endfunction
+
+  // Old jobs of context 2 beside contexts 5 and 9, its last two back to back so that the front
+  // end runs one of its pictures ahead, then after the first error a DECODE of the whole stream
+  // from a new copy and a FLUSH, then the rest of the other contexts' jobs
+  task automatic region_commands(int length, int unsigned offsets[$], int unsigned sizes[$],
+                                 int unsigned tags[$]);
+    region_length = length;
+    void'($value$plusargs("region_delay=%d", region_delay));
+    region_pps_only = $test$plusargs("region_pps");
+    void'($value$plusargs("region_ready=%d", u_axi_mem.ready_pct));
+    foreach (old_first_read[k]) old_first_read[k] = 0;
+    for (int i = 0; i < length; i++)
+      u_axi_mem.mem_write8(REGION_STREAM + longint'(i), u_axi_mem.mem_read8(STREAM_BASE + longint'(i)));
+    foreach (offsets[k]) begin
+      if (k >= REGION_OLD_JOBS) break;
+      for (int unsigned i = 0; i < sizes[k]; i++)
+        u_axi_mem.mem_write8(BUSERR_STREAM + (longint'(k) << REGION_JOB_SHIFT) + longint'(i),
+                             u_axi_mem.mem_read8(STREAM_BASE + longint'(offsets[k]) + longint'(i)));
+    end
+    cmd_open(CTX, dpb_of(CTX), SLOTS, slot_bytes, ibuf_of(CTX), IBUF_BYTES, 2001, ST_OK);
+    foreach (OTHER_CTX[i])
+      cmd_open(OTHER_CTX[i], dpb_of(OTHER_CTX[i]), SLOTS, slot_bytes, ibuf_of(OTHER_CTX[i]),
+               IBUF_BYTES, OTHER_CTX[i] * 1000 + 1, ST_OK);
+    fork
+      region_inject();
+    join_none
+
+    // Write no old job of context 2 once the region has failed
+    foreach (offsets[k]) begin
+      if (k >= REGION_OLD_JOBS) break;
+      if (k == REGION_OLD_JOBS - 1 && region_error_cycle == 0)
+        cmd_decode(CTX, BUSERR_STREAM + (longint'(k) << REGION_JOB_SHIFT), sizes[k], CTX * 1000 + tags[k], -1);
+      foreach (OTHER_CTX[i])
+        cmd_decode(OTHER_CTX[i], STREAM_BASE + longint'(offsets[k]), sizes[k],
+                   OTHER_CTX[i] * 1000 + tags[k], ST_OK);
+      if (k < REGION_OLD_JOBS - 1 && region_error_cycle == 0)
+        cmd_decode(CTX, BUSERR_STREAM + (longint'(k) << REGION_JOB_SHIFT), sizes[k], CTX * 1000 + tags[k], -1);
+    end
+
+    // Write the new DECODE as soon as the first error response shows, or once every old job has
+    // retired without one
+    while (region_error_cycle == 0 && old_jobs_pending()) @(posedge clk);
+    if (region_error_cycle == 0) begin
+      fail($sformatf("region: %s never failed", err_client));
+      region_open = 0;
+    end
+    cmd_decode(CTX, REGION_STREAM, length, REGION_NEW_TAG, ST_OK);
+    cmd_flush(CTX, REGION_NEW_TAG + 1, ST_OK);
+    $display("tb_top: region: new DECODE written at cycle %0d, %0d cycles after the first error",
+             cycle, cycle - region_error_cycle);
+
+    // Contexts 5 and 9 go on to the end of the stream
+    foreach (offsets[k]) begin
+      if (k < REGION_OLD_JOBS) continue;
+      foreach (OTHER_CTX[i])
+        cmd_decode(OTHER_CTX[i], STREAM_BASE + longint'(offsets[k]), sizes[k],
+                   OTHER_CTX[i] * 1000 + tags[k], ST_OK);
+    end
+    foreach (OTHER_CTX[i]) cmd_flush(OTHER_CTX[i], OTHER_CTX[i] * 1000 + 2, ST_OK);
+    cmd_close(CTX, REGION_NEW_TAG + 2, ST_OK);
+    foreach (OTHER_CTX[i]) cmd_close(OTHER_CTX[i], OTHER_CTX[i] * 1000 + 3, ST_OK);
+  endtask
+
+  // Of the old jobs that started before the fence, one ends BUS_ERROR, the later ones ABORTED and
+  // the earlier ones OK or ABORTED. A job that starts after the fence, and every command written
+  // after the first error, must not end BUS_ERROR, ABORTED or TIMEOUT.
+  function automatic void region_summary();
+    int errors_seen;
+    int aborted;
+    int unsigned job;
+    bit after_fence;
+    errors_seen = 0;
+    aborted = 0;
+    foreach (drv_dones[i]) begin
+      if (drv_dones[i].ctx != CTX || drv_dones[i].tag < 2100) continue;
+      if (drv_dones[i].tag >= REGION_NEW_TAG) begin
+        if (drv_dones[i].status != ST_OK)
+          fail($sformatf("region: DONE tag=%0d of context %0d, written after the first error, ended %s, expected OK",
+                         drv_dones[i].tag, CTX, drv_status_name(drv_dones[i].status)));
+        continue;
+      end
+      job = int'(drv_dones[i].tag) - 2100;
+      after_fence = region_start_cycle != 0 && job < REGION_OLD_JOBS &&
+          old_first_read[job] >= region_start_cycle;
+      $display("tb_top: region: old job tag=%0d ended %s, %s", drv_dones[i].tag,
+               drv_status_name(drv_dones[i].status), after_fence ? "started after the fence" :
+               "started before the fence");
+      if (after_fence) begin
+        if (drv_dones[i].status inside {ST_BUS_ERROR, ST_ABORTED, ST_TIMEOUT})
+          fail($sformatf("region: old job tag=%0d of context %0d started after the fence and ended %s",
+                         drv_dones[i].tag, CTX, drv_status_name(drv_dones[i].status)));
+      end else if (drv_dones[i].status == ST_BUS_ERROR) begin
+        errors_seen++;
+      end else if (drv_dones[i].status == ST_ABORTED) begin
+        aborted++;
+      end else if (errors_seen > 0 || drv_dones[i].status != ST_OK) begin
+        fail($sformatf("region: old job tag=%0d of context %0d ended %s, expected %s",
+                       drv_dones[i].tag, CTX, drv_status_name(drv_dones[i].status),
+                       errors_seen > 0 ? "ABORTED" : "OK or ABORTED"));
+      end
+    end
+    if (errors_seen != 1)
+      fail($sformatf("region: %0d old jobs of context %0d ended BUS_ERROR, expected 1", errors_seen,
+                     CTX));
+    if (region_start_cycle == 0) fail("region: no command of the context started after the fence");
+    if (region_fences != 1)
+      fail($sformatf("region: context %0d was fenced %0d times, expected once", CTX, region_fences));
+    checks++;
+    $display("tb_top: region: %s armed at cycle %0d, first error at %0d, fence from %0d to %0d, next command read at %0d, first data at %0d",
+             err_client, region_armed_cycle, region_error_cycle, fence_start_cycle, fence_end_cycle,
+             region_start_cycle, region_close_cycle);
+    $display("tb_top: region: %0d failed bursts, %0d BUS_ERROR and %0d ABORTED old jobs, %0d old bursts after the next command started",
+             region_failed, errors_seen, aborted, region_stale);
   endfunction
 
   // Print the DONE statuses; a decode must end OK, CONCEALED or UNSUPPORTED
