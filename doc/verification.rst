@@ -1192,8 +1192,9 @@ the fence reads a buffer that does not fail.
 Each client runs four times: seed 1 with SLVERR and seed 3 with DECERR on
 ``qcif_cavlc_ip``, and seed 2 with DECERR and seed 4 with SLVERR on
 ``qcif_cabac_ipb_direct`` (co-located reads use that stream on every seed).
-Seeds 3 and 4 also start the region 5,000 and 2,500 cycles later and lower
-the memory's ready chance to 40% and 30%. Cases are named
+Seeds 3 and 4 also start the region 5,000 and 2,500 cycles later (except on
+``dma_read``, whose old streams have been read by then) and lower the memory's
+ready chance to 40% and 30%. Cases are named
 ``damage.region_<client>_<response>_<stream>_s<seed>``. Command fetch and
 completion writes belong to no context, and an error on them is fatal, so
 they have no region case (``top.fatal_cmd``, ``top.fatal_cpl`` and

@@ -134,7 +134,7 @@ REGION_CLIENTS = ["dma_read", "ps_read", "ps_write", "ring_write", "ring_read", 
                   "motion_write", "refc_read", "pixel_write", "emap_write", "desc_write"]
 REGION_RUNS = [("qcif_cavlc_ip", 1, "slverr"), ("qcif_cabac_ipb_direct", 2, "decerr"),
                ("qcif_cavlc_ip", 3, "decerr"), ("qcif_cabac_ipb_direct", 4, "slverr")]
-# Seeds 3 and 4 start the region later, fail the PPS records alone on the parameter set clients,
+# Seeds 3 and 4 start the region later (except on the stream reads), fail the PPS records alone on the parameter set clients,
 # and lower the memory's ready chance from 70% so that requests wait longer for the port
 REGION_SEED_OPTIONS = {3: ["+region_delay=5000", "+region_ready=40"],
                        4: ["+region_delay=2500", "+region_ready=30"]}

@@ -2212,7 +2212,8 @@ module ntv_top_tb;
       while (!(u_dut.sync.pic_start && int'(u_dut.sync.pic.ctx) == CTX &&
                u_dut.sync.pic.serial >= 3));
     end
-    repeat (region_delay) @(posedge clk);
+    // A later start would miss the old streams, which are read well ahead of the back end
+    if (err_client != "dma_read") repeat (region_delay) @(posedge clk);
     u_axi_mem.err_range_resp = 2'(err_resp);
     u_axi_mem.err_range_read_ids = '0;
     u_axi_mem.err_range_write_ids = '0;
