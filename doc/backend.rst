@@ -387,7 +387,7 @@ Implicit weights are not derived here.
 Measured cycles
 ~~~~~~~~~~~~~~~
 
-The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. The ``held`` and ``heldfirst`` cases flush every picture after the first during a motion store burst and hold the write port for 400 cycles, from the cycle after the burst's first beat (``held``) or with the first beat offered and not taken (``heldfirst``). The testbench fails the case if ``mvp_ready`` rises or the burst is withdrawn while the port is held, and starts the next picture as soon as ``mvp_ready`` is high. The ``colheld`` cases hold the co-located read port at each flush point, broadcast the next macroblock so that its read waits, flush, and keep the port held for 400 cycles. They fail if the read is withdrawn or ``mvp_ready`` rises while it waits. The ``colflight`` cases flush in the cycle after the first burst of an entry is taken, with the port held for 40 cycles so that the next burst waits. Both start the next picture as soon as ``mvp_ready`` is high, so the responses of the flushed picture arrive while the next one runs, print how many flushes found a read waiting and a response due, and fail if none did. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. In the ``mbaff`` cases an MBAFF frame with a pair split by a conceal run is never RefPicList1[0]. The ``split`` cases run sixteen pictures as the ``mbaff`` cases do, but slices of MBAFF frames end after a top macroblock one time in two, such frames can be RefPicList1[0] and are picked for it three times in four, and three slices in four use temporal direct. They print how many direct macroblocks had a co-located pair with a decoded field top macroblock and a concealed bottom one, and fail if there was none. The ``tail`` cases make every slice a B slice and end every picture with a copy of its last slice record, in the next slice slot and with no macroblock after it, while the co-located read port is held for 300 cycles. They fail if no trailing slice raised a read. In every case the testbench starts the next picture only once ``mvp_ready`` is high and ``mvp_read_pending`` is low, as ``ntv_bectl`` does, and fails if a co-located read is offered between that point and the next ``pic_start``. Before ``mvp_read_pending`` existed the three ``tail`` cases failed on this check, because the early read of the trailing slice waited for the port after ``mvp_ready`` had risen. Each case prints how many list table and co-located buffer reads were held back by a write.
+The ``test-mvp`` testbench (``make test-mvp``) runs sequences of six frame pictures, of six fields (top then bottom of three frames), or of twelve pictures in which each frame is coded as a frame or as two fields, through one model, so that each picture's B slices take their co-located motion from the earlier pictures. In the mixed sequences a field picture often takes a frame as its co-located picture. The ``mbaff`` cases run eight pictures in which each frame is an MBAFF frame or, one time in four, two fields. Their pairs are field or frame pairs at random, field macroblocks use field indices that name both fields of each entry, and RefPicList1[0] is an earlier MBAFF frame (with pairs of both kinds), a field pair, or the all-intra frame, so all four cases of the co-located table occur. The macroblocks are random P and B macroblocks of every partition shape, P_Skip, B_Skip, B_Direct_16x16, B_8x8 with random direct sub-macroblocks and B_8x8 with four bi-predicted 4x4 sub-partitions, intra and concealed macroblocks, in random slices (some without macroblocks), with spatial and temporal direct, with and without 8x8 inference. RefPicList1[0] is a decoded picture, sometimes marked long-term or substitute, and sometimes invalid or one whose slot holds another serial number, for which the model is given an all-intra co-located picture. The testbench compares both ports and the motion store with the reference model and answers co-located reads from the motion store that the model's results give, after 120 to 128 cycles. Ports and memory accept on two thirds to three quarters of the cycles, and write responses take 4 to 60 cycles. Some cases abandon pictures halfway by a flush, often during a motion store burst, or by a reset. The ``held`` and ``heldfirst`` cases flush every picture after the first during a motion store burst and hold the write port for 400 cycles, from the cycle after the burst's first beat (``held``) or with the first beat offered and not taken (``heldfirst``). The testbench fails the case if ``mvp_ready`` rises or the burst is withdrawn while the port is held, and starts the next picture as soon as ``mvp_ready`` is high. The ``colheld`` cases hold the co-located read port at each flush point, broadcast the next macroblock so that its read waits, flush, and keep the port held for 400 cycles. They fail if the read is withdrawn or ``mvp_ready`` rises while it waits. The ``colflight`` cases flush in the cycle after the first burst of an entry is taken, with the port held for 40 cycles so that the next burst waits. Both start the next picture as soon as ``mvp_ready`` is high, so the responses of the flushed picture arrive while the next one runs, print how many flushes found a read waiting and a response due, and fail if none did. In the error cases every co-located read returns an error response, and the model is given the all-intra co-located picture for every B slice. In the ``bconceal`` cases every slice is a B slice and is followed by a run of one to six temporal concealed macroblocks, as when a damaged slice ends early, and the testbench fails a case when ``mvp_ready`` stays low for 20,000 cycles. The ``wide`` cases run pictures 256 macroblocks (4,096 samples) wide and two macroblock rows or pair rows high, so that every column of the line buffer is written and read, with pulses as soon as ``ntv_mvp`` is ready. In the ``mbaff`` cases an MBAFF frame with a pair split by a conceal run is never RefPicList1[0]. The ``split`` cases run sixteen pictures as the ``mbaff`` cases do, but slices of MBAFF frames end after a top macroblock one time in two, such frames can be RefPicList1[0] and are picked for it three times in four, and three slices in four use temporal direct. They print how many direct macroblocks had a co-located pair with a decoded field top macroblock and a concealed bottom one, and fail if there was none. The ``tail`` cases make every slice a B slice and end every picture with a copy of its last slice record, in the next slice slot and with no macroblock after it, while the co-located read port is held for 300 cycles. They fail if no trailing slice raised a read. In every case the testbench starts the next picture only once ``mvp_ready`` is high and ``mvp_read_pending`` is low, as ``ntv_bectl`` does, and fails if a co-located read is offered between that point and the next ``pic_start``. Each case prints how many list table and co-located buffer reads were held back by a write.
 
 In the period cases and in the ``mixed`` and ``mbaff`` cases with a period, a pulse comes no sooner than 150 or 100 cycles after the previous one, as when another stage is slower, and every co-located wait in step 1 fails the case. The cycles from the pulse into step 1 to ready in those cases are:
 

@@ -314,6 +314,22 @@ These faults were found by tests and by reading after the review. Each had a fai
      - ``ntv_refc`` registers the context and job of its misses when their group commits, drops the misses it has not offered at a flush and keeps an offered read until it is taken. ``ntv_bectl`` leaves a flushed picture only once ``refc_read_pending`` is low, so no fence ends and no picture starts while such a read waits.
      - ``test-refc`` cases ``refc-handover-frame``, ``-field``, ``-fieldpic``, ``-mbaff`` and ``-direct8x8``, ``test-bectl`` cases 17 and 18, assertions ``a_read_stable``, ``a_read_owner``, ``a_clear_drops``, ``a_clear_keeps_offer`` (``ntv_refc_check``), ``a_idle_no_reads`` (``ntv_bectl_check``), and ``a_rd_req_stable`` and ``a_wr_req_stable`` (``ntv_mem_check``), which now hold the context and job of every waiting request.
 
+   * - Two contexts. Every write into the SPS record of id A of context 1 is answered SLVERR, the write port is busy with pixel writes of context 2 (WREADY high in 60 to 75 % of the cycles), and context 1's DECODE holds SPS A, an SEI, a PPS and an IDR picture. A DECODE of context 1 with other parameter sets and an IDR picture is written during the fence. The parameter set writer of ``ntv_nal`` had no fence input and went on with the record, ``nal_done`` covered only the lookahead, and a burst that waited for the port kept no busy flag high, so the fence completed, the next DECODE was allocated, and the waiting burst's error fenced context 1 a second time and ended that DECODE ABORTED. By reading, three more windows of the same cause: a slice event of the fenced job offered after the fence, a lookahead job of the fenced context waiting behind another context, and a parameter set load that waited for another context's writes and marked the fenced context's copy valid again. A JOB_END did not wait for the writer either.
+     - high
+     - ``nal_done`` waits until ``ntv_nal`` holds no job item, lookahead work, record write or load of the context and its parameter set state has been cleared. At a fence the writer ends a record of the context after the burst it has offered, the loader starts no load of it and marks nothing valid, and the lookahead drops a waiting job. A JOB_END waits until the writer has issued every burst of its job.
+     - ``make test-top`` cases ``top.fence_ps_write_error`` and ``top.fence_ps_only`` (eight rounds each), with ``top.fence_ps_write_plain``, ``top.fence_slice_header``, ``top.fence_lookahead_wait`` and ``top.fence_ps_load_wait``, and ``make test-top-fence-seeds`` (16 seeds each). ``test-dpb`` cases ``fence_slice_header``, ``fence_sps_write``, ``fence_pps_write``, ``fence_ahead_wait``, ``fence_load_wait``, ``fence_slice_event`` and ``fence_slice_data``. Assertions ``a_fence_no_event``, ``a_fence_no_slice``, ``a_fence_no_read``, ``a_fence_no_write`` (``ntv_nal_check``), ``a_fence_no_load``, ``a_fence_load_stops`` and ``a_fence_no_burst`` (``ntv_nal_store_check``).
+   * - A memory request that waits for the port behind another client. ``ntv_mem_stat`` counted a transaction only from the cycle its address was taken, so such a request kept neither its context nor its job busy, and a fence could complete, or a job retire, before it went out.
+     - high
+     - ``ctx_busy`` and ``job_busy`` are also high from the second cycle in which a client other than command fetch and completion writes offers a request of that context or job, until the count takes it over. A unit still never offers a request after its done signal.
+     - ``test-mem`` cases ``mem.wait_read`` and ``mem.wait_write``, assertions ``a_rd_offer_busy`` and ``a_wr_offer_busy`` (``ntv_mem_check``) and ``a_fence_no_request`` (``ntv_top_check``), and the proof ``memstat_report``.
+   * - A fence of a context while ``ntv_dpb`` ends one of its pictures, or while a FLUSH of it waits for its PIC entries. ``ntv_dpb`` still wrote the picture's descriptor during the fence, and loaded a result of the context in the cycle in which ``dpb_done`` rose, so the result could be presented after the fence (found by reading).
+     - medium
+     - A descriptor write that has not been offered is skipped when its context is under a fence. No result of the fenced context is loaded while ``dpb_done`` is high, and ``dpb_done`` stays low while one is offered.
+     - ``test-dpb`` cases ``fence_result`` and ``fence_end``, assertions ``a_fence_quiet``, ``a_fence_no_late_result`` and ``a_fence_no_new_desc`` (``ntv_dpb_check``) and ``a_fence_no_late_work`` (``ntv_host_check``).
+   * - The back end gives up waiting for the report of a flushed picture after 65,536 cycles while the write port holds a pixel burst of it, or a B slice record ends a picture with no macroblock after it while its early co-located read waits for the port. Either request went out after ``be_done``, the first under the next picture's context and job (found by reading).
+     - medium
+     - ``ntv_bectl`` waits for the report of a flushed picture however long it takes, with the watchdog held at zero, because ``ntv_dbf`` reports only once every write has its response. ``ntv_mvp`` reports ``mvp_read_pending`` while a co-located read is offered or still to be issued, and ``ntv_bectl`` leaves a picture only when it is low.
+     - ``test-bectl`` cases 19 to 22, ``test-mvp`` ``tail`` cases, ``test-dbf`` cases ``dbf_held_flush_s19`` and ``_s20``, assertions ``a_col_pending``, ``a_start_no_read`` (``ntv_mvp_check``), ``a_start_writes_done`` (``ntv_dbf_check``), ``a_fence_no_read`` and ``a_idle_no_reads`` (``ntv_bectl_check``) and the five assertions of ``ntv_be_fence_check``.
 
 Neither half waits on the other in a cycle
 ------------------------------------------

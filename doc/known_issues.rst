@@ -157,10 +157,20 @@ Weaknesses
      - A full ``ntv_fifo`` takes no word even in a cycle that pops, so a FIFO that must take a word every cycle needs one place more. ``make test-mvp`` now compiles ``ntv_fifo_check``, so the properties of the ``ntv_mvp`` list queue and co-located tag queue are checked in the unit test as well as in the top-level builds.
    * - Picture queue entry without a picture record
      - A picture queue entry whose first ring word is not a picture record takes ``ntv_bectl`` from waiting for the picture record straight to the next entry, with no flush and no report, and its job then waits for a fence of its context. Only a failed ring write can cause this today, and that write starts the fence. A ring word corrupted in memory without an error response would leave the job waiting (found by reading, no test).
-   * - ``ntv_nal`` work of a fenced context after the fence
-     - ``nal_done`` does not cover every piece of work of the fenced context, so the fence can complete while ``ntv_nal`` still has work of it to do, and a transaction of that work can end with an error report that fences the context again. Four windows were found by reading, and the first two were reached in a unit probe of ``ntv_nal`` with ``ntv_dpb``: the slice header parser finishes a slice of the fenced job and offers its event after the fence, which ``ntv_dpb`` takes as a normal slice, so records of the aborted job reach the ring; the parameter set writer still writes the bursts of a record of the fenced context (2 to 16 bursts in the probe); a lookahead job of the fenced context that waits behind another context's draining lookahead reads the bitstream after the fence; and a parameter set load that waits for another context's writes reads the fenced context's store after the fence and marks its on-chip copy valid again. Not mended in this tree, and no project test reaches them.
-   * - A job result in the cycle after a fence
-     - ``ntv_dpb`` loads its result register in the cycle in which ``dpb_done`` rises, so a result of a job of the fenced context can be presented one cycle after the fence completes. ``ntv_host`` ignores it, because the fence has already ended the job. A TIMEOUT result in that cycle would be ignored in the same way but flagged by ``a_fence_final``. No run has reached it (found by reading).
+   * - Stream reads of a fenced DECODE
+     - The stream DMA does not look at the fence. A DECODE of the fenced context whose bitstream it has started is read to the end of its buffer while ``ntv_nal`` skips it, and ``nal_done`` waits for that job's end, so the fence of a large DECODE lasts as long as reading the rest of its buffer (up to the 48 MB of a buffer, found by reading). Other contexts go on meanwhile.
+   * - Status of a job that finishes during its fence
+     - A job of the fenced context whose result ``ntv_dpb`` presents during the fence, before ``dpb_done``, keeps its own status. A FLUSH whose PIC entries the fence dropped can so end OK. The interface specification says that a command that has not finished ends ABORTED and does not say whether such a FLUSH has finished (found by reading).
+   * - Job end after a parameter set
+     - A JOB_END of ``ntv_nal`` waits until the parameter set writer has issued every burst of the job, up to 21 bursts for an SPS record, so a job that ends with a parameter set delays the next job's events by that much. The effect has not been measured.
+   * - Fence windows shown only in unit tests
+     - ``top.fence_ps_write_error`` and ``top.fence_ps_only`` reach the parameter set writer window at the ports. ``top.fence_slice_header``, ``top.fence_lookahead_wait`` and ``top.fence_ps_load_wait`` aim at the slice event, lookahead and parameter set load windows, but the ports do not show whether a round opened its window, and they pass with and without the ``ntv_nal`` change, as do the ``test-dpb`` cases ``fence_slice_event`` and ``fence_slice_data``. Those windows are shown by the ``test-dpb`` cases ``fence_slice_header``, ``fence_ahead_wait`` and ``fence_load_wait`` only. ``make damage-bus-region`` did not reach them either. With the job end waiting for the writer, ``fence_load_wait`` fences a load that waits for an earlier write response of its own context, not for another context's writes. Ring record writes of an aborted job after the fence are not checked at the ports.
+   * - Early co-located read of a trailing slice
+     - A B slice record with no macroblock after it makes ``ntv_mvp`` read the co-located motion of the position after the last macroblock, up to about 1,920 bytes past the page area of the slot. In a small picture that read can fall outside the slot, or outside the DPB for its last slot, and an error response there would end a healthy job BUS_ERROR (found by reading, not run).
+   * - Fence during the last drain of ``ntv_dbf``
+     - ``ntv_dbf`` ignores a flush while it drains or reports the last macroblock, so such a picture is reported with ``aborted`` clear although its context is fenced. Its writes complete before the report. How ``ntv_dpb`` and ``ntv_host`` treat that report has not been checked (found by reading).
+   * - First cycle of an offered request
+     - ``ntv_mem_stat`` covers an offered request from its second cycle. ``a_fence_no_request`` covers the cycle in which a fence completes, but no assertion covers a request first offered in the cycle in which its job retires.
    * - Pixel write errors at the end of a fence
      - ``top.fence_last_write_error`` fails the co-located motion writes (ID 3). A first version that failed the pixel writes (ID 4) instead did not reproduce the second fence on the RTL before the mend, on its one seed. Why was not examined.
    * - Mutant copies with another build folder
