@@ -15,6 +15,8 @@ module ntv_nal_store_check (
     input logic ld_wait,
     input logic ld_run,
     input logic ld_last,
+    input logic [1:0] sps_valid,
+    input logic [1:0] pps_valid,
     input logic rd_valid,
     input logic rd_ready,
     input logic wr_valid,
@@ -51,8 +53,8 @@ module ntv_nal_store_check (
     (build_start |-> !act_busy && !offset_wr && !commit) and
       ((offset_wr || commit) |-> build_live && !act_busy) and (offset_wr |-> build_sps));
 
-  // A load of a fenced context never starts, leaves its wait for the writer only to stop, offers no
-  // read that was not already offered, and marks no entry valid
+  // A load of a fenced context never starts, leaves its wait for the writer only to stop, and offers
+  // no read that was not already offered
   logic rd_held;
 
   always_ff @(posedge clk) begin
@@ -65,7 +67,13 @@ module ntv_nal_store_check (
 
   a_fence_no_load :
   assert property (@(posedge clk) disable iff (!rst_n)
-    act_fenced |-> !ld_start && !(ld_run && rd_valid && !rd_held) && !(ld_run && ld_last));
+    act_fenced |-> !ld_start && !(ld_run && rd_valid && !rd_held));
+
+  // The last response of a fenced load can still arrive, but it marks no entry valid
+  a_fence_no_mark :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    act_fenced && ld_run && ld_last |=> ((sps_valid & ~$past(sps_valid)) == '0) &&
+      ((pps_valid & ~$past(pps_valid)) == '0));
 
   a_fence_load_stops :
   assert property (@(posedge clk) disable iff (!rst_n) act_fenced && ld_wait |=> !ld_run);
@@ -96,6 +104,8 @@ bind ntv_nal_store ntv_nal_store_check u_store_check (
     .ld_wait(ld_state == LD_WAIT),
     .ld_run(ld_state == LD_RUN),
     .ld_last(ld_last),
+    .sps_valid(sps_valid),
+    .pps_valid(pps_valid),
     .rd_valid(ps_rd.req_valid),
     .rd_ready(ps_rd.req_ready),
     .wr_valid(ps_wr.req_valid),
