@@ -604,39 +604,17 @@ bitstream reads, parameter set store reads and intermediate buffer writes of
 context 1 were issued between the first error and the next command, which
 shows whether work of the failing command went on during the fence.
 
-Each case was run on this tree, where ``ntv_nal`` does not yet finish the work
-of a fenced context before it reports the fence done (see the known issues),
-on seed 31 and on seeds 1 to 16:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 28 72
-
-   * - Case
-     - Result
-   * - ``top.fence_ps_write_error``
-     - Failed on seed 31 (rounds 4 and 8) and on 11 of the 16 seeds (1, 2,
-       5, 6, 8, 9, 10, 12, 14, 15, 16). In each failing round SPS 5 record
-       writes of the failing command were issued after the restart DECODE
-       had read its bitstream, were answered SLVERR and fenced context 1 a
-       second time, so the restart DECODE ended ABORTED and its picture was
-       not output. ``a_fence_final`` of ``ntv_host_check`` fired too.
-   * - ``top.fence_ps_write_plain``
-     - Passed on seed 31 and on all 16 seeds, so without the SEI no round
-       reached a record write after the fence.
-   * - ``top.fence_ps_only``
-     - Failed on seed 31 (rounds 3 and 6) and on 12 of the 16 seeds (2 to 9,
-       11, 12, 13, 16), in the same way. On seed 31 the bus checker also
-       found an SPS 5 record write still outstanding when the restart DECODE
-       read its bitstream.
-   * - ``top.fence_slice_header``, ``top.fence_lookahead_wait``,
-       ``top.fence_ps_load_wait``
-     - Passed on seed 31 and on all 16 seeds. These cases aim at the other
-       windows of the same fault, but the ports do not show whether a round
-       opened its window, and no round of them has shown a late transaction
-       or a second fence. Bitstream and parameter set store reads of
-       context 1 went on after the first error in every round (2 to 17 per
-       round on seed 31), all of them before the next command started.
+``make test-top-fence-seeds`` on commit ``5b6928d`` passed every run: the six
+fence round cases on seeds 1 to 16 (96 runs, 768 rounds) and the two cases
+whose last transaction fails on seeds 1 to 12. Every round fenced context 1
+exactly once, and every DECODE written during a fence ended OK with its
+picture equal to ffmpeg and the model. The runs of ``top.fence_ps_load_wait``
+come from the testbench of that commit, and the other cases from the one
+before it, which differs only in the assertions of ``ntv_nal_store_check``.
+Between the first error and the next command the ports show 0 to 11
+bitstream and parameter set store reads of context 1 per round, and
+intermediate buffer writes of context 1 in about half of the rounds, all of
+them answered before the next command started.
 
 Enable drain
 ~~~~~~~~~~~~
