@@ -1431,19 +1431,16 @@ Results
        are in the failing cases).
      - ``make test-damage``
 
-   * - The 44 cases of ``make damage-bus-region`` on the RTL of commit
-       ``a081b33``, two workers, in 15 minutes
-     - 43 cases pass. ``damage.region_dma_read_slverr_qcif_cabac_ipb_direct_s4``
-       failed because the region started after the old streams had been read,
-       so nothing failed. The stream region now starts without the delay of
-       the late seeds, and that case passes when run alone. In every case the
-       context is fenced once, no burst of the context is outstanding at the
-       fence end or issued after it, and the new DECODE ends OK with every
-       picture equal to the model's. The known ``ntv_nal`` fence windows were
-       not reached.
+   * - The 44 cases of ``make damage-bus-region`` on commit ``5b6928d``, two
+       workers beside other runs, in 18 minutes
+     - 44 cases pass. In every case the context is fenced once, no burst of
+       the context is outstanding at the fence end or issued after it, and
+       the new DECODE ends OK with every picture equal to the model's. 922 of
+       922 clean slices match ffmpeg and 922 of 922 output pictures equal the
+       model.
      - ``make damage-bus-region``
    * - The 55 cases of ``make test-damage`` with the three region cases, on
-       the RTL of commit ``a081b33``, two workers
+       commit ``0974795`` (``.ci/run``)
      - 55 cases pass. Every job retires, no write leaves its buffers, 557 of
        557 clean slices match ffmpeg, and 379 of 379 output pictures equal the
        model.

@@ -129,6 +129,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, every residual block one chained request with its coded_block_flag) | QCIF intra QP 16: 407.0 cycles per macroblock (358.7 residual, 48.3 other), 1.99 residual bins per cycle; 1080p P and B pictures: 33.4 (10.5 residual, 22.9 other) and 40.0 (20.5 residual, 19.5 other) cycles per macroblock, 1.84 and 1.93 residual bins per cycle over all slices | `make perf-mbsyn` |
 | Damaged streams | on commit `5705515` (before the `ntv_refc` flush change and the strengthened request assertions of this tree), all 2,000 progressive and 170 interlaced streams in one run: every job retired, no write outside its buffers, 18,531 of 18,531 clean slices and 302 of 302 intact interlaced pictures equal to ffmpeg, 11,989 of 11,989 output pictures equal to the model; four streams differ from the model in one conceal-run record each (known issues) | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases on commit `5b6928d` (the RTL of this tree) (410 of 410 clean slices, 472 of 472 pictures equal to the model), every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
+| A memory region that fails on each of twelve memory clients of a decoding context, with a DECODE written during the fence | 44 of 44 cases on commit `5b6928d`: the context is fenced once, no burst of it is outstanding at the fence end or issued after it, the DECODE written during the fence ends OK, 922 of 922 clean slices equal to ffmpeg and 922 of 922 pictures equal to the model | `make damage-bus-region` |
 | Sixteen contexts open at once (CAVLC and CABAC, frame, PAFF and MBAFF, B pyramid, weights, monochrome), DECODE commands interleaved one access unit at a time, FLUSH and CLOSE in flight, one context reopened, one fenced by a bus error and one by the back end watchdog, both rings run full | 66 pictures equal to ffmpeg and the model, PIC and DONE in order per context, every command retired once, no write outside its job's buffers (`top.multi16`); 151 pictures in the long case | `make test-top`, `make test-top-plan-long` |
 | Clearing CTRL.ENABLE in mid picture with three contexts decoding, and the fatal errors | the fetched commands retire, nothing is fetched or written after STATUS.IDLE, decoding resumes from CMD_HEAD (`top.drain`); after a command read or completion write error the block drains to IDLE with CMD_HEAD on the failing entry and recovers after reset (`top.fatal_cmd`, `top.fatal_cpl`) | `make test-top` |
 | Four 1920x1088 target streams as four contexts, one access unit of each in turn | 93.5 cycles per macroblock for the whole decoder and 1.36 prediction read bytes per sample used over the first eight of 36 pictures, capped at 6,000,000 cycles, so no picture was compared | `make perf-contexts` |
@@ -137,11 +138,11 @@ Every figure below names the make target that measured it. The targets of the re
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
-| `.ci/run` on a clean clone, cold compiler cache, empty `HOME` | 738 s on 8 cores of an otherwise idle machine (commit `dcc550c`; test 573 s, elab 83 s, formal 83 s, mutants 147 s, 3,008 s of processor time) and 1,862 s pinned to two cores (`taskset -c 0,1`, same commit), within the limits of 15 and 60 minutes. On commit `eba9964`, which adds the six fence round cases, 1,093 s on 8 cores while `make damage` and `make test-top-fence-seeds` used six of them (test 895 s), not an idle figure; its two-core time is not measured | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, cold compiler cache, empty `HOME` | 738 s on 8 cores of an otherwise idle machine (commit `dcc550c`; test 573 s, elab 83 s, formal 83 s, mutants 147 s, 3,008 s of processor time) and 1,862 s pinned to two cores (`taskset -c 0,1`, same commit), within the limits of 15 and 60 minutes. On commit `0974795`, which adds the six fence round cases, 977 s on 8 cores while `make damage` and `make damage-bus-region` used six of them (test 808 s), not an idle figure; its two-core time is not measured | `.ci/run` (`make ci`) |
 | Planted faults | 75 rows, at least five in every unit (control, arithmetic, boundary, error path and field or parity choice where the unit has one), every row run: 69 killed by their unit's own tests, M66, M70 and M72 proved equivalent (M66 with the Yosys equiv passes, M70 and M72 with eqy), M50 and M65 waived, and M62 a survivor that fails `make mutants-all` (see the known issues); the fixed CI sample of 30 rows covers all 13 units and was killed 30 of 30, in 2,453 s of processor time before the unit testbenches compiled each generated file alone | `make mutants`, `make mutants-all`, `make mutants-eqy` |
 | Synthesis at 320 MHz, both corners, reset timed | each unit timed on its own netlist before placement with the reset tree rebuilt, on the RTL of commit `1faa3cc` (before this tree's changes to `ntv_bectl`, `ntv_dbf`, `ntv_dpb`, `ntv_mbsyn` and `ntv_host`): `ntv_cabac` +128.8 ps, `ntv_bectl` +903.9 ps, `ntv_refc` +664.2 ps, `ntv_mvp` +699.3 ps, `ntv_mem` +692.1 ps, `ntv_host` +940.0 ps, `ntv_intra` +583.6 ps, `ntv_nal` +604.6 ps, and `ntv_mbsyn` -36.7 ps (port feedthrough), hold -2.0 ps in `ntv_refc` and -1.3 ps in `ntv_intra` with ideal clocks; every path from `rst_n` meets with at least +523.3 ps of setup and +178.8 ps of hold; the top timed with the models of these nine units misses by 109.8 ps across units (`req_field` of `ntv_mbsyn` into `ntv_cabac`); `ntv_dpb`, `ntv_inter`, `ntv_itq` and `ntv_dbf` have no figure with the reset timed, so the whole design has none; see `doc/synthesis.rst` and the known issues | `make synth-<unit> SYN_QUICK=1`, `make synth-top-report` |
 | Line and branch coverage per unit, covergroups and cover points: the unit tests, 28 top-level stream cases and 25 damaged streams | 97.9% of lines and 96.0% of branches over the RTL, every unit at 90% or more of both (lowest `ntv_nal` 95.0% of lines, `ntv_host` 91.5% of branches); 26 of 26 cover points; 400 of 707 covergroup bins, every empty bin with its reason; about 95 minutes on the loaded machine, with `test-mbsyn-long` and the report run by hand after the run script stopped (see the verification guide) | `make coverage` |
-| Proofs | 21 of 21 pass on commit `eba9964` (`.ci/run`): the two-bin CABAC step (unbounded), `ntv_mem_stat` keeping a context and a job busy until their error reports have gone out and while a client offers a request of them (unbounded), the ring writer never overwriting an unread word nor writing outside the ring (unbounded, by k-induction), `ntv_fifo` order at depths 1 to 5 (unbounded), and the one-port rules of the RAMs of `ntv_itq`, `ntv_intra`, `ntv_mvp`, `ntv_mbsyn`, the `ntv_dbf` line buffer and reconstruction banks and the `ntv_nal` POC offsets (unbounded; three of them assume a rule of the neighbouring logic that is asserted there in simulation), with covers and the same properties in Verilator | `make formal` |
+| Proofs | 21 of 21 pass on commit `0974795` (`.ci/run`): the two-bin CABAC step (unbounded), `ntv_mem_stat` keeping a context and a job busy until their error reports have gone out and while a client offers a request of them (unbounded), the ring writer never overwriting an unread word nor writing outside the ring (unbounded, by k-induction), `ntv_fifo` order at depths 1 to 5 (unbounded), and the one-port rules of the RAMs of `ntv_itq`, `ntv_intra`, `ntv_mvp`, `ntv_mbsyn`, the `ntv_dbf` line buffer and reconstruction banks and the `ntv_nal` POC offsets (unbounded; three of them assume a rule of the neighbouring logic that is asserted there in simulation), with covers and the same properties in Verilator | `make formal` |
 | Memory macros in the design | 62 by `make macros` before the `ntv_itq` block store, which adds one by the wrapper rule (not run again) | `make macros` |
 
 Per-stage cycle counts are in `doc/backend.rst`, `doc/pixel.rst`, `doc/mbsyn.rst` and `doc/cabac.rst`, each with the test that measured it.
