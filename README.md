@@ -127,7 +127,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Front end on the 1920x1088 intra QP 16 CABAC stream (161 bits per macroblock) | 1.84 residual bins per cycle at the ports of `ntv_cabac`; the whole decoder takes 166.9 cycles per macroblock over the stream (170.5 and 163.3 on its two pictures), limited by the front end | `make perf` |
 | Whole decoder on `perf_1080_rate`, 1920x1088 High CABAC at the level 5.2 bit rate (144 bits per macroblock) | 159.5 cycles per macroblock over the stream; 428.6 on the I picture and 224.1 and 198.5 on the P pictures, where the front end limits, and 90.9 to 112.8 on the B pictures; 1.57 prediction read bytes per sample used | `make perf` |
 | Front end alone (`ntv_mbsyn` and `ntv_cabac`, no stalls, every residual block one chained request with its coded_block_flag) | QCIF intra QP 16: 407.0 cycles per macroblock (358.7 residual, 48.3 other), 1.99 residual bins per cycle; 1080p P and B pictures: 33.4 (10.5 residual, 22.9 other) and 40.0 (20.5 residual, 19.5 other) cycles per macroblock, 1.84 and 1.93 residual bins per cycle over all slices | `make perf-mbsyn` |
-| Damaged streams | on commit `5705515` (before the `ntv_refc` flush change and the strengthened request assertions of this tree), all 2,000 progressive and 170 interlaced streams in one run: every job retired, no write outside its buffers, 18,531 of 18,531 clean slices and 302 of 302 intact interlaced pictures equal to ffmpeg, 11,989 of 11,989 output pictures equal to the model; four streams differ from the model in one conceal-run record each (known issues) | `make damage` |
+| Damaged streams | on commit `3a673bf` (the RTL of this tree; later commits change one checker, tests and documents), all 2,000 progressive and 170 interlaced streams in one run: every job retired, no write outside its buffers, 18,531 of 18,531 clean slices and 302 of 302 intact interlaced pictures equal to ffmpeg, 11,989 of 11,989 output pictures equal to the model; four streams differ from the model in one conceal-run record each (known issues) | `make damage` |
 | Error responses on every memory client of one of three decoding contexts, and the back end watchdog | every case ends BUS_ERROR or TIMEOUT with only its context reset, and the other contexts match ffmpeg: 22 of 22 cases on commit `5b6928d` (the RTL of this tree) (410 of 410 clean slices, 472 of 472 pictures equal to the model), every client with SLVERR and DECERR and the watchdog, with the two-entry picture queue | `make damage-bus`, `make test-damage` |
 | A memory region that fails on each of twelve memory clients of a decoding context, with a DECODE written during the fence | 44 of 44 cases on commit `5b6928d`: the context is fenced once, no burst of it is outstanding at the fence end or issued after it, the DECODE written during the fence ends OK, 922 of 922 clean slices equal to ffmpeg and 922 of 922 pictures equal to the model | `make damage-bus-region` |
 | Sixteen contexts open at once (CAVLC and CABAC, frame, PAFF and MBAFF, B pyramid, weights, monochrome), DECODE commands interleaved one access unit at a time, FLUSH and CLOSE in flight, one context reopened, one fenced by a bus error and one by the back end watchdog, both rings run full | 66 pictures equal to ffmpeg and the model, PIC and DONE in order per context, every command retired once, no write outside its job's buffers (`top.multi16`); 151 pictures in the long case | `make test-top`, `make test-top-plan-long` |
