@@ -4,7 +4,8 @@ MBSYN_TEST_STREAMS := qcif_cbp_ip gray_crop_high qcif_main_refs_b qcif_high_caba
 	qcif_high_cavlc_qp6 qcif_cavlc_direct_temporal qcif_cabac_direct_spatial \
 	written_cabac_pcm written_cabac_escape written_fields wide_4096_cabac \
 	mbaff_cabac_ip mbaff_cavlc_ip written_mvd_vertical_cavlc written_mvd_vertical_cabac \
-	written_mvd_horizontal_cavlc written_mvd_horizontal_cabac
+	written_mvd_horizontal_cavlc written_mvd_horizontal_cabac mbaff_field_8x8_cavlc \
+	mbaff_field_8x8_cabac
 
 TESTS += test-mbsyn
 .PHONY: test-mbsyn

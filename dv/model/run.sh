@@ -154,6 +154,8 @@ streams=(
   written_mvd_vertical_cabac
   written_mvd_horizontal_cavlc
   written_mvd_horizontal_cabac
+  mbaff_field_8x8_cavlc
+  mbaff_field_8x8_cabac
 )
 
 for stream in "${streams[@]}"; do

@@ -227,6 +227,18 @@ encode mbaff_cabac_slices "$mix" 6 \
 encode mbaff_cavlc_slices "$mix" 6 \
   "keyint=30:ref=2:qp=27:interlaced=1:bframes=1:slices=4:cabac=0:weightp=0" -profile:v main
 
+# MBAFF field pairs with 8x8 transforms in CAVLC and CABAC: lines of the left two thirds
+# alternate by 96, so x264 codes the pairs as fields, and noise at QP 4 gives a coefficient at
+# every index of the 8x8 field scan
+noise8="nullsrc=s=96x64:r=25,geq=lum='if(lt(X\\,64)\\,128+48*(2*mod(Y\\,2)-1)\\,128)+64*(random(1)-0.5)'"
+noise8="$noise8:cb='128+32*(random(1)-0.5)':cr='128+32*(random(2)-0.5)'"
+for coding in cavlc cabac; do
+  entropy="cabac=0"
+  [ "$coding" = cabac ] && entropy="cabac=1"
+  encode "mbaff_field_8x8_$coding" "$noise8" 3 \
+    "keyint=30:ref=1:qp=4:bframes=0:8x8dct=1:interlaced=1:weightp=0:$entropy" -profile:v high
+done
+
 # MBAFF corner cases: field pairs along every picture edge, and a picture one pair row high
 encode mbaff_edges "$edges" 6 \
   "keyint=30:ref=2:qp=28:interlaced=1:bframes=1:weightp=0" -profile:v main

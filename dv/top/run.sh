@@ -91,6 +91,8 @@ else
     "top.mvd_vertical_cabac written_mvd_vertical_cabac 42 +test=stream"
     "top.mvd_horizontal_cavlc written_mvd_horizontal_cavlc 43 +test=stream"
     "top.mvd_horizontal_cabac written_mvd_horizontal_cabac 44 +test=stream"
+    "top.field_8x8_cavlc mbaff_field_8x8_cavlc 45 +test=stream"
+    "top.field_8x8_cabac mbaff_field_8x8_cabac 46 +test=stream"
   )
 fi
 

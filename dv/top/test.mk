@@ -15,7 +15,7 @@ TOP_GROUP_2 := top.cavlc_direct_spatial top.ring_wrap_direct top.cabac_direct_te
 	top.cavlc_weight_p top.cabac_weight_implicit top.weight_b_explicit
 TOP_GROUP_3 := top.wide_4096 top.cabac_pcm_edges top.cabac_escape top.cabac_escape_beyond \
 	top.cabac_init top.mvd_vertical_cavlc top.mvd_vertical_cabac top.mvd_horizontal_cavlc \
-	top.mvd_horizontal_cabac
+	top.mvd_horizontal_cabac top.field_8x8_cavlc top.field_8x8_cabac
 
 # Multi-context plans of dv/top/plan.py in two more groups: sixteen contexts, fences, the enable
 # drain, fatal errors, the front end watchdog, ring record errors at a picture start and fences
