@@ -135,6 +135,8 @@ Weaknesses
      - The 1080p streams use synthetic content only (ffmpeg test sources). x264 turns weighted prediction off for ``perf_1080_mbaff``.
    * - Field streams checked against the model only
      - ffmpeg pairs a field with MMCO 5 with the open first field and drops unpaired fields, so ``written_field_mmco5_second`` and ``written_unpaired_field`` are compared with the model only.
+   * - Residual blocks in field pictures
+     - No stream of ``dv/tests/cases`` codes a residual block in a field picture, because x264 emits no field pictures and the written field streams hold only I_PCM and residual-free inter macroblocks. The field scans, and the field-coded CABAC contexts of the significance map, are reached only through MBAFF field macroblocks. A fault in the field picture term of the scan choice (``field_coded`` in ``ntv_mbsyn_mbctl``) is therefore not shown by any coefficient. This was found by counting, with the reference model, the scan indices that hold a nonzero level in the streams of ``make ci``, and by reading the RTL. No planted fault has been run on that term. The same count found that no stream of ``make ci`` holds a CABAC Intra16x16 AC block in a field macroblock, and only one stream of ``make test-top`` a CABAC Intra16x16 DC block in one (levels at indices 0 and 2), so the field-coded CABAC contexts of these two block categories are not shown either. ``ntv_mbsyn`` takes the 4x4 scan positions from one table for every block category, which other streams cover. The cases of ``make test-top`` also hold no nonzero level at indices 53 and 56 of the 8x8 zig-zag scan in CABAC, which ``make test-mbsyn`` covers.
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
    * - Fenced slice records in ``ntv_mbsyn``
@@ -186,7 +188,7 @@ Weaknesses
    * - Covergroups of the test plan
      - 400 of the 707 bins are hit, and every empty bin has a reason in ``dv/cov/bin_reasons.tsv`` (see Covergroups in the verification guide). Most empty bins are kinds that no stream of ``dv/tests/cases`` holds: field pictures with CABAC or with anything but I_PCM and 16x16 inter macroblocks, B sub-macroblocks below 8x8, P sub-macroblocks below 8x8 in MBAFF frames, I_PCM in CABAC B slices and MBAFF P slices, explicit B weights with CABAC or in MBAFF frames, list 1 indices above 1 with CABAC or in MBAFF frames, and some 8x8 intra modes in MBAFF frames. New streams are needed for them. ``cg_slice_error`` recorded no sample, because no slice header of the 25 damaged streams of the set was refused, so its sampling has not been shown. Twelve macroblock error bins were not reached by those streams, and the watchdog bins need ``top.fe_watchdog``, which is not in the set. The four top-level cases for the field and MBAFF bins (``top.mbaff_cavlc_temporal``, ``top.mbaff_cabac_temporal``, ``top.b_fields``, ``top.unpaired_field``) pass.
    * - Planted fault M62 survives
-     - Every row of ``dv/mutants/mutants.tsv`` has run (see Planted faults in the verification guide). 69 of the 75 rows were killed by their unit's own tests, M69 and M81 (``ntv_itq_core8``, flush of the 8x8 core) by the assertion ``a_core8_dropped``. M66, M70 and M72 survived and are proved equivalent by ``make mutants-eqy``, which the runner also runs for them. M50 (unreachable) and M65 (``ntv_inter``, chroma block row, equivalent by reasoning) are the two waivers of ``waived.txt``, the most the runner accepts. M62 (``ntv_refc_serve``, left clamp at position 0) survived ``make test-refc`` and ``make test-top`` and is neither killed, proved nor waived, so it is a miss against the rule that a survivor gets a new test or a proof. It is equivalent under the rule that a window at or left of the picture starts in block column 0 (``a_left_column``, checked in simulation only). The Yosys equiv passes cannot prove it, because two enabled registers of clamp flags differ between the two designs, and a proof needs a hand-written invariant that ties those flags to the rotation. The equiv passes on ``ntv_inter`` for M65 needed more than 6 GB and were stopped. ``make mutants-all`` fails while M62 survives.
+     - Every row of ``dv/mutants/mutants.tsv`` has run (see Planted faults in the verification guide). 70 of the 76 rows were killed by their unit's own tests, M69 and M81 (``ntv_itq_core8``, flush of the 8x8 core) by the assertion ``a_core8_dropped``. M66, M70 and M72 survived and are proved equivalent by ``make mutants-eqy``, which the runner also runs for them. M50 (unreachable) and M65 (``ntv_inter``, chroma block row, equivalent by reasoning) are the two waivers of ``waived.txt``, the most the runner accepts. M62 (``ntv_refc_serve``, left clamp at position 0) survived ``make test-refc`` and ``make test-top`` and is neither killed, proved nor waived, so it is a miss against the rule that a survivor gets a new test or a proof. It is equivalent under the rule that a window at or left of the picture starts in block column 0 (``a_left_column``, checked in simulation only). The Yosys equiv passes cannot prove it, because two enabled registers of clamp flags differ between the two designs, and a proof needs a hand-written invariant that ties those flags to the rotation. The equiv passes on ``ntv_inter`` for M65 needed more than 6 GB and were stopped. ``make mutants-all`` fails while M62 survives.
    * - Mutant copies and the reference model
      - Each mutant copy now takes the reference model that the runner builds once from the product tree, and every copy shares the product's compiler cache. The model build per copy took 16 s (5 s of processor time) with a warm cache and 46 s (30 s) with an empty one, and now takes none. ``make mutants`` (the CI sample, ``JOBS=3``, empty cache, load average 25 to 31) killed 30 of 30 rows in 1,300 s and 2,453 s of processor time. On two cores the stage runs one row at a time, so it needs about 41 minutes beside the other stages, and a 60-minute ``.ci/run`` on two cores has not been shown with it.
    * - Source lists of the one-port proofs

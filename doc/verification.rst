@@ -261,6 +261,12 @@ Tests
        vertically or -16,290 to 16,288 horizontally (``written_mvd_*``), in
        CAVLC and CABAC. The DONE entry must be OK and every picture must
        equal ffmpeg and the model.
+   * - ``top.field_8x8_cavlc``, ``top.field_8x8_cabac``
+     - MBAFF field pairs with 8x8 transforms at QP 4
+       (``mbaff_field_8x8_*``), in CAVLC and CABAC, where every index of
+       the 8x8 field scan holds a nonzero level in some block. Every ring
+       word, every macroblock before deblocking and every picture must
+       equal the model and ffmpeg.
    * - ``top.cabac_pcm_edges``
      - I_PCM in CABAC I and P slices: three in a row, as the last
        macroblock of every slice, and a slice of a single I_PCM macroblock.
@@ -2320,15 +2326,17 @@ lists where each check runs.
        streams took 341 s of the 383 s of ``test-nal`` (wall time on a
        loaded machine, from the log file times).
    * - ``test-mbsyn``
-     - 21 streams (``MBSYN_TEST_STREAMS`` in ``dv/mbsyn/test.mk``): every
+     - 23 streams (``MBSYN_TEST_STREAMS`` in ``dv/mbsyn/test.mk``): every
        stream that a later case reuses, CAVLC and CABAC I, P and B, 8x8
        transforms with scaling matrices, direct prediction, I_PCM, the
        longest escape, field pictures, the 4096-wide picture, two MBAFF
-       streams and the four ``written_mvd`` streams
-     - ``test-mbsyn-long``: all 64 streams of ``dv/tests/cases``, the five
+       streams, the four ``written_mvd`` streams and the two
+       ``mbaff_field_8x8`` streams, the only ones of ``make ci`` with 8x8
+       transforms in field macroblocks
+     - ``test-mbsyn-long``: all 87 streams of ``dv/tests/cases``, the seven
        1080p ones included
    * - ``test-top``
-     - 25 cases in three groups that run side by side (``test-top-1`` to
+     - 27 cases in three groups that run side by side (``test-top-1`` to
        ``test-top-3``, ``TOP_GROUP_<n>`` in ``dv/top/test.mk``). The cases of
        one stream stay in one group, so that its expected pictures are made
        once. The nineteen multi-context cases run in ``test-top-4`` to
@@ -2644,7 +2652,13 @@ error path, so they hold other kinds instead. Rows whose line is gone leave
 the table (M20, M25, M31, M41, M59 and M71), and a later draw of
 ``draw_mutants.sh --kinds`` brings the unit back to five rows (M79 for
 ``ntv_cabac``, M80 for ``ntv_mvp`` and M81 for ``ntv_itq``). Every unit
-holds at least five rows, 75 in all.
+holds at least five drawn rows.
+
+M82 was not drawn. It changes one entry of the 8x8 field scan table of
+``ntv_mbsyn`` and passed every test of ``make test`` until the two
+``mbaff_field_8x8`` streams were added, and it stays in the table so that
+``make mutants-all`` keeps showing that they catch such a fault. The table
+holds 76 rows.
 
 ``scripts/run_mutants.sh`` runs rows in their own copies of the tree, at
 most ``JOBS`` at a time, for the units in ``dv/mutants/units.txt``. For each
@@ -2725,7 +2739,8 @@ before and then after the test cases that kill them were added, and M39
 ran again after its ``test-mem`` case was added. M62, M65, M69 and M81 ran
 again with the current runner, checkers and waivers, through
 ``MUTANTS="..." scripts/run_mutants.sh`` with ``JOBS`` of 1 or 2, at a load
-average of 5 to 19.
+average of 5 to 19. M82 ran on this tree with ``MUTANTS=M82 JOBS=1
+scripts/run_mutants.sh``.
 
 .. list-table::
    :header-rows: 1
@@ -2751,8 +2766,8 @@ average of 5 to 19.
      - 5
      -
    * - ``ntv_mbsyn``
-     - 7
-     - 7
+     - 8
+     - 8
      -
    * - ``ntv_dpb``
      - 8
@@ -2787,18 +2802,19 @@ average of 5 to 19.
      - 5
      -
    * - All
-     - 75
-     - 69
+     - 76
+     - 70
      - 6
 
 Every killed row was killed by its unit's own tests. On this tree M47, M49,
 M51 to M55, M57, M58, M60, M61, M63, M64, M67, M68, M73 to M75 and M77 to
 M80 were killed at their first run, and M39, M44 and M56 after their new
 cases, each in 12 to 244 s, M76 after its new case in 466 s, and M69 and
-M81 after the assertion ``a_core8_dropped`` was added, in 60 s each. The
-runner found the text of M59 gone, and M71 was found gone by the same rule
-before its turn. The rows that were not killed, and the six that needed a
-new case or assertion, are:
+M81 after the assertion ``a_core8_dropped`` was added, in 60 s each, and
+M82 after its new streams, in 127 s. The runner found the text of M59
+gone, and M71 was found gone by the same rule before its turn. The rows
+that were not killed, and the seven that needed a new case or assertion,
+are:
 
 .. list-table::
    :header-rows: 1
@@ -2826,6 +2842,17 @@ new case or assertion, are:
      - Survived ``test-dbf``, and its ``test-top`` run was stopped with no
        verdict. Killed by ``test-dbf`` case ``dbf_w63_s16`` (pictures 63
        macroblocks wide) in 466 s, where error-map bytes were written twice
+     - Killed
+   * - M82 (``ntv_mbsyn_pkg``, data kind)
+     - Passed the whole of ``make test`` on a copy of commit ``c5eacb2``
+       (14 minutes, ``-j4``), before any stream of it coded an 8x8
+       transform in a field macroblock. Killed by ``test-mbsyn`` case
+       ``mbsyn-mbaff_field_8x8_cavlc-s1`` in 127 s, and it fails
+       ``top.field_8x8_cavlc`` and ``top.field_8x8_cabac`` at the ports
+       (the slot pictures differ from ffmpeg). Each of the other 63
+       entries of the table, changed to the position one lower (position
+       0 to 1), also failed all four ``mbaff_field_8x8`` cases of
+       ``test-mbsyn`` in a run outside the runner on commit ``f059872``
      - Killed
    * - M50 (``ntv_dpb_table``, boundary kind)
      - Survived ``test-dpb`` in the earlier run, and its ``test-top`` run
