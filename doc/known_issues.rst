@@ -136,7 +136,11 @@ Weaknesses
    * - Field streams checked against the model only
      - ffmpeg pairs a field with MMCO 5 with the open first field and drops unpaired fields, so ``written_field_mmco5_second`` and ``written_unpaired_field`` are compared with the model only.
    * - Residual blocks in field pictures
-     - No stream of ``dv/tests/cases`` codes a residual block in a field picture, because x264 emits no field pictures and the written field streams hold only I_PCM and residual-free inter macroblocks. The field scans, and the field-coded CABAC contexts of the significance map, are reached only through MBAFF field macroblocks. A fault in the field picture term of the scan choice (``field_coded`` in ``ntv_mbsyn_mbctl``) is therefore not shown by any coefficient. This was found by counting, with the reference model, the scan indices that hold a nonzero level in the streams of ``make ci``, and by reading the RTL. No planted fault has been run on that term. The same count found that no stream of ``make ci`` holds a CABAC Intra16x16 AC block in a field macroblock, and only one stream of ``make test-top`` a CABAC Intra16x16 DC block in one (levels at indices 0 and 2), so the field-coded CABAC contexts of these two block categories are not shown either. ``ntv_mbsyn`` takes the 4x4 scan positions from one table for every block category, which other streams cover. The cases of ``make test-top`` also hold no nonzero level at indices 53 and 56 of the 8x8 zig-zag scan in CABAC, which ``make test-mbsyn`` covers.
+     - No stream of ``dv/tests/cases`` codes a residual block in a field picture, because x264 emits no field pictures and the written field streams hold only I_PCM and residual-free inter macroblocks. The field scans and the field-coded CABAC contexts of the significance map are reached only through MBAFF field macroblocks, so a fault in the field picture term of the scan choice (``field_coded`` in ``ntv_mbsyn_mbctl``) is shown by no coefficient. This was found by counting the nonzero scan indices of every stream in a copy of the reference model with a print added, and by reading the RTL. No planted fault has been run on that term.
+   * - CABAC Intra16x16 blocks in field macroblocks
+     - The streams that ``make test-mbsyn`` and ``make test-top`` feed to the RTL hold no CABAC Intra16x16 AC block in a field macroblock and one CABAC Intra16x16 DC block (levels at indices 0 and 2), so the field-coded CABAC contexts of these two block categories are not shown there. ``mbaff_implicit_fade``, ``mbaff_edges`` and ``mbaff_one_pair_row`` hold such blocks, but they reach the RTL only in ``make long``. The 4x4 scan positions come from one table for every block category, which other streams cover. Found by the same count.
+   * - 8x8 zig-zag indices 53 and 56 in ``make test-top``
+     - No case of ``make test-top`` holds a nonzero level at indices 53 and 56 of the 8x8 zig-zag scan in CABAC. ``make test-mbsyn`` covers all 64. Found by the same count.
    * - ``written_cache_set`` and ``written_weight_b``
      - ffmpeg warns "too many slices" on both. Its output still equals the model's.
    * - Fenced slice records in ``ntv_mbsyn``

@@ -254,7 +254,7 @@ The MBAFF streams come from x264's interlaced mode, which chooses field or frame
    * - ``mbaff_one_pair_row``
      - A 176x32 picture, one pair row high, mostly field pairs, with B pictures
    * - ``mbaff_field_8x8_cavlc``, ``mbaff_field_8x8_cabac``
-     - High, 96x64, an I and two P pictures at QP 4 with 8x8 transforms. The lines of the left two thirds alternate by 96 under noise, and x264 codes every pair of both streams as fields. Each of the 64 indices of the 8x8 field scan holds a nonzero level in some block of each stream.
+     - High, 96x64, three intra pictures at QP 4 with 8x8 transforms. The lines of the left two thirds alternate by 96 under noise, and x264 codes every pair of both streams as fields. Each of the 64 indices of the 8x8 field scan holds a nonzero level in some block of each stream.
 
 x264 emits little reference marking syntax, so the model carries a small stream writer, ``dv/model/stream_writer.cpp``, which ``make_streams.sh`` also runs. Most of its QCIF streams mix rows of I_PCM macroblocks, whose samples differ from picture to picture, with P_L0_16x16 macroblocks that spread over every list entry, so that a wrong reference shows in the pixels.
 

@@ -262,11 +262,10 @@ Tests
        CAVLC and CABAC. The DONE entry must be OK and every picture must
        equal ffmpeg and the model.
    * - ``top.field_8x8_cavlc``, ``top.field_8x8_cabac``
-     - MBAFF field pairs with 8x8 transforms at QP 4
+     - Intra MBAFF field pairs with 8x8 transforms at QP 4
        (``mbaff_field_8x8_*``), in CAVLC and CABAC, where every index of
-       the 8x8 field scan holds a nonzero level in some block. Every ring
-       word, every macroblock before deblocking and every picture must
-       equal the model and ffmpeg.
+       the 8x8 field scan holds a nonzero level in some block, with every
+       comparison point above.
    * - ``top.cabac_pcm_edges``
      - I_PCM in CABAC I and P slices: three in a row, as the last
        macroblock of every slice, and a slice of a single I_PCM macroblock.
@@ -886,8 +885,8 @@ parameter sets and start codes included. Even rounds use
 truncates or drops slice NAL units. The case of stream n is named
 ``damage.<clean stream>.<noise or mixed><r>``.
 
-The interlaced sources are the 13 MBAFF streams of ``dv/tests/cases``
-(``mbaff_*``) and four field picture streams of the stream writer
+The interlaced sources are 13 of the 15 MBAFF streams of ``dv/tests/cases``
+(every ``mbaff_*`` stream but the two ``mbaff_field_8x8`` ones) and four field picture streams of the stream writer
 (``written_fields``, ``written_b_fields``, ``written_field_marking`` and
 ``written_paff_mixed``). Interlaced stream n is source n mod 17, damaged in
 round n div 17 + 1 in the same way. Slices of field pictures and MBAFF pairs do
@@ -2331,8 +2330,8 @@ lists where each check runs.
        transforms with scaling matrices, direct prediction, I_PCM, the
        longest escape, field pictures, the 4096-wide picture, two MBAFF
        streams, the four ``written_mvd`` streams and the two
-       ``mbaff_field_8x8`` streams, the only ones of ``make ci`` with 8x8
-       transforms in field macroblocks
+       ``mbaff_field_8x8`` streams, the only streams of ``test-mbsyn`` and
+       ``test-top`` with 8x8 transforms in field macroblocks
      - ``test-mbsyn-long``: all 87 streams of ``dv/tests/cases``, the seven
        1080p ones included
    * - ``test-top``
@@ -2369,7 +2368,7 @@ lists where each check runs.
 
 Every planted fault keeps its make target, so a fault that a moved case used
 to catch must still be caught by what is left. ``make test-top`` runs the
-five groups one after another when make runs without ``-j``, as it does for
+six groups one after another when make runs without ``-j``, as it does for
 a mutant.
 
 Run time
@@ -2655,10 +2654,10 @@ the table (M20, M25, M31, M41, M59 and M71), and a later draw of
 holds at least five drawn rows.
 
 M82 was not drawn. It changes one entry of the 8x8 field scan table of
-``ntv_mbsyn`` and passed every test of ``make test`` until the two
-``mbaff_field_8x8`` streams were added, and it stays in the table so that
-``make mutants-all`` keeps showing that they catch such a fault. The table
-holds 76 rows.
+``ntv_mbsyn``, which only the two ``mbaff_field_8x8`` streams show among
+the streams of ``make test`` that reach the RTL, and it stays in the table
+so that ``make mutants-all`` keeps checking that they do. The table holds
+76 rows.
 
 ``scripts/run_mutants.sh`` runs rows in their own copies of the tree, at
 most ``JOBS`` at a time, for the units in ``dv/mutants/units.txt``. For each
@@ -2845,14 +2844,17 @@ are:
      - Killed
    * - M82 (``ntv_mbsyn_pkg``, data kind)
      - Passed the whole of ``make test`` on a copy of commit ``c5eacb2``
-       (14 minutes, ``-j4``), before any stream of it coded an 8x8
-       transform in a field macroblock. Killed by ``test-mbsyn`` case
-       ``mbsyn-mbaff_field_8x8_cavlc-s1`` in 127 s, and it fails
-       ``top.field_8x8_cavlc`` and ``top.field_8x8_cabac`` at the ports
-       (the slot pictures differ from ffmpeg). Each of the other 63
-       entries of the table, changed to the position one lower (position
-       0 to 1), also failed all four ``mbaff_field_8x8`` cases of
-       ``test-mbsyn`` in a run outside the runner on commit ``f059872``
+       (14 minutes, ``-j4``), where no stream of ``test-mbsyn`` or
+       ``test-top`` coded an 8x8 transform in a field macroblock. Killed
+       by ``test-mbsyn`` case ``mbsyn-mbaff_field_8x8_cavlc-s1`` in 127 s.
+       On a copy of commit ``f059872`` with the fault, ``make test-top-3
+       TOP_GROUP_3="top.field_8x8_cavlc top.field_8x8_cabac"`` failed both
+       cases at the ports (the slot pictures differ from ffmpeg and the
+       model). In copies of the same commit, each of the other 63 entries
+       of the table was lowered by one (position 0 raised to 1), the
+       ``ntv_mbsyn`` testbench was built, and it failed all four
+       ``mbaff_field_8x8`` cases on the vectors of ``test-mbsyn``, which
+       the unchanged table passed
      - Killed
    * - M50 (``ntv_dpb_table``, boundary kind)
      - Survived ``test-dpb`` in the earlier run, and its ``test-top`` run

@@ -118,7 +118,7 @@ Every figure below names the make target that measured it. The targets of the re
 | what | result | measured by |
 |---|---|---|
 | QCIF CAVLC I and P stream (15 pictures) from the command ring to deblocked, tiled write-back | every ring word, every reconstructed macroblock, all motion and every output picture match the reference model and ffmpeg, also with write responses delayed per AXI ID | `make test-top` |
-| Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture, a ring that wraps, and 96x64 MBAFF field pairs with 8x8 transforms at QP 4 in CAVLC and CABAC | match the reference model and ffmpeg | `make test-top` |
+| Short QCIF streams with spatial and temporal direct, explicit and implicit weights, CABAC corner cases (I_PCM at slice edges, the longest level escape and one beyond, every cabac_init_idc over slice QP 0 to 51), a 4096-wide picture and a ring that wraps, and two 96x64 intra MBAFF streams of field pairs with 8x8 transforms at QP 4 (CAVLC and CABAC) | match the reference model and ffmpeg | `make test-top` |
 | Every clean stream of `dv/tests/cases` through the whole decoder | On an earlier tree (not run again on this one): 62 of 66 streams match the reference model and ffmpeg, every MBAFF, PAFF, mixed PAFF and MBAFF, B, direct, weighted, CABAC corner-case and 4096-wide stream among them; the other four refer to missing pictures on purpose and end CONCEALED as `make test-damage` expects | `make test-top-long` |
 | Back end cycles per macroblock on the QCIF CAVLC I and P stream, with the registered sync pulse | 87.1 between pulses, slowest stage `ntv_dbf` at 90.1 (`top.qcif_ip`); 142.0 and 150.6 with write responses delayed per ID (`top.bdelay`) | `make test-top` |
 | Back end cycles per macroblock, 1920x1088 High CABAC B-pyramid streams at 120 cycles of read latency with random backpressure, every picture of `perf_1080_pan`, `perf_1080_objects`, `perf_1080_fade` and `perf_1080_rotate` run to the end (commit `f96ad63`) | I pictures 90.4 to 91.2, P pictures 89.5 to 90.4, B pictures 88.9 to 90.9; the whole decoder 88.9 to 93.0 per picture and 89.7 to 90.2 over each stream | `make perf` |
@@ -139,7 +139,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
 | `.ci/run` on a clean clone, cold compiler cache, empty `HOME` | 738 s on 8 cores of an otherwise idle machine (commit `dcc550c`; test 573 s, elab 83 s, formal 83 s, mutants 147 s, 3,008 s of processor time) and 1,862 s pinned to two cores (`taskset -c 0,1`, same commit), within the limits of 15 and 60 minutes. On commit `0974795`, which adds the six fence round cases, 977 s on 8 cores while `make damage` and `make damage-bus-region` used six of them (test 808 s), not an idle figure; its two-core time is not measured | `.ci/run` (`make ci`) |
-| Planted faults | 76 rows: 75 drawn, at least five in every unit (control, arithmetic, boundary, error path and field or parity choice where the unit has one), and M82, a wrong entry of the 8x8 field scan that passed `make test` before the `mbaff_field_8x8` streams; every row run: 70 killed by their unit's own tests, M66, M70 and M72 proved equivalent (M66 with the Yosys equiv passes, M70 and M72 with eqy), M50 and M65 waived, and M62 a survivor that fails `make mutants-all` (see the known issues); the fixed CI sample of 30 rows covers all 13 units and was killed 30 of 30, in 2,453 s of processor time before the unit testbenches compiled each generated file alone | `make mutants`, `make mutants-all`, `make mutants-eqy` |
+| Planted faults | 76 rows: 75 drawn, at least five in every unit (control, arithmetic, boundary, error path and field or parity choice where the unit has one), and M82, a wrong entry of the 8x8 field scan, which is not drawn; every row run: 70 killed by their unit's own tests, M66, M70 and M72 proved equivalent (M66 with the Yosys equiv passes, M70 and M72 with eqy), M50 and M65 waived, and M62 a survivor that fails `make mutants-all` (see the known issues); the fixed CI sample of 30 rows covers all 13 units and was killed 30 of 30, in 2,453 s of processor time before the unit testbenches compiled each generated file alone | `make mutants`, `make mutants-all`, `make mutants-eqy` |
 | Synthesis at 320 MHz, both corners, reset timed | each unit timed on its own netlist before placement with the reset tree rebuilt, on the RTL of commit `1faa3cc` (before this tree's changes to `ntv_bectl`, `ntv_dbf`, `ntv_dpb`, `ntv_mbsyn` and `ntv_host`): `ntv_cabac` +128.8 ps, `ntv_bectl` +903.9 ps, `ntv_refc` +664.2 ps, `ntv_mvp` +699.3 ps, `ntv_mem` +692.1 ps, `ntv_host` +940.0 ps, `ntv_intra` +583.6 ps, `ntv_nal` +604.6 ps, and `ntv_mbsyn` -36.7 ps (port feedthrough), hold -2.0 ps in `ntv_refc` and -1.3 ps in `ntv_intra` with ideal clocks; every path from `rst_n` meets with at least +523.3 ps of setup and +178.8 ps of hold; the top timed with the models of these nine units misses by 109.8 ps across units (`req_field` of `ntv_mbsyn` into `ntv_cabac`); `ntv_dpb`, `ntv_inter`, `ntv_itq` and `ntv_dbf` have no figure with the reset timed, so the whole design has none; see `doc/synthesis.rst` and the known issues | `make synth-<unit> SYN_QUICK=1`, `make synth-top-report` |
 | Line and branch coverage per unit, covergroups and cover points: the unit tests, 28 top-level stream cases and 25 damaged streams | 97.9% of lines and 96.0% of branches over the RTL, every unit at 90% or more of both (lowest `ntv_nal` 95.0% of lines, `ntv_host` 91.5% of branches); 26 of 26 cover points; 400 of 707 covergroup bins, every empty bin with its reason; about 95 minutes on the loaded machine, with `test-mbsyn-long` and the report run by hand after the run script stopped (see the verification guide) | `make coverage` |
 | Proofs | 21 of 21 pass on commit `0974795` (`.ci/run`): the two-bin CABAC step (unbounded), `ntv_mem_stat` keeping a context and a job busy until their error reports have gone out and while a client offers a request of them (unbounded), the ring writer never overwriting an unread word nor writing outside the ring (unbounded, by k-induction), `ntv_fifo` order at depths 1 to 5 (unbounded), and the one-port rules of the RAMs of `ntv_itq`, `ntv_intra`, `ntv_mvp`, `ntv_mbsyn`, the `ntv_dbf` line buffer and reconstruction banks and the `ntv_nal` POC offsets (unbounded; three of them assume a rule of the neighbouring logic that is asserted there in simulation), with covers and the same properties in Verilator | `make formal` |
