@@ -2503,6 +2503,13 @@ is faster than the run on ``fdabc72`` was not examined. Pinned to two cores
 1,862 s: lint 15 s, test 1,194 s, mutants 443 s, elab 105 s and formal
 105 s, within the 60-minute limit.
 
+On a clean clone of commit ``3763182``, which has the tests of this tree,
+``.ci/run`` passed in 986 s on 8 cores with little other load: lint 18 s,
+test 791 s (3,269 s of processor time), elab 89 s, formal 89 s and mutants
+177 s, 3,880 s of processor time in all, over the 15-minute limit. Pinned to two cores on a clean clone of commit ``44de9be``, which
+has the same tests, it passed in 2,340 s: lint 20 s, test 1,586 s, mutants
+504 s, elab 122 s and formal 108 s, within the 60-minute limit.
+
 Elaboration checks
 ~~~~~~~~~~~~~~~~~~
 
