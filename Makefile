@@ -57,6 +57,7 @@ lint:
 
 include $(sort $(wildcard dv/*/test.mk))
 include syn/synth.mk
+include syn/pnr.mk
 include syn/elab.mk
 
 # Shared builds: one reference model and one ntv_top testbench for every test that uses them
