@@ -5,9 +5,12 @@ PNR_JOBS ?= 2
 PNR_CORES ?= 4
 PNR_UNITS ?= bectl mem host cabac mbsyn mvp intra nal inter refc itq dbf dpb
 
-# Settings that the layout adds to syn/config.mk, the same for every unit
-# Hold is repaired with 20 ps to spare, because the repair is timed before routing
-PNR_ARGS := HOLD_SLACK_MARGIN=20
+# Settings that the layout adds to syn/config.mk, the same for every unit. Hold is repaired with
+# 20 ps to spare, because the repair is timed before routing. The units have thousands of ports,
+# so pins may sit on every track of the edge. The flow's step reports are left out, because
+# syn/pnr_check.tcl replaces them and they took longer than the steps on large units.
+PNR_ARGS := HOLD_SLACK_MARGIN=20 PLACE_PINS_ARGS="-min_distance 1 -min_distance_in_tracks" \
+	SKIP_REPORT_METRICS=1
 
 .PHONY: pnr pnr-report pnr-unit $(addprefix pnr-,$(SYN_UNITS))
 
@@ -23,7 +26,16 @@ pnr-report:
 	@syn/pnr_report.sh $(PNR_WORK) $(addprefix ntv_,$(PNR_UNITS))
 
 # The netlist comes from make synth, from make synth-<unit> or from a synthesis of the unit in
-# its layout folder, whichever has the key of the current sources
+# its layout folder, whichever has the key of the current sources. The stages run through the
+# flow's do- targets, each only while its database is missing, because the flow's own chain
+# would synthesize the unit again from its sources. A new key or new settings start over.
+PNR_STAGES := 1_synth:1_synth.odb floorplan:2_floorplan.odb place:3_place.odb cts:4_cts.odb \
+	route:5_route.odb
+# The platform keeps its hold buffers out with the other weak cells. Each input that reaches a
+# register directly needs about 190 ps of hold delay at WC, and BUFx2 chains for that could not be
+# placed beside the macros, so the layout takes the platform's list without them.
+pnr_flow = cd $$work && $(call syn_flow,$(1),$(2),WORK_HOME=$$work NUM_CORES=$(PNR_CORES) $(PNR_ARGS)) \
+	DONT_USE_CELLS="$$dont_use"
 pnr_run = \
 	test -d $(FLOW_HOME) || { echo "pnr: FLOW_HOME $(FLOW_HOME) not found"; exit 1; }; \
 	work=$(PNR_WORK)/$(1); \
@@ -31,33 +43,44 @@ pnr_run = \
 	mkdir -p $$work; \
 	rm -f $$work/reports/asap7/$(1)/base/ntv_pnr.rpt; \
 	key=$$(syn/part_key.sh $(1) $(SYN_MOCK) $(SYN_EXTRA_$(patsubst ntv_%,%,$(1)))); \
+	dont_use=$$(syn/pnr_dont_use.sh) || exit 1; \
+	settings="$$key $$(echo '$(PNR_ARGS)' "$$dont_use" | sha256sum | cut -d' ' -f1)"; \
 	netlist=; \
-	for candidate in $(call syn_part_results,$(1)) $(SYN_WORK)/$(1)/results/asap7/$(1)/base $$base; do \
+	for candidate in $(call syn_part_results,$(1)) $(SYN_WORK)/$(1)/results/asap7/$(1)/base \
+			$$work/synth/results/asap7/$(1)/base; do \
 		if test -s $$candidate/1_2_yosys.v && test "$$(cat $$candidate/1_2_yosys.key 2>/dev/null)" = "$$key"; then \
 			netlist=$$candidate/1_2_yosys.v; break; \
 		fi; \
 	done; \
 	if test -z "$$netlist"; then \
-		echo "pnr: $(1) synthesis in $$work"; \
-		rm -rf $$base; \
-		(cd $$work && $(call syn_flow,$(1),$(2),WORK_HOME=$$work $(PNR_ARGS)) synth) \
+		echo "pnr: $(1) synthesis in $$work/synth"; \
+		rm -rf $$work/synth; \
+		mkdir -p $$work/synth; \
+		(cd $$work/synth && $(call syn_flow,$(1),$(2),WORK_HOME=$$work/synth) synth) \
 			>$$work/synth.log 2>&1 || { echo "pnr: $(1) synthesis failed, see $$work/synth.log"; exit 1; }; \
-		echo $$key >$$base/1_2_yosys.key; \
-		netlist=$$base/1_2_yosys.v; \
+		netlist=$$work/synth/results/asap7/$(1)/base/1_2_yosys.v; \
+		echo $$key >$${netlist%.v}.key; \
 	fi; \
-	given=; \
-	if test "$$netlist" != "$$base/1_2_yosys.v"; then \
+	if test "$$(cat $$work/settings 2>/dev/null)" != "$$settings"; then \
 		echo "pnr: $(1) netlist from $$netlist"; \
-		rm -rf $$base; \
-		given="SYNTH_NETLIST_FILES=$$netlist"; \
+		rm -rf $$base $$work/logs $$work/reports $$work/objects; \
+		mkdir -p $$base; \
+		cp -p $$netlist $$base/1_2_yosys.v; \
+		cp -p $(CURDIR)/syn/constraint.sdc $$base/1_2_yosys.sdc; \
+		echo "$$settings" >$$work/settings; \
 	fi; \
 	echo "pnr: $(1) layout in $$work"; \
-	(cd $$work && $(call syn_flow,$(1),$(2),WORK_HOME=$$work NUM_CORES=$(PNR_CORES) $(PNR_ARGS) $$given) route) \
-		>$$work/layout.log 2>&1 || echo "pnr: $(1) layout stopped, see $$work/layout.log"; \
-	test -z "$$given" || echo $$key >$$base/1_2_yosys.key; \
+	for stage in $(PNR_STAGES); do \
+		test -s $$base/$${stage\#*:} && continue; \
+		echo "pnr: $(1) $${stage%%:*}"; \
+		($(call pnr_flow,$(1),$(2)) do-$${stage%%:*}) >>$$work/layout.log 2>&1 || { \
+			echo "pnr: $(1) $${stage%%:*} failed, see $$work/layout.log"; break; }; \
+	done; \
 	echo "pnr: $(1) checks"; \
-	(cd $$work && $(call syn_flow,$(1),$(2),WORK_HOME=$$work NUM_CORES=$(PNR_CORES) $(PNR_ARGS)) run \
-		RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl RUN_LOG_NAME_STEM=ntv_pnr) >$$work/check.log 2>&1 || true; \
+	if test -s $$base/5_route.odb; then \
+		($(call pnr_flow,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
+			RUN_LOG_NAME_STEM=ntv_pnr) >$$work/check.log 2>&1 || true; \
+	fi; \
 	syn/pnr_report.sh $(PNR_WORK) $(1)
 
 $(addprefix pnr-,$(SYN_UNITS)): pnr-%:
