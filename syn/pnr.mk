@@ -1,8 +1,9 @@
 # Layout of every unit on ASAP7 through detailed routing, with the checks of a release
 
 PNR_WORK ?= $(abspath $(BUILD))/pnr
-PNR_JOBS ?= 2
-PNR_CORES ?= 4
+# Detailed routing of one unit can hold most of the machine's memory, so units go one at a time
+PNR_JOBS ?= 1
+PNR_CORES ?= $(shell nproc)
 PNR_UNITS ?= bectl mem host cabac mbsyn mvp intra nal inter refc itq dbf dpb
 
 # Settings that the layout adds to syn/config.mk, the same for every unit. Hold is repaired with
@@ -30,7 +31,8 @@ pnr-report:
 # flow's do- targets, each only while its database is missing, because the flow's own chain
 # would synthesize the unit again from its sources. A new key or new settings start over.
 PNR_STAGES := 1_synth:1_synth.odb floorplan:2_floorplan.odb place:3_place.odb cts:4_cts.odb \
-	route:5_route.odb
+	5_1_grt:5_1_grt.odb 5_2_route:5_2_route.odb 5_3_fillcell:5_3_fillcell.odb \
+	5_route+5_route.sdc:5_route.sdc
 # The platform keeps its hold buffers out with the other weak cells. Each input that reaches a
 # register directly needs about 190 ps of hold delay at WC, and BUFx2 chains for that could not be
 # placed beside the macros, so the layout takes the platform's list without them.
@@ -73,11 +75,12 @@ pnr_run = \
 	for stage in $(PNR_STAGES); do \
 		test -s $$base/$${stage\#*:} && continue; \
 		echo "pnr: $(1) $${stage%%:*}"; \
-		($(call pnr_flow,$(1),$(2)) do-$${stage%%:*}) >>$$work/layout.log 2>&1 || { \
+		targets=$$(echo $${stage%%:*} | sed 's/^/do-/; s/+/ do-/g'); \
+		($(call pnr_flow,$(1),$(2)) $$targets) >>$$work/layout.log 2>&1 || { \
 			echo "pnr: $(1) $${stage%%:*} failed, see $$work/layout.log"; break; }; \
 	done; \
 	echo "pnr: $(1) checks"; \
-	if test -s $$base/5_route.odb; then \
+	if test -s $$base/5_route.sdc; then \
 		($(call pnr_flow,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
 			RUN_LOG_NAME_STEM=ntv_pnr) >$$work/check.log 2>&1 || true; \
 	fi; \

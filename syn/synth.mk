@@ -155,10 +155,12 @@ synth-top-report:
 		NTV_PATH_COUNT=$(SYN_PATH_COUNT) NTV_MODELS="$$models" \
 		syn/sta.sh syn/top_timing.tcl $(SYN_TOP)/ntv_top.log; \
 	echo "synth: tree $$(git rev-parse --short HEAD)$$(git diff --quiet HEAD -- rtl syn || echo ' with changes')"; \
+	table=0; \
 	python3 syn/table.py --parts-dir $(SYN_PARTS) --top-dir $(SYN_TOP) $(addprefix ntv_,$(SYN_UNITS)) \
-		| tee $(SYN_TOP)/ntv_table.rpt; \
+		| tee $(SYN_TOP)/ntv_table.rpt || table=1; \
 	syn/stages.sh $(SYN_WORK) $(syn_parts); \
-	test -z "$$missing" || { echo "synth: the table lacks$$missing"; exit 1; }
+	test -z "$$missing" || { echo "synth: the table lacks$$missing"; exit 1; }; \
+	test $$table = 0 || { echo "synth: the whole design misses timing or a report, see the table"; exit 1; }
 
 # Timing of each synthesized part on its own netlist, as the flow's timing script gives it
 synth-parts-report:

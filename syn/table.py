@@ -192,6 +192,12 @@ def main():
           "(unit register paths and top-level paths, WC)")
     print(f"hold_wns_ps {worst_hold if worst_hold is not None else 'none'} "
           "(unit internal paths and top-level paths, BC)")
+    # Fail on a setup miss. Hold before the clock tree is not decided here, because the layout
+    # repairs it and make pnr checks it at both corners.
+    if worst_setup is not None and worst_setup < 0:
+        problems.append(f"setup misses 3.125 ns by {-worst_setup} ps at WC")
+    if worst_setup is None:
+        problems.append("no setup path was timed")
     if problems:
         for problem in problems:
             print(f"table: {problem}")
