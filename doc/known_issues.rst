@@ -12,14 +12,14 @@ Features not built
 
    * - Item
      - Reason and effect
-   * - ``make coverage`` in CI, ``make pnr``
-     - ``make formal`` runs in CI. ``make coverage`` runs outside CI, because its last run took about 95 minutes on the shared machine at a load average of 20 to 31 (see Coverage per unit), and the aim is half an hour on two cores. ``make pnr`` is not set up.
+   * - ``make coverage`` in CI
+     - ``make formal`` runs in CI. ``make coverage`` runs outside CI, because its last run took about 95 minutes on the shared machine at a load average of 20 to 31 (see Coverage per unit), and the aim is half an hour on two cores.
    * - Top-level case for the bin ceiling
      - A legal macroblock reaches at most 46 bins times 384 coefficients (17,664 residual bins), below the 18,432 ceiling, so a stream that crosses it trips the level range check first. Only ``test-cabac`` reaches the ceiling. The front end watchdog is reached at the top level only through a testbench hold on the CABAC request ready (``top.fe_watchdog``), because no legal or damaged stream holds the front end in one macroblock for 65,536 counted cycles (see the verification guide).
    * - Four 1080p contexts (``make perf-contexts``)
      - The target exists and prints its figures, but it has been run only capped at 6,000,000 cycles, which covers eight of the 36 pictures and outputs none, so no picture was compared. The whole decoder's cycles per macroblock over four contexts, the switch gaps and the prediction reads have no figure over whole streams, and the front end switch figure is dominated by waiting for the back end.
    * - Whole-design synthesis
-     - ``make synth`` keys every part by its sources and flow settings, takes a part with a matching key from ``SYN_REUSE``, and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined floorplan, which needs about 17 GB. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. In the run on commit ``6a90150`` (``SYN_QUICK=1``, 9 GB) nine of the thirteen units finished synthesis and got their models (``ntv_host``, ``ntv_mem``, ``ntv_mbsyn``, ``ntv_bectl``, ``ntv_mvp``, ``ntv_cabac``, ``ntv_nal``, ``ntv_refc`` and ``ntv_intra``). ``ntv_dpb`` was killed by the kernel when the machine ran out of memory, and ``ntv_itq``, ``ntv_dbf`` and ``ntv_inter`` were stopped because their RTL had changed meanwhile. So the whole-design table (``make synth-top-report``) covers nine units, with the other four as black boxes, and the pulse copies of ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` are untimed (see the 320 MHz row below for its figures). The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
+     - ``make synth`` synthesizes every unit as a part of the elaborated design and times the top with a scalar port model of each unit (``syn/part_timing.tcl``, ``syn/port_model.py``) in place of the joined netlist, which would need about 17 GB in OpenROAD. OpenSTA ``write_timing_model`` was too slow for the parts (one search per input bit), and a boundary netlist kept most of each unit. The port model is scalar: output times use the SDC's 2 fF load and input margins its ``BUFx2`` drive, and a feedthrough carries the worst delay of any of its inputs. The parts skip the flow's coarse ``check`` passes, so loops and conflicting drivers rest on ``make elab`` and the flow's final ``check``. The run on this tree took 164 minutes on 8 cores shared with other runs. The flop array list of ``synthesis.rst`` comes from elaboration and was not checked against a netlist.
    * - CABAC requests chained across the remaining elements
      - ``ntv_mbsyn`` chains the requests of the intra modes (two flags of 1 in one request), mb_skip_flag into mb_type, mb_type into the intra modes, sub_mb_type and coded_block_pattern, coded_block_pattern into transform_size_8x8_flag and mb_qp_delta, mb_qp_delta into the first residual block (luma 8x8 blocks included), and the residual blocks, each of which is one RESIDUAL request with its coded_block_flag inside (see Request chaining in the macroblock syntax document). Not built: mb_type into ref_idx and ref_idx into mvd (the partition walk skips absent elements and an mvd context depends on the mvd before it), end_of_slice_flag into the next mb_skip_flag or mb_type (the upper neighbor is read at the start of the macroblock), sub_mb_type into ref_idx, an mb_skip_flag of 1 into end_of_slice_flag, mb_skip_flag chains in MBAFF frames. Two prediction modes share a request only after a prev_intra_pred_mode_flag of 1, and not for the last two modes of a macroblock, and a remainder does not share a request with the next mode's flag. These elements cost little on ``intra_qp16``, where residual syntax takes 358.7 of 407.0 cycles per macroblock at 1.99 bins per cycle (``make perf-mbsyn``), close to the two bins per cycle of the engine.
 
@@ -50,9 +50,9 @@ Each target of the requirements with its status and the make target that measure
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on commit ``3a673bf``, which has the RTL of this tree (later commits change the assertions of ``ntv_nal_store_check``, tests and documents), in one run of ``make damage`` with ``DAMAGE_JOBS=4`` beside other runs, in 1 hour 53 minutes. Every job retired and no write left its buffers in all 2,170 streams. 10,011 of 10,011 CAVLC and 8,520 of 8,520 CABAC clean slices and 302 of 302 intact interlaced pictures equal ffmpeg, and 11,989 of 11,989 output pictures equal the model. On commit ``5b6928d`` ``make damage-bus`` passed 22 of 22 and ``make damage-bus-region`` 44 of 44, and ``make test-damage`` passed 55 of 55 in ``.ci/run`` on ``0974795``. The run also counted one stream whose slice records differ from the model's in ``end_mb`` alone, a field that the run does not compare. Its output does not name the stream, and it was not examined. Four streams differ from the model in one conceal-run record each, the same four as in the runs on ``ee3c865`` and ``708427a``: ``qcif_cabac_pyramid_wp.mixed56``, ``mixed68`` and ``mixed136`` and ``qcif_cabac_ip.mixed68``, where the design writes another record at the place of the model's conceal run. Their pictures equal the model's and ffmpeg's. These are streams in which a CABAC slice fails its init while its first request waits, like ``damage.cabac_init_error`` below. They have not been examined further. The differences of the run before on commit ``f96ad63`` were examined stream by stream: six were faults of the model and one of the picture manager notes, all fixed, and five were faults of the design, now fixed and kept as the directed cases ``damage.gap_frame_num_backward``, ``damage.bumping_damaged_nonref``, ``damage.field_substitute_parity``, ``damage.gap_status_intra`` and ``damage.pps_out_of_range`` (see the implementation faults of the design review), together with ``damage.paff_gap_bumping`` for the bumping before gap frames.
    * - 320 MHz in ASAP7
-     - Not shown. Each unit is timed on its own netlist before placement. With the reset timed (scripts of commit ``6d3f66a``, ``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``, before the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host``), ``ntv_cabac`` meets 3.125 ns with +128.8 ps (+749.6 ps between registers, worst path from ``req_block_cat`` into the context RAM write data), ``ntv_bectl`` with +903.9 ps, ``ntv_refc`` +664.2 ps, ``ntv_mvp`` +699.3 ps (with its local step control copy), ``ntv_mem`` +692.1 ps, ``ntv_host`` +940.0 ps, ``ntv_intra`` +583.6 ps and ``ntv_nal`` +604.6 ps, while ``ntv_mbsyn`` misses by 36.7 ps on the feedthrough from ``ctxtab.entry`` through the record address adder to ``rec_wr.req_addr``. Hold at ``BC`` misses by 2.0 ps in ``ntv_refc`` and 1.3 ps in ``ntv_intra`` with ideal clocks. ``make synth-top-report`` on commit ``7f0d767`` with the models of these nine units misses by 109.8 ps across units, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. ``ntv_dbf`` keeps the same copy of its step control and has not been through the flow since commit ``c672dd6``, where it missed by 124 ps from ``sync.step_ctrl``. ``ntv_dpb`` missed by 8,401 ps in its last flow run (commit ``0a58263``, list search). Its list initialization now ranks registered sort keys through a pipeline with one shared set of 32 comparators, and mapped alone with buffering (``make synth-map-ntv_dpb_list``, no wires) its longest path is 2,420 ps, with ``ntv_dpb_scan`` 1,767 ps, ``ntv_dpb_poc`` 2,446 ps and ``ntv_dpb_out`` 776 ps. ``ntv_dpb_mark`` was timed only without buffering (5,105 ps from a high-fanout input) and ``ntv_dpb_table`` was not mapped. ``make synth-dpb SYN_QUICK=1`` on the new RTL was stopped after 83 minutes in Yosys, so ``ntv_dpb`` has no flow figure. The changed ``ntv_itq`` and ``ntv_inter`` have no flow figure (``make synth-itq SYN_QUICK=1`` did not finish on the loaded machine). In the earlier run with the reset cut, ``make synth SYN_QUICK=1`` on commit ``6a90150`` finished ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_mbsyn``, ``ntv_cabac``, ``ntv_mvp``, ``ntv_nal``, ``ntv_refc``, ``ntv_intra`` and the top wiring, and ``make synth-top-report`` times the top with the port models of those nine units and the other four as black boxes. On that RTL (before the CABAC request and step control changes above) the worst cross-unit path misses by 267 ps, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, the next is +0.1 ps (``sync.step_ctrl`` from ``ntv_bectl`` into ``ntv_mvp``), ``ntv_cabac`` alone missed by 116 ps and ``ntv_mvp`` alone by 828 ps from their input ports with the 30 % port budget, and the worst hold slack with ideal clocks is -2.0 ps inside ``ntv_refc`` and -1.6 ps inside ``ntv_intra``, +2.8 ps across units. The nine parts have 1,313,890 cells. Two attempts have been made at the units that missed, and the misses and unmeasured units stand here with their best figures. See ``synthesis.rst``.
-   * - Reset timing of four units, the whole design and after placement
-     - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). With the scripts of commit ``6d3f66a`` (``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``) every path from ``rst_n`` meets 3.125 ns at both corners in ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_cabac``, ``ntv_mbsyn``, ``ntv_mvp``, ``ntv_refc``, ``ntv_intra`` and ``ntv_nal``, with at least +523.3 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``). At the top with the models of those nine units (``make synth-top-report`` on commit ``7f0d767``) the worst reset path has +823.3 ps, and the AXI readies and valids gated with the reset have at least +967.2 ps (``s_axil_wready``). ``ntv_dpb``, ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` have not been run with the reset timed, so their reset paths and the whole design have no figure, and the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host`` have not been through the flow. The figures are before placement with ideal clocks and no wire load on the tree, and ``make pnr`` is not set up, so the reset has not been timed after placement at either corner.
+     - Missed before placement, and not shown after it. ``make synth`` on the RTL of this tree (commit ``580f83a``, see Whole design on this tree in the synthesis guide) synthesized all 13 units and timed the top with their models: the whole design misses by 854.9 ps at ``WC`` on the register path of ``ntv_dpb`` from its context register ``ctx`` through 79 cells to ``u_poc/poc_bottom``, and across units by 147.7 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. Every other unit register path meets (the least margin +82.5 ps in ``ntv_mvp``, +219.8 ps in ``ntv_nal``), and so does every path from ``rst_n``. ``make synth`` fails on this result. After placement the units have no timing figure, because no unit finished ``make pnr`` (see the layout row below).
+   * - Reset timing after placement
+     - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). In ``make synth`` on the RTL of this tree every path from ``rst_n`` meets 3.125 ns at both corners in all 13 units, with at least +446.5 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``), and at the top with +519.2 ps and +195.8 ps. These figures have ideal clocks and no wires. The checks of ``make pnr`` include every path from ``rst_n``, but no unit has finished them (see the layout row below).
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 

@@ -23,7 +23,9 @@ Command                             Result
                                     top-level wiring as parts, timing of each
                                     part with its timing models, and timing of
                                     ``ntv_top`` with the models, with the
-                                    whole-design table
+                                    whole-design table. It fails when a part
+                                    or model is missing or when the whole
+                                    design has negative setup slack at ``WC``.
 ``make synth-top-report``           the top-level timing and the table again,
                                     from the part models in ``$SYN_WORK``
 ``make synth-models``               timing and timing models of every
@@ -534,6 +536,53 @@ the list.
 
 Results
 -------
+
+Whole design on this tree
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make synth`` was run from a clean clone of commit ``580f83a`` (the RTL of
+this tree) on 8 cores beside the layout runs and other builds. It took 164
+minutes: the elaboration, all 14 parts (the longest ``ntv_dbf`` at 50.5
+minutes and ``ntv_dpb`` at 38.1 minutes, peak 3,322 MB), the 13 part timing
+models (up to 1,775 s and 3,283 MB for ``ntv_dbf``) and the top-level timing.
+Slacks are in ps before placement, with ideal clocks. "Register" is the worst
+path between registers of the unit, "alone" adds the port paths with the 30 %
+budgets of the SDC, and hold is at ``BC``.
+
+==========  =========  ======  ======  ==========  ========  =======  ======
+Unit        Cells      Flops   Macros  Area (um2)  Register  Alone    Hold
+==========  =========  ======  ======  ==========  ========  =======  ======
+ntv_host    69,192     11,546  0       9,322       +1,861.8  +888.6   +50.9
+ntv_mem     52,305     7,239   0       6,657       +1,679.6  +640.2   +48.1
+ntv_nal     240,545    31,667  2       33,927      +219.8    +219.8   +31.1
+ntv_cabac   138,043    3,131   1       14,652      +404.8    -31.0    +24.0
+ntv_mbsyn   123,800    11,210  4       23,498      +787.1    +201.9   +1.4
+ntv_dpb     401,170    35,574  2       53,556      -854.9    -854.9   +3.2
+ntv_bectl   34,135     4,910   4       5,390       +1,276.6  +829.7   +7.7
+ntv_mvp     178,726    17,177  6       36,678      +82.5     +82.5    +2.2
+ntv_refc    310,093    35,019  19      62,691      +1,576.6  +857.4   -1.9
+ntv_inter   226,393    19,220  3       29,262      +1,416.1  +574.0   +27.5
+ntv_itq     231,702    18,733  6       37,159      +1,274.3  +600.6   -1.9
+ntv_intra   190,482    24,170  3       32,665      +779.8    +779.8   -1.6
+ntv_dbf     504,338    37,891  13      88,758      +810.0    +810.0   +1.4
+total       2,700,924  257,487 63      434,215
+==========  =========  ======  ======  ==========  ========  =======  ======
+
+The whole design misses setup at ``WC`` by 854.9 ps, on the register path of
+``ntv_dpb`` from its context register ``ctx`` through 79 cells to
+``u_poc/poc_bottom``. At the top with the unit models the worst cross-unit
+path misses by 147.7 ps, from ``cabac.req_field`` of ``ntv_mbsyn`` into
+``ntv_cabac``, and the next one has +33.1 ps (``cabac.req_block_cat``).
+``ntv_cabac`` alone misses by 31.0 ps on its port path from
+``cabac.req_block_cat`` into the write address of its context RAM, which
+the top-level figure of that path replaces. Every path from ``rst_n`` meets
+at both corners, in every unit (at least +446.5 ps of setup, in
+``ntv_mbsyn``, and +178.8 ps of hold) and at the top (+519.2 ps and
++195.8 ps). The sync pulse copies have +2,626.5 ps or more of setup and
++61.2 ps or more of hold at the top. Hold with ideal clocks misses by up to
+1.9 ps inside ``ntv_refc``, ``ntv_itq`` and ``ntv_intra``, which the layout
+repairs, and ``make synth`` fails on this tree. The later subsections give
+earlier runs on older RTL.
 
 Units with the reset timed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -80,9 +80,12 @@ pnr_run = \
 			echo "pnr: $(1) $${stage%%:*} failed, see $$work/layout.log"; break; }; \
 	done; \
 	echo "pnr: $(1) checks"; \
-	if test -s $$base/5_route.sdc; then \
+	stage=; \
+	test -s $$base/5_1_grt.odb && stage=5_1_grt; \
+	test -s $$base/5_route.sdc && stage=5_route; \
+	if test -n "$$stage"; then \
 		($(call pnr_flow,$(1),$(2)) run RUN_SCRIPT=$(CURDIR)/syn/pnr_check.tcl \
-			RUN_LOG_NAME_STEM=ntv_pnr) >$$work/check.log 2>&1 || true; \
+			RUN_LOG_NAME_STEM=ntv_pnr NTV_PNR_STAGE=$$stage) >$$work/check.log 2>&1 || true; \
 	fi; \
 	syn/pnr_report.sh $(PNR_WORK) $(1)
 

@@ -2,7 +2,13 @@
 source $::env(SCRIPTS_DIR)/load.tcl
 set rpt $::env(REPORTS_DIR)/ntv_pnr.rpt
 file delete -force $rpt
-load_design 5_route.odb 5_route.sdc
+# Take the routed design, or the global route of a unit whose detailed route did not finish, so
+# that such a unit still reports its timing
+set stage 5_route
+if { [info exists ::env(NTV_PNR_STAGE)] } {
+  set stage $::env(NTV_PNR_STAGE)
+}
+load_design $stage.odb $stage.sdc
 set_propagated_clock [all_clocks]
 set block [ord::get_db_block]
 
@@ -36,7 +42,9 @@ foreach net [$block getNets] {
 
 # Count the violations that the detailed router left
 set drc_file $::env(REPORTS_DIR)/5_route_drc.rpt
-if { [file exists $drc_file] } {
+if { $stage ne "5_route" } {
+  set drc unrouted
+} elseif { [file exists $drc_file] } {
   set in [open $drc_file r]
   set drc [regexp -all -line {^\s*violation type:} [read $in]]
   close $in
@@ -44,12 +52,18 @@ if { [file exists $drc_file] } {
   set drc missing
 }
 
-# Extract the routed wires and time both corners
-define_process_corner -ext_model_index 0 X
-extract_parasitics -ext_model_file $::env(RCX_RULES)
-set spef $::env(RESULTS_DIR)/ntv_pnr.spef
-write_spef $spef
-read_spef $spef
+# Extract the routed wires and time both corners, or estimate them from the global route
+if { $stage eq "5_route" } {
+  define_process_corner -ext_model_index 0 X
+  extract_parasitics -ext_model_file $::env(RCX_RULES)
+  set spef $::env(RESULTS_DIR)/ntv_pnr.spef
+  write_spef $spef
+  read_spef $spef
+  set parasitics extracted
+} else {
+  estimate_parasitics -global_routing
+  set parasitics global_route
+}
 
 proc worst { delay corner } {
   set paths [find_timing_paths -path_delay $delay -scenes $corner -group_path_count 1]
@@ -63,6 +77,8 @@ proc worst { delay corner } {
 
 set out [open $rpt w]
 puts $out "design $::env(DESIGN_NAME)"
+puts $out "stage $stage"
+puts $out "parasitics $parasitics"
 puts $out "cells $cells"
 puts $out "macros $macros"
 puts $out [format "die_um %.1f %.1f" $die_w $die_h]

@@ -24,6 +24,7 @@ for design in "$@"; do
     reasons="$reasons $1"
   }
   number='^-?[0-9]+(\.[0-9]+)?$'
+  [ "$(field stage)" = 5_route ] || miss "stage=$(field stage)"
   [ "$(field routed)" = 1 ] || miss routed
   [ "$(field unrouted_nets)" = 0 ] || miss unrouted
   [ "$(field drc)" = 0 ] || miss drc
