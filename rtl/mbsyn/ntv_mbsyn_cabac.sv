@@ -315,6 +315,19 @@ module ntv_mbsyn_cabac
     end
   end
 
+  // Drive req_field from a register of its own, a cycle behind the field flag. The flag is set
+  // at least a cycle before the first RESIDUAL request of a macroblock, and the flag itself
+  // fans out across the unit, so it would reach the port late.
+  logic field_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      field_q <= 1'b0;
+    end else begin
+      field_q <= field_pic;
+    end
+  end
+
   // Requests
   assign cabac.mb_start = mb_start;
   assign cabac.cancel = cancel;
@@ -333,7 +346,7 @@ module ntv_mbsyn_cabac
   assign cabac.req_count = (next_req.op == CABAC_UEG_SUFFIX) ? 5'd3 : 5'd1;
   assign cabac.req_block_cat = next_req.cat;
   assign cabac.req_max_coef = cat_max_coef(next_req.cat);
-  assign cabac.req_field = field_pic;
+  assign cabac.req_field = field_q;
   assign cabac.coef_ready = (state == E_COEF) && !coef_hold;
 
   // Coefficients at their scan index; AC blocks start at position 1

@@ -15,7 +15,10 @@ module ntv_mbsyn_cabac_check
     input logic coef_we,
     input logic coef_hold,
     input logic mode_pending,
-    input logic rsp_valid
+    input logic rsp_valid,
+    input logic residual_offered,
+    input logic field,
+    input logic field_q
 );
 
   // An element chained ahead is the one the macroblock layer goes on to ask for. The P and B
@@ -38,6 +41,10 @@ module ntv_mbsyn_cabac_check
   a_pair_alone :
   assert property (@(posedge clk) disable iff (!rst_n) mode_pending |-> !rsp_valid);
 
+  // The registered field flag of a RESIDUAL request equals the flag of its macroblock
+  a_field_settled :
+  assert property (@(posedge clk) disable iff (!rst_n) residual_offered |-> field_q == field);
+
 endmodule
 
 bind ntv_mbsyn_cabac ntv_mbsyn_cabac_check u_cabac_check (
@@ -53,5 +60,8 @@ bind ntv_mbsyn_cabac ntv_mbsyn_cabac_check u_cabac_check (
     .coef_we(coef_we),
     .coef_hold(coef_hold),
     .mode_pending(mode_pending),
-    .rsp_valid(cabac.rsp_valid)
+    .rsp_valid(cabac.rsp_valid),
+    .residual_offered(cabac.req_valid && (cabac.req_op == CABAC_RESIDUAL)),
+    .field(field_pic),
+    .field_q(field_q)
 );

@@ -59,6 +59,14 @@ module ntv_mbsyn_ringwr
     return size & ~32'(RING_WORD_BYTES - 1);
   endfunction
 
+  // Burst address of a ring word
+  function automatic addr_t ring_address(input addr_t ibuf_base, input logic [31:0] offset);
+    addr_t address;
+    address = ibuf_base + addr_t'(IBUF_RING_OFFSET) + addr_t'(offset);
+    address[5:0] = '0;
+    return address;
+  endfunction
+
   function automatic logic [31:0] next_offset(input logic [31:0] offset, input logic [31:0] size);
     logic [31:0] step;
     step = offset + RING_WORD_BYTES;
@@ -100,8 +108,12 @@ module ntv_mbsyn_ringwr
   // Hold one word and pair it with the next when they share a burst
   word_t held;
   logic held_valid;
+  addr_t held_addr;
   logic [31:0] held_size;
+  logic [31:0] held_read;
   logic [31:0] held_free;
+  logic held_load;
+  ctx_t read_ctx;
   logic pair;
   logic space_ok;
   logic beat;
@@ -110,9 +122,8 @@ module ntv_mbsyn_ringwr
   logic issue_done;
   logic drop;
 
-  assign held_size = ring_bytes(ctx_entry[held.ctx].ibuf_bytes);
-  assign held_free = (rd_ptr[held.ctx] > held.offset) ? (rd_ptr[held.ctx] - held.offset) :
-      (held_size - held.offset + rd_ptr[held.ctx]);
+  assign held_free = (held_read > held.offset) ? (held_read - held.offset) :
+      (held_size - held.offset + held_read);
   assign pair = !held.offset[5] && head_valid && (head.ctx == held.ctx) &&
       (head.offset == held.offset + RING_WORD_BYTES) && (held_free > 32'(2 * RING_WORD_BYTES));
   assign space_ok = held_free > 32'(RING_WORD_BYTES);
@@ -136,13 +147,12 @@ module ntv_mbsyn_ringwr
 
   always_comb begin
     req_valid = held_valid && (beat || offered || (space_ok && pending_ready && !drop));
-    req_addr = ctx_entry[held.ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET) + addr_t'(held.offset);
-    req_addr[5:0] = '0;
-    req_ctx = held.ctx;
-    req_job = held.job;
-    req_last = beat;
-    req_data = held.data;
-    req_strb = '1;
+    req_addr  = held_addr;
+    req_ctx   = held.ctx;
+    req_job   = held.job;
+    req_last  = beat;
+    req_data  = held.data;
+    req_strb  = '1;
     if (!beat) begin
       if (held.offset[5]) begin
         req_strb = '0;
@@ -184,10 +194,21 @@ module ntv_mbsyn_ringwr
       .count(pending_count)
   );
 
+  // Load the next word with its burst address and ring size. A context table entry does not
+  // change while its context has a job, so the table need not reach the write port.
+  assign held_load = (!held_valid || issue_done || drop) && !(issue_done && pair_latched);
+
+  // Follow the read pointer of the held context one cycle late. A late pointer shows less
+  // space, never more, because it only moves forward while the context has words here.
+  assign read_ctx  = held_load ? head.ctx : held.ctx;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held <= '0;
       held_valid <= 1'b0;
+      held_addr <= '0;
+      held_size <= '0;
+      held_read <= '0;
       beat <= 1'b0;
       pair_latched <= 1'b0;
     end else begin
@@ -199,14 +220,15 @@ module ntv_mbsyn_ringwr
         beat <= 1'b0;
         pair_latched <= 1'b0;
       end
-      if (!held_valid || issue_done || drop) begin
-        if (issue_done && pair_latched) begin
-          held_valid <= 1'b0;
-        end else begin
-          held_valid <= head_valid;
-          held <= head;
-        end
+      if (held_load) begin
+        held_valid <= head_valid;
+        held <= head;
+        held_addr <= ring_address(ctx_entry[head.ctx].ibuf_base, head.offset);
+        held_size <= ring_bytes(ctx_entry[head.ctx].ibuf_bytes);
+      end else if (issue_done && pair_latched) begin
+        held_valid <= 1'b0;
       end
+      held_read <= rd_ptr[read_ctx];
     end
   end
 

@@ -4,6 +4,9 @@ module ntv_mbsyn_ringwr_check
 (
     input logic clk,
     input logic rst_n,
+    input ctx_entry_t [NUM_CTX-1:0] ctx_entry,
+    input logic held_valid,
+    input addr_t addr,
     input logic issue,
     input ctx_t ctx,
     input logic [31:0] offset,
@@ -36,6 +39,20 @@ module ntv_mbsyn_ringwr_check
       second, rd_ptr[ctx], wr_ptr[ctx]
   )));
 
+  // The held address and ring size match the context table, which stays put under a job
+  addr_t table_addr;
+  logic [31:0] table_size;
+
+  always_comb begin
+    table_addr = ctx_entry[ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET) + addr_t'(offset);
+    table_addr[5:0] = '0;
+    table_size = (ctx_entry[ctx].ibuf_bytes - IBUF_RING_OFFSET) & ~32'(RING_WORD_BYTES - 1);
+  end
+
+  a_table_current :
+  assert property (@(posedge clk) disable iff (!rst_n) held_valid |-> (addr == table_addr) &&
+      (size == table_size));
+
   // A write never leaves the ring
   a_inside_ring :
   assert property (@(posedge clk) disable iff (!rst_n) issue |-> offset < size);
@@ -53,6 +70,9 @@ endmodule
 bind ntv_mbsyn_ringwr ntv_mbsyn_ringwr_check u_ringwr_check (
     .clk(clk),
     .rst_n(rst_n),
+    .ctx_entry(ctx_entry),
+    .held_valid(held_valid),
+    .addr(held_addr),
     .issue(issue_first),
     .ctx(held.ctx),
     .offset(held.offset),

@@ -115,6 +115,17 @@ module ntv_mbsyn_ring_formal
     end
   end
 
+  // Read pointers and context clears of the previous cycle, which the writer's space check sees
+  logic [NUM_CTX-1:0][31:0] rd_prev;
+  logic [NUM_CTX-1:0] cleared;
+
+  always_ff @(posedge clk) begin
+    for (int ctx = 0; ctx < NUM_CTX; ctx++) begin
+      rd_prev[ctx] <= rd_ptr[ctx];
+      cleared[ctx] <= !rst_n || (clear && (fence_ctx == ctx_t'(ctx)));
+    end
+  end
+
   // Environment
   always_comb begin
     assume (in_ctx <= 4'd1);
@@ -255,6 +266,9 @@ module ntv_mbsyn_ring_formal
   // Unread words, words in flight, and the offsets the next words of each context must have
   logic [NUM_CTX-1:0][31:0] ring_size;
   logic [NUM_CTX-1:0][31:0] used;
+  logic [NUM_CTX-1:0][31:0] used_seen;
+  logic [NUM_CTX-1:0][31:0] read_lag;
+  logic [NUM_CTX-1:0][31:0] unread_seen;
   logic [NUM_CTX-1:0][31:0] issue_at;
   logic [NUM_CTX-1:0][31:0] run_end;
   logic [NUM_CTX-1:0][7:0] words_held;
@@ -266,6 +280,9 @@ module ntv_mbsyn_ring_formal
       ring_size[ctx] = ibuf_bytes[ctx] - IBUF_RING_OFFSET;
       fenced[ctx] = fence && (fence_ctx == ctx_t'(ctx));
       used[ctx] = distance(rd_ptr[ctx], wr_ptr[ctx], ring_size[ctx]) + {in_flight[ctx], 5'd0};
+      read_lag[ctx] = distance(rd_prev[ctx], rd_ptr[ctx], ring_size[ctx]);
+      unread_seen[ctx] = distance(rd_prev[ctx], wr_ptr[ctx], ring_size[ctx]);
+      used_seen[ctx] = unread_seen[ctx] + {in_flight[ctx], 5'd0};
       issue_at[ctx] = ahead(wr_ptr[ctx], in_flight[ctx], ring_size[ctx]);
       run_end[ctx] = issue_at[ctx];
       run_ok[ctx] = 1'b1;
@@ -326,6 +343,16 @@ module ntv_mbsyn_ring_formal
           assert (u_ringwr.pending[ctx] == words_held[ctx]);
           assert (used[ctx] + 32'd32 <= ring_size[ctx]);
           assert (fenced[ctx] || run_ok[ctx]);
+
+          // The read pointer of the previous cycle lags inside the unread words, except in
+          // the cycle after a clear, when the context has no word in the writer
+          if (cleared[ctx]) begin
+            assert (u_ringwr.pending[ctx] == '0);
+          end else begin
+            assert (rd_prev[ctx] < ring_size[ctx] && rd_prev[ctx][4:0] == '0);
+            assert (read_lag[ctx] <= unread_seen[ctx]);
+            assert (used_seen[ctx] + 32'd32 <= ring_size[ctx]);
+          end
         end
       end
       for (int i = 0; i < WORD_FIFO_DEPTH; i++) begin
@@ -339,6 +366,10 @@ module ntv_mbsyn_ring_formal
       // offered has the room it was offered with
       if (held_valid) begin
         assert (held_offset < ring_size[held_ctx] && held_offset[4:0] == '0);
+        assert (u_ringwr.held_size == ring_size[held_ctx]);
+        assert (u_ringwr.held_read == rd_prev[held_ctx]);
+        assert (u_ringwr.held_addr == ((ctx_entry[held_ctx].ibuf_base + addr_t'(IBUF_RING_OFFSET) +
+                                        addr_t'(held_offset)) & ~addr_t'(63)));
       end
       if (u_ringwr.offered || held_issued) begin
         assert (held_offset == (held_issued ? ahead(
@@ -349,6 +380,7 @@ module ntv_mbsyn_ring_formal
       end
       if (u_ringwr.offered) begin
         assert (used[held_ctx] + 32'd64 <= ring_size[held_ctx]);
+        assert (used_seen[held_ctx] + 32'd64 <= ring_size[held_ctx]);
       end
     end
   end
