@@ -200,7 +200,12 @@ run_one() {
   local mark="$work/$id.wall"
   rm -rf "$copy" "$mark"
   mkdir -p "$copy"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+
+  # Leave the build folder out of the copy, or a copy inside the tree would copy itself
+  local build_dir="${build#./}"
+  build_dir="${build_dir%/}"
+  tar -C "$root" --exclude=./build --exclude="./$build_dir" --exclude=./.git -cf - . |
+    tar -C "$copy" -xf -
 
   # Give the copy the prebuilt model, newer than its sources, so make keeps it
   mkdir -p "$copy/build/shared"
