@@ -50,7 +50,7 @@ Each target of the requirements with its status and the make target that measure
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on commit ``3a673bf``, which has the RTL of this tree (later commits change the assertions of ``ntv_nal_store_check``, tests and documents), in one run of ``make damage`` with ``DAMAGE_JOBS=4`` beside other runs, in 1 hour 53 minutes. Every job retired and no write left its buffers in all 2,170 streams. 10,011 of 10,011 CAVLC and 8,520 of 8,520 CABAC clean slices and 302 of 302 intact interlaced pictures equal ffmpeg, and 11,989 of 11,989 output pictures equal the model. On commit ``5b6928d`` ``make damage-bus`` passed 22 of 22 and ``make damage-bus-region`` 44 of 44, and ``make test-damage`` passed 55 of 55 in ``.ci/run`` on ``0974795``. The run also counted one stream whose slice records differ from the model's in ``end_mb`` alone, a field that the run does not compare. Its output does not name the stream, and it was not examined. Four streams differ from the model in one conceal-run record each, the same four as in the runs on ``ee3c865`` and ``708427a``: ``qcif_cabac_pyramid_wp.mixed56``, ``mixed68`` and ``mixed136`` and ``qcif_cabac_ip.mixed68``, where the design writes another record at the place of the model's conceal run. Their pictures equal the model's and ffmpeg's. These are streams in which a CABAC slice fails its init while its first request waits, like ``damage.cabac_init_error`` below. They have not been examined further. The differences of the run before on commit ``f96ad63`` were examined stream by stream: six were faults of the model and one of the picture manager notes, all fixed, and five were faults of the design, now fixed and kept as the directed cases ``damage.gap_frame_num_backward``, ``damage.bumping_damaged_nonref``, ``damage.field_substitute_parity``, ``damage.gap_status_intra`` and ``damage.pps_out_of_range`` (see the implementation faults of the design review), together with ``damage.paff_gap_bumping`` for the bumping before gap frames.
    * - 320 MHz in ASAP7
-     - Not shown. Each unit is timed on its own netlist before placement. With the reset timed (scripts of commit ``6d3f66a``, ``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``, before the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host``), ``ntv_cabac`` meets 3.125 ns with +128.8 ps (+749.6 ps between registers, worst path from ``req_block_cat`` into the context RAM write data), ``ntv_bectl`` with +903.9 ps, ``ntv_refc`` +664.2 ps, ``ntv_mvp`` +699.3 ps (with its local step control copy), ``ntv_mem`` +692.1 ps, ``ntv_host`` +940.0 ps, ``ntv_intra`` +583.6 ps and ``ntv_nal`` +604.6 ps, while ``ntv_mbsyn`` misses by 36.7 ps on the feedthrough from ``ctxtab.entry`` through the record address adder to ``rec_wr.req_addr``. Hold at ``BC`` misses by 2.0 ps in ``ntv_refc`` and 1.3 ps in ``ntv_intra`` with ideal clocks. ``make synth-top-report`` on commit ``7f0d767`` with the models of these nine units misses by 109.8 ps across units, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. ``ntv_dbf`` keeps the same copy of its step control and has not been through the flow since commit ``c672dd6``, where it missed by 124 ps from ``sync.step_ctrl``. ``ntv_dpb`` missed by 8,401 ps in its last flow run (commit ``0a58263``, list search). Its list initialization now ranks registered sort keys through a pipeline with one shared set of 32 comparators, and mapped alone with buffering (``make synth-map-ntv_dpb_list``, no wires) its longest path is 2,420 ps, with ``ntv_dpb_scan`` 1,767 ps, ``ntv_dpb_poc`` 2,446 ps and ``ntv_dpb_out`` 776 ps. ``ntv_dpb_mark`` was timed only without buffering (5,105 ps from a high-fanout input) and ``ntv_dpb_table`` was not mapped. ``make synth-dpb SYN_QUICK=1`` on the new RTL was stopped after 83 minutes in Yosys, so ``ntv_dpb`` has no flow figure. The changed ``ntv_itq`` and ``ntv_inter`` have no flow figure (``make synth-itq SYN_QUICK=1`` did not finish on the loaded machine). In the earlier run with the reset cut, ``make synth SYN_QUICK=1`` on commit ``6a90150`` finished ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_mbsyn``, ``ntv_cabac``, ``ntv_mvp``, ``ntv_nal``, ``ntv_refc``, ``ntv_intra`` and the top wiring, and ``make synth-top-report`` times the top with the port models of those nine units and the other four as black boxes. On that RTL (before the CABAC request and step control changes above) the worst cross-unit path misses by 267 ps, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, the next is +0.1 ps (``sync.step_ctrl`` from ``ntv_bectl`` into ``ntv_mvp``), ``ntv_cabac`` alone missed by 116 ps and ``ntv_mvp`` alone by 828 ps from their input ports with the 30 % port budget, and the worst hold slack with ideal clocks is -2.0 ps inside ``ntv_refc`` and -1.6 ps inside ``ntv_intra``, +2.8 ps across units. The nine parts have 1,313,890 cells. Two attempts have been made at the units that missed, and the misses and unmeasured units stand here with their best figures. See ``synthesis.rst``.
+     - Not shown. Each unit is timed on its own netlist before placement. With the reset timed (scripts of commit ``6d3f66a``, ``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``, before the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host``), ``ntv_cabac`` meets 3.125 ns with +128.8 ps (+749.6 ps between registers, worst path from ``req_block_cat`` into the context RAM write data), ``ntv_bectl`` with +903.9 ps, ``ntv_refc`` +664.2 ps, ``ntv_mvp`` +699.3 ps (with its local step control copy), ``ntv_mem`` +692.1 ps, ``ntv_host`` +940.0 ps, ``ntv_intra`` +583.6 ps and ``ntv_nal`` +604.6 ps, while ``ntv_mbsyn`` missed by 36.7 ps on the feedthrough from ``ctxtab.entry`` through the record address adder to ``rec_wr.req_addr``. That address and ``cabac.req_field`` now come from registers (commit ``1482977``), and ``make synth-mbsyn SYN_QUICK=1`` on that commit meets with +510.3 ps (the port feedthrough from ``cabac.rsp_bins`` to ``cabac.req_max_coef``), against +0.2 ps on its parent. Hold at ``BC`` misses by 2.0 ps in ``ntv_refc`` and 1.3 ps in ``ntv_intra`` with ideal clocks. ``make synth-top-report`` on commit ``7f0d767`` with the models of these nine units misses by 109.8 ps across units, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, which has not been timed across units since it moved behind a register. ``ntv_dbf`` keeps the same copy of its step control and has not been through the flow since commit ``c672dd6``, where it missed by 124 ps from ``sync.step_ctrl``. ``ntv_dpb`` missed by 8,401 ps in its last flow run (commit ``0a58263``, list search). Its list initialization now ranks registered sort keys through a pipeline with one shared set of 32 comparators, and mapped alone with buffering (``make synth-map-ntv_dpb_list``, no wires) its longest path is 2,420 ps, with ``ntv_dpb_scan`` 1,767 ps, ``ntv_dpb_poc`` 2,446 ps and ``ntv_dpb_out`` 776 ps. ``ntv_dpb_mark`` was timed only without buffering (5,105 ps from a high-fanout input) and ``ntv_dpb_table`` was not mapped. ``make synth-dpb SYN_QUICK=1`` on the new RTL was stopped after 83 minutes in Yosys, so ``ntv_dpb`` has no flow figure. The changed ``ntv_itq`` and ``ntv_inter`` have no flow figure (``make synth-itq SYN_QUICK=1`` did not finish on the loaded machine). In the earlier run with the reset cut, ``make synth SYN_QUICK=1`` on commit ``6a90150`` finished ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_mbsyn``, ``ntv_cabac``, ``ntv_mvp``, ``ntv_nal``, ``ntv_refc``, ``ntv_intra`` and the top wiring, and ``make synth-top-report`` times the top with the port models of those nine units and the other four as black boxes. On that RTL (before the CABAC request and step control changes above) the worst cross-unit path misses by 267 ps, from ``req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``, the next is +0.1 ps (``sync.step_ctrl`` from ``ntv_bectl`` into ``ntv_mvp``), ``ntv_cabac`` alone missed by 116 ps and ``ntv_mvp`` alone by 828 ps from their input ports with the 30 % port budget, and the worst hold slack with ideal clocks is -2.0 ps inside ``ntv_refc`` and -1.6 ps inside ``ntv_intra``, +2.8 ps across units. The nine parts have 1,313,890 cells. Two attempts have been made at the units that missed, and the misses and unmeasured units stand here with their best figures. See ``synthesis.rst``.
    * - Reset timing of four units, the whole design and after placement
      - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). With the scripts of commit ``6d3f66a`` (``make synth-<unit> SYN_QUICK=1``, RTL of commit ``1faa3cc``) every path from ``rst_n`` meets 3.125 ns at both corners in ``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_cabac``, ``ntv_mbsyn``, ``ntv_mvp``, ``ntv_refc``, ``ntv_intra`` and ``ntv_nal``, with at least +523.3 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``). At the top with the models of those nine units (``make synth-top-report`` on commit ``7f0d767``) the worst reset path has +823.3 ps, and the AXI readies and valids gated with the reset have at least +967.2 ps (``s_axil_wready``). ``ntv_dpb``, ``ntv_inter``, ``ntv_itq`` and ``ntv_dbf`` have not been run with the reset timed, so their reset paths and the whole design have no figure, and the changes of this tree to ``ntv_bectl``, ``ntv_dbf``, ``ntv_dpb``, ``ntv_mbsyn`` and ``ntv_host`` have not been through the flow. The figures are before placement with ideal clocks and no wire load on the tree, and ``make pnr`` is not set up, so the reset has not been timed after placement at either corner.
    * - About 64 macros

@@ -606,6 +606,31 @@ write data of its neighbour line RAM, both with ideal clocks. Every other
 path from a register or a port, and the register paths of every unit, have
 positive slack.
 
+Since commit ``1482977`` the ring writer of ``ntv_mbsyn`` loads the burst
+address and the ring size of a word into registers when the word is held,
+and it compares with the read pointer of the previous cycle, so neither
+``ctxtab.entry`` nor ``ring.rd_ptr`` reaches ``rec_wr``. ``cabac.req_field``
+is driven by a register of its own (see the macroblock syntax document).
+``make synth-mbsyn SYN_QUICK=1`` gives these figures, on the RTL of that
+commit and of its parent ``08df69b``, with the scripts of ``08df69b``:
+
+==========  =======  ========  ========  =======  =======  ================
+RTL         Cells    Setup WC  Setup BC  Hold WC  Hold BC  Reset setup WC
+==========  =======  ========  ========  =======  =======  ================
+08df69b     118,243  +0.2      +656.0    +54.9    +1.4     +551.0
+1482977     115,048  +510.3    +890.8    +54.9    +1.4     +610.8
+==========  =======  ========  ========  =======  =======  ================
+
+On ``08df69b`` the worst path was still the one from ``ctxtab.entry`` to
+``rec_wr.req_addr``, with 0.2 ps to spare. On ``1482977`` it is the
+feedthrough from ``cabac.rsp_bins`` through the choice among the registered
+request candidates to ``cabac.req_max_coef``, with 739.7 ps of logic in the
+1,250 ps that the port budgets leave. ``make synth-cabac SYN_QUICK=1`` on
+``1482977``, where ``ntv_cabac`` has the RTL of ``1faa3cc``, gives the
+figures of the table above again. ``make synth-top-report`` has not been
+run on this RTL, so the cross-unit figure of ``req_field`` below is from
+the older RTL.
+
 The reset tree adds no path of its own outside ``rst_n``, so the other
 figures of a unit are the same as without it (``ntv_cabac`` has +128.8 ps
 and ``ntv_bectl`` +903.9 ps, as in the runs before the reset was timed).
@@ -640,7 +665,8 @@ Output              Unit             Setup WC from
 ==================  ===============  ==================
 
 The same run has -109.8 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into
-``ntv_cabac`` (see the known issues), -2.0 ps of hold inside ``ntv_refc`` and
+``ntv_cabac`` (see the known issues), which now leaves ``ntv_mbsyn`` from a
+register and has not been timed across units since, -2.0 ps of hold inside ``ntv_refc`` and
 +2.8 ps of hold across units (``recbc.data`` from ``ntv_bectl`` into
 ``ntv_intra``). The ``ntv_mvp`` and ``ntv_intra`` copies of the sync pulse
 have +2,775.6 ps and +2,736.7 ps of setup and +94.7 ps and +81.3 ps of
