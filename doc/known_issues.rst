@@ -53,6 +53,8 @@ Each target of the requirements with its status and the make target that measure
      - Missed before placement, and not shown after it. ``make synth`` on the RTL of this tree (commit ``580f83a``, see Whole design on this tree in the synthesis guide) synthesized all 13 units and timed the top with their models: the whole design misses by 854.9 ps at ``WC`` on the register path of ``ntv_dpb`` from its context register ``ctx`` through 79 cells to ``u_poc/poc_bottom``, and across units by 147.7 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. ``ntv_mbsyn`` has since driven ``req_field`` from a register and taken its ring address and ring size from registers (see the macroblock syntax notes): ``make synth-mbsyn SYN_QUICK=1`` on the new RTL gives +510.3 ps at ``WC`` (worst path ``cabac.rsp_bins`` to ``req_max_coef``), against +0.2 ps before, and ``req_field`` leaves the unit 103 ps after the clock instead of 1,067 ps. ``make synth`` and ``make synth-top-report`` were not run again on it, so the cross-unit figure of that path has not been measured since. Every other unit register path meets (the least margin +82.5 ps in ``ntv_mvp``, +219.8 ps in ``ntv_nal``), and so does every path from ``rst_n``. ``make synth`` fails on the ``ntv_dpb`` path. After placement no unit has a timing figure from routed wires, because no detailed route finished (see the layout row below).
    * - Reset timing after placement
      - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). In ``make synth`` on the RTL of this tree every path from ``rst_n`` meets 3.125 ns at both corners in all 13 units, with at least +446.5 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``), and at the top with +519.2 ps and +195.8 ps. These figures have ideal clocks and no wires. The checks of ``make pnr`` include every path from ``rst_n``, but no unit has finished them (see the layout row below).
+   * - Layout of every unit (``make pnr``)
+     - Missed: no unit has passed, so ``make pnr`` fails. ``make pnr`` lays out each of the 13 units alone at full size (the design has 2.7 million cells) and checks routing, router violations and setup and hold at both corners (see ``layout.rst``). On the units tried (``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_cabac``) the detailed router held 10.5 to 18.0 GB within its first pass and was killed for memory or stopped, and ``ntv_mem`` ended that pass with 14,568 violations, mostly on M2, although global routing had no overflow. The cause has not been found; the pin count (up to 7,132 pins, placed on every track) is not the whole of it, because ``ntv_cabac`` has 182 pins, and a ``ntv_bectl`` run with a 20 % die and the default pin spacing also grew past 10 GB. Best figures, on the global route: ``ntv_bectl`` +499.3 ps setup and +44.7 ps hold, ``ntv_mem`` +370.5 ps and +45.2 ps, ``ntv_mbsyn`` +0.6 ps and +20.4 ps (RTL before its ring address was registered), and ``ntv_cabac`` -6.7 ps at ``WC`` on its register path from ``u_core/stack_count_q`` to ``u_core/step_q`` (+46.2 ps hold). The other eight units were not laid out. The hold repair needed about 190 ps on every input that reaches a register directly, because the 156.3 ps minimum input delay is taken from the ideal clock edge while the registers see the clock about 350 ps later at ``WC``. The gate-level checks of a release (the synthesized netlist in one top-level test, and reset from X in Icarus) are not built.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 

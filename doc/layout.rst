@@ -38,8 +38,8 @@ Variable        Default          Meaning
 ``PNR_WORK``    ``build/pnr``    work folder, one subfolder per unit
 ``PNR_UNITS``   all 13 units     units that ``make pnr`` lays out, smallest
                                  first
-``PNR_JOBS``    2                units laid out side by side
-``PNR_CORES``   4                threads of each unit's flow steps
+``PNR_JOBS``    1                units laid out side by side
+``PNR_CORES``   ``nproc``        threads of each unit's flow steps
 ==============  ===============  ===============================================
 
 A unit takes the netlist of its part from ``make synth`` when the part's key
@@ -97,6 +97,55 @@ hold:
   with the parasitics extracted from the routed wires by OpenRCX with the
   platform's rules and the clock propagated through its tree.
 
-A missing report, a missing value or a value that is not a number fails the
-unit. The report also gives the cell and macro counts, the die size, the
+A unit whose detailed route did not finish is timed on its global route
+instead (parasitics estimated from the global route), so that it still has
+a figure. Its report says ``stage 5_1_grt``, and it fails. A missing report,
+a missing value or a value that is not a number fails the unit. The report also gives the cell and macro counts, the die size, the
 total negative slack and the worst path of each corner and check.
+
+Results
+-------
+
+No unit has passed ``make pnr``. Every run so far stopped in the first pass
+of the detailed router, which held far more memory than the size of the
+units suggests, and was killed by the kernel or stopped before it ran the
+machine out of memory. The runs were made on the RTL of commit ``580f83a``
+(netlists of ``make synth``) on 8 cores with 24 GB, shared with other jobs,
+with up to four units side by side.
+
+==========  =======  ======  =================================================
+Unit        Cells    Pins    Detailed route
+==========  =======  ======  =================================================
+ntv_bectl   38,564   6,317   stopped at the end of its first pass with 5,858
+                             violations and 10.5 GB (2 threads). A variant
+                             with a 20 % die and the default pin spacing was
+                             killed at 10.9 GB.
+ntv_mem     55,594   7,132   first pass ended with 14,568 violations, mostly
+                             on M2, at 16.0 GB (8 threads). Stopped in the
+                             second pass at 17.1 GB.
+ntv_host    67,324   4,372   killed at 16.4 GB in its first pass (2 threads,
+                             with ``BUFx2`` chains as hold buffers, before
+                             the hold buffers were allowed)
+ntv_cabac   138,435  182     killed at 18.0 GB in its first pass (3 threads)
+==========  =======  ======  =================================================
+
+Global routing finished on these units with no overflow. Their timing on
+the global route (``syn/pnr_check.tcl`` at ``5_1_grt``), in ps:
+
+==========  ========  ========  =======  =======  =======================================
+Unit        Setup WC  Setup BC  Hold WC  Hold BC  Worst setup path at ``WC``
+==========  ========  ========  =======  =======  =======================================
+ntv_bectl   +499.3    +892.2    +68.6    +44.7    ``ctxrst.ctx`` to ``sync.flush_timeout``
+ntv_mem     +370.5    +824.3    +70.5    +45.2    ``rst_n`` to ``mbsyn_wr.req_ready``
+ntv_cabac   -6.7      +888.2    +105.8   +46.2    ``u_core/stack_count_q`` to
+                                                  ``u_core/step_q``
+ntv_mbsyn   +0.6      +596.1    +96.0    +20.4    ``ctxtab.entry`` to ``rec_wr.req_addr``
+==========  ========  ========  =======  =======  =======================================
+
+The ``ntv_mbsyn`` figure is from the RTL before its ring address and
+``req_field`` were registered, which removed that feedthrough (``make
+synth-mbsyn SYN_QUICK=1`` went from +0.2 ps to +510.3 ps). The new RTL has not
+been laid out. ``ntv_mvp``, ``ntv_intra``, ``ntv_itq``, ``ntv_nal``,
+``ntv_inter``, ``ntv_refc``, ``ntv_dpb`` and ``ntv_dbf`` (178,726 to 504,338
+cells) were not laid out at all, and the settings of ``syn/pnr.mk`` were not
+run again as a whole after their last change.
