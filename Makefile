@@ -43,6 +43,7 @@ help:
 	@echo "make synth-<unit>, make synth  ASAP7 synthesis and floorplan timing (outside CI)"
 	@echo "make synth-units, make synth-report  every unit in turn, and their table"
 	@echo "make synth-top-report, make synth-parts-report  tables of the last make synth"
+	@echo "make pnr, make pnr-<unit>      layout of every unit through detailed routing (outside CI)"
 	@echo "make macros   memory macros per unit, from elaboration only"
 	@echo "make ci       lint, then test, elab, mutants and formal side by side"
 
