@@ -1,11 +1,11 @@
 Layout
 ======
 
-The decoder is laid out unit by unit. ``make synth`` gives about 2.8
+The decoder is laid out unit by unit. ``make synth`` gives 2.7
 million cells for the whole design, far past the 40,000 cells up to which a
 block is laid out whole, so ``make pnr`` takes each of the 13 units alone
-through the stock OpenROAD flow on ASAP7, at full size, from detailed routing
-back to its checks. Every unit uses the same flow configuration
+through the stock OpenROAD flow on ASAP7, at full size, to detailed routing
+and its checks. Every unit uses the same flow configuration
 (``syn/config.mk``, with the layout settings of ``syn/pnr.mk``) and the same
 constraints (``syn/constraint.sdc``), which give every port separate minimum
 and maximum delays. No unit is laid out at a reduced size. The top-level
