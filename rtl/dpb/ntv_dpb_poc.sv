@@ -20,6 +20,7 @@ module ntv_dpb_poc
 
   typedef enum logic [2:0] {
     P_IDLE,
+    P_COUNT,
     P_DIV,
     P_SUM,
     P_FINISH,
@@ -38,6 +39,12 @@ module ntv_dpb_poc
   logic signed [31:0] offset_sum_all;
   logic signed [31:0] offset_sum_part;
 
+  // Previous picture of the context, taken at the start
+  logic [31:0] prev_msb;
+  logic [15:0] prev_lsb;
+  logic [15:0] prev_frame_num;
+  logic [31:0] prev_offset;
+
   // Types 0 and 2 (H.264 8.2.1.1 and 8.2.1.3)
   logic [31:0] max_poc_lsb;
   logic [31:0] msb_new;
@@ -48,26 +55,20 @@ module ntv_dpb_poc
   assign max_poc_lsb = 32'd1 << sl.seq.log2_max_poc_lsb;
 
   always_comb begin
-    logic [31:0] prev_msb;
-    logic [31:0] prev_lsb;
     logic [31:0] lsb;
-    logic [31:0] prev_offset;
     logic [31:0] temp;
-    prev_msb = sl.idr ? '0 : cs.prev_poc_msb;
-    prev_lsb = sl.idr ? '0 : 32'(cs.prev_poc_lsb);
     lsb = 32'(sl.poc_lsb);
-    if ((lsb < prev_lsb) && ((prev_lsb - lsb) >= (max_poc_lsb >> 1))) begin
+    if ((lsb < 32'(prev_lsb)) && ((32'(prev_lsb) - lsb) >= (max_poc_lsb >> 1))) begin
       msb_new = prev_msb + max_poc_lsb;
-    end else if ((lsb > prev_lsb) && ((lsb - prev_lsb) > (max_poc_lsb >> 1))) begin
+    end else if ((lsb > 32'(prev_lsb)) && ((lsb - 32'(prev_lsb)) > (max_poc_lsb >> 1))) begin
       msb_new = prev_msb - max_poc_lsb;
     end else begin
       msb_new = prev_msb;
     end
 
-    prev_offset = cs.prev_mmco5 ? '0 : cs.prev_frame_num_offset;
     if (sl.idr) begin
       offset_new = '0;
-    end else if (cs.prev_frame_num > sl.frame_num) begin
+    end else if (prev_frame_num > sl.frame_num) begin
       offset_new = prev_offset + 32'(17'd1 << sl.seq.log2_max_frame_num);
     end else begin
       offset_new = prev_offset;
@@ -116,23 +117,31 @@ module ntv_dpb_poc
     end else begin
       case (state)
         P_IDLE: begin
+          // Take the context state a cycle ahead of the sums, because the context select is deep
           if (start) begin
-            poc_top <= top_new;
-            poc_bottom <= bottom_new;
-            poc_msb <= msb_new;
-            frame_num_offset <= offset_new;
-            if (sl.seq.poc_type == 2'd1) begin
-              abs_frame_num <= (cycle_length == '0) ? '0 : offset_new + 32'(sl.frame_num) -
-                  32'((sl.nal_ref_idc == 2'd0) && ((offset_new + 32'(sl.frame_num)) != '0));
-              div_dividend <= offset_new + 32'(sl.frame_num) - 32'd1 -
-                  32'((sl.nal_ref_idc == 2'd0) && ((offset_new + 32'(sl.frame_num)) != '0));
-              div_remainder <= '0;
-              div_quotient <= '0;
-              div_step <= '0;
-              state <= P_DIV;
-            end else begin
-              state <= P_DONE;
-            end
+            prev_msb <= sl.idr ? '0 : cs.prev_poc_msb;
+            prev_lsb <= sl.idr ? '0 : cs.prev_poc_lsb;
+            prev_frame_num <= cs.prev_frame_num;
+            prev_offset <= cs.prev_mmco5 ? '0 : cs.prev_frame_num_offset;
+            state <= P_COUNT;
+          end
+        end
+        P_COUNT: begin
+          poc_top <= top_new;
+          poc_bottom <= bottom_new;
+          poc_msb <= msb_new;
+          frame_num_offset <= offset_new;
+          if (sl.seq.poc_type == 2'd1) begin
+            abs_frame_num <= (cycle_length == '0) ? '0 : offset_new + 32'(sl.frame_num) -
+                32'((sl.nal_ref_idc == 2'd0) && ((offset_new + 32'(sl.frame_num)) != '0));
+            div_dividend <= offset_new + 32'(sl.frame_num) - 32'd1 -
+                32'((sl.nal_ref_idc == 2'd0) && ((offset_new + 32'(sl.frame_num)) != '0));
+            div_remainder <= '0;
+            div_quotient <= '0;
+            div_step <= '0;
+            state <= P_DIV;
+          end else begin
+            state <= P_DONE;
           end
         end
         P_DIV: begin
