@@ -69,9 +69,12 @@ A SLICE event starts a new picture when no picture is open, when
 7.4.1.2.4 compares differs from the open picture. The open picture is then
 finished first. A new picture goes through these steps:
 
-1. Its POC is computed (``ntv_dpb_poc``). Type 1 divides
-   (absFrameNum - 1) by the cycle length with a 32-step restoring divider and
-   sums the offset table read from ``ntv_nal`` one entry a cycle.
+1. Its POC is computed (``ntv_dpb_poc``). The previous picture state of the
+   context is registered in the first cycle and the counts are formed in the
+   next, because the context select is too deep to share a cycle with the
+   sums. Type 1 then divides (absFrameNum - 1) by the cycle length with a
+   32-step restoring divider and sums the offset table read from ``ntv_nal``
+   one entry a cycle.
 2. An IDR picture unmarks every reference. The pictures still waiting are
    output in POC order unless ``no_output_of_prior_pics_flag`` is set, in which
    case they are dropped.
