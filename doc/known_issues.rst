@@ -50,7 +50,7 @@ Each target of the requirements with its status and the make target that measure
    * - 4: 2,000 corrupted streams, every job retires, 99% of clean slices match ffmpeg
      - Met on commit ``3a673bf``, which has the RTL of this tree (later commits change the assertions of ``ntv_nal_store_check``, tests and documents), in one run of ``make damage`` with ``DAMAGE_JOBS=4`` beside other runs, in 1 hour 53 minutes. Every job retired and no write left its buffers in all 2,170 streams. 10,011 of 10,011 CAVLC and 8,520 of 8,520 CABAC clean slices and 302 of 302 intact interlaced pictures equal ffmpeg, and 11,989 of 11,989 output pictures equal the model. On commit ``5b6928d`` ``make damage-bus`` passed 22 of 22 and ``make damage-bus-region`` 44 of 44, and ``make test-damage`` passed 55 of 55 in ``.ci/run`` on ``0974795``. The run also counted one stream whose slice records differ from the model's in ``end_mb`` alone, a field that the run does not compare. Its output does not name the stream, and it was not examined. Four streams differ from the model in one conceal-run record each, the same four as in the runs on ``ee3c865`` and ``708427a``: ``qcif_cabac_pyramid_wp.mixed56``, ``mixed68`` and ``mixed136`` and ``qcif_cabac_ip.mixed68``, where the design writes another record at the place of the model's conceal run. Their pictures equal the model's and ffmpeg's. These are streams in which a CABAC slice fails its init while its first request waits, like ``damage.cabac_init_error`` below. They have not been examined further. The differences of the run before on commit ``f96ad63`` were examined stream by stream: six were faults of the model and one of the picture manager notes, all fixed, and five were faults of the design, now fixed and kept as the directed cases ``damage.gap_frame_num_backward``, ``damage.bumping_damaged_nonref``, ``damage.field_substitute_parity``, ``damage.gap_status_intra`` and ``damage.pps_out_of_range`` (see the implementation faults of the design review), together with ``damage.paff_gap_bumping`` for the bumping before gap frames.
    * - 320 MHz in ASAP7
-     - Missed before placement, and not shown after it. ``make synth`` on the RTL of this tree (commit ``580f83a``, see Whole design on this tree in the synthesis guide) synthesized all 13 units and timed the top with their models: the whole design misses by 854.9 ps at ``WC`` on the register path of ``ntv_dpb`` from its context register ``ctx`` through 79 cells to ``u_poc/poc_bottom``, and across units by 147.7 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. ``ntv_mbsyn`` has since driven ``req_field`` from a register and taken its ring address and ring size from registers (see the macroblock syntax notes): ``make synth-mbsyn SYN_QUICK=1`` on the new RTL gives +510.3 ps at ``WC`` (worst path ``cabac.rsp_bins`` to ``req_max_coef``), against +0.2 ps before, and ``req_field`` leaves the unit 103 ps after the clock instead of 1,067 ps. ``make synth`` and ``make synth-top-report`` were not run again on it, so the cross-unit figure of that path has not been measured since. Every other unit register path meets (the least margin +82.5 ps in ``ntv_mvp``, +219.8 ps in ``ntv_nal``), and so does every path from ``rst_n``. ``make synth`` fails on the ``ntv_dpb`` path. After placement no unit has a timing figure from routed wires, because no detailed route finished (see the layout row below).
+     - Missed before placement, and not shown after it. ``make synth`` on the RTL of this tree (commit ``580f83a``, see Whole design on this tree in the synthesis guide) synthesized all 13 units and timed the top with their models: the whole design misses by 854.9 ps at ``WC`` on the register path of ``ntv_dpb`` from its context register ``ctx`` through 79 cells to ``u_poc/poc_bottom``, and across units by 147.7 ps from ``cabac.req_field`` of ``ntv_mbsyn`` into ``ntv_cabac``. ``ntv_mbsyn`` has since driven ``req_field`` from a register and taken its ring address and ring size from registers (see the macroblock syntax notes): ``make synth-mbsyn SYN_QUICK=1`` on the new RTL gives +510.3 ps at ``WC`` (worst path ``cabac.rsp_bins`` to ``req_max_coef``), against +0.2 ps before, and ``req_field`` leaves the unit 103 ps after the clock instead of 1,067 ps. ``make synth`` and ``make synth-top-report`` were not run again on it, so the cross-unit figure of that path has not been measured since. Every other unit register path meets (the least margin +82.5 ps in ``ntv_mvp``, +219.8 ps in ``ntv_nal``), and so does every path from ``rst_n``. ``ntv_dpb`` has since registered the context state of its POC step, one cycle more per picture (see the picture manager notes): ``make synth-dpb SYN_QUICK=1`` on the new RTL gives +771.8 ps between registers, and -617.0 ps alone on a port feedthrough of ``ntv_dpb_desc`` from ``ctxtab.entry`` to ``desc_wr.req_addr`` with both 30 % port budgets (at the top that path had +1,225.2 ps into the unit and +1,090.6 ps out of it in the run above). ``make synth`` was not run again on these changes, so it still fails on this tree by the figures above. After placement no unit has a timing figure from routed wires, because no detailed route finished (see the layout row below).
    * - Reset timing after placement
      - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). In ``make synth`` on the RTL of this tree every path from ``rst_n`` meets 3.125 ns at both corners in all 13 units, with at least +446.5 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``), and at the top with +519.2 ps and +195.8 ps. These figures have ideal clocks and no wires. The checks of ``make pnr`` include every path from ``rst_n``, but no unit has finished them (see the layout row below).
    * - Layout of every unit (``make pnr``)

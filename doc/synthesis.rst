@@ -581,8 +581,15 @@ at both corners, in every unit (at least +446.5 ps of setup, in
 +195.8 ps). The sync pulse copies have +2,626.5 ps or more of setup and
 +61.2 ps or more of hold at the top. Hold with ideal clocks misses by up to
 1.9 ps inside ``ntv_refc``, ``ntv_itq`` and ``ntv_intra``, which the layout
-repairs, and ``make synth`` fails on this tree. The later subsections give
+repairs, and ``make synth`` fails on this result. The later subsections give
 earlier runs on older RTL.
+
+Two units changed after this run, and ``make synth`` has not been run on
+them. ``ntv_dpb`` registers the context state of its POC step:
+``make synth-dpb SYN_QUICK=1`` (commit ``4884a68``, 333,147 cells) gives
++771.8 ps between registers, and -617.0 ps alone on the port feedthrough of
+``ntv_dpb_desc`` from ``ctxtab.entry`` to ``desc_wr.req_addr``. ``ntv_mbsyn``
+registers ``req_field`` and its ring address (see below).
 
 Units with the reset timed
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
