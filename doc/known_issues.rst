@@ -55,6 +55,8 @@ Each target of the requirements with its status and the make target that measure
      - Every timing report times ``rst_n`` with its tree rebuilt before placement (see Reset timing in the synthesis guide). In ``make synth`` on the RTL of this tree every path from ``rst_n`` meets 3.125 ns at both corners in all 13 units, with at least +446.5 ps of setup (``ntv_mbsyn``, ``rst_n`` to ``ctxrst.mbsyn_done``, ``WC``) and +178.8 ps of hold (``ntv_intra``, ``BC``), and at the top with +519.2 ps and +195.8 ps. These figures have ideal clocks and no wires. The checks of ``make pnr`` include every path from ``rst_n``, but no unit has finished them (see the layout row below).
    * - Layout of every unit (``make pnr``)
      - Missed: no unit has passed, so ``make pnr`` fails. ``make pnr`` lays out each of the 13 units alone at full size (the design has 2.7 million cells) and checks routing, router violations and setup and hold at both corners (see ``layout.rst``). On the units tried (``ntv_bectl``, ``ntv_mem``, ``ntv_host``, ``ntv_cabac``) the detailed router held 10.5 to 18.0 GB within its first pass and was killed for memory or stopped, and ``ntv_mem`` ended that pass with 14,568 violations, mostly on M2, although global routing had no overflow. The cause has not been found; the pin count (up to 7,132 pins, placed on every track) is not the whole of it, because ``ntv_cabac`` has 182 pins, and a ``ntv_bectl`` run with a 20 % die and the default pin spacing also grew past 10 GB. Best figures, on the global route: ``ntv_bectl`` +499.3 ps setup and +44.7 ps hold, ``ntv_mem`` +370.5 ps and +45.2 ps, ``ntv_mbsyn`` +0.6 ps and +20.4 ps (RTL before its ring address was registered), and ``ntv_cabac`` -6.7 ps at ``WC`` on its register path from ``u_core/stack_count_q`` to ``u_core/step_q`` (+46.2 ps hold). The other eight units were not laid out. The hold repair needed about 190 ps on every input that reaches a register directly, because the 156.3 ps minimum input delay is taken from the ideal clock edge while the registers see the clock about 350 ps later at ``WC``. The gate-level checks of a release (the synthesized netlist in one top-level test, and reset from X in Icarus) are not built.
+   * - Chained CABAC request path across ``ntv_cabac`` and ``ntv_mbsyn``
+     - Not timed across units on this RTL. From ``rsp_bins`` of ``ntv_cabac`` through the candidate choice of ``ntv_mbsyn`` (up to 740 ps of logic, ``make synth-mbsyn SYN_QUICK=1``) back into the first step and fill logic of ``ntv_cabac`` (up to 2,059 ps) the sum is about 2.8 ns before wires, so it is likely the next cross-unit limit after layout. Registering it costs a cycle on every chained request. Inside ``ntv_cabac`` the request fields reach the context RAM write data with +128.8 ps (``make synth-cabac SYN_QUICK=1``), and on the global route of ``make pnr-cabac`` the unit misses by 6.7 ps.
    * - About 64 macros
      - Met: 62 macros (``make macros``), down from 145. The line buffers of ``ntv_intra``, ``ntv_mvp`` and ``ntv_mbsyn`` and several staging buffers are one-port now, and small double buffers are flops. Since that count the block store of ``ntv_itq`` takes one more ``fakeram7_64x256`` by the wrapper rule, which makes 63. ``make macros`` has not been run again.
 
