@@ -138,7 +138,7 @@ Every figure below names the make target that measured it. The targets of the re
 | Reference cache, AXI read bytes per reference sample used, 1080p motion pattern | 0.96 (frame order), 1.40 (parity-split blocks), 1.12 (field pictures), 1.01 (MBAFF) | `make test-refc` |
 | Inter prediction, sixteen bi-predicted weighted 4x4 partitions | 83 cycles per macroblock | `make test-inter` |
 | B_8x8 with four bi-predicted 4x4 sub-partitions in `ntv_mvp` | 83 to 86 cycles on average, 132 at worst; no wait for co-located data at 120 to 128 cycles of read latency | `make test-mvp` |
-| `.ci/run` on a clean clone, cold compiler cache, empty `HOME` | 738 s on 8 cores of an otherwise idle machine (commit `dcc550c`; test 573 s, elab 83 s, formal 83 s, mutants 147 s, 3,008 s of processor time) and 1,862 s pinned to two cores (`taskset -c 0,1`, same commit), within the limits of 15 and 60 minutes. On commit `3763182`, which has the tests of this tree, 986 s on 8 cores with little other load (lint 18 s, test 791 s, mutants 177 s, elab 89 s, formal 89 s, 3,880 s of processor time), over the 15 minutes, and on commit `44de9be` 2,340 s pinned to two cores (lint 20 s, test 1,586 s, mutants 504 s, elab 122 s, formal 108 s), within the 60 minutes | `.ci/run` (`make ci`) |
+| `.ci/run` on a clean clone, cold compiler cache, empty `HOME` | 738 s on 8 cores of an otherwise idle machine (commit `dcc550c`; test 573 s, elab 83 s, formal 83 s, mutants 147 s, 3,008 s of processor time) and 1,862 s pinned to two cores (`taskset -c 0,1`, same commit), within the limits of 15 and 60 minutes. On commit `3763182`, which has the tests of this tree, 986 s on 8 cores with little other load (lint 18 s, test 791 s, mutants 177 s, elab 89 s, formal 89 s, 3,880 s of processor time), over the 15 minutes, and on commit `44de9be` 2,340 s pinned to two cores (lint 20 s, test 1,586 s, mutants 504 s, elab 122 s, formal 108 s), within the 60 minutes. On commit `4f4b39b`, with the registered POC step of `ntv_dpb` and the registered ring address of `ntv_mbsyn`, 1,127 s on 8 cores beside other simulations (lint 21 s, test 919 s, mutants 183 s, elab 177 s, formal 142 s), over the 15 minutes; not run on two cores | `.ci/run` (`make ci`) |
 | Planted faults | 76 rows: 75 drawn, at least five in every unit (control, arithmetic, boundary, error path and field or parity choice where the unit has one), and M82, a wrong entry of the 8x8 field scan, which is not drawn; every row run: 70 killed by their unit's own tests, M66, M70 and M72 proved equivalent (M66 with the Yosys equiv passes, M70 and M72 with eqy), M50 and M65 waived, and M62 a survivor that fails `make mutants-all` (see the known issues); the fixed CI sample of 30 rows covers all 13 units and was killed 30 of 30, in 2,453 s of processor time before the unit testbenches compiled each generated file alone | `make mutants`, `make mutants-all`, `make mutants-eqy` |
 | Synthesis at 320 MHz, both corners, reset timed | all 13 units synthesized and timed before placement with the reset tree rebuilt, and the top timed with a model of each unit, on the RTL of commit `580f83a`: 2,700,924 cells; every unit register path meets but that of `ntv_dpb` (-854.9 ps, context register to the POC arithmetic), the least margin elsewhere +82.5 ps (`ntv_mvp`); across units -147.7 ps from `req_field` of `ntv_mbsyn` into `ntv_cabac`; every path from `rst_n` meets at both corners; hold with ideal clocks down to -1.9 ps; `make synth` fails on this. `ntv_dpb` now registers the context state of its POC step: +771.8 ps between registers, -617.0 ps alone on a port feedthrough (`make synth-dpb SYN_QUICK=1`, commit `4884a68`). `ntv_mbsyn` now registers `req_field` and its ring address: +510.3 ps alone (`make synth-mbsyn SYN_QUICK=1`, commit `1482977`), not timed across units since; see `doc/synthesis.rst` and the known issues | `make synth`, `make synth-mbsyn SYN_QUICK=1`, `make synth-dpb SYN_QUICK=1` |
 | Layout of each unit at 320 MHz, both corners | no unit finished: on `ntv_bectl`, `ntv_mem`, `ntv_host` and `ntv_cabac` the detailed router held 10.5 to 18.0 GB in its first pass and was killed for memory or stopped; on the global route `ntv_bectl` has +499.3 ps of setup at `WC` and +44.7 ps of hold at `BC`, `ntv_mem` +370.5 ps and +45.2 ps, and `ntv_cabac` misses setup by 6.7 ps; eight units were not laid out; see `doc/layout.rst` and the known issues | `make pnr-<unit>` |
