@@ -202,4 +202,4 @@ Weaknesses
    * - Source lists of the one-port proofs
      - ``formal/oneport/ntv_oneport.sby`` names every source file of each proved unit by hand, not through the unit's ``.f`` list, so a new RTL file must be added there as well. A proof whose list misses a file fails with an elaboration error, as the ``ntv_mbsyn`` proof did once after two files were added.
    * - CI time
-     - Missed on 8 cores on this tree and met on two. On a clean clone of commit ``3763182``, which has the tests of this tree, ``.ci/run`` passed in 986 s on 8 cores with little other load (lint 18 s, then test 791 s beside elab 89 s and formal 89 s, then mutants 177 s; 3,880 s of processor time), 86 s over the 15 minutes, and on a clean clone of commit ``44de9be`` (the same tests) in 2,340 s pinned to two cores with ``taskset -c 0,1`` (lint 20 s, test 1,586 s, mutants 504 s, elab 122 s, formal 108 s), within the 60 minutes. The best 8-core figure is from before the fence round cases: ``.ci/run`` on a clean clone of commit ``dcc550c`` passed in 738 s on 8 cores of an otherwise idle machine, with a cold compiler cache and an empty ``HOME`` (lint 18 s, then test 573 s beside elab 83 s and formal 83 s, then mutants 147 s; 3,008 s of processor time), against 15 minutes, and in 1,862 s pinned to two cores with ``taskset -c 0,1`` on another clean clone of the same commit (lint 15 s, test 1,194 s, mutants 443 s, elab 105 s, formal 105 s), against 60 minutes. During the first minutes of the 2-core run a testbench build ran on the other six cores. The test stage is the critical path on both, and the aim of ten minutes on 8 cores is not reached. On commit ``0974795``, which adds the six fence round cases of ``test-top-6``, ``.ci/run`` passed on a clean clone in 977 s on 8 cores while ``make damage`` and ``make damage-bus-region`` ran on six of them (lint 13 s, test 808 s, elab 119 s, formal 111 s, mutants 154 s), which is over 15 minutes but not an idle figure. The processor time of the mutant stage is under-counted by ``/usr/bin/time``, because the runner stops a test at its first failure and its orphaned processes are not reaped by the timed process.
+     - Missed on 8 cores on this tree. On a clean clone of commit ``4f4b39b`` ``.ci/run`` passed in 1,127 s on 8 cores beside other simulations (test 919 s), and it was not run on two cores. Earlier figures, met on two cores: On a clean clone of commit ``3763182``, which has the tests of this tree, ``.ci/run`` passed in 986 s on 8 cores with little other load (lint 18 s, then test 791 s beside elab 89 s and formal 89 s, then mutants 177 s; 3,880 s of processor time), 86 s over the 15 minutes, and on a clean clone of commit ``44de9be`` (the same tests) in 2,340 s pinned to two cores with ``taskset -c 0,1`` (lint 20 s, test 1,586 s, mutants 504 s, elab 122 s, formal 108 s), within the 60 minutes. The best 8-core figure is from before the fence round cases: ``.ci/run`` on a clean clone of commit ``dcc550c`` passed in 738 s on 8 cores of an otherwise idle machine, with a cold compiler cache and an empty ``HOME`` (lint 18 s, then test 573 s beside elab 83 s and formal 83 s, then mutants 147 s; 3,008 s of processor time), against 15 minutes, and in 1,862 s pinned to two cores with ``taskset -c 0,1`` on another clean clone of the same commit (lint 15 s, test 1,194 s, mutants 443 s, elab 105 s, formal 105 s), against 60 minutes. During the first minutes of the 2-core run a testbench build ran on the other six cores. The test stage is the critical path on both, and the aim of ten minutes on 8 cores is not reached. On commit ``0974795``, which adds the six fence round cases of ``test-top-6``, ``.ci/run`` passed on a clean clone in 977 s on 8 cores while ``make damage`` and ``make damage-bus-region`` ran on six of them (lint 13 s, test 808 s, elab 119 s, formal 111 s, mutants 154 s), which is over 15 minutes but not an idle figure. The processor time of the mutant stage is under-counted by ``/usr/bin/time``, because the runner stops a test at its first failure and its orphaned processes are not reaped by the timed process.
